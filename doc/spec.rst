@@ -1,0 +1,482 @@
+=============================================
+Eupheme-LDPC Read-Recovery Subsystem
+=============================================
+
+Functional Specification
+========================
+
+1 Design
+--------
+
+Eupheme-LDPC sits between the flash channel sequencer and the host DMA of an
+NVMe controller. Every 4 KiB codeword is screened by syndrome and two CRC-16
+checks while it streams in. A clean codeword leaves for the host straight from
+its input slot. A codeword with errors climbs a recovery ladder of hard
+decoding, re-reads at retry offsets, soft sensing with min-sum decoding and
+die-parity rebuild, and every job ends with exactly one completion. A
+write-path encoder produces the codewords that the dies store.
+
+The detect-first method follows "CDF-LDPC: A New Error Correction Method for
+SSD to Improve the Read Performance" (sections 3.1 to 3.3). The code itself,
+the CRC placement and the recovery ladder are the project's own.
+
+The design has one clock (400 MHz) and one synchronous active-low reset. The
+two shipped builds differ only in parameters of ``eu_top``, as the following
+table shows.
+
+============================== =========== ===========
+Parameter                      Large build Small build
+============================== =========== ===========
+Bit-flipping decoders          4           1
+Min-sum decoders               2           1
+Job table entries              256         64
+Normal hard slots              48          10
+Soft slots (with hard slots)   8           2
+Rebuild hard slots             8           4
+Stripe accumulators            2           1
+Record cache entries (4-way)   2,048       512
+Record misses outstanding      16          16
+Dies addressed                 64          32
+Result buffer sections         4           2
+============================== =========== ===========
+
+2 Code and Data Format
+----------------------
+
+2.1 Code
+~~~~~~~~
+
+The code is quasi-cyclic with circulant size Z = 256 and a base matrix of 16
+rows and 145 columns, giving n = 37,120 and k = 33,024 bits. The base matrix is
+the constant table of ``eu_code_pkg``. Columns 0 to 127 hold user data,
+column 128 holds metadata and both CRCs, and columns 129 to 144 hold parity.
+Systematic columns have weight 4. Column 129 has weight 3 with shift 1 in rows
+0 and 15 and shift 0 in row 7. Column 130 + j (j = 0 to 14) has shift 0 in rows
+j and j + 1. Row weights differ by at most one, and the matrix has no cycle of
+length four.
+
+A circulant of shift s is the matrix P^s with a one at row m and column
+(m + s) mod 256. Check m of base row r therefore covers bit (m + s) mod 256 of
+each column c with a circulant of shift s in row r, and the syndrome is
+
+    S[r][m] = XOR over circulants (r, c, s) of x[c][(m + s) mod 256]
+
+where x[c][k] is bit k of column c.
+
+2.2 Beat layout
+~~~~~~~~~~~~~~~
+
+Codeword bit i = 256 c + k travels in beat i / 512 and lane i mod 512, so beat
+b carries column 2b in lanes 0 to 255 and column 2b + 1 in lanes 256 to 511. A
+codeword is 73 beats. Beat 72 carries column 144 in lanes 0 to 255; its upper
+half is zero on every output and is ignored on every input.
+
+User byte j (0 to 4,095) occupies codeword bits 8j to 8j + 7 with its least
+significant bit at the lower index. Column 128 (beat 64, lanes 0 to 255) is laid
+out as the following table shows.
+
+=========== ==================================
+Lanes       Contents
+=========== ==================================
+0 to 111    Metadata bytes 0 to 13
+112 to 223  Metadata bytes 14 to 27
+224 to 239  CRC-A, register bit q in lane 224 + q
+240 to 255  CRC-B, register bit q in lane 240 + q
+=========== ==================================
+
+Metadata byte j occupies lanes 8j to 8j + 7 of beat 64, least significant bit
+first.
+
+2.3 CRC
+~~~~~~~
+
+Both CRCs use the polynomial 0xd175 in Koopman's notation, which is
+x^16 + x^15 + x^13 + x^9 + x^7 + x^6 + x^5 + x^3 + x + 1 (0xA2EB with the x^16
+term implied). The polynomial holds Hamming distance 4 up to 32,751 data bits
+(the reference paper, section 3.1). The register is 16 bits, starts at 0xFFFF,
+is not reflected and has no final inversion. Message bits are taken in
+increasing codeword bit index, and one message bit d updates the register c as
+
+    f = c[15] XOR d;  c = (c << 1) XOR (f ? 0xA2EB : 0)
+
+CRC-A covers codeword bits 0 to 16,383 (user bytes 0 to 2,047) followed by
+bits 32,768 to 32,879 (metadata bytes 0 to 13). CRC-B covers bits 16,384 to
+32,767 (user bytes 2,048 to 4,095) followed by bits 32,880 to 32,991 (metadata
+bytes 14 to 27). Each covers 16,496 bits. In beat terms CRC-A covers beats 0 to
+31 and lanes 0 to 111 of beat 64, and CRC-B covers beats 32 to 63 and lanes 112
+to 223 of beat 64.
+
+The check values in the following table are computed by the bit-serial rule
+above.
+
+========================================== ==========
+Message                                    CRC
+========================================== ==========
+Empty                                      0xFFFF
+Byte 0x31 (bits 1, 0, 0, 0, 1, 1, 0, 0)    see 2.3.1
+16,496 zero bits (the constant K)          see 2.3.1
+========================================== ==========
+
+2.3.1 Linearity and the constant K
+''''''''''''''''''''''''''''''''''
+
+Because the initial value is not zero, the CRC is affine rather than linear.
+For messages a and b of equal length, CRC(a XOR b) = CRC(a) XOR CRC(b) XOR K,
+where K is the CRC of the all-zero message of that length. The XOR of two valid
+codewords therefore fails both CRCs by exactly K, so an error pattern equal to
+a valid codeword is caught even though its syndrome is zero, and so is a read
+of all zeros. A rebuilt codeword that is the XOR of an odd number of valid
+members has both CRC fields off by K, so the rebuild XORs K into both fields
+(section 10). The values of the table above are filled in from the library CRC
+test (``make test-lib_crc``).
+
+2.4 Host and encoder formats
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A host completion with data is 65 beats: beats 0 to 63 carry user bytes 0 to
+4,095 in codeword order, and beat 64 carries the 28 metadata bytes in lanes 0
+to 223 with zero above. A completion without data (erased, uncorrectable,
+deadline) is a single status beat with zero data. The encoder takes the same
+65-beat format and produces the 73-beat codeword, inserting both CRCs and the
+parity.
+
+2.5 Encoding
+~~~~~~~~~~~~
+
+Let lambda[r] be the syndrome contribution of the systematic columns 0 to 128
+to row r. The parity columns follow from the dual-diagonal structure:
+
+* p[129] = XOR of lambda[0] to lambda[15]
+* p[130] = lambda[0] XOR P^1 p[129]
+* p[130 + i] = lambda[i] XOR p[129 + i] XOR (i = 7 ? p[129] : 0), for i = 1 to 14
+
+The generator of ``eu_code_pkg`` checks this solution on random messages.
+
+3 Jobs and the Recovery Ladder
+------------------------------
+
+3.1 Admission
+~~~~~~~~~~~~~
+
+A job is one codeword read and takes one job table entry. A host request is
+accepted when the number of host jobs is below the host limit register and an
+entry is free. On admission the block record is looked up (section 9) and the
+job waits for it. The first read descriptor is then linked onto the die's
+queue. Descriptors of one die leave in queue order, and the descriptor arbiter
+serves dies round-robin among those holding a die credit. A die credit is
+consumed by each descriptor and returned by the channel sequencer after the
+last plane of that descriptor has been delivered.
+
+When a descriptor is issued, its job context (pool, planes expected,
+destination, host tag, rung, retries used) is written to ``eu_ingress`` and
+``eu_out``, so neither the clean path nor a completion consults ``eu_seq``.
+
+3.2 Ladder
+~~~~~~~~~~
+
+A job moves down the ladder only on failure, and only when it has received
+exactly one outcome for its current step, as the following table shows.
+
+========== =========================================== ====================== ===========
+Rung       Read                                        Decoder                On failure
+========== =========================================== ====================== ===========
+Hard       Hard plane at offset 0, or at the stored     Bypass if clean, else  Retry 1
+           best offset with two sensings for a block at eu_bf (then eu_ms on
+           or over the break-even threshold            sensings)
+Retry i    Hard plane at retry table entry i            Bypass if clean, else  Retry i + 1,
+           (i = 1 to R, R up to 8)                      eu_bf                  then Soft
+Soft       Hard plane with sensings at +d and -d around eu_bf, then eu_ms     Rebuild
+           the offset of lowest syndrome weight seen
+Rebuild    Every other stripe member, a job each        eu_xor                 Uncorrectable
+========== =========================================== ====================== ===========
+
+The offset of a read at Retry i is entry i - 1 of the retry table row of the
+request's page type. The offset of lowest syndrome weight is tracked over the
+Hard and Retry reads of the job (the first lowest wins a tie). The Soft and
+Rebuild rungs are not built yet, so a job that fails its last retry completes
+as uncorrectable (section 12).
+
+The outcome of a read is the verdict of ``eu_precheck`` (clean, erased or
+needs decoding) or a failed read from ``eu_ingress``. The outcome of a decode
+is reported by ``eu_out`` (released, guard failure, or decoder failure). A
+release or a clean bypass completes the job. When the successful read was not
+at the record's best offset, the record's best offset is set to the offset of
+that read (entry 0 meaning offset 0). A guard failure, a decoder failure or a
+failed read releases the slot and issues the next rung. An erased verdict
+completes the job as erased.
+
+3.3 Break-even threshold
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+The record's error count is the number of pages found with errors by the last
+complete patrol pass over the block. It is compared with the break-even
+threshold register, which firmware computes in the form of equation 10 of the
+reference paper (the page error rate below which detect-first beats always
+decoding, from the measured CRC and LDPC step costs) scaled to a page count. A
+host or member read of a block whose count is at or over the threshold starts
+at the stored best offset with two sensings. Patrol reads never do. Such reads
+move 219 input beats, so their rate is bounded by the read input at about 1.8
+million codewords a second, which is that mode's own figure.
+
+4 Slots and Credits
+-------------------
+
+A slot holds one hard plane of 73 beats. Slots are bound when a plane
+transfer starts, not when its descriptor is issued. They are split into the
+pools of the following table.
+
+======== ============================ ============================ ==============================
+Pool     Large                        Small                        Used by
+======== ============================ ============================ ==============================
+Normal   48 hard slots (0 to 47)      10 hard slots (0 to 9)       Host, retry and patrol reads
+Soft     8 hard slots (48 to 55) with 2 hard slots (10 to 11) with Every read with sensings
+         8 two-plane soft slots       2 two-plane soft slots
+Rebuild  8 hard slots (56 to 63)      4 hard slots (12 to 15)      Rebuild member hard reads
+======== ============================ ============================ ==============================
+
+``eu_ingress`` grants the channel sequencer one transfer credit of a pool for
+every free slot of that pool, as a one-cycle pulse on ``slot_credit``. After
+reset it grants one credit of each pool a cycle until every slot has been
+granted. The sequencer spends one credit of the descriptor's pool before it
+starts the transfer of a descriptor's planes, and one soft credit covers all
+three planes of a soft read. Descriptors therefore never wait for a slot.
+
+A slot is freed when its contents have been consumed: after the last clean
+beat has been read for the host, after the last beat has been loaded into a
+decoder, or when the job's verdict or failure makes the contents useless
+(patrol, erased, failed read, ended job). Every slot is freed exactly once,
+and the number of credits granted minus those spent equals the number of free
+slots of each pool at all times.
+
+The hard slot store serves one write and two reads every cycle. A slot's beats
+are spread over four single-port banks by beat index mod 4. Reads win a bank
+(the clean port first, then the bulk port), and ingress writes wait in a
+two-beat queue for each bank. A plane becomes readable only when every beat is
+in its bank.
+
+5 Precheck
+----------
+
+``eu_precheck`` folds each hard-plane beat into the syndrome (two columns a
+beat, 16 x 256 bits), both CRCs and the zero count. The zero count is the
+number of zero bits among the 37,120 codeword bits (the upper half of beat 72
+is not counted). The CRC check compares the register of each CRC with the
+field read from beat 64. The verdict of a plane is:
+
+* erased, when the zero count is at most the erased threshold register
+* clean, when not erased, the syndrome is zero and both CRCs match
+* needs decoding, otherwise (including a zero syndrome with a CRC mismatch)
+
+The verdict also carries the syndrome weight (number of ones among the 4,096
+syndrome bits), the zero count and the CRC result. It is given within 8 cycles
+of the last beat, and by cycle 4 for the clean budget of section 11. A plane
+that ``eu_ingress`` marks failed gets no verdict.
+
+6 Bit-Flipping Decoder
+----------------------
+
+This section defines ``eu_bf`` exactly, and the reference model follows it bit
+for bit.
+
+6.1 State
+~~~~~~~~~
+
+A decode starts from the loaded hard plane h (37,120 bits). It keeps the
+decisions d (initially h), the changed bits d XOR h, and the syndrome S = H d.
+
+6.2 Steps
+~~~~~~~~~
+
+The decoder runs steps t = 0, 1, 2 and so on. Step t belongs to iteration
+i = t / 73 and processes beat j = t mod 73, that is columns 2j and 2j + 1 (only
+column 144 for j = 72). The syndrome seen by step t is H d after the flips of
+steps 0 to t - L, where L = 4 (``BF_LAG``). The flips of steps t - L + 1 to
+t - 1 are not seen.
+
+For each bit k of each column c of the step, the unsatisfied count is
+
+    u = sum over circulants (r, c, s) of column c of Sseen[r][(k - s) mod 256]
+
+and the bit flips when u >= T, where T = max(1, thresh[level][class(c)]).
+class(c) is 0 for columns of weight 4, 1 for column 129 (weight 3) and 2 for
+columns 130 to 144 (weight 2). The flips of the step are then applied to d and
+to the changed bits, and the step's syndrome update is S ^= H f.
+
+6.3 Threshold level
+~~~~~~~~~~~~~~~~~~~
+
+Every step of iteration i uses one level, chosen from the weight W'(i):
+W'(0) = W'(1) = the weight of the loaded syndrome, and W'(i) = W(i - 2) for
+i >= 2, where W(i) is the syndrome weight after every step of iteration i. The
+level is the number of weight bounds (registers ``weight_bound[0..2]``) that
+W'(i) reaches or exceeds, so a low weight selects level 0. Sampling two
+iterations back lets the pipeline deliver the level without a bubble.
+
+6.4 Stop rules
+~~~~~~~~~~~~~~
+
+The rules are evaluated before each step t, in this order:
+
+1. Converged: the syndrome seen by step t is zero and steps t - L + 1 to t - 1
+   made no flips. The decode succeeds with ceil(t / 73) iterations. A codeword
+   loaded with a zero syndrome therefore takes zero iterations.
+2. Limit: t = 73 M, where M = min(max_iter, 40). The decode succeeds with M
+   iterations if the syndrome after every step is zero, and fails otherwise.
+3. Stall: t = 73 (i + 1) + 8 (``BF_STALL_DELAY``) for some iteration i >= 0,
+   and W(i) has not fallen below the lowest weight seen before it (the loaded
+   weight and W(0) to W(i - 1)) for ``stall_limit`` iterations in a row. The
+   decode fails with i + 1 iterations. A stall limit of zero turns the rule
+   off.
+
+6.5 Result
+~~~~~~~~~~
+
+The corrected-bit count is the number of ones among the changed bits at the
+end (bits that differ from the loaded plane, parity included). A successful
+decode sends a header (job, success, iterations, corrected bits) and the 65
+systematic beats: beats 0 to 63 carry columns 0 to 127 of d, and beat 64
+carries column 128 in lanes 0 to 255 with zero above. A failed decode sends a
+failure header and no beats.
+
+The decoder configuration is sampled when a decode starts, so a register
+write reaches the decodes that start after it.
+
+6.6 Throughput
+~~~~~~~~~~~~~~
+
+Each eu_bf instance must finish a codeword in at most 457 cycles on average in
+the large build and 400 in the small build at five iterations on average. The
+next codeword loads into the idle buffer while the current one decodes, and
+iterations follow each other with no bubble.
+
+7 Min-Sum Decoder
+-----------------
+
+``eu_ms`` and ``eu_llr`` are not built yet. The algorithm that they will
+implement is fixed here so that the reference model and the accuracy target
+can be written against it.
+
+The channel LLR of a bit is a signed 5-bit value (-15 to 15), positive for a
+zero. Messages are sign and 5-bit magnitude (0 to 31), and posteriors are 8-bit
+two's complement saturated to -127 to 127. Check-node messages R start at zero
+and posteriors P at the channel LLRs. Layers are the base rows 0 to 15 in order,
+and an iteration is one pass over all layers. For every circulant (r, c, s) of
+the layer and check m, the variable message is
+q = sat31(P[c][(m + s) mod 256] - R[r][c][m]). The new check message to each
+edge is the product of the signs of the other edges' q times
+max(min of the other edges' |q| - offset, 0), and the posterior becomes
+P = sat127(q + R_new). The hard decision of a bit is 1 when its posterior is
+negative. Decoding stops after an iteration whose hard decisions satisfy every
+check, or after ``ms_max_iter`` iterations (20 at most).
+
+8 Completion and Ordering
+-------------------------
+
+``eu_out`` owns completion. Every completion (clean bypass, decoded release,
+rebuild, or a status beat requested by ``eu_seq``) passes one gate that holds a
+completed bit for each job. The first claim wins. A later claim for the same
+job is dropped and counted (``dup_claim``), and a decode result whose claim is
+dropped is discarded with its section.
+
+A decoded result is written to a result buffer section while both CRCs are
+recomputed over its systematic beats. The section is released to the host
+only when both CRCs match the fields of beat 64, so no data leaves as good
+unless both CRCs pass. A CRC mismatch after a decoder reported success is a
+miscorrection: the section is dropped, the counter is raised, and the job moves
+to its next rung. Exactly one decode outcome (released, guard failure or
+decoder failure) is reported to ``eu_seq`` for each decode.
+
+A job that has ended (completed, or marked ended by its deadline) may still be
+referenced by a die queue, the decoder FIFO, a decoder, a pending record
+lookup or outstanding planes. Each of these discards an ended job when it
+reaches it and returns its slot or credit. The entry and its gate bit are freed
+only when nothing references the job. Late planes of an ended job are drained
+by ``eu_ingress`` and counted.
+
+The host output carries one completion beat stream per job, tagged by TID.
+Clean completions have priority at every beat and other completions fill the
+remaining cycles, so at most two completions (one clean, one other) are open at
+a time and their beats interleave by TID. Completions carry no order between
+jobs.
+
+9 Block Records
+---------------
+
+A record is 32 bits and holds the best retry index, the LLR table field, the
+page error count and the detected flag. The DRAM table holds one record a
+block at table base + ({die, block} x 4), where block keeps its low
+``block_bits`` bits. A cache entry holds one record. A miss reads the 16-byte
+word that contains the record, and a write-back writes the record's four bytes
+with WSTRB.
+
+The operations are lookup, set best offset, write patrol result (count and
+detected flag together), reset (block erased), and firmware read, write and
+flush. Operations on one block take effect in arrival order. An operation on a
+block that has a miss in flight is merged into that miss as a composed update,
+and every lookup waiting on the miss receives the record with all earlier
+operations applied. A miss to a block whose write-back is not yet acknowledged
+waits for the B response. A DRAM error response leaves the default record
+(all fields zero) and raises the record error status.
+
+10 Patrol and Rebuild
+---------------------
+
+Patrol (``eu_patrol``) and die-parity rebuild (``eu_xor``) are not built yet.
+Patrol will walk a firmware list of fully programmed blocks, reading only on
+dies with empty host queues, at most one hard sensing at offset 0 a die, and
+write each block's page error count and detected flag to its record together.
+A rebuild will XOR the released systematic beats of every other stripe member
+into an accumulator and, for an odd member count, XOR K into both CRC fields
+(section 2.3.1) before the guard checks the result.
+
+11 Deadlines and Errors
+-----------------------
+
+Each job carries an absolute deadline in microsecond ticks of the ``time_us``
+counter (the request field, or ``time_us`` plus the default register when the
+field is zero). A sweep checks one job a cycle. A job whose deadline minus the
+guard register has passed is marked ended and given a deadline completion
+through the gate.
+
+Error cases are handled as the following table shows. Each sets a status bit
+and a counter in ``eu_regs``.
+
+============================================================ ==========================================
+Case                                                         Action
+============================================================ ==========================================
+Plane for a job that expects none, or a plane not expected   Plane drained, protocol error
+Plane with a wrong beat count or the read-error flag         Data dropped, read failed, next rung
+CRC guard failure after a decoder reported success           Section dropped, miscorrection, next rung
+Record fetch or write-back error response                    Default record used, record error
+Failed job with no further rung                              Uncorrectable completion
+Job table full                                               Request port backpressure
+Encoder input of the wrong length                            Codeword flagged bad, encoder error
+APB access to an unmapped address                            PSLVERR
+============================================================ ==========================================
+
+Reset is synchronous and clears every table. The neighbours are reset with the
+block, so no plane from before the reset arrives after it.
+
+12 Budgets and Targets
+----------------------
+
+The clean path from the last input beat (cycle 0) meets the following budget,
+with every decoder busy, 32 jobs in recovery and bursty input.
+
+=================================================== ============
+Step                                                Done by cycle
+=================================================== ============
+Last beat folded into syndrome, CRCs and zero count 2
+Verdict                                             4
+Gate claim and first clean-port bank access         6
+First output beat valid                             11 (target 12)
+Last output beat (65 beats, host ready)             76 (target 80)
+=================================================== ============
+
+The large build must sustain 3.5 million codewords a second (14.3 GB/s of user
+data) and the small build 1 million, when every codeword has errors and the
+bit-flipping model averages at most five iterations, on blocks below the
+break-even threshold.
+
+The features not yet built are listed with the known issues in the
+verification plan.

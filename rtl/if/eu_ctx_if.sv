@@ -1,0 +1,15 @@
+// =============================================================================
+// eu_ctx_if.sv : job context broadcast at descriptor issue
+// =============================================================================
+
+interface eu_ctx_if;
+  import eu_pkg::*;
+
+  logic             valid;
+  logic             ended;
+  logic [JOB_W-1:0] job;
+  eu_ctx_t          ctx;
+
+  modport src(output valid, ended, job, ctx);
+  modport dst(input valid, ended, job, ctx);
+endinterface

@@ -1,0 +1,18 @@
+// =============================================================================
+// eu_note_if.sv : completion and decode notices from eu_out to eu_seq
+// =============================================================================
+
+interface eu_note_if;
+  import eu_pkg::*;
+
+  logic              valid;
+  logic              ready;
+  logic [JOB_W-1:0]  job;
+  note_src_e         src;
+  note_result_e      result;
+  logic [ITER_W-1:0] iterations;
+  logic [CORR_W-1:0] corrected;
+
+  modport src(output valid, job, src, result, iterations, corrected, input ready);
+  modport dst(input valid, job, src, result, iterations, corrected, output ready);
+endinterface

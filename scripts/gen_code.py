@@ -1,0 +1,331 @@
+#!/usr/bin/env python3
+# =============================================================================
+# gen_code.py : base matrix and schedule tables for eu_code_pkg
+# =============================================================================
+"""Generate rtl/pkg/eu_code_pkg.sv, or check the committed copy.
+
+  gen_code.py --out rtl/pkg/eu_code_pkg.sv     write the package
+  gen_code.py --check rtl/pkg/eu_code_pkg.sv   parse the package, check girth,
+                                               encode random messages, and
+                                               compare with a fresh generation
+"""
+import argparse
+import random
+import re
+import sys
+
+import numpy as np
+
+Z = 256
+ROWS = 16
+COLS = 145
+SYS_COLS = 129
+P0_COL = 129
+SYS_WEIGHT = 4
+P0_SHIFT = 1
+P0_MID_ROW = 7
+SEED = 20261219
+BEATS = 73
+EDGE_SLOTS = 8
+
+
+# -----------------------------------------------------------------------------
+# Construction
+# -----------------------------------------------------------------------------
+def parity_part(base):
+    base[0][P0_COL] = P0_SHIFT
+    base[P0_MID_ROW][P0_COL] = 0
+    base[ROWS - 1][P0_COL] = P0_SHIFT
+    for j in range(ROWS - 1):
+        base[j][P0_COL + 1 + j] = 0
+        base[j + 1][P0_COL + 1 + j] = 0
+
+
+def has_four_cycle_with(base, col):
+    rows = [r for r in range(ROWS) if base[r][col] >= 0]
+    for other in range(COLS):
+        if other == col:
+            continue
+        shared = [r for r in rows if base[r][other] >= 0]
+        for i in range(len(shared)):
+            for j in range(i + 1, len(shared)):
+                a, b = shared[i], shared[j]
+                d = (base[a][col] - base[b][col] - base[a][other] + base[b][other]) % Z
+                if d == 0:
+                    return True
+    return False
+
+
+def build():
+    rng = random.Random(SEED)
+    base = [[-1] * COLS for _ in range(ROWS)]
+    parity_part(base)
+
+    # Row loads of the systematic part: the rows that carry three parity
+    # circulants take one fewer systematic edge.
+    total = SYS_COLS * SYS_WEIGHT
+    load = [total // ROWS] * ROWS
+    extra = total - sum(load)
+    spare_rows = [r for r in range(ROWS) if r != P0_MID_ROW]
+    for r in spare_rows[:extra]:
+        load[r] += 1
+
+    for col in range(SYS_COLS):
+        for _attempt in range(2000):
+            remaining = SYS_COLS - col
+            weights = [load[r] / remaining + rng.random() * 1e-3 for r in range(ROWS)]
+            order = sorted(range(ROWS), key=lambda r: -weights[r])
+            rows = order[:SYS_WEIGHT]
+            for r in rows:
+                base[r][col] = rng.randrange(Z)
+            if not has_four_cycle_with(base, col):
+                break
+            for r in rows:
+                base[r][col] = -1
+        else:
+            raise SystemExit("no four-cycle-free placement for column %d" % col)
+        for r in rows:
+            load[r] -= 1
+    return base
+
+
+# -----------------------------------------------------------------------------
+# Checks
+# -----------------------------------------------------------------------------
+def check_girth(base):
+    for c1 in range(COLS):
+        for c2 in range(c1 + 1, COLS):
+            shared = [r for r in range(ROWS) if base[r][c1] >= 0 and base[r][c2] >= 0]
+            for i in range(len(shared)):
+                for j in range(i + 1, len(shared)):
+                    a, b = shared[i], shared[j]
+                    d = (base[a][c1] - base[b][c1] - base[a][c2] + base[b][c2]) % Z
+                    if d == 0:
+                        return "four-cycle at rows %d,%d columns %d,%d" % (a, b, c1, c2)
+    return None
+
+
+def check_structure(base):
+    for c in range(SYS_COLS):
+        w = sum(1 for r in range(ROWS) if base[r][c] >= 0)
+        if w != SYS_WEIGHT:
+            return "column %d has weight %d" % (c, w)
+    expect = [[-1] * COLS for _ in range(ROWS)]
+    parity_part(expect)
+    for r in range(ROWS):
+        for c in range(P0_COL, COLS):
+            if base[r][c] != expect[r][c]:
+                return "parity part differs at row %d column %d" % (r, c)
+    weights = [sum(1 for c in range(COLS) if base[r][c] >= 0) for r in range(ROWS)]
+    if max(weights) - min(weights) > 1:
+        return "row weights unbalanced: %s" % weights
+    return None
+
+
+def rot(v, s):
+    # out[j] = v[(j + s) mod Z], the product of P^s with v
+    return np.roll(v, -s)
+
+
+def syndrome(base, cols):
+    syn = np.zeros((ROWS, Z), dtype=np.uint8)
+    for r in range(ROWS):
+        for c in range(COLS):
+            if base[r][c] >= 0:
+                syn[r] ^= rot(cols[c], base[r][c])
+    return syn
+
+
+def encode(base, sys_cols):
+    lam = np.zeros((ROWS, Z), dtype=np.uint8)
+    for r in range(ROWS):
+        for c in range(SYS_COLS):
+            if base[r][c] >= 0:
+                lam[r] ^= rot(sys_cols[c], base[r][c])
+    p0 = np.bitwise_xor.reduce(lam, axis=0)
+    par = [p0]
+    prev = lam[0] ^ rot(p0, P0_SHIFT)
+    par.append(prev)
+    for i in range(1, ROWS - 1):
+        nxt = lam[i] ^ prev
+        if i == P0_MID_ROW:
+            nxt ^= p0
+        par.append(nxt)
+        prev = nxt
+    return list(sys_cols) + par
+
+
+def check_solvable(base):
+    rng = np.random.default_rng(SEED)
+    for _ in range(4):
+        sys_cols = [rng.integers(0, 2, Z, dtype=np.uint8) for _ in range(SYS_COLS)]
+        cw = encode(base, sys_cols)
+        if syndrome(base, cw).any():
+            return "encoded codeword has a non-zero syndrome"
+    return None
+
+
+# -----------------------------------------------------------------------------
+# Derived tables
+# -----------------------------------------------------------------------------
+def degree_class(w):
+    return {4: 0, 3: 1, 2: 2}[w]
+
+
+def tables(base):
+    col_edges = []
+    for c in range(COLS):
+        col_edges.append([(r, base[r][c]) for r in range(ROWS) if base[r][c] >= 0])
+    beat = []
+    for b in range(BEATS):
+        slots = []
+        for half in range(2):
+            c = 2 * b + half
+            edges = col_edges[c] if c < COLS else []
+            for e in range(4):
+                if e < len(edges):
+                    slots.append((1, edges[e][0], edges[e][1]))
+                else:
+                    slots.append((0, 0, 0))
+        beat.append(slots)
+
+    # Layered schedule: each layer is one base row, and within a layer the
+    # columns that the next layer also uses are placed first so that their
+    # posteriors are written back early.
+    sched = []
+    for r in range(ROWS):
+        cols = [c for c in range(COLS) if base[r][c] >= 0]
+        nxt = (r + 1) % ROWS
+        cols.sort(key=lambda c: (0 if base[nxt][c] >= 0 else 1, c))
+        for i, c in enumerate(cols):
+            sched.append((r, c, base[r][c], 1 if i == 0 else 0, 1 if i == len(cols) - 1 else 0))
+    return col_edges, beat, sched
+
+
+# -----------------------------------------------------------------------------
+# Package text
+# -----------------------------------------------------------------------------
+def sv_array(rows, width):
+    return "'{" + ", ".join(width % v for v in rows) + "}"
+
+
+def emit(base):
+    col_edges, beat, sched = tables(base)
+    out = []
+    w = out.append
+    w("// =============================================================================")
+    w("// eu_code_pkg.sv : QC-LDPC base matrix and schedule tables (generated)")
+    w("// =============================================================================")
+    w("// Generated by scripts/gen_code.py --out rtl/pkg/eu_code_pkg.sv. Do not edit.")
+    w("")
+    w("package eu_code_pkg;")
+    w("")
+    w("  localparam int CODE_ROWS    = %d;" % ROWS)
+    w("  localparam int CODE_COLS    = %d;" % COLS)
+    w("  localparam int P0_SHIFT     = %d;" % P0_SHIFT)
+    w("  localparam int P0_MID_ROW   = %d;" % P0_MID_ROW)
+    w("  localparam int BEAT_SLOTS   = %d;" % EDGE_SLOTS)
+    w("  localparam int SCHED_LEN    = %d;" % len(sched))
+    w("  localparam int MAX_ROW_DEG  = %d;" % max(sum(1 for c in range(COLS) if base[r][c] >= 0) for r in range(ROWS)))
+    w("")
+    w("  // ---------------------------------------------------------------------------")
+    w("  // Base matrix (BASE_NZ marks a circulant, BASE_SHIFT is its shift)")
+    w("  // ---------------------------------------------------------------------------")
+    w("  localparam logic BASE_NZ [CODE_ROWS][CODE_COLS] = '{")
+    for r in range(ROWS):
+        sep = "," if r < ROWS - 1 else ""
+        w("    " + sv_array([1 if base[r][c] >= 0 else 0 for c in range(COLS)], "1'b%d") + sep)
+    w("  };")
+    w("")
+    w("  localparam logic [7:0] BASE_SHIFT [CODE_ROWS][CODE_COLS] = '{")
+    for r in range(ROWS):
+        sep = "," if r < ROWS - 1 else ""
+        w("    " + sv_array([max(base[r][c], 0) for c in range(COLS)], "8'd%d") + sep)
+    w("  };")
+    w("")
+    w("  // Degree class of a column: 0 for weight 4, 1 for weight 3, 2 for weight 2")
+    w("  localparam logic [1:0] COL_CLASS [CODE_COLS] = " +
+      sv_array([degree_class(len(col_edges[c])) for c in range(COLS)], "2'd%d") + ";")
+    w("")
+    w("  localparam logic [2:0] COL_DEGREE [CODE_COLS] = " +
+      sv_array([len(col_edges[c]) for c in range(COLS)], "3'd%d") + ";")
+    w("")
+    w("  // ---------------------------------------------------------------------------")
+    w("  // Edges of each beat: slots 0 to 3 belong to column 2b, 4 to 7 to column 2b+1")
+    w("  // ---------------------------------------------------------------------------")
+    for name, idx, fmt in (("BEAT_EDGE_VALID", 0, "1'b%d"), ("BEAT_EDGE_ROW", 1, "4'd%d"),
+                           ("BEAT_EDGE_SHIFT", 2, "8'd%d")):
+        typ = {"BEAT_EDGE_VALID": "logic      ", "BEAT_EDGE_ROW": "logic [3:0]",
+               "BEAT_EDGE_SHIFT": "logic [7:0]"}[name]
+        w("  localparam %s %s [%d][BEAT_SLOTS] = '{" % (typ, name, BEATS))
+        for b in range(BEATS):
+            sep = "," if b < BEATS - 1 else ""
+            w("    " + sv_array([s[idx] for s in beat[b]], fmt) + sep)
+        w("  };")
+        w("")
+    w("  // ---------------------------------------------------------------------------")
+    w("  // Layered schedule: one entry a circulant, layers in row order")
+    w("  // ---------------------------------------------------------------------------")
+    for name, idx, typ, fmt in (("SCHED_ROW", 0, "logic [3:0]", "4'd%d"),
+                                ("SCHED_COL", 1, "logic [7:0]", "8'd%d"),
+                                ("SCHED_SHIFT", 2, "logic [7:0]", "8'd%d"),
+                                ("SCHED_FIRST", 3, "logic      ", "1'b%d"),
+                                ("SCHED_LAST", 4, "logic      ", "1'b%d")):
+        w("  localparam %s %s [SCHED_LEN] = '{" % (typ, name))
+        vals = [s[idx] for s in sched]
+        lines = [vals[i:i + 16] for i in range(0, len(vals), 16)]
+        for i, chunk in enumerate(lines):
+            sep = "," if i < len(lines) - 1 else ""
+            w("    " + ", ".join(fmt % v for v in chunk) + sep)
+        w("  };")
+        w("")
+    w("endpackage")
+    return "\n".join(out) + "\n"
+
+
+def parse(text):
+    m = re.search(r"BASE_NZ \[CODE_ROWS\]\[CODE_COLS\] = '\{(.*?)\n  \};", text, re.S)
+    s = re.search(r"BASE_SHIFT \[CODE_ROWS\]\[CODE_COLS\] = '\{(.*?)\n  \};", text, re.S)
+    if not m or not s:
+        raise SystemExit("package has no BASE_NZ or BASE_SHIFT table")
+    nz = [[int(v) for v in re.findall(r"1'b(\d)", line)] for line in m.group(1).strip().splitlines()]
+    sh = [[int(v) for v in re.findall(r"8'd(\d+)", line)] for line in s.group(1).strip().splitlines()]
+    if len(nz) != ROWS or len(sh) != ROWS or any(len(r) != COLS for r in nz + sh):
+        raise SystemExit("base matrix tables have the wrong shape")
+    return [[sh[r][c] if nz[r][c] else -1 for c in range(COLS)] for r in range(ROWS)]
+
+
+def main():
+    ap = argparse.ArgumentParser()
+    ap.add_argument("--out")
+    ap.add_argument("--check")
+    args = ap.parse_args()
+    if args.out:
+        base = build()
+        for check in (check_structure, check_girth, check_solvable):
+            err = check(base)
+            if err:
+                raise SystemExit("generated matrix fails: " + err)
+        with open(args.out, "w") as f:
+            f.write(emit(base))
+        return 0
+    if args.check:
+        text = open(args.check).read()
+        base = parse(text)
+        failures = 0
+        for name, check in (("structure", check_structure), ("girth", check_girth),
+                            ("solvability", check_solvable)):
+            err = check(base)
+            print("%-12s %s" % (name, "PASS" if err is None else "FAIL " + err))
+            failures += err is not None
+        same = emit(build()) == text
+        print("%-12s %s" % ("regenerate", "PASS" if same else "FAIL package differs from generator"))
+        failures += not same
+        print("%d passed, %d failed" % (4 - failures, failures))
+        return 1 if failures else 0
+    ap.print_help()
+    return 2
+
+
+if __name__ == "__main__":
+    sys.exit(main())
