@@ -44,7 +44,32 @@ lint-%:
 -include dv/top.mk
 -include model/model.mk
 
-test: code-check $(addprefix test-,$(UNIT_TESTS)) $(addprefix test-,$(TOP_TESTS))
+# Every test runs, its log and exit status go to $(BUILD)/results, and the
+# summary fails on any test that is not listed in KNOWN_FAIL.
+KNOWN_FAIL ?=
+ALL_TESTS   = $(UNIT_TESTS) $(TOP_TESTS)
+RESULTS     = $(BUILD)/results
+
+test: code-check
+	rm -rf $(RESULTS) && mkdir -p $(RESULTS)
+	$(MAKE) --no-print-directory -k -j$(JOBS) $(addprefix result-,$(ALL_TESTS))
+	@pass=0; fail=0; known=0; \
+	for t in $(ALL_TESTS); do \
+	  if [ "$$(cat $(RESULTS)/$$t.status 2>/dev/null)" = "0" ]; then \
+	    pass=$$((pass + 1)); echo "PASS  $$t"; \
+	  elif echo " $(KNOWN_FAIL) " | grep -q " $$t "; then \
+	    known=$$((known + 1)); echo "KNOWN $$t (listed known issue, see $(RESULTS)/$$t.log)"; \
+	  else \
+	    fail=$$((fail + 1)); echo "FAIL  $$t (see $(RESULTS)/$$t.log)"; tail -n 20 $(RESULTS)/$$t.log; \
+	  fi; \
+	done; \
+	echo "$$known listed known issues failed"; \
+	echo "$$pass passed, $$fail failed"; \
+	[ $$fail -eq 0 ] && [ $$((pass + known)) -gt 0 ]
+
+result-%:
+	@mkdir -p $(RESULTS)
+	@$(MAKE) --no-print-directory test-$* > $(RESULTS)/$*.log 2>&1; echo $$? > $(RESULTS)/$*.status
 
 # -----------------------------------------------------------------------------
 # Elaboration

@@ -113,8 +113,8 @@ above.
 Message                                    CRC
 ========================================== ==========
 Empty                                      0xFFFF
-Byte 0x31 (bits 1, 0, 0, 0, 1, 1, 0, 0)    see 2.3.1
-16,496 zero bits (the constant K)          see 2.3.1
+Byte 0x31 (bits 1, 0, 0, 0, 1, 1, 0, 0)    0xC99B
+16,496 zero bits (the constant K)          0x4178
 ========================================== ==========
 
 2.3.1 Linearity and the constant K
@@ -127,8 +127,7 @@ codewords therefore fails both CRCs by exactly K, so an error pattern equal to
 a valid codeword is caught even though its syndrome is zero, and so is a read
 of all zeros. A rebuilt codeword that is the XOR of an odd number of valid
 members has both CRC fields off by K, so the rebuild XORs K into both fields
-(section 10). The values of the table above are filled in from the library CRC
-test (``make test-lib_crc``).
+(section 10).
 
 2.4 Host and encoder formats
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~

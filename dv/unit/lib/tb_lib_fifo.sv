@@ -1,0 +1,256 @@
+// =============================================================================
+// tb_lib_fifo.sv : eu_fifo and eu_skid against a queue model
+// =============================================================================
+
+// -----------------------------------------------------------------------------
+// One handshake buffer under random traffic
+// -----------------------------------------------------------------------------
+module tb_lib_fifo_case #(
+    parameter int          DEPTH  = 4,
+    parameter bit          SKID   = 1'b0,
+    parameter int unsigned SEED   = 1,
+    parameter int          CYCLES = 4000
+) (
+    input  logic clk,
+    input  logic rst_n,
+    output logic finished,
+    output int   passed,
+    output int   failed
+);
+
+  localparam int WIDTH = 16;
+  localparam int CAPACITY = SKID ? 2 : DEPTH;
+  localparam int CNT_W = $clog2(DEPTH + 1);
+
+  logic                    in_valid;
+  logic                    in_ready;
+  logic        [WIDTH-1:0] in_data;
+  logic                    out_valid;
+  logic                    out_ready;
+  logic        [WIDTH-1:0] out_data;
+  logic        [CNT_W-1:0] count;
+
+  logic        [WIDTH-1:0] model     [$];
+  int unsigned             rng;
+  int                      in_pct;
+  int                      out_pct;
+  int                      pops;
+
+  if (SKID) begin : g_skid
+    eu_skid #(
+        .WIDTH(WIDTH)
+    ) u_dut (
+        .clk      (clk),
+        .rst_n    (rst_n),
+        .in_valid (in_valid),
+        .in_ready (in_ready),
+        .in_data  (in_data),
+        .out_valid(out_valid),
+        .out_ready(out_ready),
+        .out_data (out_data)
+    );
+    assign count = '0;
+  end else begin : g_fifo
+    eu_fifo #(
+        .WIDTH(WIDTH),
+        .DEPTH(DEPTH)
+    ) u_dut (
+        .clk      (clk),
+        .rst_n    (rst_n),
+        .in_valid (in_valid),
+        .in_ready (in_ready),
+        .in_data  (in_data),
+        .out_valid(out_valid),
+        .out_ready(out_ready),
+        .out_data (out_data),
+        .count    (count)
+    );
+  end
+
+  function automatic int unsigned next_rand();
+    rng = rng * 32'd1664525 + 32'd1013904223;
+    return rng >> 8;
+  endfunction
+
+  task automatic check(input bit ok, input string what);
+    if (ok) begin
+      passed++;
+    end else begin
+      failed++;
+      $display("FAIL depth %0d skid %0d t=%0t: %s", DEPTH, SKID, $time, what);
+    end
+  endtask
+
+  initial begin
+    rng       = SEED;
+    passed    = 0;
+    failed    = 0;
+    finished  = 1'b0;
+    in_valid  = 1'b0;
+    in_data   = '0;
+    out_ready = 1'b0;
+    pops      = 0;
+    @(posedge rst_n);
+
+    for (int cycle = 0; cycle < CYCLES; cycle++) begin
+      @(negedge clk);
+
+      // Traffic mix: random phases, then both sides always on
+      if (cycle < CYCLES / 2) begin
+        in_pct  = (cycle / 250) % 2 != 0 ? 80 : 30;
+        out_pct = (cycle / 170) % 2 != 0 ? 25 : 90;
+      end else begin
+        in_pct  = 100;
+        out_pct = 100;
+      end
+
+      // Source holds valid and data until accepted
+      if (!in_valid || in_ready) begin
+        in_valid = (next_rand() % 100) < in_pct;
+        in_data  = WIDTH'(next_rand());
+      end
+      out_ready = (next_rand() % 100) < out_pct;
+      #1;
+
+      check(out_valid == (model.size() > 0), "out_valid against model occupancy");
+      if (SKID) begin
+        check(in_ready == (model.size() < CAPACITY), "in_ready against skid occupancy");
+      end else begin
+        check(int'(count) == model.size(), "count against model");
+        check(in_ready == (model.size() < CAPACITY || out_ready), "in_ready rule");
+      end
+      if (out_valid && model.size() > 0) begin
+        check(out_data == model[0], $sformatf("out_data %h expected %h", out_data, model[0]));
+      end
+
+      // Transfers at the coming edge
+      if (out_valid && out_ready && model.size() > 0) begin
+        void'(model.pop_front());
+        if (cycle >= CYCLES / 2 + 2 * CAPACITY) begin
+          pops++;
+        end
+      end
+      if (in_valid && in_ready) begin
+        model.push_back(in_data);
+      end
+    end
+
+    // Steady traffic must move one word a cycle
+    check(pops == CYCLES - CYCLES / 2 - 2 * CAPACITY, $sformatf("throughput %0d pops", pops));
+    finished = 1'b1;
+  end
+
+endmodule
+
+// -----------------------------------------------------------------------------
+// Top
+// -----------------------------------------------------------------------------
+module tb_lib_fifo;
+
+  localparam int CASES = 6;
+  localparam int WATCHDOG_PS = 200_000;
+
+  logic             clk;
+  logic             rst_n;
+  logic [CASES-1:0] finished;
+  int               passed       [CASES];
+  int               failed       [CASES];
+  int               total_passed;
+  int               total_failed;
+
+  tb_lib_fifo_case #(
+      .DEPTH(1),
+      .SEED (11)
+  ) u_fifo_1 (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .finished(finished[0]),
+      .passed  (passed[0]),
+      .failed  (failed[0])
+  );
+  tb_lib_fifo_case #(
+      .DEPTH(2),
+      .SEED (22)
+  ) u_fifo_2 (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .finished(finished[1]),
+      .passed  (passed[1]),
+      .failed  (failed[1])
+  );
+  tb_lib_fifo_case #(
+      .DEPTH(3),
+      .SEED (33)
+  ) u_fifo_3 (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .finished(finished[2]),
+      .passed  (passed[2]),
+      .failed  (failed[2])
+  );
+  tb_lib_fifo_case #(
+      .DEPTH(8),
+      .SEED (44)
+  ) u_fifo_8 (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .finished(finished[3]),
+      .passed  (passed[3]),
+      .failed  (failed[3])
+  );
+  tb_lib_fifo_case #(
+      .DEPTH(13),
+      .SEED (55)
+  ) u_fifo_13 (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .finished(finished[4]),
+      .passed  (passed[4]),
+      .failed  (failed[4])
+  );
+  tb_lib_fifo_case #(
+      .DEPTH(2),
+      .SKID (1'b1),
+      .SEED (66)
+  ) u_skid (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .finished(finished[5]),
+      .passed  (passed[5]),
+      .failed  (failed[5])
+  );
+
+  initial begin
+    clk = 1'b0;
+    forever #5 clk = ~clk;
+  end
+
+  initial begin
+    rst_n = 1'b0;
+    repeat (4) @(posedge clk);
+    rst_n <= 1'b1;
+  end
+
+  initial begin
+    fork
+      wait (&finished);
+      #(WATCHDOG_PS);
+    join_any
+    total_passed = 0;
+    total_failed = 0;
+    for (int i = 0; i < CASES; i++) begin
+      total_passed += passed[i];
+      total_failed += failed[i];
+    end
+    if (!(&finished)) begin
+      $display("watchdog expired");
+      total_failed++;
+    end
+    $display("%0d passed, %0d failed", total_passed, total_failed);
+    if (total_failed != 0) begin
+      $fatal(1, "tb_lib_fifo failed");
+    end
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,139 @@
+// =============================================================================
+// eu_ram_1rw_macro.sv : one-port RAM tiled from fakeram7 macros
+// =============================================================================
+
+module eu_ram_1rw_macro #(
+    parameter int DEPTH = 256,
+    parameter int WIDTH = 64
+) (
+    input  logic                     clk,
+    input  logic                     en,
+    input  logic                     we,
+    input  logic [$clog2(DEPTH)-1:0] addr,
+    input  logic [        WIDTH-1:0] wdata,
+    output logic [        WIDTH-1:0] rdata
+);
+
+  // ---------------------------------------------------------------------------
+  // Macro sizes (area from the fakeram7 liberty files, in 0.001 um2)
+  // ---------------------------------------------------------------------------
+  localparam int KINDS = 9;
+  localparam int KIND_DEPTH[KINDS] = '{64, 64, 64, 64, 128, 256, 256, 256, 2048};
+  localparam int KIND_WIDTH[KINDS] = '{21, 25, 28, 256, 64, 32, 34, 256, 39};
+  localparam longint KIND_AREA[KINDS] = '{
+      56435,
+      67185,
+      75247,
+      1517411,
+      343985,
+      343985,
+      365484,
+      2751883,
+      3353857
+  };
+
+  function automatic int tiles(int size, int tile);
+    return (size + tile - 1) / tile;
+  endfunction
+
+  // Least macro area, where kinds within 1 % of each other count as equal
+  // and the one with fewer macros wins
+  function automatic int pick_kind();
+    int     best;
+    int     count;
+    int     best_count;
+    longint cost;
+    longint best_cost;
+    best       = 0;
+    best_count = 0;
+    best_cost  = 0;
+    for (int k = 0; k < KINDS; k++) begin
+      count = tiles(DEPTH, KIND_DEPTH[k]) * tiles(WIDTH, KIND_WIDTH[k]);
+      cost  = longint'(count) * KIND_AREA[k];
+      if (k == 0 || cost * 100 < best_cost * 99 ||
+          (cost * 100 <= best_cost * 101 && count < best_count)) begin
+        best       = k;
+        best_count = count;
+        best_cost  = cost;
+      end
+    end
+    return best;
+  endfunction
+
+  localparam int KIND = pick_kind();
+  localparam int TILE_DEPTH = KIND_DEPTH[KIND];
+  localparam int TILE_WIDTH = KIND_WIDTH[KIND];
+  localparam int ROWS = tiles(DEPTH, TILE_DEPTH);
+  localparam int COLS = tiles(WIDTH, TILE_WIDTH);
+  localparam int ADDR_W = $clog2(DEPTH);
+  localparam int TILE_ADDR_W = $clog2(TILE_DEPTH);
+  localparam int BANK_W = (ROWS > 1) ? $clog2(ROWS) : 1;
+  localparam int PAD_W = COLS * TILE_WIDTH;
+
+  logic [TILE_ADDR_W-1:0]            tile_addr;
+  logic [     BANK_W-1:0]            bank;
+  logic [     BANK_W-1:0]            bank_q;
+  logic                              read_q;
+  logic [      PAD_W-1:0]            wdata_pad;
+  logic [       ROWS-1:0][PAD_W-1:0] row_rdata;
+  logic [      WIDTH-1:0]            hold_q;
+
+  // ---------------------------------------------------------------------------
+  // Address split
+  // ---------------------------------------------------------------------------
+  if (ROWS > 1) begin : g_banked
+    assign tile_addr = addr[TILE_ADDR_W-1:0];
+    assign bank      = BANK_W'(addr[ADDR_W-1:TILE_ADDR_W]);
+  end else begin : g_single
+    assign tile_addr = TILE_ADDR_W'(addr);
+    assign bank      = '0;
+  end
+
+  assign wdata_pad = PAD_W'(wdata);
+
+  // ---------------------------------------------------------------------------
+  // Macro array
+  // ---------------------------------------------------------------------------
+  for (genvar r = 0; r < ROWS; r++) begin : g_row
+    logic row_ce;
+
+    assign row_ce = en && (bank == BANK_W'(r));
+
+    for (genvar c = 0; c < COLS; c++) begin : g_col
+      eu_ram_sp_macro #(
+          .TILE_DEPTH(TILE_DEPTH),
+          .TILE_WIDTH(TILE_WIDTH)
+      ) u_tile (
+          .clk  (clk),
+          .ce   (row_ce),
+          .we   (we),
+          .addr (tile_addr),
+          .wdata(wdata_pad[c*TILE_WIDTH+:TILE_WIDTH]),
+          .rdata(row_rdata[r][c*TILE_WIDTH+:TILE_WIDTH])
+      );
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Output select and hold
+  // ---------------------------------------------------------------------------
+  // The macro output is undefined after a cycle without a read, so the last
+  // read word is kept in hold_q. read_q has no reset because rdata carries no
+  // meaning before the first read.
+  always_ff @(posedge clk) begin
+    read_q <= en && !we;
+    if (en && !we) begin
+      bank_q <= bank;
+    end
+    hold_q <= rdata;
+  end
+
+  // verilator lint_off UNUSEDSIGNAL
+  // Padding bits of the last column are never read
+  logic [PAD_W-1:0] selected;
+  // verilator lint_on UNUSEDSIGNAL
+
+  assign selected = row_rdata[bank_q];
+  assign rdata    = read_q ? selected[WIDTH-1:0] : hold_q;
+
+endmodule
