@@ -1,0 +1,344 @@
+// =============================================================================
+// eu_ingress_store.sv : hard and soft slot store with two read ports
+// =============================================================================
+
+module eu_ingress_store
+  import eu_pkg::*;
+#(
+    parameter  int NORMAL_SLOTS  = 48,
+    parameter  int SOFT_SLOTS    = 8,
+    parameter  int REBUILD_SLOTS = 8,
+    localparam int HARD_SLOTS    = NORMAL_SLOTS + SOFT_SLOTS + REBUILD_SLOTS,
+    localparam int HARD_BANKS    = 4,
+    localparam int SOFT_BANKS    = 2,
+    localparam int SOFT_STORES   = 2
+) (
+    input  logic                                                 clk,
+    input  logic                                                 rst_n,
+    // Beat write from the input stage
+    input  logic                                                 wr_valid,
+    input  plane_e                                               wr_plane,
+    input  logic               [     SLOT_W-1:0]                 wr_slot,
+    input  logic               [ BEAT_IDX_W-1:0]                 wr_beat,
+    input  logic               [     BEAT_W-1:0]                 wr_data,
+    output logic               [ HARD_BANKS-1:0]                 hard_space,
+    output logic               [SOFT_STORES-1:0][SOFT_BANKS-1:0] soft_space,
+    // Plane complete, and slots that became free
+    input  logic                                                 done_valid,
+    input  plane_e                                               done_plane,
+    input  logic               [     SLOT_W-1:0]                 done_slot,
+    input  logic               [ HARD_SLOTS-1:0]                 freed,
+    // Read ports
+           eu_slot_rd_if.store                                   clean_rd,
+           eu_slot_rd_if.store                                   bulk_rd,
+    output logic                                                 clean_rel,
+    output logic               [     SLOT_W-1:0]                 clean_rel_slot,
+    output logic                                                 bulk_rel,
+    output logic               [     SLOT_W-1:0]                 bulk_rel_slot
+);
+
+  localparam int QUEUE = 2;
+  localparam int CNT_W = $clog2(QUEUE + 1);
+  localparam int SOFT_BASE = NORMAL_SLOTS;
+  localparam int HARD_ROWS = (CW_BEATS + HARD_BANKS - 1) / HARD_BANKS;
+  localparam int SOFT_ROWS = (CW_BEATS + SOFT_BANKS - 1) / SOFT_BANKS;
+  localparam int HARD_DEPTH = HARD_SLOTS * HARD_ROWS;
+  localparam int SOFT_DEPTH = SOFT_SLOTS * SOFT_ROWS;
+  localparam int HARD_ADDR_W = $clog2(HARD_DEPTH);
+  localparam int SOFT_ADDR_W = $clog2(SOFT_DEPTH);
+  localparam int SOFT_IDX_W = (SOFT_SLOTS > 1) ? $clog2(SOFT_SLOTS) : 1;
+  localparam int HARD_BANK_W = $clog2(HARD_BANKS);
+  localparam int HARD_ROW_W = BEAT_IDX_W - HARD_BANK_W;
+  localparam int SOFT_ROW_W = BEAT_IDX_W - 1;
+  localparam logic [CNT_W-1:0] QUEUE_FULL = CNT_W'(QUEUE);
+  localparam logic [HARD_ADDR_W-1:0] HARD_STRIDE = HARD_ADDR_W'(HARD_ROWS);
+  localparam logic [SOFT_ADDR_W-1:0] SOFT_STRIDE = SOFT_ADDR_W'(SOFT_ROWS);
+  localparam logic [SLOT_W-1:0] SOFT_FIRST = SLOT_W'(SOFT_BASE);
+
+  // ---------------------------------------------------------------------------
+  // Address and slot helpers
+  // ---------------------------------------------------------------------------
+  function automatic logic [HARD_ADDR_W-1:0] hard_addr(logic [SLOT_W-1:0] slot,
+                                                       logic [HARD_ROW_W-1:0] row);
+    return HARD_ADDR_W'(slot) * HARD_STRIDE + HARD_ADDR_W'(row);
+  endfunction
+
+  function automatic logic [SOFT_ADDR_W-1:0] soft_addr(logic [SOFT_IDX_W-1:0] index,
+                                                       logic [SOFT_ROW_W-1:0] row);
+    return SOFT_ADDR_W'(index) * SOFT_STRIDE + SOFT_ADDR_W'(row);
+  endfunction
+
+  function automatic logic pick_hard(logic [HARD_SLOTS-1:0] vec, logic [SLOT_W-1:0] slot);
+    logic hit;
+    hit = 1'b0;
+    for (int s = 0; s < HARD_SLOTS; s++) begin
+      if (int'(slot) == s) begin
+        hit = vec[s];
+      end
+    end
+    return hit;
+  endfunction
+
+  function automatic logic soft_slot(logic [SLOT_W-1:0] slot);
+    return (int'(slot) >= SOFT_BASE) && (int'(slot) < SOFT_BASE + SOFT_SLOTS);
+  endfunction
+
+  function automatic logic [SOFT_IDX_W-1:0] soft_index(logic [SLOT_W-1:0] slot);
+    return SOFT_IDX_W'(slot - SOFT_FIRST);
+  endfunction
+
+  function automatic int store_of(plane_e plane);
+    return (plane == PLANE_SOFT_LO) ? 1 : 0;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Read grants, the clean port first
+  // ---------------------------------------------------------------------------
+  logic [ HARD_SLOTS-1:0]                 readable;
+  logic [SOFT_STORES-1:0][SOFT_SLOTS-1:0] soft_readable;
+  logic [HARD_BANK_W-1:0]                 clean_bank;
+  logic [HARD_BANK_W-1:0]                 bulk_bank;
+  logic                                   clean_gnt;
+  logic                                   bulk_hard;
+  logic                                   bulk_soft;
+  logic                                   bulk_hard_gnt;
+  logic                                   bulk_soft_gnt;
+  logic [ SOFT_IDX_W-1:0]                 bulk_index;
+  logic                                   bulk_store;
+  logic [HARD_ADDR_W-1:0]                 clean_addr;
+  logic [HARD_ADDR_W-1:0]                 bulk_addr;
+  logic [SOFT_ADDR_W-1:0]                 bulk_soft_addr;
+
+  assign clean_bank = clean_rd.beat[HARD_BANK_W-1:0];
+  assign bulk_bank = bulk_rd.beat[HARD_BANK_W-1:0];
+  assign bulk_index = soft_index(bulk_rd.slot);
+  assign bulk_store = (bulk_rd.plane == PLANE_SOFT_LO);
+  assign bulk_hard = (bulk_rd.plane == PLANE_HARD);
+  assign bulk_soft = (bulk_rd.plane == PLANE_SOFT_HI) || (bulk_rd.plane == PLANE_SOFT_LO);
+
+  assign clean_gnt = clean_rd.req && (clean_rd.plane == PLANE_HARD) && pick_hard(
+      readable, clean_rd.slot
+  );
+  assign bulk_hard_gnt = bulk_rd.req && bulk_hard && pick_hard(
+      readable, bulk_rd.slot
+  ) && !(clean_gnt && (clean_bank == bulk_bank));
+  assign bulk_soft_gnt = bulk_rd.req && bulk_soft && soft_slot(
+      bulk_rd.slot
+  ) && soft_readable[bulk_store][bulk_index];
+
+  assign clean_rd.gnt = clean_gnt;
+  assign bulk_rd.gnt = bulk_hard_gnt || bulk_soft_gnt;
+
+  assign clean_addr = hard_addr(clean_rd.slot, clean_rd.beat[BEAT_IDX_W-1:HARD_BANK_W]);
+  assign bulk_addr = hard_addr(bulk_rd.slot, bulk_rd.beat[BEAT_IDX_W-1:HARD_BANK_W]);
+  assign bulk_soft_addr = soft_addr(bulk_index, bulk_rd.beat[BEAT_IDX_W-1:1]);
+
+  assign clean_rel = clean_gnt && clean_rd.last && clean_rd.rel;
+  assign clean_rel_slot = clean_rd.slot;
+  assign bulk_rel = bulk_rd.gnt && bulk_rd.last && bulk_rd.rel;
+  assign bulk_rel_slot = bulk_rd.slot;
+
+  // ---------------------------------------------------------------------------
+  // Hard banks, beat b in bank b mod 4
+  // ---------------------------------------------------------------------------
+  logic [ HARD_BANKS-1:0][BEAT_W-1:0]             hard_rdata;
+  logic [ HARD_BANKS-1:0][ CNT_W-1:0]             hard_count;
+  logic [ HARD_BANKS-1:0][ QUEUE-1:0]             hard_held;
+  logic [ HARD_BANKS-1:0][ QUEUE-1:0][SLOT_W-1:0] hard_tag;
+  logic                                           hard_write;
+  logic [HARD_ADDR_W-1:0]                         wr_hard_addr;
+
+  assign hard_write   = wr_valid && (wr_plane == PLANE_HARD);
+  assign wr_hard_addr = hard_addr(wr_slot, wr_beat[BEAT_IDX_W-1:HARD_BANK_W]);
+
+  for (genvar b = 0; b < HARD_BANKS; b++) begin : g_hard
+    logic clean_here;
+    logic bulk_here;
+    logic write_here;
+
+    assign clean_here = clean_gnt && (int'(clean_bank) == b);
+    assign bulk_here  = bulk_hard_gnt && (int'(bulk_bank) == b);
+    assign write_here = hard_write && (int'(wr_beat[HARD_BANK_W-1:0]) == b);
+
+    eu_ingress_bank #(
+        .DEPTH(HARD_DEPTH),
+        .WIDTH(BEAT_W),
+        .TAG_W(SLOT_W),
+        .QUEUE(QUEUE)
+    ) u_bank (
+        .clk       (clk),
+        .rst_n     (rst_n),
+        .rd_en     (clean_here || bulk_here),
+        .rd_addr   (clean_here ? clean_addr : bulk_addr),
+        .rd_data   (hard_rdata[b]),
+        .wr_valid  (write_here),
+        .wr_addr   (wr_hard_addr),
+        .wr_data   (wr_data),
+        .wr_tag    (wr_slot),
+        .count     (hard_count[b]),
+        .held_valid(hard_held[b]),
+        .held_tag  (hard_tag[b])
+    );
+
+    assign hard_space[b] = (hard_count[b] + CNT_W'(write_here)) < QUEUE_FULL;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Soft stores, one a sensing plane, beat b in bank b mod 2
+  // ---------------------------------------------------------------------------
+  logic [SOFT_STORES-1:0][SOFT_BANKS-1:0][BEAT_W-1:0]                 soft_rdata;
+  logic [SOFT_STORES-1:0][SOFT_BANKS-1:0][ QUEUE-1:0]                 soft_held;
+  logic [SOFT_STORES-1:0][SOFT_BANKS-1:0][ QUEUE-1:0][SOFT_IDX_W-1:0] soft_tag;
+  logic [ SOFT_IDX_W-1:0]                                             wr_index;
+  logic [SOFT_ADDR_W-1:0]                                             wr_soft_addr;
+
+  assign wr_index     = soft_index(wr_slot);
+  assign wr_soft_addr = soft_addr(wr_index, wr_beat[BEAT_IDX_W-1:1]);
+
+  for (genvar t = 0; t < SOFT_STORES; t++) begin : g_soft_store
+    for (genvar b = 0; b < SOFT_BANKS; b++) begin : g_bank
+      logic             read_here;
+      logic             write_here;
+      logic [CNT_W-1:0] count;
+
+      assign read_here = bulk_soft_gnt && (int'(bulk_store) == t) && (int'(bulk_rd.beat[0]) == b);
+      assign write_here = wr_valid && (wr_plane != PLANE_HARD) && (store_of(
+          wr_plane
+      ) == t) && (int'(wr_beat[0]) == b);
+
+      eu_ingress_bank #(
+          .DEPTH(SOFT_DEPTH),
+          .WIDTH(BEAT_W),
+          .TAG_W(SOFT_IDX_W),
+          .QUEUE(QUEUE)
+      ) u_bank (
+          .clk       (clk),
+          .rst_n     (rst_n),
+          .rd_en     (read_here),
+          .rd_addr   (bulk_soft_addr),
+          .rd_data   (soft_rdata[t][b]),
+          .wr_valid  (write_here),
+          .wr_addr   (wr_soft_addr),
+          .wr_data   (wr_data),
+          .wr_tag    (wr_index),
+          .count     (count),
+          .held_valid(soft_held[t][b]),
+          .held_tag  (soft_tag[t][b])
+      );
+
+      assign soft_space[t][b] = (count + CNT_W'(write_here)) < QUEUE_FULL;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Readable planes: complete and no beat left in a write queue
+  // ---------------------------------------------------------------------------
+  logic [ HARD_SLOTS-1:0]                 hard_queued;
+  logic [ HARD_SLOTS-1:0]                 complete;
+  logic [SOFT_STORES-1:0][SOFT_SLOTS-1:0] soft_queued;
+  logic [SOFT_STORES-1:0][SOFT_SLOTS-1:0] soft_complete;
+  logic [SOFT_STORES-1:0][SOFT_SLOTS-1:0] soft_freed;
+
+  always_comb begin
+    hard_queued = '0;
+    for (int b = 0; b < HARD_BANKS; b++) begin
+      for (int i = 0; i < QUEUE; i++) begin
+        for (int s = 0; s < HARD_SLOTS; s++) begin
+          if (hard_held[b][i] && (int'(hard_tag[b][i]) == s)) begin
+            hard_queued[s] = 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    soft_queued = '0;
+    for (int t = 0; t < SOFT_STORES; t++) begin
+      for (int b = 0; b < SOFT_BANKS; b++) begin
+        for (int i = 0; i < QUEUE; i++) begin
+          for (int k = 0; k < SOFT_SLOTS; k++) begin
+            if (soft_held[t][b][i] && (int'(soft_tag[t][b][i]) == k)) begin
+              soft_queued[t][k] = 1'b1;
+            end
+          end
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    for (int t = 0; t < SOFT_STORES; t++) begin
+      soft_freed[t] = freed[SOFT_BASE+:SOFT_SLOTS];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      complete      <= '0;
+      readable      <= '0;
+      soft_complete <= '0;
+      soft_readable <= '0;
+    end else begin
+      for (int s = 0; s < HARD_SLOTS; s++) begin
+        if (freed[s]) begin
+          complete[s] <= 1'b0;
+        end else if (done_valid && (done_plane == PLANE_HARD) && (int'(done_slot) == s)) begin
+          complete[s] <= 1'b1;
+        end
+      end
+      readable <= complete & ~hard_queued & ~freed;
+      for (int t = 0; t < SOFT_STORES; t++) begin
+        for (int k = 0; k < SOFT_SLOTS; k++) begin
+          if (soft_freed[t][k]) begin
+            soft_complete[t][k] <= 1'b0;
+          end else if (done_valid && (done_plane != PLANE_HARD) && (store_of(
+                  done_plane
+              ) == t) && (int'(done_slot) == SOFT_BASE + k)) begin
+            soft_complete[t][k] <= 1'b1;
+          end
+        end
+      end
+      soft_readable <= soft_complete & ~soft_queued & ~soft_freed;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Read data, SLOT_RD_LAT cycles after the grant
+  // ---------------------------------------------------------------------------
+  logic                   clean_valid_q;
+  logic [HARD_BANK_W-1:0] clean_bank_q;
+  logic                   bulk_valid_q;
+  logic                   bulk_soft_q;
+  logic                   bulk_store_q;
+  logic [HARD_BANK_W-1:0] bulk_bank_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      clean_valid_q   <= 1'b0;
+      bulk_valid_q    <= 1'b0;
+      clean_rd.rvalid <= 1'b0;
+      bulk_rd.rvalid  <= 1'b0;
+    end else begin
+      clean_valid_q   <= clean_gnt;
+      bulk_valid_q    <= bulk_rd.gnt;
+      clean_rd.rvalid <= clean_valid_q;
+      bulk_rd.rvalid  <= bulk_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    clean_bank_q <= clean_bank;
+    bulk_bank_q  <= bulk_bank;
+    bulk_soft_q  <= bulk_soft;
+    bulk_store_q <= bulk_store;
+    if (clean_valid_q) begin
+      clean_rd.rdata <= hard_rdata[clean_bank_q];
+    end
+    if (bulk_valid_q) begin
+      bulk_rd.rdata <= bulk_soft_q ? soft_rdata[bulk_store_q][bulk_bank_q[0]]
+                                   : hard_rdata[bulk_bank_q];
+    end
+  end
+
+endmodule

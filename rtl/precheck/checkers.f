@@ -1,0 +1,1 @@
+rtl/precheck/eu_precheck_chk.sv
