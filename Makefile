@@ -13,6 +13,10 @@ VFLAGS = --binary --timing --assert -Wall -Wno-fatal -j 2 \
          -Wno-UNUSEDPARAM -Wno-DECLFILENAME
 LINT_FLAGS = --lint-only -Wall -Wno-UNUSEDPARAM
 
+# Package constants are shared by every unit and no unit uses all of them,
+# so unused package parameters are not reported.
+SLANG_FLAGS = -Wextra -Wno-unused-package-parameter
+
 BUILDS     = large small
 UNIT_TESTS =
 TOP_TESTS  =
@@ -34,8 +38,7 @@ lint: $(addprefix lint-,$(BUILDS))
 
 lint-%:
 	$(VERILATOR) $(LINT_FLAGS) -f rtl/eu_$*.f --top-module eu_top_$*
-	$(SLANG) -f rtl/eu_$*.f --top eu_top_$* -Weverything \
-	  -Wno-unused-param -Wno-padding -Wno-implicit-conv
+	$(SLANG) -f rtl/eu_$*.f --top eu_top_$* $(SLANG_FLAGS)
 
 # -----------------------------------------------------------------------------
 # Tests

@@ -8,11 +8,11 @@ interface eu_note_if;
   logic              valid;
   logic              ready;
   logic [JOB_W-1:0]  job;
-  note_src_e         src;
+  note_src_e         source;
   note_result_e      result;
   logic [ITER_W-1:0] iterations;
   logic [CORR_W-1:0] corrected;
 
-  modport src(output valid, job, src, result, iterations, corrected, input ready);
-  modport dst(input valid, job, src, result, iterations, corrected, output ready);
+  modport src(output valid, job, source, result, iterations, corrected, input ready);
+  modport dst(input valid, job, source, result, iterations, corrected, output ready);
 endinterface

@@ -142,8 +142,8 @@ module eu_top
   // ---------------------------------------------------------------------------
   // Unit links
   // ---------------------------------------------------------------------------
-  eu_beat_if       beat ();
-  eu_verdict_if    verdict ();
+  eu_beat_if       beat_link ();
+  eu_verdict_if    verdict_link ();
   eu_ctx_if        ctx ();
   eu_arrival_if    arrival ();
   eu_slot_rd_if    clean_rd ();
@@ -223,7 +223,7 @@ module eu_top
     .rd_tlast   (rd_tlast),
     .slot_credit(slot_credit),
     .ctx        (ctx),
-    .beat       (beat),
+    .beat       (beat_link),
     .arrival    (arrival),
     .clean_rd   (clean_rd),
     .bulk_rd    (bulk_rd),
@@ -237,8 +237,8 @@ module eu_top
     .clk    (clk),
     .rst_n  (rst_n),
     .cfg    (pre_cfg),
-    .beat   (beat),
-    .verdict(verdict)
+    .beat   (beat_link),
+    .verdict(verdict_link)
   );
 
   eu_bf_array #(
@@ -258,7 +258,7 @@ module eu_top
   ) u_out (
     .clk        (clk),
     .rst_n      (rst_n),
-    .verdict    (verdict),
+    .verdict    (verdict_link),
     .ctx        (ctx),
     .clean_rd   (clean_rd),
     .rel        (out_rel),
@@ -297,7 +297,7 @@ module eu_top
     .die_credit_valid(die_credit_valid),
     .die_credit_die  (die_credit_die),
     .ctx             (ctx),
-    .verdict         (verdict),
+    .verdict         (verdict_link),
     .arrival         (arrival),
     .rel             (seq_rel),
     .bf_dispatch     (bf_dispatch),
