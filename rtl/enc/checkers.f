@@ -1,0 +1,1 @@
+rtl/enc/eu_enc_chk.sv

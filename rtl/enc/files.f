@@ -1,0 +1,3 @@
+rtl/enc/eu_enc_crc.sv
+rtl/enc/eu_enc_parity.sv
+rtl/enc/eu_enc.sv

@@ -1,0 +1,1 @@
+rtl/out/eu_out_chk.sv

@@ -1,0 +1,346 @@
+// =============================================================================
+// eu_out_chk.sv : eu_out gate, section, stream and notice rules
+// =============================================================================
+
+module eu_out_chk
+  import eu_pkg::*;
+#(
+    parameter int NUM_JOBS     = 256,
+    parameter int NUM_SECTIONS = 4
+) (
+    input logic                                             clk,
+    input logic                                             rst_n,
+    // Context writes and clean verdicts
+    input logic                                             ctx_write,
+    input logic       [               JOB_W-1:0]            ctx_job,
+    input dest_e                                            ctx_dest,
+    input logic                                             verdict_clean,
+    input logic       [               JOB_W-1:0]            verdict_job,
+    // Gate
+    input logic       [                     2:0]            claim_valid,
+    input logic       [                     2:0][JOB_W-1:0] claim_job,
+    input logic       [                     2:0]            claim_won,
+    input logic                                             clr_valid,
+    input logic       [               JOB_W-1:0]            clr_job,
+    // Notices
+    input logic                                             clean_note_valid,
+    input logic                                             clean_note_in_ready,
+    input logic                                             note_push,
+    input logic                                             note_in_ready,
+    input logic                                             dec_note_valid,
+    input logic                                             status_accept,
+    input logic                                             status_claim,
+    // Decoder intake
+    input logic                                             dec_valid,
+    input logic                                             dec_ready,
+    input logic                                             dec_hdr,
+    input logic                                             dec_ok,
+    input logic                                             dec_last,
+    input logic       [              BEAT_W-1:0]            dec_data,
+    input logic                                             dec_in_data,
+    input logic       [          BEAT_IDX_W-1:0]            dec_beat,
+    input logic       [$clog2(NUM_SECTIONS)-1:0]            dec_section,
+    // Section accounting
+    input logic       [        NUM_SECTIONS-1:0]            free_mask,
+    input logic       [                     1:0]            finish_valid,
+    input logic       [                     1:0]            finish_check,
+    input logic                                             fill_active,
+    input logic                                             fill_load,
+    input logic       [$clog2(NUM_SECTIONS)-1:0]            fill_section,
+    input logic                                             release_valid,
+    input logic                                             section_in_ready,
+    input logic                                             status_in_ready,
+    input logic                                             status_push,
+    // Clean reader
+    input logic                                             clean_req,
+    input logic                                             clean_gnt,
+    input logic                                             clean_last,
+    input logic                                             clean_rel,
+    input logic                                             clean_rvalid,
+    input logic                                             clean_expect,
+    input logic                                             clean_buf_ready,
+    input logic                                             clean_queue_push,
+    input logic                                             clean_queue_ready,
+    input logic                                             fill_push,
+    input logic                                             fill_buf_ready,
+    input logic       [                     2:0]            dup_backlog,
+    // Host stream
+    input logic                                             host_tvalid,
+    input logic                                             host_tready,
+    input logic       [              BEAT_W-1:0]            host_tdata,
+    input logic       [               TAG_W-1:0]            host_tid,
+    input eu_status_t                                       host_tuser,
+    input logic                                             host_tlast
+);
+
+  localparam int ADDR_W = $clog2(NUM_JOBS);
+
+  // ---------------------------------------------------------------------------
+  // One winning claim a job between gate clears
+  // ---------------------------------------------------------------------------
+  logic [NUM_JOBS-1:0] won_seen;
+  logic [NUM_JOBS-1:0] won_after_clear;
+  logic                second_win;
+
+  always_comb begin
+    won_after_clear = won_seen;
+    if (clr_valid) begin
+      won_after_clear[clr_job[ADDR_W-1:0]] = 1'b0;
+    end
+    second_win = 1'b0;
+    for (int port = 0; port < 3; port++) begin
+      if (claim_valid[port] && claim_won[port]) begin
+        second_win = second_win || won_after_clear[claim_job[port][ADDR_W-1:0]];
+        won_after_clear[claim_job[port][ADDR_W-1:0]] = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      won_seen <= '0;
+    end else begin
+      won_seen <= won_after_clear;
+    end
+  end
+
+  a_one_win :
+  assert property (@(posedge clk) disable iff (!rst_n) !second_win);
+
+  // ---------------------------------------------------------------------------
+  // Section conservation
+  // ---------------------------------------------------------------------------
+  int held;
+  int queued_sections;
+
+  // Sections waiting between release and their host read
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      queued_sections <= 0;
+    end else begin
+      queued_sections <= queued_sections + int'(release_valid) - int'(fill_load);
+    end
+  end
+
+  always_comb begin
+    held = int'(dec_in_data) + queued_sections + int'(fill_active);
+    for (int stage = 0; stage < 2; stage++) begin
+      held += int'(finish_valid[stage] && finish_check[stage]);
+    end
+    for (int sec = 0; sec < NUM_SECTIONS; sec++) begin
+      held += int'(free_mask[sec]);
+    end
+  end
+
+  a_sections :
+  assert property (@(posedge clk) disable iff (!rst_n) held == NUM_SECTIONS);
+
+  a_section_queue_room :
+  assert property (@(posedge clk) disable iff (!rst_n) release_valid |-> section_in_ready);
+
+  a_status_queue_room :
+  assert property (@(posedge clk) disable iff (!rst_n) status_push |-> status_in_ready);
+
+  // ---------------------------------------------------------------------------
+  // Only sections whose CRCs match leave for the host (bit-serial recheck)
+  // ---------------------------------------------------------------------------
+  logic [       CRC_W-1:0] shadow_a;
+  logic [       CRC_W-1:0] shadow_b;
+  logic [NUM_SECTIONS-1:0] section_good;
+
+  function automatic logic [CRC_W-1:0] crc_bits(logic [CRC_W-1:0] crc, logic [BEAT_W-1:0] bits,
+                                                int first, int count);
+    logic feedback;
+    for (int i = first; i < first + count; i++) begin
+      feedback = crc[CRC_W-1] ^ bits[i];
+      crc      = {crc[CRC_W-2:0], 1'b0} ^ (feedback ? CRC_POLY : '0);
+    end
+    return crc;
+  endfunction
+
+  always_ff @(posedge clk) begin
+    logic [CRC_W-1:0] final_a;
+    logic [CRC_W-1:0] final_b;
+    if (!rst_n) begin
+      shadow_a     <= CRC_INIT;
+      shadow_b     <= CRC_INIT;
+      section_good <= '0;
+    end else if (dec_valid && dec_ready && !dec_hdr) begin
+      if (dec_beat == '0) begin
+        shadow_a <= crc_bits(CRC_INIT, dec_data, 0, BEAT_W);
+        shadow_b <= CRC_INIT;
+      end else if (int'(dec_beat) < CRC_A_BEATS) begin
+        shadow_a <= crc_bits(shadow_a, dec_data, 0, BEAT_W);
+      end else if (int'(dec_beat) < USER_BEATS) begin
+        shadow_b <= crc_bits(shadow_b, dec_data, 0, BEAT_W);
+      end
+      if (dec_last) begin
+        final_a = crc_bits(shadow_a, dec_data, META_A_LSB, META_HALF_W);
+        final_b = crc_bits(shadow_b, dec_data, META_B_LSB, META_HALF_W);
+        section_good[dec_section] <= (int'(dec_beat) == META_BEAT) &&
+            (final_a == dec_data[CRC_A_LSB+:CRC_W]) && (final_b == dec_data[CRC_B_LSB+:CRC_W]);
+      end
+    end
+  end
+
+  a_guarded_release :
+  assert property (@(posedge clk) disable iff (!rst_n) fill_load |-> section_good[fill_section]);
+
+  // ---------------------------------------------------------------------------
+  // Decoder result shape
+  // ---------------------------------------------------------------------------
+  a_dec_header_order :
+  assert property (@(posedge clk) disable iff (!rst_n) dec_valid |-> dec_hdr == !dec_in_data);
+
+  a_dec_last_beat :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      dec_valid && !dec_hdr |-> dec_last == (int'(dec_beat) == META_BEAT));
+
+  a_dec_fail_single :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      dec_valid && dec_hdr |-> dec_last == !dec_ok);
+
+  // ---------------------------------------------------------------------------
+  // One notice a clean host verdict, decoder result and status request
+  // ---------------------------------------------------------------------------
+  dest_e [NUM_JOBS-1:0] dest_seen;
+  logic                 expect_clean_note;
+  int                   dec_open;
+  int                   status_open;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      dest_seen         <= '0;
+      expect_clean_note <= 1'b0;
+      dec_open          <= 0;
+      status_open       <= 0;
+    end else begin
+      if (ctx_write) begin
+        dest_seen[ctx_job[ADDR_W-1:0]] <= ctx_dest;
+      end
+      expect_clean_note <= verdict_clean && ((ctx_write && ctx_job == verdict_job) ?
+          (ctx_dest == DEST_HOST) : (dest_seen[verdict_job[ADDR_W-1:0]] == DEST_HOST));
+      dec_open <= dec_open + int'(dec_valid && dec_ready && dec_hdr) - int'(dec_note_valid);
+      status_open <= status_open + int'(status_accept) - int'(status_claim);
+    end
+  end
+
+  a_clean_note :
+  assert property (@(posedge clk) disable iff (!rst_n) clean_note_valid == expect_clean_note);
+
+  a_dec_note_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) dec_open >= 0 && dec_open <= 2);
+
+  a_status_note_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) status_open >= 0 && status_open <= 1);
+
+  a_clean_note_room :
+  assert property (@(posedge clk) disable iff (!rst_n) clean_note_valid |-> clean_note_in_ready);
+
+  a_note_room :
+  assert property (@(posedge clk) disable iff (!rst_n) note_push |-> note_in_ready);
+
+  a_dup_backlog :
+  assert property (@(posedge clk) disable iff (!rst_n) dup_backlog < 3'd6);
+
+  // ---------------------------------------------------------------------------
+  // Clean reader
+  // ---------------------------------------------------------------------------
+  a_clean_rel_last :
+  assert property (@(posedge clk) disable iff (!rst_n) clean_req && clean_rel |-> clean_last);
+
+  a_clean_rvalid :
+  assert property (@(posedge clk) disable iff (!rst_n) clean_rvalid == clean_expect);
+
+  a_clean_buf_room :
+  assert property (@(posedge clk) disable iff (!rst_n) clean_rvalid |-> clean_buf_ready);
+
+  a_clean_queue_room :
+  assert property (@(posedge clk) disable iff (!rst_n) clean_queue_push |-> clean_queue_ready);
+
+  a_fill_buf_room :
+  assert property (@(posedge clk) disable iff (!rst_n) fill_push |-> fill_buf_ready);
+
+  a_clean_gnt_req :
+  assert property (@(posedge clk) disable iff (!rst_n) clean_gnt |-> clean_req);
+
+  // ---------------------------------------------------------------------------
+  // Host stream
+  // ---------------------------------------------------------------------------
+  a_host_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      host_tvalid && !host_tready |=> host_tvalid && $stable(
+      {host_tdata, host_tid, host_tuser, host_tlast}
+  ));
+
+  a_host_user_last :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      host_tvalid && !host_tlast |-> host_tuser == '0);
+
+  a_host_meta_upper_zero :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      host_tvalid && host_tlast |-> host_tdata[BEAT_W-1:META_W] == '0);
+
+endmodule
+
+bind eu_out eu_out_chk #(
+    .NUM_JOBS    (NUM_JOBS),
+    .NUM_SECTIONS(NUM_SECTIONS)
+) u_eu_out_chk (
+    .clk                (clk),
+    .rst_n              (rst_n),
+    .ctx_write          (ctx.valid && !ctx.ended),
+    .ctx_job            (ctx.job),
+    .ctx_dest           (ctx.ctx.dest),
+    .verdict_clean      (verdict_clean),
+    .verdict_job        (verdict.job),
+    .claim_valid        (claim_valid),
+    .claim_job          (claim_job),
+    .claim_won          (claim_won),
+    .clr_valid          (gate_clr.valid),
+    .clr_job            (gate_clr.job),
+    .clean_note_valid   (clean_note_valid),
+    .clean_note_in_ready(clean_note_in_ready),
+    .note_push          (note_push),
+    .note_in_ready      (note_in_ready),
+    .dec_note_valid     (dec_note_valid),
+    .status_accept      (status_accept),
+    .status_claim       (status_claim),
+    .dec_valid          (dec.valid),
+    .dec_ready          (dec.ready),
+    .dec_hdr            (dec.hdr),
+    .dec_ok             (dec.ok),
+    .dec_last           (dec.last),
+    .dec_data           (dec.data),
+    .dec_in_data        (u_dec.in_data),
+    .dec_beat           (u_dec.wr_beat),
+    .dec_section        (u_dec.cur.section),
+    .free_mask          (u_dec.free_mask),
+    .finish_valid       (u_dec.finish_valid),
+    .finish_check       ({u_dec.finish[1].check, u_dec.finish[0].check}),
+    .fill_active        (u_fill.read_active),
+    .fill_load          (u_fill.section_load),
+    .fill_section       (u_fill.section_head.section),
+    .release_valid      (release_valid),
+    .section_in_ready   (u_fill.section_in_ready),
+    .status_in_ready    (u_fill.status_in_ready),
+    .status_push        (status_won),
+    .clean_req          (clean_rd.req),
+    .clean_gnt          (clean_rd.gnt),
+    .clean_last         (clean_rd.last),
+    .clean_rel          (clean_rd.rel),
+    .clean_rvalid       (clean_rd.rvalid),
+    .clean_expect       (u_clean.flight[eu_pkg::SLOT_RD_LAT-1].valid),
+    .clean_buf_ready    (u_clean.buf_in_ready),
+    .clean_queue_push   (u_clean.queue_push),
+    .clean_queue_ready  (u_clean.queue_in_ready),
+    .fill_push          (u_fill.issued.valid),
+    .fill_buf_ready     (u_fill.buf_in_ready),
+    .dup_backlog        (dup_backlog),
+    .host_tvalid        (host_tvalid),
+    .host_tready        (host_tready),
+    .host_tdata         (host_tdata),
+    .host_tid           (host_tid),
+    .host_tuser         (host_tuser),
+    .host_tlast         (host_tlast)
+);
