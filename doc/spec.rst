@@ -202,7 +202,9 @@ release or a clean bypass completes the job. When the successful read was not
 at the record's best offset, the record's best offset is set to the offset of
 that read (entry 0 meaning offset 0). A guard failure, a decoder failure or a
 failed read releases the slot and issues the next rung. An erased verdict
-completes the job as erased.
+completes the job as erased with the bypass path. An uncorrectable or deadline
+completion carries the path of the job's current rung (bit-flipping for the
+Hard and Retry rungs).
 
 3.3 Break-even threshold
 ~~~~~~~~~~~~~~~~~~~~~~~~

@@ -90,7 +90,7 @@ module eu_out
   ) u_ctx (
       .clk       (clk),
       .rst_n     (rst_n),
-      .wr_valid  (ctx.valid && !ctx.ended),
+      .wr_valid  (ctx.valid),
       .wr_job    (ctx.job),
       .wr_dest   (ctx.ctx.dest),
       .wr_tag    (ctx.ctx.tag),

@@ -289,7 +289,7 @@ bind eu_out eu_out_chk #(
 ) u_eu_out_chk (
     .clk                (clk),
     .rst_n              (rst_n),
-    .ctx_write          (ctx.valid && !ctx.ended),
+    .ctx_write          (ctx.valid),
     .ctx_job            (ctx.job),
     .ctx_dest           (ctx.ctx.dest),
     .verdict_clean      (verdict_clean),

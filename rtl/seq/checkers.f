@@ -1,0 +1,1 @@
+rtl/seq/eu_seq_chk.sv

@@ -1,0 +1,416 @@
+// =============================================================================
+// eu_seq_chk.sv : eu_seq entry, queue and handshake invariants
+// =============================================================================
+
+module eu_seq_chk
+  import eu_pkg::*;
+  import eu_seq_pkg::*;
+#(
+    parameter int NUM_JOBS = 256,
+    parameter int NUM_DIES = 64
+) (
+    // Whole structs are observed and only some of their fields are checked
+    /* verilator lint_off UNUSEDSIGNAL */
+    input logic       clk,
+    input logic       rst_n,
+    input logic [2:0] die_credits,
+
+    // Ports
+    input logic                       req_valid,
+    input logic                       req_ready,
+    input logic                       desc_valid,
+    input logic                       desc_ready,
+    input eu_desc_t                   desc,
+    input logic                       ctx_valid,
+    input logic                       ctx_ended,
+    input logic          [ JOB_W-1:0] ctx_job,
+    input eu_ctx_t                    ctx_ctx,
+    input logic                       die_credit_valid,
+    input logic          [ DIE_W-1:0] die_credit_die,
+    input logic                       disp_valid,
+    input logic                       disp_ready,
+    input logic          [ JOB_W-1:0] disp_job,
+    input logic          [SLOT_W-1:0] disp_slot,
+    input logic                       status_valid,
+    input logic                       status_ready,
+    input status_entry_t              status_head,
+    input logic                       rec_valid,
+    input logic                       rec_ready,
+    input rec_entry_t                 rec_head,
+    input logic                       gate_clr_valid,
+    input logic          [ JOB_W-1:0] gate_clr_job,
+    input logic                       note_valid,
+    input logic                       note_ready,
+    input logic          [ JOB_W-1:0] note_job,
+    input note_src_e                  note_source,
+    input note_result_e               note_result,
+
+    // Queue pushes
+    input logic                status_push,
+    input status_entry_t       status_in,
+    input logic          [7:0] push_valid,
+    input logic          [7:0] push_ready,
+
+    // Job table
+    input logic         [          NUM_JOBS-1:0] active_jobs,
+    input logic         [               JOB_W:0] fresh,
+    input logic         [$clog2(NUM_JOBS+1)-1:0] free_count,
+    input logic         [               JOB_W:0] host_jobs,
+    input logic                                  b_valid,
+    input seq_event_t                            b_ev,
+    input job_state_t                            b_old,
+    input logic                                  c_valid,
+    input logic         [             JOB_W-1:0] c_job,
+    input step_action_t                          c_act,
+    input logic                                  skid_pop,
+    input logic         [             JOB_W-1:0] skid_job,
+
+    // Die queues
+    input logic [        NUM_DIES-1:0] nonempty,
+    input logic [                 2:0] outstanding[NUM_DIES],
+    input logic [                 8:0] credits_out,
+    input logic                        sel_valid,
+    input logic [           JOB_W-1:0] sel_job,
+    input logic [$clog2(NUM_DIES)-1:0] sel_die,
+    input logic                        issue,
+    input logic                        link_valid,
+    input logic [           DIE_W-1:0] link_die,
+    input logic [           JOB_W-1:0] link_job
+    /* verilator lint_on UNUSEDSIGNAL */
+);
+
+  localparam int JOB_IDX_W = $clog2(NUM_JOBS);
+  localparam int DIE_IDX_W = $clog2(NUM_DIES);
+  localparam int LEN_W = JOB_IDX_W + 1;
+
+  logic [ NUM_JOBS-1:0] allocated;
+  logic [ NUM_JOBS-1:0] status_seen;
+  logic [ NUM_JOBS-1:0] done_seen;
+  logic [ NUM_JOBS-1:0] ended_seen;
+  logic [ NUM_JOBS-1:0] in_queue;
+  logic [ NUM_JOBS-1:0] in_dispatch;
+  logic [    LEN_W-1:0] queue_len    [NUM_DIES];
+  logic [      JOB_W:0] accepted;
+  logic [      JOB_W:0] active_count;
+  logic [      JOB_W:0] in_flight;
+  logic [          9:0] credit_sum;
+  logic                 done_note;
+  logic [JOB_IDX_W-1:0] c_idx;
+  logic [JOB_IDX_W-1:0] gate_idx;
+  logic [JOB_IDX_W-1:0] note_idx;
+  logic [JOB_IDX_W-1:0] status_idx;
+  logic [DIE_IDX_W-1:0] link_idx;
+  logic [DIE_IDX_W-1:0] return_idx;
+
+  assign c_idx = c_job[JOB_IDX_W-1:0];
+  assign gate_idx = gate_clr_job[JOB_IDX_W-1:0];
+  assign note_idx = note_job[JOB_IDX_W-1:0];
+  assign status_idx = status_in.job[JOB_IDX_W-1:0];
+  assign link_idx = link_die[DIE_IDX_W-1:0];
+  assign return_idx = die_credit_die[DIE_IDX_W-1:0];
+  assign done_note  = note_valid && note_ready && note_source != NOTE_STATUS &&
+                      note_result == NOTE_DONE;
+
+  // ---------------------------------------------------------------------------
+  // Shadow bookkeeping
+  // ---------------------------------------------------------------------------
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      allocated   <= '0;
+      status_seen <= '0;
+      done_seen   <= '0;
+      ended_seen  <= '0;
+      in_queue    <= '0;
+      in_dispatch <= '0;
+      accepted    <= '0;
+      for (int d = 0; d < NUM_DIES; d++) begin
+        queue_len[d] <= '0;
+      end
+    end else begin
+      accepted <= accepted + (JOB_W + 1)'(req_valid && req_ready) - (JOB_W + 1)'(gate_clr_valid);
+      if (c_valid && c_act.evt.accepted) begin
+        allocated[c_idx] <= 1'b1;
+      end
+      if (status_push) begin
+        status_seen[status_idx] <= 1'b1;
+      end
+      if (c_valid && c_act.end_push) begin
+        ended_seen[c_idx] <= 1'b1;
+      end
+      if (done_note) begin
+        done_seen[note_idx] <= 1'b1;
+      end
+      if (gate_clr_valid) begin
+        allocated[gate_idx]   <= 1'b0;
+        status_seen[gate_idx] <= 1'b0;
+        done_seen[gate_idx]   <= 1'b0;
+        ended_seen[gate_idx]  <= 1'b0;
+      end
+      if (sel_valid) begin
+        in_queue[sel_job[JOB_IDX_W-1:0]] <= 1'b0;
+      end
+      if (link_valid) begin
+        in_queue[link_job[JOB_IDX_W-1:0]] <= 1'b1;
+      end
+      if (skid_pop) begin
+        in_dispatch[skid_job[JOB_IDX_W-1:0]] <= 1'b0;
+      end
+      if (push_valid[1] && push_ready[1]) begin
+        in_dispatch[c_idx] <= 1'b1;
+      end
+      for (int d = 0; d < NUM_DIES; d++) begin
+        queue_len[d] <= queue_len[d] +
+            LEN_W'(link_valid && link_idx == DIE_IDX_W'(unsigned'(d))) -
+            LEN_W'(sel_valid && sel_die == DIE_IDX_W'(unsigned'(d)));
+      end
+    end
+  end
+
+  always_comb begin
+    active_count = '0;
+    for (int j = 0; j < NUM_JOBS; j++) begin
+      active_count = active_count + (JOB_W + 1)'(active_jobs[j]);
+    end
+    credit_sum = '0;
+    for (int d = 0; d < NUM_DIES; d++) begin
+      credit_sum = credit_sum + 10'(outstanding[d]);
+    end
+  end
+
+  assign in_flight = (JOB_W + 1)'(b_valid && b_ev.kind == EV_REQ) +
+                     (JOB_W + 1)'(c_valid && c_act.evt.accepted);
+
+  // ---------------------------------------------------------------------------
+  // Entry conservation
+  // ---------------------------------------------------------------------------
+  a_entries :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      int'(free_count) + NUM_JOBS - int'(fresh) + int'(host_jobs) == NUM_JOBS);
+
+  a_entries_accepted :
+  assert property (@(posedge clk) disable iff (!rst_n) accepted == host_jobs);
+
+  a_entries_active :
+  assert property (@(posedge clk) disable iff (!rst_n) active_count + in_flight == host_jobs);
+
+  a_alloc_free :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      c_valid && c_act.evt.accepted |-> !allocated[c_idx]);
+
+  a_clear_allocated :
+  assert property (@(posedge clk) disable iff (!rst_n) gate_clr_valid |-> allocated[gate_idx]);
+
+  // ---------------------------------------------------------------------------
+  // One completion or end per accepted job
+  // ---------------------------------------------------------------------------
+  a_one_status :
+  assert property (@(posedge clk) disable iff (!rst_n) status_push |-> !status_seen[status_idx]);
+
+  a_one_done :
+  assert property (@(posedge clk) disable iff (!rst_n) done_note |-> !done_seen[note_idx]);
+
+  a_freed_completed :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      gate_clr_valid |-> status_seen[gate_idx] || done_seen[gate_idx]);
+
+  a_freed_once :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      gate_clr_valid && !ended_seen[gate_idx] |-> !(status_seen[gate_idx] && done_seen[gate_idx]));
+
+  // ---------------------------------------------------------------------------
+  // Die credits
+  // ---------------------------------------------------------------------------
+  a_credit_limit :
+  assert property (@(posedge clk) disable iff (!rst_n) issue && $stable(
+      die_credits
+  ) |-> outstanding[sel_die] < die_credits);
+
+  a_credit_return :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      die_credit_valid |-> outstanding[return_idx] != '0);
+
+  a_credit_total :
+  assert property (@(posedge clk) disable iff (!rst_n) credit_sum == 10'(credits_out));
+
+  // ---------------------------------------------------------------------------
+  // Queues and FIFOs
+  // ---------------------------------------------------------------------------
+  a_no_overflow :
+  assert property (@(posedge clk) disable iff (!rst_n) (push_valid & ~push_ready) == '0);
+
+  a_queue_nonempty :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sel_valid |-> nonempty[sel_die] && queue_len[sel_die] != '0);
+
+  a_link_once :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      link_valid |-> !in_queue[link_job[JOB_IDX_W-1:0]]);
+
+  a_pop_queued :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sel_valid |-> in_queue[sel_job[JOB_IDX_W-1:0]]);
+
+  a_dispatch_once :
+  assert property (@(posedge clk) disable iff (!rst_n) push_valid[1] |-> !in_dispatch[c_idx]);
+
+  a_dispatch_pop :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      skid_pop |-> in_dispatch[skid_job[JOB_IDX_W-1:0]]);
+
+  generate
+    for (genvar d = 0; d < NUM_DIES; d++) begin : g_die
+      a_queue_len :
+      assert property (@(posedge clk) disable iff (!rst_n) nonempty[d] == (queue_len[d] != '0));
+    end
+  endgenerate
+
+  // ---------------------------------------------------------------------------
+  // Events reach jobs in the expected state
+  // ---------------------------------------------------------------------------
+  a_result_expected :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      b_valid && (b_ev.kind == EV_VERDICT || b_ev.kind == EV_ARRIVAL) |->
+      b_old.active && b_old.hard_out);
+
+  a_drained_ended :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      b_valid && b_ev.kind == EV_ARRIVAL && b_ev.arrival == ARRIVAL_DRAINED |-> b_old.ended);
+
+  a_head_queued :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      b_valid && (b_ev.kind == EV_ISSUE || b_ev.kind == EV_SKIP) |-> b_old.queued);
+
+  a_drop_decoding :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      b_valid && b_ev.kind == EV_DROP |-> b_old.decoding && b_old.ended);
+
+  a_rsp_lookup :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      b_valid && b_ev.kind == EV_RSP |-> b_old.lookup);
+
+  a_note_expected :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      b_valid && b_ev.kind == EV_NOTE |->
+      (b_ev.src == NOTE_BYPASS && b_old.bypass) || (b_ev.src == NOTE_DECODE && b_old.decoding) ||
+      (b_ev.src == NOTE_STATUS && b_old.status));
+
+  // ---------------------------------------------------------------------------
+  // Handshakes
+  // ---------------------------------------------------------------------------
+  a_desc_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      desc_valid && !desc_ready |=> desc_valid && $stable(
+      desc
+  ));
+
+  a_ctx_with_desc :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      desc_valid && desc_ready |-> ctx_valid && !ctx_ended && ctx_job == desc.job &&
+      ctx_ctx.pool == desc.pool && ctx_ctx.sensings == desc.sensings);
+
+  a_ctx_only_with_desc :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ctx_valid && !ctx_ended |-> desc_valid && desc_ready);
+
+  a_dispatch_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      disp_valid && !disp_ready |=> disp_valid && $stable(
+      disp_job
+  ) && $stable(
+      disp_slot
+  ));
+
+  a_status_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      status_valid && !status_ready |=> status_valid && $stable(
+      status_head
+  ));
+
+  a_rec_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rec_valid && !rec_ready |=> rec_valid && $stable(
+      rec_head
+  ));
+
+endmodule
+
+bind eu_seq eu_seq_chk #(
+    .NUM_JOBS(NUM_JOBS),
+    .NUM_DIES(NUM_DIES)
+) u_eu_seq_chk (
+    .clk(clk),
+    .rst_n(rst_n),
+    .die_credits(cfg.die_credits),
+    .req_valid(req_valid),
+    .req_ready(req_ready),
+    .desc_valid(desc_valid),
+    .desc_ready(desc_ready),
+    .desc(desc),
+    .ctx_valid(ctx.valid),
+    .ctx_ended(ctx.ended),
+    .ctx_job(ctx.job),
+    .ctx_ctx(ctx.ctx),
+    .die_credit_valid(die_credit_valid),
+    .die_credit_die(die_credit_die),
+    .disp_valid(bf_dispatch.valid),
+    .disp_ready(bf_dispatch.ready),
+    .disp_job(bf_dispatch.job),
+    .disp_slot(bf_dispatch.slot),
+    .status_valid(status_req.valid),
+    .status_ready(status_req.ready),
+    .status_head(status_head),
+    .rec_valid(rec.req_valid),
+    .rec_ready(rec.req_ready),
+    .rec_head(rec_head),
+    .gate_clr_valid(gate_clr.valid),
+    .gate_clr_job(gate_clr.job),
+    .note_valid(note.valid),
+    .note_ready(note.ready),
+    .note_job(note.job),
+    .note_source(note.source),
+    .note_result(note.result),
+    .status_push(status_push),
+    .status_in(status_in),
+    .push_valid({
+      rec.rsp_valid && rec.rsp_op == REC_LOOKUP,
+      verdict.valid,
+      arrival.valid,
+      c_valid && c_act.free,
+      c_valid && c_act.end_push,
+      status_push,
+      c_valid && c_act.dispatch_push,
+      c_valid && c_act.rec_push
+    }),
+    .push_ready({
+      rsp_in_ready,
+      verdict_in_ready,
+      arrival_in_ready,
+      free_in_ready,
+      end_in_ready,
+      status_in_ready,
+      disp_in_ready,
+      rec_in_ready
+    }),
+    .active_jobs(active_jobs),
+    .fresh(fresh),
+    .free_count(free_count),
+    .host_jobs(host_jobs),
+    .b_valid(b_valid),
+    .b_ev(b_ev),
+    .b_old(b_old),
+    .c_valid(c_valid),
+    .c_job(c_job),
+    .c_act(c_act),
+    .skid_pop(skid_valid && skid_ready),
+    .skid_job(skid_head.job),
+    .nonempty(u_dies.nonempty),
+    .outstanding(u_dies.outstanding),
+    .credits_out(u_dies.credits_out),
+    .sel_valid(u_dies.sel_valid),
+    .sel_job(u_dies.sel_job),
+    .sel_die(u_dies.sel_die),
+    .issue(u_dies.issue),
+    .link_valid(u_dies.link_valid),
+    .link_die(u_dies.link_die),
+    .link_job(u_dies.link_job)
+);

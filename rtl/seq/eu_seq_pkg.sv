@@ -1,0 +1,155 @@
+// =============================================================================
+// eu_seq_pkg.sv : job table, event and action types of eu_seq
+// =============================================================================
+
+package eu_seq_pkg;
+  import eu_pkg::*;
+
+  // Depths of the small queues
+  localparam int LOOKUP_CAP = 16;
+  localparam int VERDICT_DEPTH = 4;
+  localparam int ARRIVAL_DEPTH = 16;
+  localparam int REC_DEPTH = 4;
+  localparam int END_DEPTH = 4;
+
+  // Events entering the job table pipeline
+  typedef enum logic [3:0] {
+    EV_REQ     = 4'd0,
+    EV_RSP     = 4'd1,
+    EV_VERDICT = 4'd2,
+    EV_ARRIVAL = 4'd3,
+    EV_ISSUE   = 4'd4,
+    EV_SKIP    = 4'd5,
+    EV_DROP    = 4'd6,
+    EV_NOTE    = 4'd7,
+    EV_SWEEP   = 4'd8
+  } event_kind_e;
+
+  typedef struct packed {
+    event_kind_e         kind;
+    logic [JOB_W-1:0]    job;
+    logic [SLOT_W-1:0]   slot;
+    verdict_e            verdict;
+    logic [WEIGHT_W-1:0] weight;
+    arrival_e            arrival;
+    logic [TAG_W-1:0]    tag;
+    logic [RETRY_W-1:0]  best_retry;
+    logic [ERRCNT_W-1:0] error_pages;
+    note_src_e           src;
+    note_result_e        result;
+    logic [ITER_W-1:0]   iterations;
+    logic [DIE_W-1:0]    die;
+    logic [BLOCK_W-1:0]  block;
+    logic [PTYPE_W-1:0]  ptype;
+  } seq_event_t;
+
+  // Job table entry
+  typedef struct packed {
+    logic                active;
+    logic                ended;
+    logic                done;
+    logic                lookup;
+    logic                queued;
+    logic                hard_out;
+    logic                decoding;
+    logic                bypass;
+    logic                status;
+    logic                recovering;
+    rung_e               rung;
+    logic [RETRY_W-1:0]  retries;
+    logic [RETRY_W-1:0]  read_index;
+    logic [RETRY_W-1:0]  rec_best;
+    logic [RETRY_W-1:0]  low_index;
+    logic [WEIGHT_W-1:0] low_weight;
+    logic [TAG_W-1:0]    tag;
+    logic [DIE_W-1:0]    die;
+    logic [BLOCK_W-1:0]  block;
+    logic [PTYPE_W-1:0]  ptype;
+  } job_state_t;
+
+  // Request fields kept for the descriptor
+  typedef struct packed {
+    logic [TAG_W-1:0]   tag;
+    logic [DIE_W-1:0]   die;
+    logic [BLOCK_W-1:0] block;
+    logic [PAGE_W-1:0]  page;
+    logic [CWI_W-1:0]   cw;
+  } job_static_t;
+
+  // Read fields written when a descriptor is queued
+  typedef struct packed {
+    logic [OFFSET_W-1:0] offset;
+    rung_e               rung;
+    logic [RETRY_W-1:0]  retries;
+    pool_e               pool;
+    logic                sensings;
+  } issue_t;
+
+  // Side effects of one pipeline step
+  typedef struct packed {
+    logic               link;
+    issue_t             issue;
+    logic               rec_push;
+    rec_op_e            rec_op;
+    logic [RETRY_W-1:0] rec_best;
+    logic               status_push;
+    outcome_e           outcome;
+    path_e              path;
+    logic [ITER_W-1:0]  iterations;
+    logic               dispatch_push;
+    logic               release_slot;
+    logic               end_push;
+    logic               free;
+    logic               recover_start;
+    logic               recover_end;
+    eu_seq_evt_t        evt;
+  } step_action_t;
+
+  // Input and output queue entries
+  typedef struct packed {
+    logic [JOB_W-1:0]    job;
+    logic [SLOT_W-1:0]   slot;
+    verdict_e            verdict;
+    logic [WEIGHT_W-1:0] weight;
+  } verdict_entry_t;
+
+  typedef struct packed {
+    logic [JOB_W-1:0] job;
+    arrival_e         kind;
+  } arrival_entry_t;
+
+  typedef struct packed {
+    logic [JOB_W-1:0]    job;
+    logic [RETRY_W-1:0]  best_retry;
+    logic [ERRCNT_W-1:0] error_pages;
+  } rsp_entry_t;
+
+  typedef struct packed {
+    logic [JOB_W-1:0]  job;
+    logic [SLOT_W-1:0] slot;
+  } dispatch_entry_t;
+
+  typedef struct packed {
+    rec_op_e            op;
+    logic [JOB_W-1:0]   job;
+    logic [DIE_W-1:0]   die;
+    logic [BLOCK_W-1:0] block;
+    logic [RETRY_W-1:0] best_retry;
+  } rec_entry_t;
+
+  typedef struct packed {
+    logic [JOB_W-1:0]   job;
+    logic [TAG_W-1:0]   tag;
+    rung_e              rung;
+    logic [RETRY_W-1:0] retries;
+    path_e              path;
+  } end_entry_t;
+
+  typedef struct packed {
+    logic [JOB_W-1:0]  job;
+    outcome_e          outcome;
+    path_e             path;
+    logic [ITER_W-1:0] iterations;
+  } status_entry_t;
+
+endpackage

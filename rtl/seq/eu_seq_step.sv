@@ -1,0 +1,243 @@
+// =============================================================================
+// eu_seq_step.sv : ladder step of one job table event
+// =============================================================================
+
+module eu_seq_step
+  import eu_pkg::*;
+  import eu_seq_pkg::*;
+(
+    input  logic         [   RETRY_W-1:0]                                retry_count,
+    input  logic         [NUM_PTYPES-1:0][MAX_RETRIES-1:0][OFFSET_W-1:0] retry_offset,
+    input  logic         [  ERRCNT_W-1:0]                                break_even,
+    // The job and slot of the event pass around the step
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  seq_event_t                                                   ev,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  job_state_t                                                   old,
+    input  logic                                                         expired,
+    output job_state_t                                                   nxt,
+    output step_action_t                                                 act
+);
+
+  localparam logic [RETRY_W-1:0] RETRY_MAX = RETRY_W'(MAX_RETRIES);
+
+  logic [RETRY_W-1:0] retry_limit;
+  logic               over;
+  logic [RETRY_W-1:0] hard_index;
+  logic               climb;
+  logic               complete;
+  logic               busy;
+
+  assign retry_limit = (retry_count > RETRY_MAX) ? RETRY_MAX : retry_count;
+
+  // Hard read index from the record
+  assign over = (break_even != '0) && (ev.error_pages >= break_even);
+  assign hard_index = (over && ev.best_retry <= RETRY_MAX) ? ev.best_retry : '0;
+
+  function automatic logic [OFFSET_W-1:0] offset_of(input logic [PTYPE_W-1:0] ptype,
+                                                    input logic [RETRY_W-1:0] index);
+    logic [2:0] entry;
+    entry = 3'(index - 1'b1);
+    return (index == '0) ? '0 : retry_offset[ptype][entry];
+  endfunction
+
+  function automatic path_e path_of(input rung_e rung);
+    case (rung)
+      RUNG_SOFT:    return PATH_MS;
+      RUNG_REBUILD: return PATH_REBUILD;
+      RUNG_HARD, RUNG_RETRY, RUNG_UNCORR: return PATH_BF;
+      default: return PATH_BF;
+    endcase
+  endfunction
+
+  always_comb begin
+    nxt      = old;
+    act      = '0;
+    climb    = 1'b0;
+    complete = 1'b0;
+
+    case (ev.kind)
+      // -----------------------------------------------------------------------
+      // Admission
+      // -----------------------------------------------------------------------
+      EV_REQ: begin
+        nxt              = '0;
+        nxt.active       = 1'b1;
+        nxt.lookup       = 1'b1;
+        nxt.rung         = RUNG_HARD;
+        nxt.low_weight   = '1;
+        nxt.tag          = ev.tag;
+        nxt.die          = ev.die;
+        nxt.block        = ev.block;
+        nxt.ptype        = ev.ptype;
+        act.rec_push     = 1'b1;
+        act.rec_op       = REC_LOOKUP;
+        act.evt.accepted = 1'b1;
+      end
+
+      // -----------------------------------------------------------------------
+      // Record response, first read
+      // -----------------------------------------------------------------------
+      EV_RSP: begin
+        nxt.lookup   = 1'b0;
+        nxt.rec_best = ev.best_retry;
+        if (!old.ended) begin
+          nxt.read_index     = hard_index;
+          nxt.queued         = 1'b1;
+          act.link           = 1'b1;
+          act.issue.offset   = offset_of(old.ptype, hard_index);
+          act.issue.rung     = RUNG_HARD;
+          act.issue.retries  = '0;
+          act.issue.pool     = POOL_NORMAL;
+          act.issue.sensings = 1'b0;
+        end
+      end
+
+      // -----------------------------------------------------------------------
+      // Hard plane results
+      // -----------------------------------------------------------------------
+      EV_VERDICT: begin
+        nxt.hard_out = 1'b0;
+        if (ev.weight < old.low_weight) begin
+          nxt.low_weight = ev.weight;
+          nxt.low_index  = old.read_index;
+        end
+        case (ev.verdict)
+          VERDICT_CLEAN: begin
+            nxt.bypass = 1'b1;
+          end
+          VERDICT_DECODE: begin
+            if (old.ended) begin
+              act.release_slot = 1'b1;
+            end else begin
+              nxt.decoding      = 1'b1;
+              nxt.recovering    = 1'b1;
+              act.dispatch_push = 1'b1;
+            end
+          end
+          VERDICT_ERASED: begin
+            act.release_slot = 1'b1;
+            if (!old.ended) begin
+              nxt.done        = 1'b1;
+              nxt.status      = 1'b1;
+              act.status_push = 1'b1;
+              act.outcome     = OUTCOME_ERASED;
+              act.path        = PATH_BYPASS;
+              act.evt.erased  = 1'b1;
+            end
+          end
+          default: begin
+          end
+        endcase
+      end
+
+      EV_ARRIVAL: begin
+        nxt.hard_out = 1'b0;
+        climb        = (ev.arrival == ARRIVAL_READ_FAIL);
+      end
+
+      // -----------------------------------------------------------------------
+      // Die queue and dispatch FIFO heads
+      // -----------------------------------------------------------------------
+      EV_ISSUE: begin
+        nxt.queued   = 1'b0;
+        nxt.hard_out = 1'b1;
+      end
+
+      EV_SKIP: begin
+        nxt.queued = 1'b0;
+      end
+
+      EV_DROP: begin
+        nxt.decoding     = 1'b0;
+        act.release_slot = 1'b1;
+      end
+
+      // -----------------------------------------------------------------------
+      // Notices from eu_out
+      // -----------------------------------------------------------------------
+      EV_NOTE: begin
+        case (ev.src)
+          NOTE_BYPASS: begin
+            nxt.bypass = 1'b0;
+            complete   = 1'b1;
+          end
+          NOTE_DECODE: begin
+            nxt.decoding = 1'b0;
+            complete     = (ev.result == NOTE_DONE) || (ev.result == NOTE_LOST);
+            climb        = !complete;
+          end
+          NOTE_STATUS: begin
+            nxt.status = 1'b0;
+          end
+          default: begin
+          end
+        endcase
+      end
+
+      // -----------------------------------------------------------------------
+      // Deadline
+      // -----------------------------------------------------------------------
+      EV_SWEEP: begin
+        if (old.active && !old.done && !old.ended && expired) begin
+          nxt.ended        = 1'b1;
+          nxt.status       = 1'b1;
+          act.path         = path_of(old.rung);
+          act.end_push     = 1'b1;
+          act.evt.deadline = 1'b1;
+        end
+      end
+
+      default: begin
+      end
+    endcase
+
+    // Completion and best offset update
+    if (complete) begin
+      nxt.done = 1'b1;
+      if (ev.result == NOTE_DONE && old.read_index != old.rec_best) begin
+        act.rec_push = 1'b1;
+        act.rec_op   = REC_SET_OFFSET;
+        act.rec_best = old.read_index;
+      end
+    end
+
+    // Next rung
+    if (climb && !old.ended) begin
+      nxt.recovering = 1'b1;
+      if (old.retries < retry_limit) begin
+        nxt.rung          = RUNG_RETRY;
+        nxt.retries       = old.retries + 1'b1;
+        nxt.read_index    = old.retries + 1'b1;
+        nxt.queued        = 1'b1;
+        act.link          = 1'b1;
+        act.issue.offset  = retry_offset[old.ptype][old.retries[2:0]];
+        act.issue.rung    = RUNG_RETRY;
+        act.issue.retries = old.retries + 1'b1;
+        act.issue.pool    = POOL_NORMAL;
+        act.evt.retry     = 1'b1;
+      end else begin
+        nxt.done              = 1'b1;
+        nxt.status            = 1'b1;
+        act.status_push       = 1'b1;
+        act.outcome           = OUTCOME_UNCORRECTABLE;
+        act.path              = PATH_BF;
+        act.iterations        = ev.iterations;
+        act.evt.uncorrectable = 1'b1;
+      end
+    end
+
+    act.recover_start = !old.recovering && nxt.recovering;
+
+    // Free once nothing references the job
+    busy = nxt.lookup || nxt.queued || nxt.hard_out || nxt.decoding || nxt.bypass || nxt.status;
+    if (nxt.active && (nxt.done || nxt.ended) && !busy) begin
+      act.free        = 1'b1;
+      act.recover_end = nxt.recovering;
+      nxt.active      = 1'b0;
+      nxt.ended       = 1'b0;
+      nxt.recovering  = 1'b0;
+    end
+  end
+
+endmodule
