@@ -1,0 +1,2 @@
++incdir+dv/model
+dv/model/eu_model_pkg.sv

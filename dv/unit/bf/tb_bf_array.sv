@@ -1,0 +1,676 @@
+// =============================================================================
+// tb_bf_array.sv : eu_bf_array against the bit-flipping reference model
+// =============================================================================
+
+module tb_bf_array #(
+    parameter int NUM_BF = 4
+);
+  import eu_pkg::*;
+  import eu_model_pkg::*;
+
+  localparam longint WATCHDOG = 64'd3_000_000;
+  localparam int SLOTS = 64;
+  localparam int PRINT_MAX = 40;
+  localparam int SMALL_LIMIT = 400;
+  localparam int LARGE_LIMIT = 457;
+
+  // One decode, stimulus and predicted result
+  class bf_item;
+    int     job;
+    int     slot;
+    int     errors;
+    int     flip_backs;
+    string  kind;
+    eu_cw_t hard;
+    bit     ok;
+    int     iterations;
+    int     corrected;
+    eu_cw_t decisions;
+    bit     released;
+  endclass
+
+  // Traffic settings of one case
+  class bf_case;
+    string  name;
+    bf_item items     [$];
+    int     gap_max        = 5;
+    int     gnt_pct        = 80;
+    int     ready_pct      = 80;
+    bit     stalls         = 1'b0;
+    bit     throughput     = 1'b0;
+    real    average;
+    int     errors;
+  endclass
+
+  // Hard planes of the slot store
+  class bf_slot_store;
+    eu_cw_t data[64];
+
+    function void fill(int slot, const ref eu_cw_t cw);
+      data[slot] = cw;
+    endfunction
+
+    function eu_beat_t beat(int slot, int index);
+      return data[slot][index];
+    endfunction
+  endclass
+
+  // Codewords, error patterns and model predictions, kept out of the timed tasks
+  class bf_stimulus;
+    eu_ref_bf   model;
+    bf_stimulus stimulus;
+
+    function new(eu_ref_bf reference);
+      model = reference;
+    endfunction
+
+    function void random_codeword(ref eu_cw_t cw);
+      eu_host_t host;
+      for (int b = 0; b < HOST_BEATS; b++) begin
+        for (int w = 0; w < 16; w++) host[b][w*32+:32] = $urandom;
+      end
+      host[64][511:224] = '0;
+      eu_ref_code::encode(host, cw);
+    endfunction
+
+    // Distinct error positions among codeword bits first to last
+    function void add_errors(ref eu_cw_t cw, input int count, input int first, input int last);
+      bit taken[int];
+      while (taken.size() < count) begin
+        int position = $urandom_range(last, first);
+        if (!taken.exists(position)) begin
+          taken[position] = 1'b1;
+          cw[position/512][position%512] ^= 1'b1;
+        end
+      end
+    endfunction
+
+    function bf_item predict(const ref eu_cw_t hard, input string kind, input int errors);
+      bf_item item = new();
+      item.hard   = hard;
+      item.kind   = kind;
+      item.errors = errors;
+      model.decode(item.hard, item.ok, item.iterations, item.corrected, item.decisions);
+      item.flip_backs = model.flip_backs;
+      return item;
+    endfunction
+
+    function bf_item with_errors(string kind, int errors, int first = 0, int last = N_BITS - 1);
+      eu_cw_t cw;
+      random_codeword(cw);
+      add_errors(cw, errors, first, last);
+      return predict(cw, kind, errors);
+    endfunction
+
+    // Valid codewords, sums of two and the all-zero word
+    function void zero_syndrome(ref bf_item items[$]);
+      eu_cw_t first;
+      eu_cw_t second;
+      for (int n = 0; n < 6; n++) begin
+        random_codeword(first);
+        items.push_back(predict(first, "valid", 0));
+        random_codeword(second);
+        for (int b = 0; b < CW_BEATS; b++) second[b] ^= first[b];
+        items.push_back(predict(second, "sum of two", 0));
+      end
+      for (int b = 0; b < CW_BEATS; b++) first[b] = '0;
+      items.push_back(predict(first, "all zeros", 0));
+    endfunction
+
+    function void weights(ref bf_item items[$]);
+      int counts[] = '{1, 2, 3, 5, 8, 12, 20, 30, 40, 50, 60, 75, 90, 110, 140, 200, 300, 500};
+      foreach (counts[w]) begin
+        for (int n = 0; n < 3; n++) items.push_back(with_errors("random", counts[w]));
+      end
+      items.shuffle();
+    endfunction
+
+    function void parity_only(ref bf_item items[$]);
+      for (int n = 0; n < 16; n++)
+      items.push_back(with_errors("parity only", 1 + 4 * n, P0_COL * Z));
+    endfunction
+
+    // Patterns where the model flips a bit back to its loaded value
+    function int flip_back(ref bf_item items[$], input int wanted);
+      int tried = 0;
+      while (items.size() < wanted && tried < 300) begin
+        bf_item item = with_errors("flip back", $urandom_range(110, 35));
+        tried++;
+        if (item.flip_backs > 0) items.push_back(item);
+      end
+      return tried;
+    endfunction
+
+    function void uniform(ref bf_item items[$], input string kind, input int count, input int low,
+                          input int high);
+      for (int n = 0; n < count; n++) items.push_back(with_errors(kind, $urandom_range(high, low)));
+    endfunction
+
+    function void steps(ref bf_item items[$], input string kind, input int count, input int first,
+                        input int step);
+      for (int n = 0; n < count; n++) items.push_back(with_errors(kind, first + step * n));
+    endfunction
+
+    // Fixed error count lowered until the model averages at most five iterations
+    function real throughput(ref bf_item items[$], inout int errors);
+      real average;
+      do begin
+        int sum = 0;
+        items.delete();
+        errors -= 4;
+        for (int n = 0; n < 120; n++) items.push_back(with_errors("throughput", errors));
+        foreach (items[n]) sum += items[n].iterations;
+        average = real'(sum) / items.size();
+      end while (average > 5.0);
+      return average;
+    endfunction
+    function void reset_config();
+      model.max_iter     = 40;
+      model.stall_limit  = 4;
+      model.weight_bound = '{32, 256, 1024};
+      model.thresh       = '{'{3, 2, 2}, '{3, 2, 2}, '{4, 3, 2}, '{4, 3, 2}};
+    endfunction
+
+    // Case list, set up one at a time so that the model sees the case's configuration
+    function bf_case build(int index, int num_bf);
+      bf_case next = new();
+      reset_config();
+      case (index)
+        0: begin
+          next.name = "zero syndrome";
+          zero_syndrome(next.items);
+        end
+        1: begin
+          next.name    = "weights";
+          next.gap_max = 20;
+          weights(next.items);
+        end
+        2: begin
+          next.name = "parity only";
+          parity_only(next.items);
+        end
+        3: begin
+          next.name = "flip back";
+          void'(flip_back(next.items, 12));
+        end
+        4: begin
+          next.name    = "stalled unload";
+          next.gap_max = 0;
+          next.gnt_pct = 100;
+          next.stalls  = 1'b1;
+          uniform(next.items, "stalled", 24, 1, 70);
+        end
+        5: begin
+          next.name      = "burst";
+          next.gap_max   = 0;
+          next.gnt_pct   = 100;
+          next.ready_pct = 75;
+          uniform(next.items, "burst", 32, 0, 60);
+        end
+        6: begin
+          next.name         = "limit 3";
+          model.max_iter    = 3;
+          model.stall_limit = 0;
+          steps(next.items, "limit 3", 8, 20, 15);
+        end
+        7: begin
+          next.name         = "stall 1";
+          model.stall_limit = 1;
+          steps(next.items, "stall 1", 8, 30, 15);
+        end
+        8: begin
+          next.name      = "limit 0";
+          model.max_iter = 0;
+          steps(next.items, "limit 0", 4, 0, 1);
+        end
+        9: begin
+          // Threshold 0 acts as 1, threshold 7 never flips, low weight bounds
+          next.name          = "thresholds";
+          model.thresh       = '{'{0, 1, 0}, '{3, 2, 2}, '{7, 3, 2}, '{4, 7, 7}};
+          model.weight_bound = '{4, 24, 80};
+          model.max_iter     = 30;
+          model.stall_limit  = 6;
+          steps(next.items, "thresholds", 10, 2, 12);
+        end
+        10: begin
+          if (num_bf != 1) return null;
+          next.name       = "throughput";
+          next.gap_max    = 0;
+          next.gnt_pct    = 100;
+          next.ready_pct  = 100;
+          next.throughput = 1'b1;
+          next.errors     = 84;
+          next.average    = throughput(next.items, next.errors);
+        end
+        default: return null;
+      endcase
+      return next;
+    endfunction
+  endclass
+
+  logic       clk;
+  logic       rst_n;
+  eu_bf_cfg_t cfg;
+
+  eu_dispatch_if dispatch_bus ();
+  eu_slot_rd_if bulk_bus ();
+  eu_dec_res_if res_bus ();
+
+  eu_bf_array #(
+      .NUM_BF(NUM_BF)
+  ) u_dut (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .cfg     (cfg),
+      .dispatch(dispatch_bus),
+      .bulk_rd (bulk_bus),
+      .res     (res_bus)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Bench state
+  // ---------------------------------------------------------------------------
+  int                  passed;
+  int                  failed;
+  longint              cycle;
+  eu_ref_bf            model;
+  bf_stimulus          stimulus;
+  bf_slot_store        store;
+
+  bit                  slot_held       [SLOTS];
+  bit           [72:0] slot_read       [SLOTS];
+  int                  slot_job        [SLOTS];
+  int                  free_slots      [    $];
+
+  bf_item              outstanding     [int];
+  int                  next_job;
+  int                  completed;
+
+  int                  gnt_pct;
+  int                  ready_pct;
+  bit                  ready_stalls;
+  bit                  gnt_on;
+
+  longint              header_cycles   [    $];
+  longint              last_beat_cycle;
+
+  // ---------------------------------------------------------------------------
+  // Checks
+  // ---------------------------------------------------------------------------
+  function automatic void check(input bit ok, input string what);
+    if (ok) begin
+      passed++;
+    end else begin
+      failed++;
+      if (failed <= PRINT_MAX) $display("FAIL cycle %0d: %s", cycle, what);
+    end
+  endfunction
+
+  function automatic void summary();
+    $display("%0d passed, %0d failed", passed, failed);
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Clock, cycle count and watchdog
+  // ---------------------------------------------------------------------------
+  initial begin
+    clk = 1'b0;
+    forever #5 clk = ~clk;
+  end
+
+  initial begin
+    cycle = 0;
+    forever begin
+      @(posedge clk);
+      cycle++;
+      if (cycle > WATCHDOG) begin
+        summary();
+        $fatal(1, "watchdog: %0d cycles", cycle);
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Slot store on the bulk port
+  // ---------------------------------------------------------------------------
+  // A read is granted only for the hard plane of a slot that holds a dispatched plane.
+  always_comb begin
+    bulk_bus.gnt = bulk_bus.req && gnt_on && bulk_bus.plane == PLANE_HARD &&
+                   int'(bulk_bus.beat) < CW_BEATS && slot_held[bulk_bus.slot];
+  end
+
+  // Slot state that gnt depends on changes by nonblocking assignment, so the reader
+  // samples the gnt of the same edge. A freed slot returns to the free list a cycle later.
+  task automatic store_loop();
+    bit       stage_valid;
+    eu_beat_t stage_data;
+    int       slot;
+    int       beat;
+    int       released    [$];
+    stage_valid = 1'b0;
+    stage_data  = '0;
+    forever begin
+      @(posedge clk);
+      while (released.size() != 0) free_slots.push_back(released.pop_front());
+      bulk_bus.rvalid <= stage_valid;
+      bulk_bus.rdata  <= stage_data;
+      stage_valid = 1'b0;
+      stage_data  = '0;
+      slot        = int'(bulk_bus.slot);
+      beat        = int'(bulk_bus.beat);
+
+      if (rst_n && bulk_bus.req) begin
+        if (bulk_bus.rel) check(bulk_bus.last, "bulk read with rel but not last");
+        if (!slot_held[slot] || bulk_bus.plane != PLANE_HARD || beat >= CW_BEATS) begin
+          check(1'b0, $sformatf(
+                "bulk read of slot %0d plane %0d beat %0d that holds no plane",
+                slot,
+                bulk_bus.plane,
+                beat
+                ));
+        end
+      end
+
+      if (rst_n && bulk_bus.req && bulk_bus.gnt) begin
+        stage_valid = 1'b1;
+        stage_data = store.beat(slot, beat);
+        slot_read[slot][beat] = 1'b1;
+        if (bulk_bus.last) begin
+          check(bulk_bus.rel, $sformatf("last bulk read of slot %0d without rel", slot));
+          check(&slot_read[slot], $sformatf("slot %0d released before every beat was read", slot));
+        end
+        if (bulk_bus.rel) begin
+          if (outstanding.exists(slot_job[slot])) outstanding[slot_job[slot]].released = 1'b1;
+          slot_held[slot] <= 1'b0;
+          released.push_back(slot);
+        end
+      end
+
+      gnt_on <= ($urandom_range(99) < gnt_pct);
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Result monitor with backpressure
+  // ---------------------------------------------------------------------------
+  task automatic result_loop();
+    bit                  held;
+    logic                held_hdr;
+    logic   [ JOB_W-1:0] held_job;
+    logic                held_ok;
+    path_e               held_path;
+    logic   [ITER_W-1:0] held_iterations;
+    logic   [CORR_W-1:0] held_corrected;
+    logic   [BEAT_W-1:0] held_data;
+    logic                held_last;
+    bf_item              current;
+    int                  beat;
+    int                  stall_left;
+
+    held       = 1'b0;
+    current    = null;
+    beat       = 0;
+    stall_left = 0;
+    forever begin
+      @(posedge clk);
+      if (!rst_n) begin
+        held = 1'b0;
+        continue;
+      end
+
+      // Payload held while valid and not ready
+      if (held) begin
+        check(res_bus.valid, "res valid dropped before ready");
+        if (res_bus.valid) begin
+          check(
+              res_bus.hdr == held_hdr && res_bus.job == held_job && res_bus.ok == held_ok &&
+                res_bus.path == held_path && res_bus.iterations == held_iterations &&
+                res_bus.corrected == held_corrected && res_bus.last == held_last &&
+                (held_hdr || res_bus.data == held_data),
+              "res payload changed while stalled");
+        end
+      end
+
+      if (res_bus.valid && res_bus.ready) begin
+        if (current == null) begin
+          check(res_bus.hdr, "result begins with a data beat");
+          if (res_bus.hdr) begin
+            int job = int'(res_bus.job);
+            header_cycles.push_back(cycle);
+            if (!outstanding.exists(job)) begin
+              check(1'b0, $sformatf("result header for job %0d that is not decoding", job));
+            end else begin
+              bf_item item = outstanding[job];
+              check(res_bus.path == PATH_BF, $sformatf("job %0d path %0d", job, res_bus.path));
+              check(item.released, $sformatf("job %0d result before its slot was released", job));
+              check(
+                  res_bus.ok == item.ok && int'(res_bus.iterations) == item.iterations &&
+                    int'(res_bus.corrected) == item.corrected,
+                  $sformatf(
+                  {
+                    "job %0d (%s, %0d errors) header ok %0d iterations %0d corrected %0d,",
+                    " model ok %0d iterations %0d corrected %0d"
+                  },
+                  job,
+                  item.kind,
+                  item.errors,
+                  res_bus.ok,
+                  res_bus.iterations,
+                  res_bus.corrected,
+                  item.ok,
+                  item.iterations,
+                  item.corrected
+                  ));
+              check(res_bus.last == !res_bus.ok, $sformatf(
+                    "job %0d header last %0d with ok %0d", job, res_bus.last, res_bus.ok));
+              if (res_bus.ok && !res_bus.last) begin
+                current = item;
+                beat    = 0;
+              end else begin
+                outstanding.delete(job);
+                completed++;
+                last_beat_cycle = cycle;
+              end
+            end
+          end
+        end else begin
+          eu_beat_t expected = beat < 64 ? current.decisions[beat]
+                                         : {256'd0, current.decisions[64][255:0]};
+          check(!res_bus.hdr, $sformatf("job %0d header inside a result", current.job));
+          check(res_bus.data == expected, $sformatf(
+                "job %0d (%s, %0d errors) data beat %0d",
+                current.job,
+                current.kind,
+                current.errors,
+                beat
+                ));
+          check(res_bus.last == (beat == 64), $sformatf(
+                "job %0d last %0d on data beat %0d", current.job, res_bus.last, beat));
+          beat++;
+          if (res_bus.last || res_bus.hdr || beat == 65) begin
+            outstanding.delete(current.job);
+            completed++;
+            last_beat_cycle = cycle;
+            current = null;
+          end
+        end
+      end
+
+      held            = res_bus.valid && !res_bus.ready;
+      held_hdr        = res_bus.hdr;
+      held_job        = res_bus.job;
+      held_ok         = res_bus.ok;
+      held_path       = res_bus.path;
+      held_iterations = res_bus.iterations;
+      held_corrected  = res_bus.corrected;
+      held_data       = res_bus.data;
+      held_last       = res_bus.last;
+
+      // Random ready, or long stalls at any beat
+      if (ready_stalls) begin
+        if (stall_left > 0) begin
+          stall_left--;
+          res_bus.ready <= 1'b0;
+        end else if ($urandom_range(99) < 3) begin
+          stall_left = $urandom_range(400, 50);
+          res_bus.ready <= 1'b0;
+        end else begin
+          res_bus.ready <= 1'b1;
+        end
+      end else begin
+        res_bus.ready <= ($urandom_range(99) < ready_pct);
+      end
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Dispatch and case runner
+  // ---------------------------------------------------------------------------
+  // Job numbers still decoding are skipped
+  function automatic int take_job();
+    while (outstanding.exists(next_job)) next_job = (next_job + 1) % MAX_JOBS;
+    take_job = next_job;
+    next_job = (next_job + 1) % MAX_JOBS;
+  endfunction
+
+  task automatic run_case(input bf_case next);
+    int     ok_count = 0;
+    int     iteration_sum = 0;
+    longint start;
+    longint waited;
+    int     gap;
+    real    steady;
+    real    overall;
+
+    // Configuration changes only while every instance is idle
+    cfg <= model.get_cfg();
+    gnt_pct      = next.gnt_pct;
+    ready_pct    = next.ready_pct;
+    ready_stalls = next.stalls;
+    header_cycles.delete();
+    repeat (4) @(posedge clk);
+    start = cycle;
+
+    foreach (next.items[n]) begin
+      bf_item item = next.items[n];
+      ok_count += item.ok;
+      iteration_sum += item.iterations;
+      while (free_slots.size() == 0) @(posedge clk);
+      item.slot = free_slots.pop_front();
+      item.job  = take_job();
+      store.fill(item.slot, item.hard);
+      slot_read[item.slot] = '0;
+      slot_job[item.slot]  = item.job;
+      slot_held[item.slot] <= 1'b1;
+      outstanding[item.job] = item;
+
+      dispatch_bus.valid <= 1'b1;
+      dispatch_bus.job   <= JOB_W'(item.job);
+      dispatch_bus.slot  <= SLOT_W'(item.slot);
+      do @(posedge clk); while (!dispatch_bus.ready);
+
+      // Valid stays high into a back-to-back dispatch, because a second nonblocking
+      // write of valid in the same time step was seen to be lost.
+      gap = next.gap_max > 0 ? $urandom_range(next.gap_max) : 0;
+      if (gap > 0 || n == next.items.size() - 1) dispatch_bus.valid <= 1'b0;
+      repeat (gap) @(posedge clk);
+    end
+
+    waited = cycle;
+    while (outstanding.size() != 0) begin
+      @(posedge clk);
+      if (cycle - waited > 400_000) begin
+        foreach (outstanding[job]) begin
+          $display("missing result: job %0d slot %0d (%s, %0d errors), slot released %0d", job,
+                   outstanding[job].slot, outstanding[job].kind, outstanding[job].errors,
+                   outstanding[job].released);
+        end
+        check(1'b0, $sformatf("%s: %0d results missing", next.name, outstanding.size()));
+        summary();
+        $fatal(1, "%s: results missing", next.name);
+      end
+    end
+    repeat (20) @(posedge clk);
+    check(free_slots.size() == SLOTS, $sformatf(
+          "%s: %0d slots not released", next.name, SLOTS - free_slots.size()));
+    $display("case %-14s %3d decodes, %3d ok, model average %0.2f iterations, %0d failed so far",
+             next.name, next.items.size(), ok_count, real'(iteration_sum) / next.items.size(),
+             failed);
+
+    // Continuous dispatch at an error count where the model averages at most five iterations
+    if (next.throughput) begin
+      steady  = real'(header_cycles[$] - header_cycles[0]) / (header_cycles.size() - 1);
+      overall = real'(last_beat_cycle - start) / next.items.size();
+      $display("throughput: %0d errors a codeword, model average %0.2f iterations", next.errors,
+               next.average);
+      $display("throughput: %0.1f cycles a codeword between headers, %0.1f from first dispatch",
+               steady, overall);
+      $display("throughput: limit %0d cycles in the small build, %0d in the large build",
+               SMALL_LIMIT, LARGE_LIMIT);
+      check(next.average <= 5.0, "throughput traffic averages at most five iterations");
+      check(header_cycles.size() == next.items.size(), "throughput results counted");
+      check(steady <= real'(SMALL_LIMIT), $sformatf("throughput %0.1f cycles a codeword", steady));
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Main
+  // ---------------------------------------------------------------------------
+  initial begin
+    bf_case next;
+
+    passed       = 0;
+    failed       = 0;
+    completed    = 0;
+    next_job     = 0;
+    gnt_on       = 1'b0;
+    gnt_pct      = 100;
+    ready_pct    = 100;
+    ready_stalls = 1'b0;
+    for (int s = 0; s < SLOTS; s++) begin
+      slot_held[s] = 1'b0;
+      slot_read[s] = '0;
+      slot_job[s]  = -1;
+      free_slots.push_back(s);
+    end
+    model              = new();
+    stimulus           = new(model);
+    store              = new();
+    cfg                = model.get_cfg();
+    dispatch_bus.valid = 1'b0;
+    dispatch_bus.job   = '0;
+    dispatch_bus.slot  = '0;
+    bulk_bus.rvalid    = 1'b0;
+    bulk_bus.rdata     = '0;
+    res_bus.ready      = 1'b0;
+
+    rst_n              = 1'b0;
+    repeat (8) @(posedge clk);
+    rst_n <= 1'b1;
+    fork
+      store_loop();
+      result_loop();
+    join_none
+    repeat (4) @(posedge clk);
+
+    $display("eu_bf_array with NUM_BF = %0d", NUM_BF);
+    for (int index = 0;; index++) begin
+      next = stimulus.build(index, NUM_BF);
+      if (next == null) break;
+      if (index == 0) begin
+        foreach (next.items[n]) begin
+          check(next.items[n].ok && next.items[n].iterations == 0 && next.items[n].corrected == 0,
+                "model gives zero iterations for a zero syndrome");
+        end
+      end
+      if (index == 3) check(next.items.size() == 12, "flip-back patterns found");
+      run_case(next);
+    end
+
+    check(completed > 0, "results received");
+    summary();
+    if (failed != 0) $fatal(1, "eu_bf_array test failed");
+    $finish;
+  end
+
+endmodule
