@@ -417,7 +417,10 @@ block that has a miss in flight is merged into that miss as a composed update,
 and every lookup waiting on the miss receives the record with all earlier
 operations applied. A miss to a block whose write-back is not yet acknowledged
 waits for the B response. A DRAM error response leaves the default record
-(all fields zero) and raises the record error status.
+(all fields zero) and raises the record error status. The table base must be a
+multiple of 4, so a record never straddles two 16-byte words.
+
+.. include:: records.rst
 
 10 Patrol and Rebuild
 ---------------------

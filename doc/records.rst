@@ -1,0 +1,147 @@
+9.1 Record cache
+~~~~~~~~~~~~~~~~
+
+``eu_rec`` holds ENTRIES records (2,048 in the large build, 512 in the small
+build) in ENTRIES/4 sets of four ways with tree pseudo-LRU replacement and
+write-back. A block is identified by its table row {die, block[block_bits-1:0]},
+and the set index is the XOR of the row's bits folded to the index width.
+The tag array, the record array and the LRU bits are 1R1W RAMs.
+
+An operation is taken from a port in the cycle of its handshake, and the two
+ports are served round-robin with the flush walker. The handshake order is
+the order in which operations on a block take effect. The pipeline has three
+stages, as the following table shows.
+
+===== ======================================================================
+Stage Work
+===== ======================================================================
+P0    Arbitration, set hazard check, resource check, array read
+P1    Tag compare of four ways, victim choice, search of the 16 MSHRs
+P2    Array writes, MSHR allocation or merge, waiter allocation
+===== ======================================================================
+
+An operation is held at P0 while an older operation on the same set is in P1
+or P2. A client or walker operation is taken only when a free MSHR remains
+for it and for every such operation already in P1 and P2, and a lookup only
+when a waiter is free on the same terms, so P2 never stalls. Fills have
+priority over the ports.
+
+Each of the 16 MSHRs owns one AXI ID for reads and writes. A miss allocates
+an MSHR, which reads the 16-byte word that contains the record. Later
+operations on the block merge into the MSHR as a field mask and value, and a
+lookup that waits on the MSHR is given a waiter that keeps the mask and value
+of the moment it arrived. When the fill is installed, every waiter of the
+MSHR applies its own mask and value to the fill data, so it sees every
+earlier operation and no later one. A dirty victim takes over the MSHR of the
+fill for its write-back, which writes four bytes with WSTRB. A miss to a
+block whose write-back is in flight joins that MSHR and reads the DRAM only
+after the B response.
+
+A block is held in exactly one place: a valid way, an MSHR, or the DRAM
+alone. A flush walks every set, writes back each dirty way and invalidates
+it, and answers once every write-back outstanding at its start or issued
+during the walk has its B response.
+
+9.2 Models
+~~~~~~~~~~
+
+Two Murphi models are checked with rumur by ``make model``. Both use two
+blocks that share the one way of one set, two MSHRs and a two-bit record
+(one bit each for the best offset and the patrol result), which is the
+smallest size at which operations on two blocks collide. ``rec_msg.m``
+treats each operation as atomic and models the AXI messages, which the DRAM
+serves and answers in any order between IDs. ``rec_pipe.m`` steps the
+pipeline of section 9.1 one clock edge at a time, with an operation, an R
+response and a B response possible at every edge.
+
+The properties checked are listed in the following table. The reference
+value of a block is the result of every operation on it in arrival order,
+kept apart from the cache state.
+
+=============================== ============================================ ========= ==========
+Property                        Check                                        rec_msg   rec_pipe
+=============================== ============================================ ========= ==========
+Ownership                       One MSHR a block, and none for a cached      yes       yes
+                                block
+Data                            The owner of a block holds its reference     yes       yes
+                                value, and every lookup returns the
+                                reference value at its arrival
+Order of write-back and read    No read of a block while its write-back      yes       yes
+                                is outstanding
+Unexpected messages             An R or B for an MSHR that does not wait     yes       yes
+                                for it is an error
+Flush                           A value that was dirty at the flush request  yes       no
+                                is in the DRAM at the flush response
+Deadlock                        An unfinished state always has a step that   yes       yes
+                                moves an MSHR or an operation forward
+=============================== ============================================ ========= ==========
+
+``make model`` also checks two copies of ``rec_pipe.m``, one without the
+P1 hold and one without the P2 hold, and fails unless each finds a
+counterexample. The full models take about 190 s (1.5 million states) and
+90 s (0.5 million states) on two threads, within the limit of 300 s.
+
+9.3 Findings and decisions
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The counterexamples that the models and the unit bench found are listed in
+the following table with the decision that resolved each. Every case is a
+directed test of the top-level testbench.
+
+=== ================================================ ==================================================
+No. Case                                             Decision
+=== ================================================ ==================================================
+1   A write-back of block A is in flight, a set       A flush covers the ways that are dirty and the
+    offset on A joins it, then a flush is requested   write-backs in flight. The update merged into the
+                                                      miss reaches the DRAM at a later eviction or flush.
+2   A lookup of A joins its write-back, a flush is    A read error replaces the record by the default
+    requested, and the read after the B fails         (all zero) under the merged updates. The entry is
+                                                      installed dirty, so the DRAM is brought to the
+                                                      default as well.
+3   Lookup of A misses, and a set offset on A is      An operation is held while an older one on its set
+    taken in the next cycle (no P1 hold)              is in P1, so its MSHR search sees the allocation.
+4   The fill of A is in P2 when a lookup of A is      An operation is held while an older one on its set
+    taken (no P2 hold)                                is in P2, so its array read sees the fill.
+5   A set offset on A from the sequencer, then a      Requests are taken in the cycle of the port
+    firmware read of A one cycle later, behind an     handshake, without an input buffer, so the
+    input buffer                                      handshake order is the arrival order.
+6   Two sets in a row each hold two dirty ways when   The walker cursor only moves back, so a second
+    a flush is requested                              revisit in flight cannot skip the first.
+=== ================================================ ==================================================
+
+The expected results of these cases are as follows.
+
+#. Case 1: the flush response may precede the offset reaching the DRAM. A
+   lookup of A after the flush returns the new offset.
+#. Case 2: the lookup that joined the write-back returns the default record
+   with ``rsp_err`` set, a later lookup of A returns the default record, and a
+   later flush writes the default to the DRAM.
+#. Cases 3 and 4: exactly one AR is issued for A. The lookup returns the DRAM
+   value, and a lookup after the set offset returns the new offset.
+#. Case 5: the firmware read returns the new offset.
+#. Case 6: all four records are in the DRAM when the flush is answered.
+
+Other decisions are the following. An MSHR that P1 found but that its B
+response freed before P2 is not merged into, and the operation opens a new
+miss. A merge in the cycle of the B response of its MSHR still turns the
+write-back into a read. A lookup answered from a failed read has ``rsp_err``
+set unless earlier operations had replaced every field. A write-back error
+raises ``record_error``, and the update it carried is lost.
+
+9.4 Limits of the models
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+The models leave out the following, to finish within the time limit.
+
+* ``rec_msg.m`` holds one waiting lookup, so two lookups waiting with
+  different snapshots on one MSHR are covered by the bench only. A reset is
+  checked as a firmware write of the default record, and a firmware read as a
+  lookup, because the cache treats them the same way. Write-back errors are
+  not modelled.
+* ``rec_pipe.m`` has one set, so operations on different sets never overlap
+  in the pipeline, and it has no flush walker and no DRAM errors. The AR and
+  the write-back data leave at once, and the DRAM answers at any later edge.
+* Neither model has the port arbitration, the reset sweep of the arrays or
+  the address arithmetic. Deadlock freedom is checked as a local progress
+  condition, because each step it names moves an MSHR or an operation
+  strictly forward.

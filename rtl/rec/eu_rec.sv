@@ -1,0 +1,782 @@
+// =============================================================================
+// eu_rec.sv : block-record cache with MSHRs and write-back
+// =============================================================================
+
+module eu_rec
+  import eu_pkg::*;
+#(
+    parameter int ENTRIES = 2048,
+    parameter int MSHRS   = 16
+) (
+    input logic            clk,
+    input logic            rst_n,
+    input eu_rec_cfg_t     cfg,
+          eu_rec_if.server seq_port,
+          eu_rec_if.server fw_port,
+
+    output logic [    AXI_ID_W-1:0] m_axi_awid,
+    output logic [  AXI_ADDR_W-1:0] m_axi_awaddr,
+    output logic [             7:0] m_axi_awlen,
+    output logic [             2:0] m_axi_awsize,
+    output logic [             1:0] m_axi_awburst,
+    output logic                    m_axi_awvalid,
+    input  logic                    m_axi_awready,
+    output logic [  AXI_DATA_W-1:0] m_axi_wdata,
+    output logic [AXI_DATA_W/8-1:0] m_axi_wstrb,
+    output logic                    m_axi_wlast,
+    output logic                    m_axi_wvalid,
+    input  logic                    m_axi_wready,
+    input  logic [    AXI_ID_W-1:0] m_axi_bid,
+    input  logic [             1:0] m_axi_bresp,
+    input  logic                    m_axi_bvalid,
+    output logic                    m_axi_bready,
+    output logic [    AXI_ID_W-1:0] m_axi_arid,
+    output logic [  AXI_ADDR_W-1:0] m_axi_araddr,
+    output logic [             7:0] m_axi_arlen,
+    output logic [             2:0] m_axi_arsize,
+    output logic [             1:0] m_axi_arburst,
+    output logic                    m_axi_arvalid,
+    input  logic                    m_axi_arready,
+    input  logic [    AXI_ID_W-1:0] m_axi_rid,
+    input  logic [  AXI_DATA_W-1:0] m_axi_rdata,
+    input  logic [             1:0] m_axi_rresp,
+    input  logic                    m_axi_rlast,
+    input  logic                    m_axi_rvalid,
+    output logic                    m_axi_rready,
+
+    output eu_rec_evt_t  evt,
+    output eu_rec_stat_t stat
+);
+
+  // ---------------------------------------------------------------------------
+  // Geometry and types
+  // ---------------------------------------------------------------------------
+  localparam int WAYS = 4;
+  localparam int WAY_W = 2;
+  localparam int SETS = ENTRIES / WAYS;
+  localparam int SET_W = $clog2(SETS);
+  localparam int ROW_W = DIE_W + BLOCK_W;
+  localparam int IDX_W = $clog2(MSHRS);
+  localparam int REC_W = $bits(eu_record_t);
+  localparam int WAITERS = 16;
+  localparam int PLRU_W = 3;
+  localparam int SOURCES = 3;
+  localparam int SRC_W = 2;
+  localparam int MCNT_W = $clog2(MSHRS + 1);
+  localparam int WCNT_W = $clog2(WAITERS + 1);
+
+  localparam logic [4:0] BLOCK_BITS_MAX = 5'(BLOCK_W);
+  localparam logic [4:0] MSHRS_USED_MAX = 5'(MSHRS);
+  localparam logic [SRC_W-1:0] WALK_IDX = 2'd2;
+
+  localparam int SRC_SEQ = 0;
+  localparam int SRC_FW = 1;
+  localparam int SRC_WALK = 2;
+
+  localparam logic [SET_W-1:0] LAST_SET = SET_W'(SETS - 1);
+
+  typedef struct packed {
+    logic             valid;
+    logic             dirty;
+    logic [ROW_W-1:0] row;
+  } tag_t;
+
+  localparam int TAG_BITS = $bits(tag_t);
+
+  typedef enum logic [1:0] {
+    KIND_LOOKUP = 2'd0,
+    KIND_WRITE  = 2'd1,
+    KIND_FILL   = 2'd2,
+    KIND_FLUSH  = 2'd3
+  } kind_e;
+
+  typedef struct packed {
+    rec_op_e          op;
+    logic [JOB_W-1:0] id;
+    logic [ROW_W-1:0] row;
+    logic [SET_W-1:0] set;
+    eu_record_t       record;
+  } req_t;
+
+  typedef struct packed {
+    kind_e            kind;
+    logic             port;
+    logic [JOB_W-1:0] id;
+    rec_op_e          op;
+    logic [ROW_W-1:0] row;
+    logic [SET_W-1:0] set;
+    logic [REC_W-1:0] mask;
+    logic [REC_W-1:0] value;
+    logic [IDX_W-1:0] fill_idx;
+  } op_t;
+
+  typedef enum logic [1:0] {
+    WALK_IDLE  = 2'd0,
+    WALK_RUN   = 2'd1,
+    WALK_DRAIN = 2'd2
+  } walk_e;
+
+  // Table row {die, block[block_bits-1:0]}, block_bits limited to the field
+  function automatic logic [ROW_W-1:0] table_row(logic [DIE_W-1:0] die, logic [BLOCK_W-1:0] block,
+                                                 logic [4:0] bits);
+    logic [        4:0] width;
+    logic [BLOCK_W-1:0] low;
+    width = (bits > BLOCK_BITS_MAX) ? BLOCK_BITS_MAX : bits;
+    low   = block & ~({BLOCK_W{1'b1}} << width);
+    return (ROW_W'(die) << width) | ROW_W'(low);
+  endfunction
+
+  // Set index folds every row bit in
+  function automatic logic [SET_W-1:0] set_of(logic [ROW_W-1:0] row);
+    logic [SET_W-1:0] set;
+    set = '0;
+    for (int i = 0; i < ROW_W; i += SET_W) begin
+      set = set ^ SET_W'(row >> i);
+    end
+    return set;
+  endfunction
+
+  function automatic logic [REC_W-1:0] field_mask(rec_op_e op);
+    eu_record_t mask;
+    mask = '0;
+    case (op)
+      REC_SET_OFFSET: mask.best_retry = '1;
+      REC_SET_PATROL: begin
+        mask.error_pages = '1;
+        mask.detected    = 1'b1;
+      end
+      default:        mask = '1;
+    endcase
+    return mask;
+  endfunction
+
+  // Tree pseudo-LRU: bit 0 names the older half, bits 1 and 2 the older way
+  function automatic logic [WAY_W-1:0] plru_victim(logic [PLRU_W-1:0] tree);
+    return tree[0] ? {1'b1, tree[2]} : {1'b0, tree[1]};
+  endfunction
+
+  function automatic logic [PLRU_W-1:0] plru_touch(logic [PLRU_W-1:0] tree, logic [WAY_W-1:0] way);
+    logic [PLRU_W-1:0] next;
+    next = tree;
+    if (way[1]) begin
+      next[0] = 1'b0;
+      next[2] = !way[0];
+    end else begin
+      next[0] = 1'b1;
+      next[1] = !way[0];
+    end
+    return next;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Signals
+  // ---------------------------------------------------------------------------
+  logic       [        1:0]            in_valid;
+  logic       [        1:0]            in_ready;
+  req_t       [        1:0]            in_req;
+  req_t       [        1:0]            port_req;
+
+  logic                                init_busy;
+  logic       [  SET_W-1:0]            init_set;
+
+  logic                                p1_valid;
+  logic                                p2_valid;
+  op_t                                 p1;
+  op_t                                 p2;
+  tag_t       [   WAYS-1:0]            p2_tags;
+  eu_record_t [   WAYS-1:0]            p2_recs;
+  logic       [ PLRU_W-1:0]            p2_plru;
+  logic                                p2_hit;
+  logic       [  WAY_W-1:0]            p2_hit_way;
+  logic       [  WAY_W-1:0]            p2_victim;
+  logic                                p2_dirty_any;
+  logic                                p2_dirty_more;
+  logic       [  WAY_W-1:0]            p2_dirty_way;
+  logic       [  MSHRS-1:0]            p2_cam;
+
+  tag_t       [   WAYS-1:0]            rd_tags;
+  eu_record_t [   WAYS-1:0]            rd_recs;
+  logic       [ PLRU_W-1:0]            rd_plru;
+
+  logic       [SOURCES-1:0]            src_valid;
+  logic       [SOURCES-1:0]            src_go;
+  logic       [SOURCES-1:0]            src_gnt;
+  logic       [  SRC_W-1:0]            src_idx;
+  logic                                src_any;
+  logic       [  SET_W-1:0]            src_set          [SOURCES];
+  logic                                src_flush        [SOURCES];
+  logic                                src_lookup       [SOURCES];
+  logic                                fill_set_free;
+  logic                                fill_go;
+  logic                                take_src;
+  logic                                accept;
+  op_t                                 accept_op;
+  logic                                flush_accept;
+
+  logic       [        1:0]            reserved_mshrs;
+  logic       [        1:0]            reserved_waiters;
+  logic                                mshr_room;
+  logic                                wait_room;
+
+  walk_e                               walk_state;
+  logic       [    SET_W:0]            walk_cursor;
+  logic                                walk_port;
+  logic       [  JOB_W-1:0]            walk_id;
+  logic                                walk_rewind;
+  logic                                walk_done;
+  logic                                flush_done;
+
+  // MSHR file
+  logic       [  MSHRS-1:0]            cam_match;
+  logic       [  MSHRS-1:0]            mshr_busy;
+  logic       [  IDX_W-1:0]            mshr_free_idx;
+  logic       [ MCNT_W-1:0]            mshr_free_count;
+  logic       [  MSHRS-1:0][REC_W-1:0] upd_mask;
+  logic       [  MSHRS-1:0][REC_W-1:0] upd_value;
+  logic       [  MSHRS-1:0][REC_W-1:0] fill_data;
+  logic       [  MSHRS-1:0]            fill_err;
+  logic                                fill_valid;
+  logic       [  IDX_W-1:0]            fill_idx;
+  logic       [  ROW_W-1:0]            fill_row;
+  logic                                flush_pending;
+  logic                                evt_writeback;
+  logic                                evt_error;
+
+  // P2 decisions
+  logic       [  MSHRS-1:0]            cam_live;
+  logic                                cam_hit;
+  logic       [  IDX_W-1:0]            cam_idx;
+  logic                                alloc_read;
+  logic                                alloc_wb;
+  logic       [  ROW_W-1:0]            alloc_row;
+  logic       [  REC_W-1:0]            alloc_record;
+  logic                                merge;
+  logic                                merge_write;
+  logic       [  REC_W-1:0]            op_mask;
+  logic       [  REC_W-1:0]            op_value;
+  logic                                fill_done;
+  logic                                fill_evict;
+  logic       [  REC_W-1:0]            fill_record;
+  logic                                fill_dirty;
+  logic                                wait_alloc;
+  logic                                wait_ready;
+  logic       [  IDX_W-1:0]            wait_idx;
+  logic       [  REC_W-1:0]            wait_mask;
+  logic       [  REC_W-1:0]            wait_value;
+  logic       [ WCNT_W-1:0]            wait_free_count;
+  logic                                wait_any;
+
+  logic                                tag_we;
+  logic       [  SET_W-1:0]            tag_waddr;
+  tag_t       [   WAYS-1:0]            tag_wdata;
+  logic                                rec_we;
+  eu_record_t [   WAYS-1:0]            rec_wdata;
+  logic                                plru_we;
+  logic       [  SET_W-1:0]            plru_waddr;
+  logic       [ PLRU_W-1:0]            plru_wdata;
+
+  logic       [        1:0]            rsp_valid;
+  logic       [        1:0][JOB_W-1:0] rsp_id;
+  rec_op_e    [        1:0]            rsp_op;
+  eu_record_t [        1:0]            rsp_record;
+  logic       [        1:0]            rsp_err;
+
+  // ---------------------------------------------------------------------------
+  // Request ports
+  // ---------------------------------------------------------------------------
+  always_comb begin
+    port_req[0].op     = seq_port.req_op;
+    port_req[0].id     = seq_port.req_id;
+    port_req[0].row    = table_row(seq_port.req_die, seq_port.req_block, cfg.block_bits);
+    port_req[0].set    = set_of(port_req[0].row);
+    port_req[0].record = seq_port.req_record;
+    port_req[1].op     = fw_port.req_op;
+    port_req[1].id     = fw_port.req_id;
+    port_req[1].row    = table_row(fw_port.req_die, fw_port.req_block, cfg.block_bits);
+    port_req[1].set    = set_of(port_req[1].row);
+    port_req[1].record = fw_port.req_record;
+  end
+
+  // Requests are taken straight from the ports, so that the handshake order
+  // of both ports is the order in which operations take effect
+  assign in_valid[0]         = seq_port.req_valid;
+  assign in_valid[1]         = fw_port.req_valid;
+  assign in_req              = port_req;
+  assign seq_port.req_ready  = in_ready[0];
+  assign fw_port.req_ready   = in_ready[1];
+
+  assign seq_port.rsp_valid  = rsp_valid[0];
+  assign seq_port.rsp_id     = rsp_id[0];
+  assign seq_port.rsp_op     = rsp_op[0];
+  assign seq_port.rsp_record = rsp_record[0];
+  assign seq_port.rsp_err    = rsp_err[0];
+  assign fw_port.rsp_valid   = rsp_valid[1];
+  assign fw_port.rsp_id      = rsp_id[1];
+  assign fw_port.rsp_op      = rsp_op[1];
+  assign fw_port.rsp_record  = rsp_record[1];
+  assign fw_port.rsp_err     = rsp_err[1];
+
+  // ---------------------------------------------------------------------------
+  // Acceptance
+  // ---------------------------------------------------------------------------
+  // An operation waits while an older one on its set is in P1 or P2, because
+  // its array read would miss their writes and its MSHR search could miss
+  // their allocation. A client or walker operation reserves one MSHR, and a
+  // lookup one waiter, so that P2 never has to stall.
+  function automatic logic set_busy(logic valid1, logic [SET_W-1:0] set1, logic valid2,
+                                    logic [SET_W-1:0] set2, logic [SET_W-1:0] set);
+    return (valid1 && (set1 == set)) || (valid2 && (set2 == set));
+  endfunction
+
+  assign reserved_mshrs   = 2'(p1_valid && (p1.kind != KIND_FILL))
+                          + 2'(p2_valid && (p2.kind != KIND_FILL));
+  assign reserved_waiters = 2'(p1_valid && (p1.kind == KIND_LOOKUP))
+                          + 2'(p2_valid && (p2.kind == KIND_LOOKUP));
+  assign mshr_room = mshr_free_count > MCNT_W'(reserved_mshrs);
+  assign wait_room = wait_free_count > WCNT_W'(reserved_waiters);
+
+  always_comb begin
+    for (int s = 0; s < 2; s++) begin
+      src_set[s]    = in_req[s].set;
+      src_flush[s]  = (in_req[s].op == REC_FLUSH);
+      src_lookup[s] = (in_req[s].op == REC_LOOKUP) || (in_req[s].op == REC_FW_READ);
+      src_valid[s]  = in_valid[s];
+    end
+    src_set[SRC_WALK]    = walk_cursor[SET_W-1:0];
+    src_flush[SRC_WALK]  = 1'b0;
+    src_lookup[SRC_WALK] = 1'b0;
+    src_valid[SRC_WALK]  = (walk_state == WALK_RUN) && !walk_cursor[SET_W];
+
+    for (int s = 0; s < SOURCES; s++) begin
+      if (src_flush[s]) begin
+        src_go[s] = src_valid[s] && (walk_state == WALK_IDLE);
+      end else begin
+        src_go[s] = src_valid[s] && !set_busy(p1_valid, p1.set, p2_valid, p2.set, src_set[s]) &&
+            mshr_room && (!src_lookup[s] || wait_room);
+      end
+    end
+  end
+
+  assign fill_set_free = !set_busy(p1_valid, p1.set, p2_valid, p2.set, set_of(fill_row));
+  assign fill_go       = !init_busy && fill_valid && fill_set_free;
+  assign take_src      = !init_busy && !fill_go && src_any;
+
+  eu_rr_arb #(
+      .N(SOURCES)
+  ) u_arb (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .req    (init_busy ? '0 : src_go),
+      .take   (take_src),
+      .gnt    (src_gnt),
+      .gnt_idx(src_idx),
+      .any    (src_any)
+  );
+
+  assign in_ready[0]  = take_src && src_gnt[SRC_SEQ];
+  assign in_ready[1]  = take_src && src_gnt[SRC_FW];
+  assign flush_accept = take_src && (src_idx != WALK_IDX) && src_flush[src_idx];
+  assign accept       = fill_go || (take_src && !flush_accept);
+
+  always_comb begin
+    req_t chosen;
+    chosen    = in_req[src_idx[0]];
+    accept_op = '0;
+    if (fill_go) begin
+      accept_op.kind     = KIND_FILL;
+      accept_op.row      = fill_row;
+      accept_op.set      = set_of(fill_row);
+      accept_op.fill_idx = fill_idx;
+    end else if (src_idx == WALK_IDX) begin
+      accept_op.kind = KIND_FLUSH;
+      accept_op.set  = walk_cursor[SET_W-1:0];
+    end else begin
+      accept_op.kind = src_lookup[src_idx] ? KIND_LOOKUP : KIND_WRITE;
+      accept_op.port = src_idx[0];
+      accept_op.id = chosen.id;
+      accept_op.op = chosen.op;
+      accept_op.row = chosen.row;
+      accept_op.set = chosen.set;
+      accept_op.mask = field_mask(chosen.op);
+      accept_op.value = (chosen.op == REC_RESET) ?
+          '0 : (REC_W'(chosen.record) & field_mask(chosen.op));
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Set arrays
+  // ---------------------------------------------------------------------------
+  eu_ram_1r1w #(
+      .DEPTH(SETS),
+      .WIDTH(WAYS * TAG_BITS)
+  ) u_tags (
+      .clk  (clk),
+      .re   (accept),
+      .raddr(accept_op.set),
+      .rdata(rd_tags),
+      .we   (tag_we),
+      .waddr(tag_waddr),
+      .wdata(tag_wdata)
+  );
+
+  eu_ram_1r1w #(
+      .DEPTH(SETS),
+      .WIDTH(WAYS * REC_W)
+  ) u_records (
+      .clk  (clk),
+      .re   (accept),
+      .raddr(accept_op.set),
+      .rdata(rd_recs),
+      .we   (rec_we),
+      .waddr(p2.set),
+      .wdata(rec_wdata)
+  );
+
+  eu_ram_1r1w #(
+      .DEPTH(SETS),
+      .WIDTH(PLRU_W)
+  ) u_plru (
+      .clk  (clk),
+      .re   (accept),
+      .raddr(accept_op.set),
+      .rdata(rd_plru),
+      .we   (plru_we),
+      .waddr(plru_waddr),
+      .wdata(plru_wdata)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Pipeline registers
+  // ---------------------------------------------------------------------------
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      p1_valid <= 1'b0;
+      p2_valid <= 1'b0;
+    end else begin
+      p1_valid <= accept;
+      p2_valid <= p1_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    p1 <= accept_op;
+    p2 <= p1;
+  end
+
+  // P1: tag compare, victim choice and MSHR search
+  always_ff @(posedge clk) begin
+    logic [ WAYS-1:0] hit_vec;
+    logic [ WAYS-1:0] dirty_vec;
+    logic             invalid_any;
+    logic [WAY_W-1:0] invalid_way;
+    logic [      1:0] dirty_count;
+
+    hit_vec     = '0;
+    dirty_vec   = '0;
+    invalid_any = 1'b0;
+    invalid_way = '0;
+    dirty_count = '0;
+    for (int w = WAYS - 1; w >= 0; w--) begin
+      hit_vec[w]   = rd_tags[w].valid && (rd_tags[w].row == p1.row);
+      dirty_vec[w] = rd_tags[w].valid && rd_tags[w].dirty;
+      if (!rd_tags[w].valid) begin
+        invalid_any = 1'b1;
+        invalid_way = WAY_W'(unsigned'(w));
+      end
+    end
+
+    p2_hit       <= (p1.kind != KIND_FILL) && (p1.kind != KIND_FLUSH) && (|hit_vec);
+    p2_hit_way   <= '0;
+    p2_dirty_way <= '0;
+    for (int w = WAYS - 1; w >= 0; w--) begin
+      if (hit_vec[w]) begin
+        p2_hit_way <= WAY_W'(unsigned'(w));
+      end
+      if (dirty_vec[w]) begin
+        p2_dirty_way <= WAY_W'(unsigned'(w));
+      end
+    end
+    for (int w = 0; w < WAYS; w++) begin
+      if (dirty_vec[w] && (dirty_count != 2'd2)) begin
+        dirty_count = dirty_count + 2'd1;
+      end
+    end
+    p2_dirty_any  <= |dirty_vec;
+    p2_dirty_more <= (dirty_count == 2'd2);
+    p2_victim     <= invalid_any ? invalid_way : plru_victim(rd_plru);
+    p2_tags       <= rd_tags;
+    p2_recs       <= rd_recs;
+    p2_plru       <= rd_plru;
+    p2_cam        <= cam_match;
+  end
+
+  // ---------------------------------------------------------------------------
+  // P2: array writes, MSHR and waiter commands
+  // ---------------------------------------------------------------------------
+  // An MSHR that P1 found may have been freed by its B response since, so the
+  // search result only counts for entries that are still busy.
+  assign cam_live = p2_cam & mshr_busy;
+  assign cam_hit  = |cam_live;
+
+  always_comb begin
+    cam_idx = '0;
+    for (int i = 0; i < MSHRS; i++) begin
+      if (cam_live[i]) begin
+        cam_idx = cam_idx | IDX_W'(unsigned'(i));
+      end
+    end
+  end
+
+  assign fill_record = (fill_data[p2.fill_idx] & ~upd_mask[p2.fill_idx]) | upd_value[p2.fill_idx];
+  assign fill_dirty  = (upd_mask[p2.fill_idx] != '0) || fill_err[p2.fill_idx];
+
+  always_comb begin
+    logic client;
+    client       = p2_valid && ((p2.kind == KIND_LOOKUP) || (p2.kind == KIND_WRITE));
+
+    alloc_read   = client && !p2_hit && !cam_hit;
+    alloc_wb     = p2_valid && (p2.kind == KIND_FLUSH) && p2_dirty_any;
+    alloc_row    = alloc_wb ? p2_tags[p2_dirty_way].row : p2.row;
+    alloc_record = p2_recs[p2_dirty_way];
+    merge        = client && !p2_hit && cam_hit;
+    merge_write  = (p2.kind == KIND_WRITE);
+    op_mask      = (p2.kind == KIND_WRITE) ? p2.mask : '0;
+    op_value     = (p2.kind == KIND_WRITE) ? p2.value : '0;
+    fill_done    = p2_valid && (p2.kind == KIND_FILL);
+    fill_evict   = p2_tags[p2_victim].valid && p2_tags[p2_victim].dirty;
+    walk_rewind  = alloc_wb && p2_dirty_more;
+
+    wait_alloc   = p2_valid && (p2.kind == KIND_LOOKUP);
+    wait_ready   = p2_hit;
+    wait_idx     = cam_hit ? cam_idx : mshr_free_idx;
+    wait_mask    = cam_hit ? upd_mask[cam_idx] : '0;
+    wait_value   = p2_hit ? p2_recs[p2_hit_way] : (cam_hit ? upd_value[cam_idx] : '0);
+
+    tag_wdata    = p2_tags;
+    rec_wdata    = p2_recs;
+    plru_wdata   = p2_plru;
+    tag_we       = 1'b0;
+    rec_we       = 1'b0;
+    plru_we      = 1'b0;
+    if (p2_valid) begin
+      case (p2.kind)
+        KIND_LOOKUP: begin
+          plru_we    = p2_hit;
+          plru_wdata = plru_touch(p2_plru, p2_hit_way);
+        end
+        KIND_WRITE: begin
+          tag_we                      = p2_hit;
+          tag_wdata[p2_hit_way].dirty = 1'b1;
+          rec_we                      = p2_hit;
+          rec_wdata[p2_hit_way]       = (REC_W'(p2_recs[p2_hit_way]) & ~p2.mask) | p2.value;
+          plru_we                     = p2_hit;
+          plru_wdata                  = plru_touch(p2_plru, p2_hit_way);
+        end
+        KIND_FILL: begin
+          tag_we               = 1'b1;
+          tag_wdata[p2_victim] = '{valid: 1'b1, dirty: fill_dirty, row: p2.row};
+          rec_we               = 1'b1;
+          rec_wdata[p2_victim] = fill_record;
+          plru_we              = 1'b1;
+          plru_wdata           = plru_touch(p2_plru, p2_victim);
+        end
+        default: begin
+          tag_we                        = p2_dirty_any;
+          tag_wdata[p2_dirty_way].valid = 1'b0;
+          tag_wdata[p2_dirty_way].dirty = 1'b0;
+        end
+      endcase
+    end
+
+    // The reset sweep owns the write ports until every set is clear
+    tag_waddr  = p2.set;
+    plru_waddr = p2.set;
+    if (init_busy) begin
+      tag_we     = 1'b1;
+      tag_waddr  = init_set;
+      tag_wdata  = '0;
+      plru_we    = 1'b1;
+      plru_waddr = init_set;
+      plru_wdata = '0;
+    end
+  end
+
+  eu_rec_mshr #(
+      .MSHRS(MSHRS),
+      .ROW_W(ROW_W)
+  ) u_mshr (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .table_base   (cfg.table_base),
+      .cam_row      (p1.row),
+      .cam_match    (cam_match),
+      .busy         (mshr_busy),
+      .free_idx     (mshr_free_idx),
+      .free_count   (mshr_free_count),
+      .upd_mask     (upd_mask),
+      .upd_value    (upd_value),
+      .fill_data    (fill_data),
+      .fill_err     (fill_err),
+      .alloc_read   (alloc_read),
+      .alloc_wb     (alloc_wb),
+      .alloc_row    (alloc_row),
+      .alloc_record (alloc_record),
+      .merge        (merge),
+      .merge_idx    (cam_idx),
+      .merge_write  (merge_write),
+      .op_mask      (op_mask),
+      .op_value     (op_value),
+      .fill_done    (fill_done),
+      .fill_done_idx(p2.fill_idx),
+      .fill_evict   (fill_evict),
+      .evict_row    (p2_tags[p2_victim].row),
+      .evict_record (p2_recs[p2_victim]),
+      .fill_valid   (fill_valid),
+      .fill_idx     (fill_idx),
+      .fill_row     (fill_row),
+      .fill_take    (fill_go),
+      .flush_start  (flush_accept),
+      .flush_walking((walk_state == WALK_RUN) || flush_accept),
+      .flush_pending(flush_pending),
+      .m_axi_awid   (m_axi_awid),
+      .m_axi_awaddr (m_axi_awaddr),
+      .m_axi_awlen  (m_axi_awlen),
+      .m_axi_awsize (m_axi_awsize),
+      .m_axi_awburst(m_axi_awburst),
+      .m_axi_awvalid(m_axi_awvalid),
+      .m_axi_awready(m_axi_awready),
+      .m_axi_wdata  (m_axi_wdata),
+      .m_axi_wstrb  (m_axi_wstrb),
+      .m_axi_wlast  (m_axi_wlast),
+      .m_axi_wvalid (m_axi_wvalid),
+      .m_axi_wready (m_axi_wready),
+      .m_axi_bid    (m_axi_bid),
+      .m_axi_bresp  (m_axi_bresp),
+      .m_axi_bvalid (m_axi_bvalid),
+      .m_axi_bready (m_axi_bready),
+      .m_axi_arid   (m_axi_arid),
+      .m_axi_araddr (m_axi_araddr),
+      .m_axi_arlen  (m_axi_arlen),
+      .m_axi_arsize (m_axi_arsize),
+      .m_axi_arburst(m_axi_arburst),
+      .m_axi_arvalid(m_axi_arvalid),
+      .m_axi_arready(m_axi_arready),
+      .m_axi_rid    (m_axi_rid),
+      .m_axi_rdata  (m_axi_rdata),
+      .m_axi_rresp  (m_axi_rresp),
+      .m_axi_rlast  (m_axi_rlast),
+      .m_axi_rvalid (m_axi_rvalid),
+      .m_axi_rready (m_axi_rready),
+      .evt_writeback(evt_writeback),
+      .evt_error    (evt_error)
+  );
+
+  eu_rec_wait #(
+      .WAITERS(WAITERS),
+      .MSHRS  (MSHRS)
+  ) u_wait (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .alloc      (wait_alloc),
+      .alloc_ready(wait_ready),
+      .alloc_port (p2.port),
+      .alloc_id   (p2.id),
+      .alloc_op   (p2.op),
+      .alloc_idx  (wait_idx),
+      .alloc_mask (wait_mask),
+      .alloc_value(wait_value),
+      .fill       (fill_done),
+      .fill_idx   (p2.fill_idx),
+      .fill_data  (fill_data[p2.fill_idx]),
+      .fill_err   (fill_err[p2.fill_idx]),
+      .flush_done (flush_done),
+      .flush_port (walk_port),
+      .flush_id   (walk_id),
+      .free_count (wait_free_count),
+      .any_valid  (wait_any),
+      .rsp_valid  (rsp_valid),
+      .rsp_id     (rsp_id),
+      .rsp_op     (rsp_op),
+      .rsp_record (rsp_record),
+      .rsp_err    (rsp_err)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Reset sweep
+  // ---------------------------------------------------------------------------
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      init_busy <= 1'b1;
+      init_set  <= '0;
+    end else if (init_busy) begin
+      init_set  <= init_set + 1'b1;
+      init_busy <= (init_set != LAST_SET);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Flush walker
+  // ---------------------------------------------------------------------------
+  // A set with more than one dirty way sends the cursor back to it, because
+  // each walker operation writes back one way with one MSHR. The cursor only
+  // moves back, so that a second rewind in flight cannot skip the first.
+  assign walk_done  = (walk_state == WALK_RUN) && walk_cursor[SET_W]
+                    && !(p1_valid && (p1.kind == KIND_FLUSH))
+                    && !(p2_valid && (p2.kind == KIND_FLUSH));
+  assign flush_done = (walk_state == WALK_DRAIN) && !flush_pending;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      walk_state  <= WALK_IDLE;
+      walk_cursor <= '0;
+      walk_port   <= 1'b0;
+      walk_id     <= '0;
+    end else begin
+      case (walk_state)
+        WALK_IDLE: begin
+          if (flush_accept) begin
+            walk_state  <= WALK_RUN;
+            walk_cursor <= '0;
+            walk_port   <= src_idx[0];
+            walk_id     <= in_req[src_idx[0]].id;
+          end
+        end
+        WALK_RUN: begin
+          if (walk_rewind && ({1'b0, p2.set} < walk_cursor)) begin
+            walk_cursor <= {1'b0, p2.set};
+          end else if (take_src && src_gnt[SRC_WALK]) begin
+            walk_cursor <= walk_cursor + 1'b1;
+          end
+          if (walk_done) begin
+            walk_state <= WALK_DRAIN;
+          end
+        end
+        default: begin
+          if (flush_done) begin
+            walk_state <= WALK_IDLE;
+          end
+        end
+      endcase
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Events and status
+  // ---------------------------------------------------------------------------
+  always_comb begin
+    logic client;
+    client = p2_valid && ((p2.kind == KIND_LOOKUP) || (p2.kind == KIND_WRITE));
+    evt = '0;
+    evt.hit = client && p2_hit;
+    evt.miss = client && !p2_hit;
+    evt.writeback = evt_writeback;
+    evt.record_error = evt_error;
+
+    stat = '0;
+    stat.busy        = init_busy || p1_valid || p2_valid || (|mshr_busy) || wait_any
+                       || (walk_state != WALK_IDLE);
+    stat.mshrs_used = MSHRS_USED_MAX - mshr_free_count;
+    stat.flush_busy = (walk_state != WALK_IDLE);
+  end
+
+endmodule

@@ -1,0 +1,138 @@
+// =============================================================================
+// eu_rec_mshr_chk.sv : MSHR and AXI4 rules of the record cache
+// =============================================================================
+
+module eu_rec_mshr_chk
+  import eu_pkg::*;
+#(
+    parameter int MSHRS = 16,
+    parameter int ROW_W = DIE_W + BLOCK_W,
+    parameter int IDX_W = $clog2(MSHRS)
+) (
+    input logic                                  clk,
+    input logic                                  rst_n,
+    input logic [          MSHRS-1:0]            busy,
+    input logic [          MSHRS-1:0]            writing,
+    input logic [          MSHRS-1:0][ROW_W-1:0] rows,
+    input logic [          MSHRS-1:0][      2:0] states,
+    input logic [$clog2(MSHRS+1)-1:0]            free_count,
+    input logic                                  ar_load,
+    input logic [          IDX_W-1:0]            ar_idx,
+    input logic                                  alloc,
+    input logic [       AXI_ID_W-1:0]            m_axi_awid,
+    input logic [     AXI_ADDR_W-1:0]            m_axi_awaddr,
+    input logic                                  m_axi_awvalid,
+    input logic                                  m_axi_awready,
+    input logic [     AXI_DATA_W-1:0]            m_axi_wdata,
+    input logic [   AXI_DATA_W/8-1:0]            m_axi_wstrb,
+    input logic                                  m_axi_wvalid,
+    input logic                                  m_axi_wready,
+    input logic [       AXI_ID_W-1:0]            m_axi_bid,
+    input logic                                  m_axi_bvalid,
+    input logic [       AXI_ID_W-1:0]            m_axi_arid,
+    input logic [     AXI_ADDR_W-1:0]            m_axi_araddr,
+    input logic                                  m_axi_arvalid,
+    input logic                                  m_axi_arready,
+    input logic [       AXI_ID_W-1:0]            m_axi_rid,
+    input logic                                  m_axi_rvalid
+);
+
+  localparam logic [2:0] READ_WAIT = 3'd2;
+  localparam logic [2:0] WB_WAIT = 3'd6;
+
+  // ---------------------------------------------------------------------------
+  // AXI4 handshakes
+  // ---------------------------------------------------------------------------
+  a_ar_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    m_axi_arvalid && !m_axi_arready |=> m_axi_arvalid && $stable(
+      m_axi_araddr
+  ) && $stable(
+      m_axi_arid
+  ));
+
+  a_aw_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    m_axi_awvalid && !m_axi_awready |=> m_axi_awvalid && $stable(
+      m_axi_awaddr
+  ) && $stable(
+      m_axi_awid
+  ));
+
+  a_w_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    m_axi_wvalid && !m_axi_wready |=> m_axi_wvalid && $stable(
+      m_axi_wdata
+  ) && $stable(
+      m_axi_wstrb
+  ));
+
+  a_wstrb_one_record :
+  assert property (@(posedge clk) disable iff (!rst_n) m_axi_wvalid |-> $countones(
+      m_axi_wstrb
+  ) == 4);
+
+  a_r_expected :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    m_axi_rvalid |-> states[m_axi_rid] == READ_WAIT && !(m_axi_arvalid && m_axi_arid == m_axi_rid));
+
+  a_b_expected :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    m_axi_bvalid |-> states[m_axi_bid] == WB_WAIT && !(m_axi_awvalid && m_axi_awid == m_axi_bid));
+
+  // ---------------------------------------------------------------------------
+  // Conservation and ownership
+  // ---------------------------------------------------------------------------
+  a_conservation :
+  assert property (@(posedge clk) disable iff (!rst_n) int'(free_count) + $countones(
+      busy
+  ) == MSHRS);
+
+  a_alloc_has_room :
+  assert property (@(posedge clk) disable iff (!rst_n) alloc |-> free_count != '0);
+
+  for (genvar i = 0; i < MSHRS; i++) begin : g_pair
+    for (genvar j = i + 1; j < MSHRS; j++) begin : g_other
+      a_one_mshr_a_block :
+      assert property (@(posedge clk) disable iff (!rst_n)
+        !(busy[i] && busy[j] && rows[i] == rows[j]));
+    end
+
+    a_no_read_during_write_back :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      ar_load |-> !(writing[i] && rows[i] == rows[ar_idx]));
+  end
+
+endmodule
+
+bind eu_rec_mshr eu_rec_mshr_chk #(
+    .MSHRS(MSHRS),
+    .ROW_W(ROW_W)
+) u_eu_rec_mshr_chk (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .busy         (busy),
+    .writing      (writing),
+    .rows         (row),
+    .states       (state),
+    .free_count   (free_count),
+    .ar_load      (ar_load),
+    .ar_idx       (ar_idx),
+    .alloc        (alloc_read || alloc_wb),
+    .m_axi_awid   (m_axi_awid),
+    .m_axi_awaddr (m_axi_awaddr),
+    .m_axi_awvalid(m_axi_awvalid),
+    .m_axi_awready(m_axi_awready),
+    .m_axi_wdata  (m_axi_wdata),
+    .m_axi_wstrb  (m_axi_wstrb),
+    .m_axi_wvalid (m_axi_wvalid),
+    .m_axi_wready (m_axi_wready),
+    .m_axi_bid    (m_axi_bid),
+    .m_axi_bvalid (m_axi_bvalid),
+    .m_axi_arid   (m_axi_arid),
+    .m_axi_araddr (m_axi_araddr),
+    .m_axi_arvalid(m_axi_arvalid),
+    .m_axi_arready(m_axi_arready),
+    .m_axi_rid    (m_axi_rid),
+    .m_axi_rvalid (m_axi_rvalid)
+);

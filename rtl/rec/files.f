@@ -1,0 +1,3 @@
+rtl/rec/eu_rec_mshr.sv
+rtl/rec/eu_rec_wait.sv
+rtl/rec/eu_rec.sv
