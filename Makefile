@@ -14,8 +14,9 @@ VFLAGS = --binary --timing --assert -Wall -Wno-fatal -j 2 \
 LINT_FLAGS = --lint-only -Wall -Wno-UNUSEDPARAM
 
 # Package constants are shared by every unit and no unit uses all of them,
-# so unused package parameters are not reported.
-SLANG_FLAGS = -Wextra -Wno-unused-package-parameter
+# so unused package parameters are not reported. Width casts are kept where a
+# width follows a parameter even when one build makes them no-ops.
+SLANG_FLAGS = -Wextra -Wno-unused-package-parameter -Wno-useless-cast
 
 BUILDS     = large small
 UNIT_TESTS =
@@ -45,6 +46,7 @@ lint-%:
 # -----------------------------------------------------------------------------
 -include $(wildcard dv/unit/*/unit.mk)
 -include dv/top.mk
+TEST_BINARIES += $(if $(TOP_TESTS),$(foreach b,$(BUILDS),$(BUILD)/top_$(b)/Veu_tb))
 -include model/model.mk
 
 # Every test runs, its log and exit status go to $(BUILD)/results, and the
@@ -53,8 +55,13 @@ KNOWN_FAIL ?=
 ALL_TESTS   = $(UNIT_TESTS) $(TOP_TESTS)
 RESULTS     = $(BUILD)/results
 
+# Binaries shared by several tests are built first, so parallel runs never
+# build the same one twice.
+TEST_BINARIES ?=
+
 test: code-check
 	rm -rf $(RESULTS) && mkdir -p $(RESULTS)
+	$(if $(TEST_BINARIES),$(MAKE) --no-print-directory -j$(JOBS) $(TEST_BINARIES))
 	$(MAKE) --no-print-directory -k -j$(JOBS) $(addprefix result-,$(ALL_TESTS))
 	@pass=0; fail=0; known=0; \
 	for t in $(ALL_TESTS); do \

@@ -8,8 +8,8 @@ interface eu_ctx_if;
   logic             valid;
   logic             ended;
   logic [JOB_W-1:0] job;
-  eu_ctx_t          ctx;
+  eu_ctx_t          info;
 
-  modport src(output valid, ended, job, ctx);
-  modport dst(input valid, ended, job, ctx);
+  modport src(output valid, ended, job, info);
+  modport dst(input valid, ended, job, info);
 endinterface

@@ -11,8 +11,7 @@ interface eu_note_if;
   note_src_e         source;
   note_result_e      result;
   logic [ITER_W-1:0] iterations;
-  logic [CORR_W-1:0] corrected;
 
-  modport src(output valid, job, source, result, iterations, corrected, input ready);
-  modport dst(input valid, job, source, result, iterations, corrected, output ready);
+  modport src(output valid, job, source, result, iterations, input ready);
+  modport dst(input valid, job, source, result, iterations, output ready);
 endinterface

@@ -9,10 +9,8 @@ interface eu_verdict_if;
   logic [JOB_W-1:0]    job;
   logic [SLOT_W-1:0]   slot;
   verdict_e            verdict;
-  logic                crc_ok;
   logic [WEIGHT_W-1:0] weight;
-  logic [ZCOUNT_W-1:0] zeros;
 
-  modport src(output valid, job, slot, verdict, crc_ok, weight, zeros);
-  modport dst(input valid, job, slot, verdict, crc_ok, weight, zeros);
+  modport src(output valid, job, slot, verdict, weight);
+  modport dst(input valid, job, slot, verdict, weight);
 endinterface

@@ -296,13 +296,13 @@ module eu_ingress
       for (int j = 0; j < NUM_JOBS; j++) begin
         if (ctx.valid && !ctx.ended && (int'(ctx.job) == j)) begin
           exp_hard[j]     <= 1'b1;
-          exp_soft[j]     <= ctx.ctx.sensings;
+          exp_soft[j]     <= ctx.info.sensings;
           ended[j]        <= 1'b0;
           hi_seen[j]      <= 1'b0;
           lo_seen[j]      <= 1'b0;
           pair_bad[j]     <= 1'b0;
           pair_drained[j] <= 1'b0;
-          job_pool[j]     <= ctx.ctx.pool;
+          job_pool[j]     <= ctx.info.pool;
         end else begin
           if (ctx.valid && ctx.ended && (int'(ctx.job) == j)) begin
             ended[j] <= 1'b1;

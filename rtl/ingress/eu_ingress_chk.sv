@@ -145,7 +145,7 @@ bind eu_ingress eu_ingress_chk #(
     .ctx_valid    (ctx.valid),
     .ctx_ended    (ctx.ended),
     .ctx_job      (ctx.job),
-    .ctx_sensings (ctx.ctx.sensings),
+    .ctx_sensings (ctx.info.sensings),
     .beat_valid   (beat.valid),
     .beat_last    (beat.last),
     .beat_err     (beat.err),

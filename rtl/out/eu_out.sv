@@ -54,7 +54,6 @@ module eu_out
     note_src_e         src;
     note_result_e      result;
     logic [ITER_W-1:0] iterations;
-    logic [CORR_W-1:0] corrected;
   } note_t;
 
   typedef struct packed {
@@ -92,9 +91,9 @@ module eu_out
       .rst_n     (rst_n),
       .wr_valid  (ctx.valid),
       .wr_job    (ctx.job),
-      .wr_dest   (ctx.ctx.dest),
-      .wr_tag    (ctx.ctx.tag),
-      .wr_retries(ctx.ctx.retries),
+      .wr_dest   (ctx.info.dest),
+      .wr_tag    (ctx.info.tag),
+      .wr_retries(ctx.info.retries),
       .rd_valid  (ctx_rd_valid),
       .rd_job    (ctx_rd_job),
       .rd_dest   (ctx_rd_dest),
@@ -165,7 +164,6 @@ module eu_out
   logic         [     JOB_W-1:0] dec_note_job;
   note_result_e                  dec_note_result;
   logic         [    ITER_W-1:0] dec_note_iterations;
-  logic         [    CORR_W-1:0] dec_note_corrected;
   logic                          release_valid;
   logic         [     SEC_W-1:0] release_section;
   logic         [     TAG_W-1:0] release_tag;
@@ -200,7 +198,6 @@ module eu_out
       .note_job       (dec_note_job),
       .note_result    (dec_note_result),
       .note_iterations(dec_note_iterations),
-      .note_corrected (dec_note_corrected),
       .release_valid  (release_valid),
       .release_section(release_section),
       .release_tag    (release_tag),
@@ -379,16 +376,14 @@ module eu_out
           job: dec_note_job,
           src: NOTE_DECODE,
           result: dec_note_result,
-          iterations: dec_note_iterations,
-          corrected: dec_note_corrected
+          iterations: dec_note_iterations
       };
     end else begin
       note_in = '{
           job: status_job,
           src: NOTE_STATUS,
           result: claim_won[CLAIM_STATUS] ? NOTE_DONE : NOTE_LOST,
-          iterations: '0,
-          corrected: '0
+          iterations: '0
       };
     end
   end
@@ -418,13 +413,11 @@ module eu_out
       note.source     = NOTE_BYPASS;
       note.result     = clean_note_head.lost ? NOTE_LOST : NOTE_DONE;
       note.iterations = '0;
-      note.corrected  = '0;
     end else begin
       note.job        = note_head.job;
       note.source     = note_head.src;
       note.result     = note_head.result;
       note.iterations = note_head.iterations;
-      note.corrected  = note_head.corrected;
     end
   end
 

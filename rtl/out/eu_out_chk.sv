@@ -291,7 +291,7 @@ bind eu_out eu_out_chk #(
     .rst_n              (rst_n),
     .ctx_write          (ctx.valid),
     .ctx_job            (ctx.job),
-    .ctx_dest           (ctx.ctx.dest),
+    .ctx_dest           (ctx.info.dest),
     .verdict_clean      (verdict_clean),
     .verdict_job        (verdict.job),
     .claim_valid        (claim_valid),

@@ -11,7 +11,10 @@ module eu_out_ctx
     input  logic                             clk,
     input  logic                             rst_n,
     input  logic                             wr_valid,
+    // The small build uses only the low bits of job numbers
+    /* verilator lint_off UNUSEDSIGNAL */
     input  logic  [  JOB_W-1:0]              wr_job,
+    /* verilator lint_on UNUSEDSIGNAL */
     input  dest_e                            wr_dest,
     input  logic  [  TAG_W-1:0]              wr_tag,
     input  logic  [RETRY_W-1:0]              wr_retries,

@@ -27,7 +27,6 @@ module eu_out_dec
     output logic             [                          JOB_W-1:0] note_job,
     output note_result_e                                           note_result,
     output logic             [                         ITER_W-1:0] note_iterations,
-    output logic             [                         CORR_W-1:0] note_corrected,
     // Released section for the host
     output logic                                                   release_valid,
     output logic             [           $clog2(NUM_SECTIONS)-1:0] release_section,
@@ -199,7 +198,6 @@ module eu_out_dec
   assign note_valid      = settle;
   assign note_job        = finish[1].job;
   assign note_iterations = finish[1].iterations;
-  assign note_corrected  = finish[1].corrected;
 
   always_comb begin
     if (!finish[1].check) begin

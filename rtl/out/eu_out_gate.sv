@@ -14,7 +14,10 @@ module eu_out_gate
     input  logic [PORTS-1:0][JOB_W-1:0] claim_job,
     output logic [PORTS-1:0]            claim_won,
     input  logic                        clr_valid,
+    // The small build uses only the low bits of job numbers
+    /* verilator lint_off UNUSEDSIGNAL */
     input  logic [JOB_W-1:0]            clr_job
+    /* verilator lint_on UNUSEDSIGNAL */
 );
 
   localparam int ADDR_W = $clog2(NUM_JOBS);

@@ -212,7 +212,6 @@ package eu_pkg;
     logic               sensings;
     dest_e              dest;
     logic [TAG_W-1:0]   tag;
-    rung_e              rung;
     logic [RETRY_W-1:0] retries;
   } eu_ctx_t;
 

@@ -327,8 +327,6 @@ module eu_precheck
   logic [WEIGHT_PIPE-1:0] slow_pipe;
   logic [      JOB_W-1:0] slow_job;
   logic [     SLOT_W-1:0] slow_slot;
-  logic [   ZCOUNT_W-1:0] slow_zeros;
-  logic                   slow_crc_ok;
   logic                   slow_erased;
 
   assign erased = (zeros_total <= cfg.erased_zeros);
@@ -345,8 +343,6 @@ module eu_precheck
     if (decide && !syn_zero) begin
       slow_job    <= job_pipe[1];
       slow_slot   <= slot_pipe[1];
-      slow_zeros  <= zeros_total;
-      slow_crc_ok <= crc_ok;
       slow_erased <= erased;
     end
   end
@@ -357,9 +353,7 @@ module eu_precheck
       verdict.job     <= '0;
       verdict.slot    <= '0;
       verdict.verdict <= VERDICT_CLEAN;
-      verdict.crc_ok  <= 1'b0;
       verdict.weight  <= '0;
-      verdict.zeros   <= '0;
     end else begin
       verdict.valid <= 1'b0;
       if (decide && syn_zero) begin
@@ -367,17 +361,13 @@ module eu_precheck
         verdict.job     <= job_pipe[1];
         verdict.slot    <= slot_pipe[1];
         verdict.verdict <= erased ? VERDICT_ERASED : (crc_ok ? VERDICT_CLEAN : VERDICT_DECODE);
-        verdict.crc_ok  <= crc_ok;
         verdict.weight  <= '0;
-        verdict.zeros   <= zeros_total;
       end else if (slow_pipe[WEIGHT_PIPE-1]) begin
         verdict.valid   <= 1'b1;
         verdict.job     <= slow_job;
         verdict.slot    <= slow_slot;
         verdict.verdict <= slow_erased ? VERDICT_ERASED : VERDICT_DECODE;
-        verdict.crc_ok  <= slow_crc_ok;
         verdict.weight  <= syn_weight;
-        verdict.zeros   <= slow_zeros;
       end
     end
   end

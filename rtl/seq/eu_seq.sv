@@ -484,14 +484,13 @@ module eu_seq
     ctx.valid = desc_take || end_send;
     ctx.ended = !desc_take;
     ctx.job   = desc_take ? desc.job : end_head.job;
-    ctx.ctx   = desc_ctx;
+    ctx.info   = desc_ctx;
     if (!desc_take) begin
-      ctx.ctx         = '0;
-      ctx.ctx.pool    = POOL_NORMAL;
-      ctx.ctx.dest    = DEST_HOST;
-      ctx.ctx.tag     = end_head.tag;
-      ctx.ctx.rung    = end_head.rung;
-      ctx.ctx.retries = end_head.retries;
+      ctx.info         = '0;
+      ctx.info.pool    = POOL_NORMAL;
+      ctx.info.dest    = DEST_HOST;
+      ctx.info.tag     = end_head.tag;
+      ctx.info.retries = end_head.retries;
     end
   end
 
@@ -503,7 +502,7 @@ module eu_seq
       .rst_n    (rst_n),
       .in_valid (c_valid && c_act.end_push),
       .in_ready (end_in_ready),
-      .in_data  ({c_job, c_state.tag, c_state.rung, c_state.retries, c_act.path}),
+      .in_data  ({c_job, c_state.tag, c_state.retries, c_act.path}),
       .out_valid(end_valid),
       .out_ready(end_send),
       .out_data (end_head),

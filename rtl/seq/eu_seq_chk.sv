@@ -349,7 +349,7 @@ bind eu_seq eu_seq_chk #(
     .ctx_valid(ctx.valid),
     .ctx_ended(ctx.ended),
     .ctx_job(ctx.job),
-    .ctx_ctx(ctx.ctx),
+    .ctx_ctx(ctx.info),
     .die_credit_valid(die_credit_valid),
     .die_credit_die(die_credit_die),
     .disp_valid(bf_dispatch.valid),

@@ -16,13 +16,19 @@ module eu_seq_dies
 
     // Job fields and state
     input logic                       static_we,
+    // The small build uses only the low bits of job numbers
+    /* verilator lint_off UNUSEDSIGNAL */
     input logic        [   JOB_W-1:0] static_job,
+    /* verilator lint_on UNUSEDSIGNAL */
     input job_static_t                static_data,
     input logic        [NUM_JOBS-1:0] ended_jobs,
 
     // Links from the job table
     input logic               link_valid,
+    // The small build uses only the low bits of die numbers
+    /* verilator lint_off UNUSEDSIGNAL */
     input logic   [DIE_W-1:0] link_die,
+    /* verilator lint_on UNUSEDSIGNAL */
     input logic   [JOB_W-1:0] link_job,
     input issue_t             link_issue,
 
@@ -39,7 +45,10 @@ module eu_seq_dies
     output eu_desc_t             desc,
     output eu_ctx_t              desc_ctx,
     input  logic                 die_credit_valid,
+    // The small build uses only the low bits of die numbers
+    /* verilator lint_off UNUSEDSIGNAL */
     input  logic     [DIE_W-1:0] die_credit_die,
+    /* verilator lint_on UNUSEDSIGNAL */
 
     // Status
     output logic [MAX_DIES-1:0] die_idle,
@@ -283,7 +292,6 @@ module eu_seq_dies
       desc_ctx.sensings <= read_info.sensings;
       desc_ctx.dest     <= DEST_HOST;
       desc_ctx.tag      <= fields.tag;
-      desc_ctx.rung     <= read_info.rung;
       desc_ctx.retries  <= read_info.retries;
     end
   end

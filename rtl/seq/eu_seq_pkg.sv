@@ -79,7 +79,6 @@ package eu_seq_pkg;
   // Read fields written when a descriptor is queued
   typedef struct packed {
     logic [OFFSET_W-1:0] offset;
-    rung_e               rung;
     logic [RETRY_W-1:0]  retries;
     pool_e               pool;
     logic                sensings;
@@ -140,7 +139,6 @@ package eu_seq_pkg;
   typedef struct packed {
     logic [JOB_W-1:0]   job;
     logic [TAG_W-1:0]   tag;
-    rung_e              rung;
     logic [RETRY_W-1:0] retries;
     path_e              path;
   } end_entry_t;

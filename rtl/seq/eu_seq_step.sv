@@ -86,7 +86,6 @@ module eu_seq_step
           nxt.queued         = 1'b1;
           act.link           = 1'b1;
           act.issue.offset   = offset_of(old.ptype, hard_index);
-          act.issue.rung     = RUNG_HARD;
           act.issue.retries  = '0;
           act.issue.pool     = POOL_NORMAL;
           act.issue.sensings = 1'b0;
@@ -212,7 +211,6 @@ module eu_seq_step
         nxt.queued        = 1'b1;
         act.link          = 1'b1;
         act.issue.offset  = retry_offset[old.ptype][old.retries[2:0]];
-        act.issue.rung    = RUNG_RETRY;
         act.issue.retries = old.retries + 1'b1;
         act.issue.pool    = POOL_NORMAL;
         act.evt.retry     = 1'b1;

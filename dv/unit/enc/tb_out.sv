@@ -22,7 +22,6 @@ module tb_out
     note_src_e         src;
     note_result_e      result;
     logic [ITER_W-1:0] iterations;
-    logic [CORR_W-1:0] corrected;
   } note_key_t;
 
   logic                      clk;
@@ -133,7 +132,7 @@ module tb_out
   task automatic expect_note(input int job, input note_src_e src, input note_result_e result,
                              input int iterations, input int corrected);
     note_key_t key;
-    key = '{JOB_W'(job), src, result, ITER_W'(iterations), CORR_W'(corrected)};
+    key = '{JOB_W'(job), src, result, ITER_W'(iterations)};
     if (expect_notes.exists(key)) begin
       expect_notes[key]++;
     end else begin
@@ -252,7 +251,7 @@ module tb_out
       end
       if (rst_n && note.valid && note.ready) begin
         note_key_t key;
-        key = '{note.job, note.source, note.result, note.iterations, note.corrected};
+        key = '{note.job, note.source, note.result, note.iterations};
         notes_seen++;
         if (!expect_notes.exists(key) || expect_notes[key] == 0) begin
           $display("cycle %0d: unexpected notice job %0d src %0d result %0d", cycle, note.job,
@@ -280,10 +279,10 @@ module tb_out
     ctx.valid       = 1'b1;
     ctx.ended       = 1'b0;
     ctx.job         = JOB_W'(job);
-    ctx.ctx         = '0;
-    ctx.ctx.dest    = dest;
-    ctx.ctx.tag     = job_tag[job];
-    ctx.ctx.retries = job_retries[job];
+    ctx.info         = '0;
+    ctx.info.dest    = dest;
+    ctx.info.tag     = job_tag[job];
+    ctx.info.retries = job_retries[job];
     @(posedge clk);
     #1;
     ctx.valid = 1'b0;
@@ -481,13 +480,11 @@ module tb_out
     verdict.job           = '0;
     verdict.slot          = '0;
     verdict.verdict       = VERDICT_CLEAN;
-    verdict.crc_ok        = 1'b1;
     verdict.weight        = '0;
-    verdict.zeros         = '0;
     ctx.valid             = 1'b0;
     ctx.ended             = 1'b0;
     ctx.job               = '0;
-    ctx.ctx               = '0;
+    ctx.info               = '0;
     dec.valid             = 1'b0;
     dec.hdr               = 1'b0;
     dec.job               = '0;

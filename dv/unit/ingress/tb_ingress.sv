@@ -203,9 +203,7 @@ module tb_ingress;
     logic [JOB_W-1:0]  job;
     logic [SLOT_W-1:0] slot;
     verdict_e          verdict;
-    logic              crc_ok;
     int                weight;
-    int                zeros;
   } verdict_rec_t;
 
   typedef struct {
@@ -235,8 +233,7 @@ module tb_ingress;
         if (rd_tvalid && rd_tready && rd_tlast) last_accept = cycle;
         if (verdict_link.valid) begin
           verdicts.push_back('{cycle, verdict_link.job, verdict_link.slot, verdict_link.verdict,
-                             verdict_link.crc_ok, int'(verdict_link.weight),
-                             int'(verdict_link.zeros)});
+                             int'(verdict_link.weight)});
         end
         if (arrival_link.valid) arrivals.push_back('{arrival_link.job, arrival_link.kind});
         protocol_errors += int'(evt.protocol_error);
@@ -257,9 +254,9 @@ module tb_ingress;
     ctx_link.valid        = 1'b1;
     ctx_link.ended        = ended;
     ctx_link.job          = JOB_W'(job);
-    ctx_link.ctx          = '0;
-    ctx_link.ctx.pool     = pool;
-    ctx_link.ctx.sensings = sensings;
+    ctx_link.info          = '0;
+    ctx_link.info.pool     = pool;
+    ctx_link.info.sensings = sensings;
     @(negedge clk);
     ctx_link.valid = 1'b0;
   endtask
@@ -387,18 +384,15 @@ module tb_ingress;
     v    = verdicts.pop_front();
     slot = int'(v.slot);
     check(
-        v.job == JOB_W'(job) && v.verdict == kind && v.crc_ok == crc_ok &&
-          v.weight == weight && v.zeros == zeros,
+        v.job == JOB_W'(job) && v.verdict == kind && v.weight == weight,
         $sformatf(
-        "%s: verdict %s crc %0b weight %0d zeros %0d, model %s %0b %0d %0d",
+        "%s: verdict %s weight %0d, model %s weight %0d (crc %0b zeros %0d)",
         what,
         v.verdict.name(),
-        v.crc_ok,
         v.weight,
-        v.zeros,
         kind.name(),
-        crc_ok,
         weight,
+        crc_ok,
         zeros
         ));
     check(v.at - last_accept <= ((weight == 0) ? 4 : 8), $sformatf(
@@ -447,7 +441,7 @@ module tb_ingress;
     ctx_link.valid = 1'b0;
     ctx_link.ended = 1'b0;
     ctx_link.job   = '0;
-    ctx_link.ctx   = '0;
+    ctx_link.info   = '0;
     clean_link.req = 1'b0;
     bulk_link.req  = 1'b0;
     seq_link.valid = 1'b0;
