@@ -22,7 +22,7 @@ BUILDS     = large small
 UNIT_TESTS =
 TOP_TESTS  =
 
-.PHONY: all lint test elab model code-check clean
+.PHONY: all lint test elab model code-check synth-bf clean
 
 all: lint test elab
 
@@ -91,6 +91,12 @@ elab-%:
 	TMPDIR=/tmp $(YOSYS) -q -l $(BUILD)/elab/$*.log -p "read_slang -f rtl/eu_$*.f --top eu_top_$*; \
 	  hierarchy -top eu_top_$*; proc; flatten; opt_clean; check -assert -noinit; \
 	  select -assert-none t:\$$dlatch t:\$$adlatch t:\$$dlatchsr"
+
+# -----------------------------------------------------------------------------
+# Timing of one bit-flipping decoder (outside CI)
+# -----------------------------------------------------------------------------
+synth-bf:
+	BF_SYN_OUT=$(BUILD)/syn_bf sh syn/bf/run.sh
 
 clean:
 	rm -rf $(BUILD)

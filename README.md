@@ -1,0 +1,88 @@
+# Eupheme-LDPC
+
+Eupheme-LDPC is a NAND read-recovery subsystem in SystemVerilog for an
+eight-channel enterprise SSD controller. It screens every 4 KiB QC-LDPC
+codeword (rate 0.89, Z = 256, 16 x 145 base matrix) with its syndrome and two
+CRC-16s while the codeword streams in at 512 bits a cycle, lets clean codewords
+bypass decoding, and sends the others through bit-flipping decoding and
+re-reads at retry offsets. It keeps up to 256 jobs in flight and runs on one
+400 MHz clock. The detect-first method follows "CDF-LDPC: A New Error
+Correction Method for SSD to Improve the Read Performance".
+
+```
+ req ──> eu_seq <──> eu_rec <──> AXI4 DRAM          enc in ──> eu_enc ──> enc out
+           │  ^  \──> desc out (die credits in, slot credits out)
+           v  │
+ rd in ─> eu_ingress ─> eu_precheck ─(verdict)─> eu_seq, eu_out
+           │  slot store ──(clean port)──────────────> eu_out ─> host out
+           └─(bulk port)─> eu_bf x4 ─────────────────> eu_out
+ APB4 ──> eu_regs ──> every unit
+```
+
+## Features
+
+* Syndrome, both CRC-16s (polynomial 0xd175 in Koopman's notation, initial
+  value 0xFFFF) and erased-page detection on every hard plane, with the
+  verdict four cycles after the last beat for a zero syndrome.
+* Clean bypass from the input slot to the host through a completion gate that
+  allows exactly one completion a job.
+* Slot store of four single-port banks with read priority and per-bank write
+  queues, slot pools for normal, soft and rebuild reads, and per-pool transfer
+  credits to the channel sequencer.
+* Four bit-flipping decoders (one in the small build), bit-exact to the
+  reference model, with double buffering so that the next codeword loads while
+  one decodes.
+* CRC miscorrection guard on every decoded result before it leaves.
+* Job table with per-die descriptor queues, die credits, the Hard and Retry
+  rungs of the recovery ladder, deadlines and safe reuse of ended jobs.
+* Write-back block-record cache with 16 misses outstanding over AXI4, checked
+  by two Murphi models (`make model`).
+* Write-path encoder producing CRCs and dual-diagonal parity at full rate.
+* APB4 registers, interrupts and statistics, with a C header
+  (`include/eu_ldpc_regs.h`).
+
+The two shipped builds are `eu_top_large` (eight channels) and `eu_top_small`
+(four channels), which differ only in parameters.
+
+## Layout
+
+| Folder     | Contents |
+|------------|----------|
+| `rtl/`     | Design, one folder a unit, with `.f` file lists (`rtl/eu_large.f`, `rtl/eu_small.f`, `rtl/eu_checkers.f`) |
+| `dv/`      | Reference model, top-level environment and tests, unit benches |
+| `doc/`     | Functional specification, interface description, design review, verification plan |
+| `model/`   | Murphi models of the record cache |
+| `syn/`     | Synthesis and timing scripts |
+| `scripts/` | Code-table generator |
+| `include/` | Register header |
+
+## Use
+
+CI runs `bash .ci/run`, which runs the three targets below.
+
+| Target      | Runs |
+|-------------|------|
+| `make lint` | Verilator `-Wall` and slang on both builds |
+| `make test` | Code-table checks, unit tests and top-level tests; ends with `N passed, M failed` |
+| `make elab` | Yosys elaboration of both builds, failing on latches and netlist problems |
+| `make model`| Record-cache Murphi models (outside CI, needs the `rumur` package) |
+| `make synth-bf` | ASAP7 synthesis and timing of one eu_bf (outside CI) |
+
+The tools are the ones of the machine image: Verilator 5.052, slang, Yosys with
+`read_slang`, OpenSTA and the OpenROAD flow scripts with ASAP7. No registry
+package is used.
+
+## Measured Results
+
+| Figure | Value | Target | Measured by |
+|--------|-------|--------|-------------|
+| eu_bf cycles a codeword at 4.88 model iterations | 352.7 | 400 (small), 457 (large) | `make test-bf_array_single` |
+| eu_bf worst setup slack at 2500 ps, slow corner, before placement | +1232.5 ps | >= 0 | `make synth-bf` |
+| eu_bf cells after synthesis (buffers in 32 fakeregfile macros) | 349,546 | | `make synth-bf` |
+
+## Known Issues
+
+The soft rung (`eu_llr`, `eu_ms`), die-parity rebuild (`eu_xor`) and patrol
+(`eu_patrol`) are not built. A job that fails its last retry therefore
+completes as uncorrectable. The full list, with the tests that are known to
+fail, is in the verification plan (`doc/verification.rst`, section 5).
