@@ -60,18 +60,12 @@ module eu_rec
   localparam int REC_W = $bits(eu_record_t);
   localparam int WAITERS = 16;
   localparam int PLRU_W = 3;
-  localparam int SOURCES = 3;
   localparam int SRC_W = 2;
   localparam int MCNT_W = $clog2(MSHRS + 1);
   localparam int WCNT_W = $clog2(WAITERS + 1);
 
-  localparam logic [4:0] BLOCK_BITS_MAX = 5'(BLOCK_W);
   localparam logic [4:0] MSHRS_USED_MAX = 5'(MSHRS);
   localparam logic [SRC_W-1:0] WALK_IDX = 2'd2;
-
-  localparam int SRC_SEQ = 0;
-  localparam int SRC_FW = 1;
-  localparam int SRC_WALK = 2;
 
   localparam logic [SET_W-1:0] LAST_SET = SET_W'(SETS - 1);
 
@@ -91,14 +85,6 @@ module eu_rec
   } kind_e;
 
   typedef struct packed {
-    rec_op_e          op;
-    logic [JOB_W-1:0] id;
-    logic [ROW_W-1:0] row;
-    logic [SET_W-1:0] set;
-    eu_record_t       record;
-  } req_t;
-
-  typedef struct packed {
     kind_e            kind;
     logic             port;
     logic [JOB_W-1:0] id;
@@ -109,32 +95,6 @@ module eu_rec
     logic [REC_W-1:0] value;
     logic [IDX_W-1:0] fill_idx;
   } op_t;
-
-  typedef enum logic [1:0] {
-    WALK_IDLE  = 2'd0,
-    WALK_RUN   = 2'd1,
-    WALK_DRAIN = 2'd2
-  } walk_e;
-
-  // Table row {die, block[block_bits-1:0]}, block_bits limited to the field
-  function automatic logic [ROW_W-1:0] table_row(logic [DIE_W-1:0] die, logic [BLOCK_W-1:0] block,
-                                                 logic [4:0] bits);
-    logic [        4:0] width;
-    logic [BLOCK_W-1:0] low;
-    width = (bits > BLOCK_BITS_MAX) ? BLOCK_BITS_MAX : bits;
-    low   = block & ~({BLOCK_W{1'b1}} << width);
-    return (ROW_W'(die) << width) | ROW_W'(low);
-  endfunction
-
-  // Set index folds every row bit in
-  function automatic logic [SET_W-1:0] set_of(logic [ROW_W-1:0] row);
-    logic [SET_W-1:0] set;
-    set = '0;
-    for (int i = 0; i < ROW_W; i += SET_W) begin
-      set = set ^ SET_W'(row >> i);
-    end
-    return set;
-  endfunction
 
   function automatic logic [REC_W-1:0] field_mask(rec_op_e op);
     eu_record_t mask;
@@ -171,139 +131,149 @@ module eu_rec
   // ---------------------------------------------------------------------------
   // Signals
   // ---------------------------------------------------------------------------
-  logic       [        1:0]            in_valid;
-  logic       [        1:0]            in_ready;
-  req_t       [        1:0]            in_req;
-  req_t       [        1:0]            port_req;
+  logic                               init_busy;
+  logic       [ SET_W-1:0]            init_set;
 
-  logic                                init_busy;
-  logic       [  SET_W-1:0]            init_set;
+  logic                               p1_valid;
+  logic                               p2_valid;
+  op_t                                p1;
+  op_t                                p2;
+  tag_t       [  WAYS-1:0]            p2_tags;
+  eu_record_t [  WAYS-1:0]            p2_recs;
+  logic       [PLRU_W-1:0]            p2_plru;
+  logic                               p2_hit;
+  logic       [ WAY_W-1:0]            p2_hit_way;
+  logic       [ WAY_W-1:0]            p2_victim;
+  logic                               p2_dirty_any;
+  logic                               p2_dirty_more;
+  logic       [ WAY_W-1:0]            p2_dirty_way;
+  logic       [ MSHRS-1:0]            p2_cam;
 
-  logic                                p1_valid;
-  logic                                p2_valid;
-  op_t                                 p1;
-  op_t                                 p2;
-  tag_t       [   WAYS-1:0]            p2_tags;
-  eu_record_t [   WAYS-1:0]            p2_recs;
-  logic       [ PLRU_W-1:0]            p2_plru;
-  logic                                p2_hit;
-  logic       [  WAY_W-1:0]            p2_hit_way;
-  logic       [  WAY_W-1:0]            p2_victim;
-  logic                                p2_dirty_any;
-  logic                                p2_dirty_more;
-  logic       [  WAY_W-1:0]            p2_dirty_way;
-  logic       [  MSHRS-1:0]            p2_cam;
+  tag_t       [  WAYS-1:0]            rd_tags;
+  eu_record_t [  WAYS-1:0]            rd_recs;
+  logic       [PLRU_W-1:0]            rd_plru;
 
-  tag_t       [   WAYS-1:0]            rd_tags;
-  eu_record_t [   WAYS-1:0]            rd_recs;
-  logic       [ PLRU_W-1:0]            rd_plru;
+  logic       [ SRC_W-1:0]            src_idx;
+  rec_op_e                            chosen_op;
+  logic       [ JOB_W-1:0]            chosen_id;
+  logic       [ ROW_W-1:0]            chosen_row;
+  logic       [ SET_W-1:0]            chosen_set;
+  eu_record_t                         chosen_record;
+  logic       [ SET_W-1:0]            fill_set;
+  logic                               take_lookup;
+  logic                               fill_go;
+  logic                               accept;
+  op_t                                accept_op;
+  logic                               flush_accept;
 
-  logic       [SOURCES-1:0]            src_valid;
-  logic       [SOURCES-1:0]            src_go;
-  logic       [SOURCES-1:0]            src_gnt;
-  logic       [  SRC_W-1:0]            src_idx;
-  logic                                src_any;
-  logic       [  SET_W-1:0]            src_set          [SOURCES];
-  logic                                src_flush        [SOURCES];
-  logic                                src_lookup       [SOURCES];
-  logic                                fill_set_free;
-  logic                                fill_go;
-  logic                                take_src;
-  logic                                accept;
-  op_t                                 accept_op;
-  logic                                flush_accept;
-
-  logic       [        1:0]            reserved_mshrs;
-  logic       [        1:0]            reserved_waiters;
-  logic                                mshr_room;
-  logic                                wait_room;
-
-  walk_e                               walk_state;
-  logic       [    SET_W:0]            walk_cursor;
-  logic                                walk_port;
-  logic       [  JOB_W-1:0]            walk_id;
-  logic                                walk_rewind;
-  logic                                walk_done;
-  logic                                flush_done;
+  logic                               walk_busy;
+  logic                               walk_running;
+  logic                               walk_valid;
+  logic       [ SET_W-1:0]            walk_set;
+  logic                               walk_step;
+  logic                               walk_port;
+  logic       [ JOB_W-1:0]            walk_id;
+  logic                               walk_rewind;
+  logic                               flush_done;
 
   // MSHR file
-  logic       [  MSHRS-1:0]            cam_match;
-  logic       [  MSHRS-1:0]            mshr_busy;
-  logic       [  IDX_W-1:0]            mshr_free_idx;
-  logic       [ MCNT_W-1:0]            mshr_free_count;
-  logic       [  MSHRS-1:0][REC_W-1:0] upd_mask;
-  logic       [  MSHRS-1:0][REC_W-1:0] upd_value;
-  logic       [  MSHRS-1:0][REC_W-1:0] fill_data;
-  logic       [  MSHRS-1:0]            fill_err;
-  logic                                fill_valid;
-  logic       [  IDX_W-1:0]            fill_idx;
-  logic       [  ROW_W-1:0]            fill_row;
-  logic                                flush_pending;
-  logic                                evt_writeback;
-  logic                                evt_error;
+  logic       [ MSHRS-1:0]            cam_match;
+  logic       [ MSHRS-1:0]            mshr_busy;
+  logic       [ IDX_W-1:0]            mshr_free_idx;
+  logic       [MCNT_W-1:0]            mshr_free_count;
+  logic       [ MSHRS-1:0][REC_W-1:0] upd_mask;
+  logic       [ MSHRS-1:0][REC_W-1:0] upd_value;
+  logic       [ MSHRS-1:0][REC_W-1:0] fill_data;
+  logic       [ MSHRS-1:0]            fill_err;
+  logic                               fill_valid;
+  logic       [ IDX_W-1:0]            fill_idx;
+  logic       [ ROW_W-1:0]            fill_row;
+  logic                               flush_pending;
+  logic                               evt_writeback;
+  logic                               evt_error;
 
   // P2 decisions
-  logic       [  MSHRS-1:0]            cam_live;
-  logic                                cam_hit;
-  logic       [  IDX_W-1:0]            cam_idx;
-  logic                                alloc_read;
-  logic                                alloc_wb;
-  logic       [  ROW_W-1:0]            alloc_row;
-  logic       [  REC_W-1:0]            alloc_record;
-  logic                                merge;
-  logic                                merge_write;
-  logic       [  REC_W-1:0]            op_mask;
-  logic       [  REC_W-1:0]            op_value;
-  logic                                fill_done;
-  logic                                fill_evict;
-  logic       [  REC_W-1:0]            fill_record;
-  logic                                fill_dirty;
-  logic                                wait_alloc;
-  logic                                wait_ready;
-  logic       [  IDX_W-1:0]            wait_idx;
-  logic       [  REC_W-1:0]            wait_mask;
-  logic       [  REC_W-1:0]            wait_value;
-  logic       [ WCNT_W-1:0]            wait_free_count;
-  logic                                wait_any;
+  logic       [ MSHRS-1:0]            cam_live;
+  logic                               cam_hit;
+  logic       [ IDX_W-1:0]            cam_idx;
+  logic                               alloc_read;
+  logic                               alloc_wb;
+  logic       [ ROW_W-1:0]            alloc_row;
+  logic       [ REC_W-1:0]            alloc_record;
+  logic                               merge;
+  logic                               merge_write;
+  logic       [ REC_W-1:0]            op_mask;
+  logic       [ REC_W-1:0]            op_value;
+  logic                               fill_done;
+  logic                               fill_evict;
+  logic       [ REC_W-1:0]            fill_record;
+  logic                               fill_dirty;
+  logic                               wait_alloc;
+  logic                               wait_ready;
+  logic       [ IDX_W-1:0]            wait_idx;
+  logic       [ REC_W-1:0]            wait_mask;
+  logic       [ REC_W-1:0]            wait_value;
+  logic       [WCNT_W-1:0]            wait_free_count;
+  logic                               wait_any;
 
-  logic                                tag_we;
-  logic       [  SET_W-1:0]            tag_waddr;
-  tag_t       [   WAYS-1:0]            tag_wdata;
-  logic                                rec_we;
-  eu_record_t [   WAYS-1:0]            rec_wdata;
-  logic                                plru_we;
-  logic       [  SET_W-1:0]            plru_waddr;
-  logic       [ PLRU_W-1:0]            plru_wdata;
+  logic                               tag_we;
+  logic       [ SET_W-1:0]            tag_waddr;
+  tag_t       [  WAYS-1:0]            tag_wdata;
+  logic                               rec_we;
+  eu_record_t [  WAYS-1:0]            rec_wdata;
+  logic                               plru_we;
+  logic       [ SET_W-1:0]            plru_waddr;
+  logic       [PLRU_W-1:0]            plru_wdata;
 
-  logic       [        1:0]            rsp_valid;
-  logic       [        1:0][JOB_W-1:0] rsp_id;
-  rec_op_e    [        1:0]            rsp_op;
-  eu_record_t [        1:0]            rsp_record;
-  logic       [        1:0]            rsp_err;
+  logic       [       1:0]            rsp_valid;
+  logic       [       1:0][JOB_W-1:0] rsp_id;
+  rec_op_e    [       1:0]            rsp_op;
+  eu_record_t [       1:0]            rsp_record;
+  logic       [       1:0]            rsp_err;
 
   // ---------------------------------------------------------------------------
-  // Request ports
+  // Ports and acceptance
   // ---------------------------------------------------------------------------
-  always_comb begin
-    port_req[0].op     = seq_port.req_op;
-    port_req[0].id     = seq_port.req_id;
-    port_req[0].row    = table_row(seq_port.req_die, seq_port.req_block, cfg.block_bits);
-    port_req[0].set    = set_of(port_req[0].row);
-    port_req[0].record = seq_port.req_record;
-    port_req[1].op     = fw_port.req_op;
-    port_req[1].id     = fw_port.req_id;
-    port_req[1].row    = table_row(fw_port.req_die, fw_port.req_block, cfg.block_bits);
-    port_req[1].set    = set_of(port_req[1].row);
-    port_req[1].record = fw_port.req_record;
-  end
-
-  // Requests are taken straight from the ports, so that the handshake order
-  // of both ports is the order in which operations take effect
-  assign in_valid[0]         = seq_port.req_valid;
-  assign in_valid[1]         = fw_port.req_valid;
-  assign in_req              = port_req;
-  assign seq_port.req_ready  = in_ready[0];
-  assign fw_port.req_ready   = in_ready[1];
+  eu_rec_accept #(
+      .SET_W  (SET_W),
+      .ROW_W  (ROW_W),
+      .MSHRS  (MSHRS),
+      .WAITERS(WAITERS)
+  ) u_accept (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .init_busy      (init_busy),
+      .block_bits     (cfg.block_bits),
+      .seq_port       (seq_port),
+      .fw_port        (fw_port),
+      .walk_valid     (walk_valid),
+      .walk_idle      (!walk_busy),
+      .walk_set       (walk_set),
+      .fill_valid     (fill_valid),
+      .fill_row       (fill_row),
+      .fill_set       (fill_set),
+      .p1_valid       (p1_valid),
+      .p1_set         (p1.set),
+      .p1_fill        (p1.kind == KIND_FILL),
+      .p1_lookup      (p1.kind == KIND_LOOKUP),
+      .p2_valid       (p2_valid),
+      .p2_set         (p2.set),
+      .p2_fill        (p2.kind == KIND_FILL),
+      .p2_lookup      (p2.kind == KIND_LOOKUP),
+      .mshr_free_count(mshr_free_count),
+      .wait_free_count(wait_free_count),
+      .fill_go        (fill_go),
+      .src_idx        (src_idx),
+      .take_lookup    (take_lookup),
+      .walk_step      (walk_step),
+      .flush_accept   (flush_accept),
+      .accept         (accept),
+      .chosen_op      (chosen_op),
+      .chosen_id      (chosen_id),
+      .chosen_row     (chosen_row),
+      .chosen_set     (chosen_set),
+      .chosen_record  (chosen_record)
+  );
 
   assign seq_port.rsp_valid  = rsp_valid[0];
   assign seq_port.rsp_id     = rsp_id[0];
@@ -316,90 +286,26 @@ module eu_rec
   assign fw_port.rsp_record  = rsp_record[1];
   assign fw_port.rsp_err     = rsp_err[1];
 
-  // ---------------------------------------------------------------------------
-  // Acceptance
-  // ---------------------------------------------------------------------------
-  // An operation waits while an older one on its set is in P1 or P2, because
-  // its array read would miss their writes and its MSHR search could miss
-  // their allocation. A client or walker operation reserves one MSHR, and a
-  // lookup one waiter, so that P2 never has to stall.
-  function automatic logic set_busy(logic valid1, logic [SET_W-1:0] set1, logic valid2,
-                                    logic [SET_W-1:0] set2, logic [SET_W-1:0] set);
-    return (valid1 && (set1 == set)) || (valid2 && (set2 == set));
-  endfunction
-
-  assign reserved_mshrs   = 2'(p1_valid && (p1.kind != KIND_FILL))
-                          + 2'(p2_valid && (p2.kind != KIND_FILL));
-  assign reserved_waiters = 2'(p1_valid && (p1.kind == KIND_LOOKUP))
-                          + 2'(p2_valid && (p2.kind == KIND_LOOKUP));
-  assign mshr_room = mshr_free_count > MCNT_W'(reserved_mshrs);
-  assign wait_room = wait_free_count > WCNT_W'(reserved_waiters);
-
   always_comb begin
-    for (int s = 0; s < 2; s++) begin
-      src_set[s]    = in_req[s].set;
-      src_flush[s]  = (in_req[s].op == REC_FLUSH);
-      src_lookup[s] = (in_req[s].op == REC_LOOKUP) || (in_req[s].op == REC_FW_READ);
-      src_valid[s]  = in_valid[s];
-    end
-    src_set[SRC_WALK]    = walk_cursor[SET_W-1:0];
-    src_flush[SRC_WALK]  = 1'b0;
-    src_lookup[SRC_WALK] = 1'b0;
-    src_valid[SRC_WALK]  = (walk_state == WALK_RUN) && !walk_cursor[SET_W];
-
-    for (int s = 0; s < SOURCES; s++) begin
-      if (src_flush[s]) begin
-        src_go[s] = src_valid[s] && (walk_state == WALK_IDLE);
-      end else begin
-        src_go[s] = src_valid[s] && !set_busy(p1_valid, p1.set, p2_valid, p2.set, src_set[s]) &&
-            mshr_room && (!src_lookup[s] || wait_room);
-      end
-    end
-  end
-
-  assign fill_set_free = !set_busy(p1_valid, p1.set, p2_valid, p2.set, set_of(fill_row));
-  assign fill_go       = !init_busy && fill_valid && fill_set_free;
-  assign take_src      = !init_busy && !fill_go && src_any;
-
-  eu_rr_arb #(
-      .N(SOURCES)
-  ) u_arb (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .req    (init_busy ? '0 : src_go),
-      .take   (take_src),
-      .gnt    (src_gnt),
-      .gnt_idx(src_idx),
-      .any    (src_any)
-  );
-
-  assign in_ready[0]  = take_src && src_gnt[SRC_SEQ];
-  assign in_ready[1]  = take_src && src_gnt[SRC_FW];
-  assign flush_accept = take_src && (src_idx != WALK_IDX) && src_flush[src_idx];
-  assign accept       = fill_go || (take_src && !flush_accept);
-
-  always_comb begin
-    req_t chosen;
-    chosen    = in_req[src_idx[0]];
     accept_op = '0;
     if (fill_go) begin
       accept_op.kind     = KIND_FILL;
       accept_op.row      = fill_row;
-      accept_op.set      = set_of(fill_row);
+      accept_op.set      = fill_set;
       accept_op.fill_idx = fill_idx;
     end else if (src_idx == WALK_IDX) begin
       accept_op.kind = KIND_FLUSH;
-      accept_op.set  = walk_cursor[SET_W-1:0];
+      accept_op.set  = walk_set;
     end else begin
-      accept_op.kind = src_lookup[src_idx] ? KIND_LOOKUP : KIND_WRITE;
+      accept_op.kind = take_lookup ? KIND_LOOKUP : KIND_WRITE;
       accept_op.port = src_idx[0];
-      accept_op.id = chosen.id;
-      accept_op.op = chosen.op;
-      accept_op.row = chosen.row;
-      accept_op.set = chosen.set;
-      accept_op.mask = field_mask(chosen.op);
-      accept_op.value = (chosen.op == REC_RESET) ?
-          '0 : (REC_W'(chosen.record) & field_mask(chosen.op));
+      accept_op.id = chosen_id;
+      accept_op.op = chosen_op;
+      accept_op.row = chosen_row;
+      accept_op.set = chosen_set;
+      accept_op.mask = field_mask(chosen_op);
+      accept_op.value = (chosen_op == REC_RESET) ?
+          '0 : (REC_W'(chosen_record) & field_mask(chosen_op));
     end
   end
 
@@ -636,7 +542,7 @@ module eu_rec
       .fill_row     (fill_row),
       .fill_take    (fill_go),
       .flush_start  (flush_accept),
-      .flush_walking((walk_state == WALK_RUN) || flush_accept),
+      .flush_walking(walk_running || flush_accept),
       .flush_pending(flush_pending),
       .m_axi_awid   (m_axi_awid),
       .m_axi_awaddr (m_axi_awaddr),
@@ -717,66 +623,45 @@ module eu_rec
   // ---------------------------------------------------------------------------
   // Flush walker
   // ---------------------------------------------------------------------------
-  // A set with more than one dirty way sends the cursor back to it, because
-  // each walker operation writes back one way with one MSHR. The cursor only
-  // moves back, so that a second rewind in flight cannot skip the first.
-  assign walk_done  = (walk_state == WALK_RUN) && walk_cursor[SET_W]
-                    && !(p1_valid && (p1.kind == KIND_FLUSH))
-                    && !(p2_valid && (p2.kind == KIND_FLUSH));
-  assign flush_done = (walk_state == WALK_DRAIN) && !flush_pending;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      walk_state  <= WALK_IDLE;
-      walk_cursor <= '0;
-      walk_port   <= 1'b0;
-      walk_id     <= '0;
-    end else begin
-      case (walk_state)
-        WALK_IDLE: begin
-          if (flush_accept) begin
-            walk_state  <= WALK_RUN;
-            walk_cursor <= '0;
-            walk_port   <= src_idx[0];
-            walk_id     <= in_req[src_idx[0]].id;
-          end
-        end
-        WALK_RUN: begin
-          if (walk_rewind && ({1'b0, p2.set} < walk_cursor)) begin
-            walk_cursor <= {1'b0, p2.set};
-          end else if (take_src && src_gnt[SRC_WALK]) begin
-            walk_cursor <= walk_cursor + 1'b1;
-          end
-          if (walk_done) begin
-            walk_state <= WALK_DRAIN;
-          end
-        end
-        default: begin
-          if (flush_done) begin
-            walk_state <= WALK_IDLE;
-          end
-        end
-      endcase
-    end
-  end
+  eu_rec_walk #(
+      .SET_W(SET_W)
+  ) u_walk (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .start             (flush_accept),
+      .start_port        (src_idx[0]),
+      .start_id          (chosen_id),
+      .step              (walk_step),
+      .rewind            (walk_rewind),
+      .rewind_set        (p2.set),
+      .p1_walk           (p1_valid && (p1.kind == KIND_FLUSH)),
+      .p2_walk           (p2_valid && (p2.kind == KIND_FLUSH)),
+      .writebacks_pending(flush_pending),
+      .busy              (walk_busy),
+      .walking           (walk_running),
+      .walk_valid        (walk_valid),
+      .walk_set          (walk_set),
+      .done              (flush_done),
+      .done_port         (walk_port),
+      .done_id           (walk_id)
+  );
 
   // ---------------------------------------------------------------------------
   // Events and status
   // ---------------------------------------------------------------------------
   always_comb begin
     logic client;
-    client = p2_valid && ((p2.kind == KIND_LOOKUP) || (p2.kind == KIND_WRITE));
-    evt = '0;
-    evt.hit = client && p2_hit;
-    evt.miss = client && !p2_hit;
-    evt.writeback = evt_writeback;
+    client           = p2_valid && ((p2.kind == KIND_LOOKUP) || (p2.kind == KIND_WRITE));
+    evt              = '0;
+    evt.hit          = client && p2_hit;
+    evt.miss         = client && !p2_hit;
+    evt.writeback    = evt_writeback;
     evt.record_error = evt_error;
 
-    stat = '0;
-    stat.busy        = init_busy || p1_valid || p2_valid || (|mshr_busy) || wait_any
-                       || (walk_state != WALK_IDLE);
-    stat.mshrs_used = MSHRS_USED_MAX - mshr_free_count;
-    stat.flush_busy = (walk_state != WALK_IDLE);
+    stat             = '0;
+    stat.busy        = init_busy || p1_valid || p2_valid || (|mshr_busy) || wait_any || walk_busy;
+    stat.mshrs_used  = MSHRS_USED_MAX - mshr_free_count;
+    stat.flush_busy  = walk_busy;
   end
 
 endmodule

@@ -1,3 +1,5 @@
 rtl/rec/eu_rec_mshr.sv
 rtl/rec/eu_rec_wait.sv
+rtl/rec/eu_rec_accept.sv
+rtl/rec/eu_rec_walk.sv
 rtl/rec/eu_rec.sv

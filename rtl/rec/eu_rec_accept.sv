@@ -1,0 +1,220 @@
+// =============================================================================
+// eu_rec_accept.sv : record request ports, arbitration and set hazards
+// =============================================================================
+
+module eu_rec_accept
+  import eu_pkg::*;
+#(
+    parameter  int SET_W   = 9,
+    parameter  int ROW_W   = DIE_W + BLOCK_W,
+    parameter  int MSHRS   = 16,
+    parameter  int WAITERS = 16,
+    parameter  int MCNT_W  = $clog2(MSHRS + 1),
+    parameter  int WCNT_W  = $clog2(WAITERS + 1),
+    localparam int SOURCES = 3,
+    localparam int SRC_W   = $clog2(SOURCES)
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic init_busy,
+
+    // Request side of the sequencer and firmware ports
+    input logic            [4:0] block_bits,
+          eu_rec_if.server       seq_port,
+          eu_rec_if.server       fw_port,
+
+    // Flush walker and fills
+    input  logic             walk_valid,
+    input  logic             walk_idle,
+    input  logic [SET_W-1:0] walk_set,
+    input  logic             fill_valid,
+    input  logic [ROW_W-1:0] fill_row,
+    output logic [SET_W-1:0] fill_set,
+
+    // Operations in P1 and P2
+    input logic             p1_valid,
+    input logic [SET_W-1:0] p1_set,
+    input logic             p1_fill,
+    input logic             p1_lookup,
+    input logic             p2_valid,
+    input logic [SET_W-1:0] p2_set,
+    input logic             p2_fill,
+    input logic             p2_lookup,
+
+    input logic [MCNT_W-1:0] mshr_free_count,
+    input logic [WCNT_W-1:0] wait_free_count,
+
+    // Choice of P0
+    output logic                   fill_go,
+    output logic       [SRC_W-1:0] src_idx,
+    output logic                   take_lookup,
+    output logic                   walk_step,
+    output logic                   flush_accept,
+    output logic                   accept,
+    output rec_op_e                chosen_op,
+    output logic       [JOB_W-1:0] chosen_id,
+    output logic       [ROW_W-1:0] chosen_row,
+    output logic       [SET_W-1:0] chosen_set,
+    output eu_record_t             chosen_record
+);
+
+  localparam int SRC_SEQ = 0;
+  localparam int SRC_FW = 1;
+  localparam int SRC_WALK = 2;
+
+  localparam logic [4:0] BLOCK_BITS_MAX = 5'(BLOCK_W);
+  localparam logic [SRC_W-1:0] WALK_IDX = SRC_W'(SRC_WALK);
+
+  typedef struct packed {
+    rec_op_e          op;
+    logic [JOB_W-1:0] id;
+    logic [ROW_W-1:0] row;
+    logic [SET_W-1:0] set;
+    eu_record_t       record;
+  } req_t;
+
+  // Table row {die, block[block_bits-1:0]}, block_bits limited to the field
+  function automatic logic [ROW_W-1:0] table_row(logic [DIE_W-1:0] die, logic [BLOCK_W-1:0] block,
+                                                 logic [4:0] bits);
+    logic [        4:0] width;
+    logic [BLOCK_W-1:0] low;
+    width = (bits > BLOCK_BITS_MAX) ? BLOCK_BITS_MAX : bits;
+    low   = block & ~({BLOCK_W{1'b1}} << width);
+    return (ROW_W'(die) << width) | ROW_W'(low);
+  endfunction
+
+  // Set index folds every row bit in
+  function automatic logic [SET_W-1:0] set_of(logic [ROW_W-1:0] row);
+    logic [SET_W-1:0] set;
+    set = '0;
+    for (int i = 0; i < ROW_W; i += SET_W) begin
+      set = set ^ SET_W'(row >> i);
+    end
+    return set;
+  endfunction
+
+  logic [        1:0] in_valid;
+  logic [        1:0] in_ready;
+  req_t [        1:0] in_req;
+  logic [        1:0] in_lookup;
+  logic [        1:0] in_flush;
+
+  logic [SOURCES-1:0] src_valid;
+  logic [SOURCES-1:0] src_go;
+  logic [SOURCES-1:0] src_gnt;
+  logic               src_any;
+  logic [  SET_W-1:0] src_set          [SOURCES];
+  logic               src_flush        [SOURCES];
+  logic               src_lookup       [SOURCES];
+  logic               fill_set_free;
+  logic               take_src;
+
+  logic [        1:0] reserved_mshrs;
+  logic [        1:0] reserved_waiters;
+  logic               mshr_room;
+  logic               wait_room;
+
+  // ---------------------------------------------------------------------------
+  // Request ports
+  // ---------------------------------------------------------------------------
+  // Requests are taken straight from the ports, so that the handshake order
+  // of both ports is the order in which operations take effect.
+  always_comb begin
+    in_req[0].op     = seq_port.req_op;
+    in_req[0].id     = seq_port.req_id;
+    in_req[0].row    = table_row(seq_port.req_die, seq_port.req_block, block_bits);
+    in_req[0].set    = set_of(in_req[0].row);
+    in_req[0].record = seq_port.req_record;
+    in_req[1].op     = fw_port.req_op;
+    in_req[1].id     = fw_port.req_id;
+    in_req[1].row    = table_row(fw_port.req_die, fw_port.req_block, block_bits);
+    in_req[1].set    = set_of(in_req[1].row);
+    in_req[1].record = fw_port.req_record;
+
+    for (int p = 0; p < 2; p++) begin
+      in_flush[p]  = (in_req[p].op == REC_FLUSH);
+      in_lookup[p] = (in_req[p].op == REC_LOOKUP) || (in_req[p].op == REC_FW_READ);
+    end
+  end
+
+  assign in_valid[0]        = seq_port.req_valid;
+  assign in_valid[1]        = fw_port.req_valid;
+  assign seq_port.req_ready = in_ready[0];
+  assign fw_port.req_ready  = in_ready[1];
+
+  // ---------------------------------------------------------------------------
+  // Set hazard and resource check
+  // ---------------------------------------------------------------------------
+  // An operation waits while an older one on its set is in P1 or P2, because
+  // its array read would miss their writes and its MSHR search could miss
+  // their allocation. A client or walker operation reserves one MSHR, and a
+  // lookup one waiter, so that P2 never has to stall.
+  function automatic logic set_busy(logic [SET_W-1:0] set);
+    return (p1_valid && (p1_set == set)) || (p2_valid && (p2_set == set));
+  endfunction
+
+  assign reserved_mshrs   = 2'(p1_valid && !p1_fill) + 2'(p2_valid && !p2_fill);
+  assign reserved_waiters = 2'(p1_valid && p1_lookup) + 2'(p2_valid && p2_lookup);
+  assign mshr_room        = mshr_free_count > MCNT_W'(reserved_mshrs);
+  assign wait_room        = wait_free_count > WCNT_W'(reserved_waiters);
+
+  always_comb begin
+    for (int s = 0; s < 2; s++) begin
+      src_set[s]    = in_req[s].set;
+      src_flush[s]  = in_flush[s];
+      src_lookup[s] = in_lookup[s];
+      src_valid[s]  = in_valid[s];
+    end
+    src_set[SRC_WALK]    = walk_set;
+    src_flush[SRC_WALK]  = 1'b0;
+    src_lookup[SRC_WALK] = 1'b0;
+    src_valid[SRC_WALK]  = walk_valid;
+
+    for (int s = 0; s < SOURCES; s++) begin
+      if (src_flush[s]) begin
+        src_go[s] = src_valid[s] && walk_idle;
+      end else begin
+        src_go[s] = src_valid[s] && !set_busy(src_set[s]) && mshr_room &&
+            (!src_lookup[s] || wait_room);
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Arbitration
+  // ---------------------------------------------------------------------------
+  // Fills go ahead of the ports and the walker.
+  assign fill_set      = set_of(fill_row);
+  assign fill_set_free = !set_busy(fill_set);
+  assign fill_go       = !init_busy && fill_valid && fill_set_free;
+  assign take_src      = !init_busy && !fill_go && src_any;
+
+  eu_rr_arb #(
+      .N(SOURCES)
+  ) u_arb (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .req    (init_busy ? '0 : src_go),
+      .take   (take_src),
+      .gnt    (src_gnt),
+      .gnt_idx(src_idx),
+      .any    (src_any)
+  );
+
+  assign in_ready[0]   = take_src && src_gnt[SRC_SEQ];
+  assign in_ready[1]   = take_src && src_gnt[SRC_FW];
+  assign walk_step     = take_src && src_gnt[SRC_WALK];
+  assign flush_accept  = take_src && (src_idx != WALK_IDX) && src_flush[src_idx];
+  assign accept        = fill_go || (take_src && !flush_accept);
+
+  // ---------------------------------------------------------------------------
+  // Granted request
+  // ---------------------------------------------------------------------------
+  assign take_lookup   = src_lookup[src_idx];
+  assign chosen_op     = in_req[src_idx[0]].op;
+  assign chosen_id     = in_req[src_idx[0]].id;
+  assign chosen_row    = in_req[src_idx[0]].row;
+  assign chosen_set    = in_req[src_idx[0]].set;
+  assign chosen_record = in_req[src_idx[0]].record;
+
+endmodule
