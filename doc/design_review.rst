@@ -28,8 +28,8 @@ yet.
      - Reads win the banks (clean port, then bulk port). Ingress writes wait
        in a two-beat queue for each bank, and a plane is readable only when
        all its beats are in the banks.
-     - ``top_large_latency`` (bursty and every-other-cycle TVALID while
-       decoders load)
+     - ``top_large_bypass_latency`` and ``top_small_bypass_latency`` (bursty,
+       every-other-cycle and random TVALID while decoders load)
    * - R2
      - Decoder status went to the sequencer while the output unit built the
        completion, so TUSER lacked iteration and corrected counts, and the
@@ -37,8 +37,10 @@ yet.
      - High
      - Each decoder sends a header before its beats to ``eu_out``, which
        returns exactly one outcome per decode. ``eu_seq`` acts only on it.
-     - ``top_large_miscorrect`` (zero-syndrome error pattern, best offset
-       unchanged) and the status checks of every decoded completion
+     - In part. ``top_*_zero_syndrome`` checks that a zero-syndrome error
+       pattern fails the guard and moves the job to its next rung, and every
+       top-level test checks the status fields of each decoded completion. A
+       check of the best offset after a guard failure is not written yet.
    * - R3
      - The error count rose once per job with a first read that was not clean,
        so healthy blocks crossed the threshold after a few reads.
@@ -60,22 +62,26 @@ yet.
      - An expired job is marked ended, every structure discards ended jobs
        when it reaches them, and the entry is freed only when nothing
        references the job.
-     - ``top_large_deadline`` (expiry in each waiting place, then reuse)
+     - ``top_*_deadline`` (expiry in each waiting place, then reuse) and
+       ``top_*_deadline_blocked`` (expiry of queued jobs while the channel
+       holds ``desc_ready`` low)
    * - R6
      - Soft reads reserved a soft slot at descriptor issue, blocking the die
        queue and capping soft reads near 160 k a second.
      - High
      - Slots are bound at transfer time through per-pool transfer credits.
-     - ``top_large_credits`` for the credit rule; the soft-read case waits for
-       the soft rung
+     - The idle check that ends every top-level test (slot credits back to
+       the pool sizes) and the credit assertions of ``eu_ingress``. The case
+       with more soft reads than soft slots waits for the soft rung.
    * - R7
      - With a zero initial value the CRC was linear, so a codeword plus a
        valid codeword, and an all-zero read, passed both CRCs.
      - Critical
      - Initial value 0xFFFF, and a rebuilt codeword of an odd member count gets
        K in both CRC fields.
-     - ``top_large_corner`` (codeword-equal error pattern, all-zero read) and
-       ``lib_crc``; the rebuild case waits for ``eu_xor``
+     - ``top_*_zero_syndrome`` (codeword-equal error pattern),
+       ``top_*_all_zero`` and ``model_selftest``. The rebuild case waits for
+       ``eu_xor``
    * - R8
      - Min-sum forwarding looked one layer back, but layer l + 2 starts reading
        while layer l still has writes pending.
@@ -89,8 +95,9 @@ yet.
      - High
      - Buffers of 73 words of 1,024 bits (decision and changed bit), the next
        load into the idle buffer after its unload.
-     - ``bf_exact`` (flip and flip back, corrected bits and iterations) and
-       ``bf_throughput`` (stalled unloads)
+     - ``bf_array`` and ``bf_array_single`` (bit-exact against the model with
+       flips and flips back, corrected bits and iterations, unloads stalled by
+       random backpressure, and the cycles a codeword)
 
 A further point from the budget review is kept as a requirement rather than a
 fault. Reads of blocks over the threshold carry three planes, so their rate is

@@ -440,7 +440,10 @@ Each job carries an absolute deadline in microsecond ticks of the ``time_us``
 counter (the request field, or ``time_us`` plus the default register when the
 field is zero). A sweep checks one job a cycle. A job whose deadline minus the
 guard register has passed is marked ended and given a deadline completion
-through the gate.
+through the gate. The deadline completion leaves within one sweep (one cycle a job
+entry) and one microsecond tick after the deadline minus the guard, plus the
+time to reach the host output, so firmware sets the guard to cover that margin
+when every job must complete before its deadline.
 
 Error cases are handled as the following table shows. Each sets a status bit
 and a counter in ``eu_regs``.

@@ -108,6 +108,7 @@ protocol            Plane for a job that expects none, unexpected plane, read-er
                     flag, short and long planes
 retry               A failing first read, a retry that succeeds, best offset updated
 deadline            Expiry in each waiting place, then immediate reuse of the entry
+deadline_blocked    Expiry of queued jobs while the channel holds ``desc_ready`` low
 dram_error          Record fetch error response
 record_race         Record update racing a miss to the same block
 bypass_latency      First and last clean beat within 12 and 80 cycles, bursty input,

@@ -1,0 +1,77 @@
+// =============================================================================
+// eu_env_cfg.svh : build sizes and register values in force
+// =============================================================================
+
+class eu_env_cfg;
+
+  // ---------------------------------------------------------------------------
+  // Build
+  // ---------------------------------------------------------------------------
+  bit       small_build;
+  int       num_jobs;
+  int       num_dies;
+  int       num_bf;
+  int       pool_size       [ eu_pkg::NUM_POOLS];
+
+  // ---------------------------------------------------------------------------
+  // Register values (reset values unless a test writes them)
+  // ---------------------------------------------------------------------------
+  int       erased_zeros                                                = 512;
+  int       retry_count                                                 = 8;
+  int       retry_offset    [eu_pkg::NUM_PTYPES] [eu_pkg::MAX_RETRIES];
+  int       soft_delta                                                  = 4;
+  int       host_limit;
+  int       die_credits                                                 = 2;
+  int       tick_prescale                                               = 400;
+  longint   deadline_default                                            = 100000;
+  longint   deadline_guard                                              = 0;
+  longint   table_base                                                  = 0;
+  int       block_bits                                                  = 12;
+  eu_ref_bf bf;
+
+  // ---------------------------------------------------------------------------
+  // Checking knobs
+  // ---------------------------------------------------------------------------
+  bit       check_latency                                               = 0;
+  int       first_beat_limit                                            = 12;
+  int       last_beat_limit                                             = 80;
+  int       deadline_slack                                              = 1500;
+
+  function new(bit small_build);
+    this.small_build = small_build;
+    if (small_build) begin
+      num_jobs     = 64;
+      num_dies     = 32;
+      num_bf       = 1;
+      pool_size[0] = 10;
+      pool_size[1] = 2;
+      pool_size[2] = 4;
+      host_limit   = 60;  // 64 jobs less four for the one stripe accumulator
+    end else begin
+      num_jobs     = 256;
+      num_dies     = 64;
+      num_bf       = 4;
+      pool_size[0] = 48;
+      pool_size[1] = 8;
+      pool_size[2] = 8;
+      host_limit   = 248;
+    end
+    foreach (retry_offset[ptype, i]) retry_offset[ptype][i] = -4 * (i + 1);
+    bf = new();
+  endfunction
+
+  // Offset of read `index` of a job (0 is the Hard rung)
+  function int read_offset(int ptype, int index);
+    return index == 0 ? 0 : retry_offset[ptype][index-1];
+  endfunction
+
+  // Byte address of a block record in the DRAM table
+  function longint record_addr(int die, int block);
+    longint index = (longint'(die) << block_bits) | (longint'(block) & ((64'd1 << block_bits) - 1));
+    return table_base + index * 4;
+  endfunction
+
+  function longint cycles_to_us(longint cycles);
+    return cycles / tick_prescale;
+  endfunction
+endclass

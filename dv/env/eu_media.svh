@@ -1,0 +1,144 @@
+// =============================================================================
+// eu_media.svh : programmed pages and the planes each read returns
+// =============================================================================
+
+class eu_media;
+  eu_env_cfg cfg;
+  eu_ref_die die_model;
+
+  eu_page    stored[longint];
+  int        ptype_of[longint];
+  bit        on_die_model[longint];
+  eu_plan    script[longint]       [$];
+
+  function new(eu_env_cfg cfg);
+    this.cfg  = cfg;
+    die_model = new();
+  endfunction
+
+  static function longint key(int die, int block, int page, int cw);
+    return {28'd0, die[5:0], block[15:0], page[11:0], cw[1:0]};
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Pages
+  // ---------------------------------------------------------------------------
+  static function void random_host(ref eu_host_t host);
+    for (int b = 0; b < eu_pkg::HOST_BEATS; b++) begin
+      for (int w = 0; w < 16; w++) host[b][w*32+:32] = $urandom();
+    end
+    host[64][511:224] = '0;
+  endfunction
+
+  static function void random_codeword(ref eu_cw_t cw);
+    eu_host_t host;
+    random_host(host);
+    eu_ref_code::encode(host, cw);
+  endfunction
+
+  // Store a codeword; `gaussian` routes its reads through the die model
+  function void program_page(int die, int block, int page, int cw, int ptype,
+                             const ref eu_cw_t data, input bit gaussian = 0);
+    longint k = key(die, block, page, cw);
+    stored[k]       = new();
+    stored[k].data  = data;
+    ptype_of[k]     = ptype;
+    on_die_model[k] = gaussian;
+    if (gaussian) die_model.program_page(die, block, page, cw, ptype, data);
+  endfunction
+
+  function bit programmed(longint k);
+    return stored.exists(k);
+  endfunction
+
+  function void add_plan(int die, int block, int page, int cw, eu_plan plan);
+    script[key(die, block, page, cw)].push_back(plan);
+  endfunction
+
+  function void clear_plans();
+    script.delete();
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Error patterns
+  // ---------------------------------------------------------------------------
+  // Flip exactly `count` distinct bits of columns first_col to last_col
+  static function void random_flips(ref eu_cw_t flips, input int count, input int first_col = 0,
+                                    input int last_col = 144);
+    int span = (last_col - first_col + 1) * 256;
+    int placed = 0;
+    foreach (flips[b]) flips[b] = '0;
+    while (placed < count) begin
+      int bit_index = first_col * 256 + $urandom_range(span - 1);
+      int beat = bit_index / 512;
+      int lane = bit_index % 512;
+      if (!flips[beat][lane]) begin
+        flips[beat][lane] = 1'b1;
+        placed++;
+      end
+    end
+  endfunction
+
+  static function eu_plan flip_plan(int count, int first_col = 0, int last_col = 144);
+    eu_plan plan = new();
+    plan.has_flips = 1'b1;
+    random_flips(plan.flips, count, first_col, last_col);
+    return plan;
+  endfunction
+
+  static function eu_plan data_plan(const ref eu_cw_t data);
+    eu_plan plan = new();
+    plan.replace = 1'b1;
+    plan.data    = data;
+    return plan;
+  endfunction
+
+  static function eu_plan fault_plan(eu_fault_e fault, int beat = 0, int extra = 0);
+    eu_plan plan = new();
+    plan.fault       = fault;
+    plan.fault_beat  = beat;
+    plan.extra_beats = extra;
+    return plan;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Planes of one read
+  // ---------------------------------------------------------------------------
+  function void fill(eu_read read);
+    longint k = key(read.die, read.block, read.page, read.cw);
+    int     ptype = ptype_of.exists(k) ? ptype_of[k] : 0;
+    eu_plan plan;
+
+    if (script.exists(k) && script[k].size() > 0) begin
+      int pick = read.index < script[k].size() ? read.index : script[k].size() - 1;
+      plan = script[k][pick];
+    end else begin
+      plan = new();
+    end
+    read.plan = plan;
+
+    if (plan.replace) begin
+      read.hard = plan.data;
+    end else if (stored.exists(k) && on_die_model[k]) begin
+      if (read.sensings) begin
+        die_model.read_soft(read.die, read.block, read.page, read.cw, ptype, read.offset,
+                            read.soft_delta, read.hard, read.high, read.low);
+      end else begin
+        die_model.read(read.die, read.block, read.page, read.cw, ptype, read.offset, read.hard);
+      end
+    end else if (stored.exists(k)) begin
+      read.hard = stored[k].data;
+    end else begin
+      foreach (read.hard[b]) read.hard[b] = '1;
+    end
+    read.hard[72][511:256] = '0;
+
+    if (plan.has_flips) begin
+      foreach (read.hard[b]) read.hard[b] ^= plan.flips[b];
+    end
+    if (read.sensings && !(stored.exists(k) && on_die_model[k])) begin
+      read.high = read.hard;
+      read.low  = read.hard;
+    end
+  endfunction
+endclass

@@ -1,0 +1,162 @@
+// =============================================================================
+// eu_regs_agent.svh : register map and firmware record commands
+// =============================================================================
+
+class eu_regs_agent;
+  eu_apb_driver apb;
+  eu_env_cfg    cfg;
+
+  // ---------------------------------------------------------------------------
+  // Register offsets
+  // ---------------------------------------------------------------------------
+  localparam int ID = 'h0000;
+  localparam int BUILD_UNITS = 'h0004;
+  localparam int BUILD_JOBS = 'h0008;
+  localparam int BUILD_SLOTS = 'h000C;
+  localparam int BUILD_RECORDS = 'h0010;
+  localparam int IRQ_STATUS = 'h0100;
+  localparam int IRQ_ENABLE = 'h0104;
+  localparam int RETRY_COUNT = 'h0200;
+  localparam int ERASED_ZEROS = 'h020C;
+  localparam int RETRY_TABLE = 'h0220;
+  localparam int BF_LIMITS = 'h0300;
+  localparam int TICK_PRESCALE = 'h0400;
+  localparam int DEADLINE_DEFAULT = 'h0404;
+  localparam int DEADLINE_GUARD = 'h0408;
+  localparam int TIME_US = 'h040C;
+  localparam int HOST_LIMIT = 'h0500;
+  localparam int DIE_CREDITS = 'h0508;
+  localparam int REC_CMD = 'h0610;
+  localparam int REC_WDATA = 'h0614;
+  localparam int REC_STATUS = 'h0618;
+  localparam int REC_RDATA = 'h061C;
+  localparam int FREE_SLOTS = 'h0700;
+  localparam int JOBS = 'h0704;
+  localparam int DIE_CREDITS_OUT = 'h0718;
+  localparam int STAT_CTRL = 'h0800;
+  localparam int STAT_BASE = 'h0840;
+
+  // Interrupt status bits
+  localparam int IRQ_PROTOCOL_ERROR = 0;
+  localparam int IRQ_READ_FAIL = 1;
+  localparam int IRQ_LATE_PLANE = 2;
+  localparam int IRQ_MISCORRECTION = 3;
+  localparam int IRQ_DUP_CLAIM = 4;
+  localparam int IRQ_UNCORRECTABLE = 5;
+  localparam int IRQ_DEADLINE = 6;
+  localparam int IRQ_RECORD_ERROR = 7;
+  localparam int IRQ_ENC_LENGTH = 8;
+  localparam int IRQ_FW_DONE = 9;
+
+  // Statistics counters
+  localparam int STAT_PROTOCOL_ERROR = 0;
+  localparam int STAT_READ_FAIL = 1;
+  localparam int STAT_LATE_PLANE = 2;
+  localparam int STAT_PLANE_STORED = 3;
+  localparam int STAT_CPL_CLEAN = 4;
+  localparam int STAT_CPL_CORRECTED = 5;
+  localparam int STAT_CPL_STATUS = 6;
+  localparam int STAT_MISCORRECTION = 7;
+  localparam int STAT_DUP_CLAIM = 8;
+  localparam int STAT_DEC_FAIL = 9;
+  localparam int STAT_ACCEPTED = 10;
+  localparam int STAT_RETRY = 11;
+  localparam int STAT_UNCORRECTABLE = 12;
+  localparam int STAT_DEADLINE = 13;
+  localparam int STAT_ERASED = 14;
+  localparam int STAT_REC_HIT = 15;
+  localparam int STAT_REC_MISS = 16;
+  localparam int STAT_REC_WRITEBACK = 17;
+  localparam int STAT_RECORD_ERROR = 18;
+  localparam int STAT_ENC_DONE = 19;
+  localparam int STAT_ENC_LENGTH_ERROR = 20;
+
+  localparam int REC_OP_READ = 0;
+  localparam int REC_OP_WRITE = 1;
+  localparam int REC_OP_RESET = 2;
+  localparam int REC_OP_FLUSH = 3;
+
+  function new(eu_apb_driver apb, eu_env_cfg cfg);
+    this.apb = apb;
+    this.cfg = cfg;
+  endfunction
+
+  task write(int addr, bit [31:0] data);
+    apb.write(addr, data);
+  endtask
+
+  task read(int addr, output bit [31:0] data);
+    apb.read(addr, data);
+  endtask
+
+  task stat(int index, output int value);
+    bit [31:0] data;
+    apb.read(STAT_BASE + 4 * index, data);
+    value = int'(data);
+  endtask
+
+  task irq_status(output bit [31:0] value);
+    apb.read(IRQ_STATUS, value);
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Settings mirrored into the configuration the scoreboard predicts with
+  // ---------------------------------------------------------------------------
+  task set_bf_limits(int max_iter, int stall_limit);
+    apb.write(BF_LIMITS, {18'd0, 6'(stall_limit), 2'd0, 6'(max_iter)});
+    cfg.bf.max_iter    = max_iter;
+    cfg.bf.stall_limit = stall_limit;
+  endtask
+
+  task set_retry_count(int count);
+    apb.write(RETRY_COUNT, 32'(count));
+    cfg.retry_count = count > 8 ? 8 : count;
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Firmware record commands
+  // ---------------------------------------------------------------------------
+  task command(int op, int die, int block, output bit error);
+    bit [31:0] status;
+    int        polls = 0;
+    apb.write(REC_CMD, {block[15:0], 2'd0, die[5:0], 6'd0, op[1:0]});
+    do begin
+      apb.read(REC_STATUS, status);
+      polls++;
+    end while (status[0] && polls < 2000);
+    eu_check::check(!status[0], $sformatf(
+                    "record command %0d on die %0d block %0d ended", op, die, block));
+    error = status[1];
+  endtask
+
+  task record_read(int die, int block, output eu_pkg::eu_record_t record);
+    bit        error;
+    bit [31:0] data;
+    command(REC_OP_READ, die, block, error);
+    apb.read(REC_RDATA, data);
+    record = eu_pkg::eu_record_t'(data);
+  endtask
+
+  task record_write(int die, int block, eu_pkg::eu_record_t record);
+    bit error;
+    apb.write(REC_WDATA, record);
+    command(REC_OP_WRITE, die, block, error);
+    eu_check::check(!error, "record write leaves REC_STATUS.ERR clear");
+  endtask
+
+  task record_reset(int die, int block);
+    bit error;
+    command(REC_OP_RESET, die, block, error);
+    eu_check::check(!error, "record reset leaves REC_STATUS.ERR clear");
+  endtask
+
+  task flush(output bit error);
+    command(REC_OP_FLUSH, 0, 0, error);
+  endtask
+
+  task record_error(output bit seen);
+    bit [31:0] status;
+    apb.read(IRQ_STATUS, status);
+    seen = status[IRQ_RECORD_ERROR];
+  endtask
+endclass

@@ -1,0 +1,330 @@
+// =============================================================================
+// eu_scoreboard.svh : job ladder prediction and completion checks
+// =============================================================================
+
+class eu_prediction;
+  bit               complete;
+  eu_pkg::outcome_e outcome;
+  eu_pkg::path_e    path;
+  int               retries;
+  int               iterations;
+  int               corrected;
+  int               read_index  = -1;
+  eu_host_t         data;
+endclass
+
+class eu_scoreboard;
+  eu_env_cfg cfg;
+  eu_media   media;
+
+  eu_job     live[int];
+  eu_job     ended[longint];
+  longint    late_descriptors;
+  int        live_keys[longint];
+  longint    reset_cycle;
+
+  // ---------------------------------------------------------------------------
+  // Figures
+  // ---------------------------------------------------------------------------
+  int        count_by_outcome      [8];
+  int        worst_first                = -1;
+  int        worst_last                 = -1;
+  int        latency_samples;
+  longint    decoded;
+  longint    decoded_iterations;
+  longint    completions;
+  longint    last_completion_cycle;
+
+  function new(eu_env_cfg cfg, eu_media media);
+    this.cfg   = cfg;
+    this.media = media;
+  endfunction
+
+  function void flush();
+    live.delete();
+    live_keys.delete();
+    ended.delete();
+  endfunction
+
+  function bit busy(longint key);
+    return live_keys.exists(key);
+  endfunction
+
+  function longint now_us();
+    return cfg.cycles_to_us(eu_check::now() - reset_cycle);
+  endfunction
+
+  function longint deadline_cycle(eu_job job);
+    return reset_cycle + (job.deadline_us - cfg.deadline_guard) * cfg.tick_prescale;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Events from the port models
+  // ---------------------------------------------------------------------------
+  function void on_accept(eu_job job);
+    eu_check::check(!live.exists(job.tag), $sformatf("tag %0d accepted while live", job.tag));
+    job.accepted         = 1'b1;
+    job.deadline_set     = job.deadline != 0;
+    job.deadline_us      = job.deadline != 0 ? job.deadline : now_us() + cfg.deadline_default;
+    live[job.tag]        = job;
+    live_keys[job.key()] = job.tag;
+  endfunction
+
+  // A descriptor already offered when its job ended must still complete its handshake
+  function void on_descriptor(eu_read read);
+    longint k = media.key(read.die, read.block, read.page, read.cw);
+    eu_job  job;
+    string  what;
+    if (!live_keys.exists(k)) begin
+      if (ended.exists(k) && ended[k].done_cycle >= read.offer_cycle) begin
+        late_descriptors++;
+        return;
+      end
+      what = $sformatf(
+          "descriptor job %0d die %0d block %0d page %0d cw %0d has no live request",
+          read.job,
+          read.die,
+          read.block,
+          read.page,
+          read.cw
+      );
+      eu_check::fail(what);
+      return;
+    end
+    job        = live[live_keys[k]];
+    read.owner = job;
+    read.index = job.reads.size();
+    if (read.index > 0) begin
+      eu_check::check(job.reads[read.index-1].delivered, $sformatf(
+                      "%s read %0d issued after the previous read delivered", job.name(), read.index
+                      ));
+    end
+    eu_check::check(read.index <= cfg.retry_count, $sformatf(
+                    "%s read %0d within %0d retries", job.name(), read.index, cfg.retry_count));
+    eu_check::check(read.offset == cfg.read_offset(job.ptype, read.index), $sformatf(
+                    "%s read %0d offset %0d, expected %0d",
+                    job.name(),
+                    read.index,
+                    read.offset,
+                    cfg.read_offset(
+                        job.ptype, read.index
+                    )
+                    ));
+    eu_check::check(!read.sensings && read.pool == int'(eu_pkg::POOL_NORMAL) && !read.patrol,
+                    $sformatf(
+                    "%s read %0d hard sensing from the normal pool (sensings %0b pool %0d patrol %0b)",
+                    job.name(),
+                    read.index,
+                    read.sensings,
+                    read.pool,
+                    read.patrol
+                    ));
+    job.reads.push_back(read);
+  endfunction
+
+  function void on_delivered(eu_read read);
+    if (read.owner != null) evaluate(read);
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Model of one read
+  // ---------------------------------------------------------------------------
+  function void evaluate(eu_read read);
+    bit ok;
+    int iterations;
+    int corrected;
+    if (read.predicted) return;
+    read.predicted = 1'b1;
+    if (read.plan.fault != FAULT_NONE) return;
+    read.verdict =
+        eu_ref_code::verdict(read.hard, cfg.erased_zeros, read.crc_ok, read.weight, read.zeros);
+    if (read.verdict != eu_pkg::VERDICT_DECODE) return;
+    cfg.bf.decode(read.hard, ok, iterations, corrected, read.decisions);
+    read.decode_ok  = ok;
+    read.iterations = iterations;
+    read.corrected  = corrected;
+    read.guard_ok   = ok && eu_ref_crc::fields_ok(read.decisions);
+  endfunction
+
+  // The ladder replayed over the planes that were delivered
+  function eu_prediction predict(eu_job job);
+    eu_prediction p = new();
+    foreach (job.reads[i]) begin
+      eu_read read = job.reads[i];
+      if (!read.delivered) return p;
+      evaluate(read);
+      if (read.plan.fault != FAULT_NONE) continue;
+      p.read_index = i;
+      p.retries    = i;
+      p.path       = eu_pkg::PATH_BYPASS;
+      case (read.verdict)
+        eu_pkg::VERDICT_CLEAN: begin
+          p.complete = 1'b1;
+          p.outcome  = eu_pkg::OUTCOME_CLEAN;
+          eu_ref_code::host_of(read.hard, p.data);
+          return p;
+        end
+        eu_pkg::VERDICT_ERASED: begin
+          p.complete = 1'b1;
+          p.outcome  = eu_pkg::OUTCOME_ERASED;
+          return p;
+        end
+        default: begin
+          if (read.guard_ok) begin
+            p.complete   = 1'b1;
+            p.outcome    = eu_pkg::OUTCOME_CORRECTED;
+            p.path       = eu_pkg::PATH_BF;
+            p.iterations = read.iterations;
+            p.corrected  = read.corrected;
+            eu_ref_code::host_of(read.decisions, p.data);
+            return p;
+          end
+        end
+      endcase
+    end
+    if (job.reads.size() == cfg.retry_count + 1) begin
+      p.complete   = 1'b1;
+      p.outcome    = eu_pkg::OUTCOME_UNCORRECTABLE;
+      p.retries    = cfg.retry_count;
+      p.read_index = cfg.retry_count;
+    end
+    return p;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Completions
+  // ---------------------------------------------------------------------------
+  function void on_completion(eu_completion c);
+    eu_job job;
+    if (!live.exists(c.tid)) begin
+      eu_check::fail(
+          $sformatf(
+          "completion for tid %0d with no live request (outcome %0d)", c.tid, c.status.outcome));
+      return;
+    end
+    job = live[c.tid];
+    live.delete(c.tid);
+    live_keys.delete(job.key());
+    job.done         = 1'b1;
+    job.outcome      = eu_pkg::outcome_e'(c.status.outcome);
+    job.retries      = int'(c.status.retries);
+    job.done_cycle   = c.last_cycle;
+    ended[job.key()] = job;
+    completions++;
+    last_completion_cycle = c.last_cycle;
+    count_by_outcome[c.status.outcome]++;
+    judge(job, c);
+  endfunction
+
+  function bit zero_beat(eu_completion c);
+    return c.beats.size() == 1 && c.beats[0] == '0;
+  endfunction
+
+  function void judge(eu_job job, eu_completion c);
+    eu_prediction       p = predict(job);
+    eu_pkg::eu_status_t s = c.status;
+    string              who = job.name();
+    longint             due = deadline_cycle(job);
+    string              what;
+
+    if (job.deadline_set) begin
+      what = $sformatf("%s completed at %0d, deadline cycle %0d", who, c.last_cycle, due);
+      eu_check::check(c.last_cycle <= due + cfg.deadline_slack, what);
+    end
+
+    if (s.outcome == eu_pkg::OUTCOME_DEADLINE) begin
+      what =
+          $sformatf("%s deadline completion at %0d, deadline cycle %0d", who, c.first_valid, due);
+      eu_check::check(c.first_valid + cfg.tick_prescale >= due, what);
+      eu_check::check(zero_beat(c), $sformatf("%s deadline completion is one zero beat", who));
+      if (p.complete && p.outcome inside {eu_pkg::OUTCOME_CLEAN, eu_pkg::OUTCOME_ERASED}) begin
+        longint final_cycle = job.reads[p.read_index].last_cycle;
+        what = $sformatf(
+            "%s ended by deadline although read %0d was %s at %0d",
+            who,
+            p.read_index,
+            p.outcome.name(),
+            final_cycle
+        );
+        eu_check::check(final_cycle + 2000 > due, what);
+      end
+      return;
+    end
+
+    if (!p.complete) begin
+      eu_check::fail($sformatf(
+                     "%s completed (outcome %0d) after %0d reads, none of them final",
+                     who,
+                     s.outcome,
+                     job.reads.size()
+                     ));
+      return;
+    end
+    eu_check::check(
+        p.read_index == job.reads.size() - 1, $sformatf(
+        "%s has %0d reads, the outcome came from read %0d", who, job.reads.size(), p.read_index));
+    eu_check::check(s.outcome == p.outcome, $sformatf(
+                    "%s outcome %0d, expected %s", who, s.outcome, p.outcome.name()));
+    eu_check::check(int'(s.retries) == p.retries, $sformatf(
+                    "%s retries %0d, expected %0d", who, s.retries, p.retries));
+
+    if (p.outcome inside {eu_pkg::OUTCOME_CLEAN, eu_pkg::OUTCOME_CORRECTED}) begin
+      judge_data(job, c, p);
+    end else begin
+      eu_check::check(zero_beat(c), $sformatf(
+                      "%s status completion is one zero beat (%0d beats)", who, c.beats.size()));
+    end
+  endfunction
+
+  function void judge_data(eu_job job, eu_completion c, eu_prediction p);
+    eu_pkg::eu_status_t s = c.status;
+    string              who = job.name();
+    longint             k = job.key();
+    int                 wrong = 0;
+    int                 wrong_page = 0;
+    eu_host_t           page;
+    eu_cw_t             written;
+
+    eu_check::check(s.path == p.path, $sformatf(
+                    "%s path %0d, expected %s", who, s.path, p.path.name()));
+    eu_check::check(int'(s.iterations) == p.iterations, $sformatf(
+                    "%s iterations %0d, expected %0d", who, s.iterations, p.iterations));
+    eu_check::check(int'(s.corrected) == p.corrected, $sformatf(
+                    "%s corrected %0d, expected %0d", who, s.corrected, p.corrected));
+    eu_check::check(c.beats.size() == eu_pkg::HOST_BEATS, $sformatf(
+                    "%s completion has %0d beats", who, c.beats.size()));
+    if (c.beats.size() != eu_pkg::HOST_BEATS) return;
+
+    foreach (p.data[b]) if (c.beats[b] != p.data[b]) wrong++;
+    eu_check::check(wrong == 0, $sformatf("%s data equals the model (%0d beats differ)", who, wrong
+                    ));
+    if (media.programmed(k)) begin
+      written = media.stored[k].data;
+      eu_ref_code::host_of(written, page);
+      foreach (page[b]) if (c.beats[b] != page[b]) wrong_page++;
+      eu_check::check(wrong_page == 0, $sformatf(
+                      "%s data equals the page written (%0d beats differ)", who, wrong_page));
+    end
+
+    if (p.outcome == eu_pkg::OUTCOME_CORRECTED) begin
+      decoded++;
+      decoded_iterations += p.iterations;
+    end
+    if (p.outcome == eu_pkg::OUTCOME_CLEAN) begin
+      eu_read read = job.reads[p.read_index];
+      int first = int'(c.first_valid - read.last_cycle);
+      int last = int'(c.last_cycle - read.last_cycle);
+      latency_samples++;
+      if (first > worst_first) worst_first = first;
+      if (last > worst_last) worst_last = last;
+      if (cfg.check_latency) begin
+        eu_check::check(
+            first <= cfg.first_beat_limit, $sformatf(
+            "%s first host beat at cycle %0d, target %0d", who, first, cfg.first_beat_limit));
+        eu_check::check(last <= cfg.last_beat_limit, $sformatf(
+                        "%s last host beat at cycle %0d, target %0d", who, last, cfg.last_beat_limit
+                        ));
+      end
+    end
+  endfunction
+endclass

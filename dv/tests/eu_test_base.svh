@@ -1,0 +1,133 @@
+// =============================================================================
+// eu_test_base.svh : common test flow and stimulus
+// =============================================================================
+
+virtual class eu_test;
+  eu_env     env;
+  eu_env_cfg cfg;
+  string     name;
+  longint    watchdog    = 100_000;
+  int        next_block;
+
+  function new(string name, eu_env env);
+    this.name  = name;
+    this.env   = env;
+    this.cfg   = env.cfg;
+    next_block = 16;
+  endfunction
+
+  pure virtual task body();
+
+  task run();
+    $display("test %s on the %s build", name, cfg.small_build ? "small" : "large");
+    env.start();
+    body();
+    env.print_figures();
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Addresses and pages
+  // ---------------------------------------------------------------------------
+  // A block never used before in this test, so its record starts from DRAM
+  function int fresh_block();
+    next_block += 4;
+    return next_block;
+  endfunction
+
+  function eu_job clean_read(int die, longint deadline = 0);
+    int block = fresh_block();
+    int page = $urandom_range(255);
+    int cw = $urandom_range(3);
+    env.program_random(die, block, page, cw);
+    return env.request(die, block, page, cw, deadline);
+  endfunction
+
+  // A programmed page whose reads follow `plans` (the last plan repeats)
+  function eu_job scripted_read(int die, eu_plan plans[$], longint deadline = 0);
+    int block = fresh_block();
+    int page = $urandom_range(255);
+    int cw = $urandom_range(3);
+    env.program_random(die, block, page, cw);
+    foreach (plans[i]) env.media.add_plan(die, block, page, cw, plans[i]);
+    return env.request(die, block, page, cw, deadline);
+  endfunction
+
+  function eu_plan clean_plan();
+    eu_plan plan = new();
+    return plan;
+  endfunction
+
+  // Errors well past the decoder's reach
+  function eu_plan heavy_plan();
+    return eu_media::flip_plan(3000);
+  endfunction
+
+  function eu_plan zero_plan();
+    eu_cw_t zeros;
+    foreach (zeros[b]) zeros[b] = '0;
+    return eu_media::data_plan(zeros);
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Checks on one job
+  // ---------------------------------------------------------------------------
+  function void expect_outcome(eu_job job, eu_pkg::outcome_e outcome, int retries = -1);
+    eu_check::check(job.done && job.outcome == outcome, $sformatf(
+                    "%s ended %s, expected %s",
+                    job.name(),
+                    job.done ? job.outcome.name() : "live",
+                    outcome.name()
+                    ));
+    if (retries >= 0)
+      eu_check::check(job.done && job.retries == retries, $sformatf(
+                      "%s used %0d retries, expected %0d", job.name(), job.retries, retries));
+  endfunction
+
+  task wait_until_issued(eu_job job, longint limit = 100000);
+    longint start = eu_check::now();
+    while (job.reads.size() == 0 && eu_check::now() - start < limit) env.cycles(1);
+    eu_check::check(job.reads.size() > 0, $sformatf("%s descriptor issued", job.name()));
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Block records through the register port
+  // ---------------------------------------------------------------------------
+  task fw_write_record(int die, int block, eu_pkg::eu_record_t record);
+    env.regs.record_write(die, block, record);
+  endtask
+
+  task fw_read_record(int die, int block, output eu_pkg::eu_record_t record);
+    env.regs.record_read(die, block, record);
+  endtask
+
+  task fw_reset_record(int die, int block);
+    env.regs.record_reset(die, block);
+  endtask
+
+  // The record as firmware reads it, checked against DRAM after a flush
+  task record_of(int die, int block, output eu_pkg::eu_record_t record);
+    eu_pkg::eu_record_t stored;
+    bit                 error;
+    env.regs.record_read(die, block, record);
+    env.regs.flush(error);
+    stored = env.dram.record(die, block);
+    eu_check::check(stored == record, $sformatf(
+                    "die %0d block %0d record %h in DRAM after a flush, firmware read %h",
+                    die,
+                    block,
+                    stored,
+                    record
+                    ));
+  endtask
+
+  task record_error_seen();
+    bit seen;
+    env.regs.record_error(seen);
+    eu_check::check(seen, "record error status raised");
+  endtask
+
+  task finish(longint limit = 400000);
+    env.drain(limit);
+    env.check_idle();
+  endtask
+endclass

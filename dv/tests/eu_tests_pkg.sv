@@ -1,0 +1,120 @@
+// =============================================================================
+// eu_tests_pkg.sv : top-level tests selected by name
+// =============================================================================
+
+// Constructor arguments take the names of the fields they set, and cycle counts mix
+// int and longint freely
+/* verilator lint_off VARHIDDEN */
+/* verilator lint_off WIDTHEXPAND */
+/* verilator lint_off WIDTHTRUNC */
+package eu_tests_pkg;
+  import eu_model_pkg::*;
+  import eu_env_pkg::*;
+
+  `include "eu_test_base.svh"
+  `include "eu_test_basic.svh"
+  `include "eu_test_ladder.svh"
+  `include "eu_test_records.svh"
+  `include "eu_test_system.svh"
+
+  function automatic eu_test make_test(string name, eu_env env);
+    eu_test_smoke            smoke;
+    eu_test_encoder          encoder;
+    eu_test_decode           decode;
+    eu_test_zero_syndrome    zero_syndrome;
+    eu_test_all_zero         all_zero;
+    eu_test_parity_errors    parity_errors;
+    eu_test_erased           erased;
+    eu_test_protocol         protocol;
+    eu_test_retry            retry;
+    eu_test_deadline         deadline;
+    eu_test_deadline_blocked deadline_blocked;
+    eu_test_dram_error       dram_error;
+    eu_test_record_race      record_race;
+    eu_test_bypass_latency   bypass_latency;
+    eu_test_throughput       throughput;
+    eu_test_table_full       table_full;
+    eu_test_die_isolation    die_isolation;
+    eu_test_reset            reset;
+    eu_test_random           random;
+    case (name)
+      "smoke": begin
+        smoke = new(env);
+        return smoke;
+      end
+      "encoder": begin
+        encoder = new(env);
+        return encoder;
+      end
+      "decode": begin
+        decode = new(env);
+        return decode;
+      end
+      "zero_syndrome": begin
+        zero_syndrome = new(env);
+        return zero_syndrome;
+      end
+      "all_zero": begin
+        all_zero = new(env);
+        return all_zero;
+      end
+      "parity_errors": begin
+        parity_errors = new(env);
+        return parity_errors;
+      end
+      "erased": begin
+        erased = new(env);
+        return erased;
+      end
+      "protocol": begin
+        protocol = new(env);
+        return protocol;
+      end
+      "retry": begin
+        retry = new(env);
+        return retry;
+      end
+      "deadline": begin
+        deadline = new(env);
+        return deadline;
+      end
+      "deadline_blocked": begin
+        deadline_blocked = new(env);
+        return deadline_blocked;
+      end
+      "dram_error": begin
+        dram_error = new(env);
+        return dram_error;
+      end
+      "record_race": begin
+        record_race = new(env);
+        return record_race;
+      end
+      "bypass_latency": begin
+        bypass_latency = new(env);
+        return bypass_latency;
+      end
+      "throughput": begin
+        throughput = new(env);
+        return throughput;
+      end
+      "table_full": begin
+        table_full = new(env);
+        return table_full;
+      end
+      "die_isolation": begin
+        die_isolation = new(env);
+        return die_isolation;
+      end
+      "reset": begin
+        reset = new(env);
+        return reset;
+      end
+      "random": begin
+        random = new(env);
+        return random;
+      end
+      default: return null;
+    endcase
+  endfunction
+endpackage

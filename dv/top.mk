@@ -1,0 +1,53 @@
+# =============================================================================
+# top.mk : top-level testbench builds and tests
+# =============================================================================
+
+TOP_TB_INC   = +incdir+dv/env +incdir+dv/tests
+TOP_TB_FILES = dv/tb/eu_tb_if.sv dv/env/eu_env_pkg.sv dv/tests/eu_tests_pkg.sv dv/tb/eu_tb.sv
+TOP_TB_DEPS  = $(wildcard dv/tb/*.sv dv/env/*.sv dv/env/*.svh dv/tests/*.sv dv/tests/*.svh \
+                 dv/model/*.sv dv/model/*.svh dv/model/files.f rtl/*.f rtl/*/*.f rtl/*/*.sv)
+
+TOP_DEFINES_large =
+TOP_DEFINES_small = +define+EU_SMALL
+
+# -----------------------------------------------------------------------------
+# Test list
+# -----------------------------------------------------------------------------
+# Long runs, wall time on the large and small builds: throughput 52 s and 19 s,
+# random_s1 45 s and 16 s, random_s2 29 s and 14 s, deadline 105 s and 29 s,
+# table_full 101 s and 29 s, bypass_latency 75 s and 9 s. Every other test takes
+# under 40 s on the large build.
+TOP_CASES = smoke encoder decode zero_syndrome all_zero parity_errors erased protocol \
+            retry deadline deadline_blocked dram_error record_race bypass_latency table_full \
+            die_isolation reset throughput random_s1 random_s2
+
+TOP_TEST_random_s1 = random
+TOP_SEED_random_s1 = 1
+TOP_TEST_random_s2 = random
+TOP_SEED_random_s2 = 2
+
+top_test = $(or $(TOP_TEST_$(1)),$(1))
+top_seed = $(or $(TOP_SEED_$(1)),1)
+
+TOP_TESTS += $(foreach b,$(BUILDS),$(addprefix top_$(b)_,$(TOP_CASES)))
+
+.PHONY: $(foreach b,$(BUILDS),$(addprefix test-top_$(b)_,$(TOP_CASES)))
+
+# -----------------------------------------------------------------------------
+# One testbench binary a build
+# -----------------------------------------------------------------------------
+$(BUILD)/top_%/Veu_tb: $(TOP_TB_DEPS)
+	mkdir -p $(BUILD)/top_$*
+	$(VERILATOR) $(VFLAGS) --top-module eu_tb -Mdir $(BUILD)/top_$* -o Veu_tb \
+	  $(TOP_DEFINES_$*) -f rtl/eu_$*.f -f rtl/eu_checkers.f -f dv/model/files.f \
+	  $(TOP_TB_INC) $(TOP_TB_FILES)
+
+# -----------------------------------------------------------------------------
+# Runs
+# -----------------------------------------------------------------------------
+define top_run_rule
+test-top_$(1)_$(2): $$(BUILD)/top_$(1)/Veu_tb
+	$$(BUILD)/top_$(1)/Veu_tb +TEST=$$(call top_test,$(2)) +SEED=$$(call top_seed,$(2))
+endef
+
+$(foreach b,$(BUILDS),$(foreach t,$(TOP_CASES),$(eval $(call top_run_rule,$(b),$(t)))))
