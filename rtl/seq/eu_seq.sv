@@ -129,6 +129,13 @@ module eu_seq
   dispatch_entry_t                               disp_reg;
 
   end_entry_t                                    end_head;
+  end_entry_t                                    end_sel;
+  end_entry_t                                    park;
+  logic                                          park_valid;
+  logic                                          park_send;
+  logic                                          park_load;
+  logic                                          fifo_send;
+  logic                                          end_free;
   status_entry_t                                 status_in;
   logic                                          status_push;
   logic                                          end_valid;
@@ -476,21 +483,45 @@ module eu_seq
   // The end pulse carries the whole context because a job can end before its
   // first descriptor, and its deadline status is queued only after the pulse
   // so that eu_out holds the tag when it claims.
+  // An ended job that still holds the descriptor register moves to the park
+  // entry, so the ended jobs queued behind it are not held up while the
+  // channel keeps desc_ready low. Only one job holds the register at a time.
   assign desc_take = desc_valid && desc_ready;
-  assign end_send  = end_valid && !desc_take && !(desc_full && desc.job == end_head.job) &&
-                     !(c_valid && c_act.status_push);
+  assign end_free = !desc_take && !(c_valid && c_act.status_push);
+  assign park_send = park_valid && !(desc_full && desc.job == park.job) && end_free;
+  assign fifo_send = end_valid && !(desc_full && desc.job == end_head.job) && end_free &&
+                     !park_send;
+  assign park_load = end_valid && desc_full && desc.job == end_head.job && !park_valid;
+  assign end_send = park_send || fifo_send;
+  assign end_sel = park_send ? park : end_head;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      park_valid <= 1'b0;
+    end else if (park_load) begin
+      park_valid <= 1'b1;
+    end else if (park_send) begin
+      park_valid <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (park_load) begin
+      park <= end_head;
+    end
+  end
 
   always_comb begin
     ctx.valid = desc_take || end_send;
     ctx.ended = !desc_take;
-    ctx.job   = desc_take ? desc.job : end_head.job;
-    ctx.info   = desc_ctx;
+    ctx.job   = desc_take ? desc.job : end_sel.job;
+    ctx.info  = desc_ctx;
     if (!desc_take) begin
       ctx.info         = '0;
       ctx.info.pool    = POOL_NORMAL;
       ctx.info.dest    = DEST_HOST;
-      ctx.info.tag     = end_head.tag;
-      ctx.info.retries = end_head.retries;
+      ctx.info.tag     = end_sel.tag;
+      ctx.info.retries = end_sel.retries;
     end
   end
 
@@ -504,7 +535,7 @@ module eu_seq
       .in_ready (end_in_ready),
       .in_data  ({c_job, c_state.tag, c_state.retries, c_act.path}),
       .out_valid(end_valid),
-      .out_ready(end_send),
+      .out_ready(fifo_send || park_load),
       .out_data (end_head),
       .count    (end_count)
   );
@@ -587,9 +618,9 @@ module eu_seq
   always_comb begin
     if (end_send) begin
       status_in = '{
-          job: end_head.job,
+          job: end_sel.job,
           outcome: OUTCOME_DEADLINE,
-          path: end_head.path,
+          path: end_sel.path,
           iterations: '0
       };
     end else begin
