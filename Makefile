@@ -51,7 +51,9 @@ TEST_BINARIES += $(if $(TOP_TESTS),$(foreach b,$(BUILDS),$(BUILD)/top_$(b)/Veu_t
 
 # Every test runs, its log and exit status go to $(BUILD)/results, and the
 # summary fails on any test that is not listed in KNOWN_FAIL.
-KNOWN_FAIL ?=
+# Tests of the known-issues list (doc/verification.rst, section 5)
+KNOWN_FAIL ?= top_large_deadline_blocked top_small_deadline_blocked \
+              top_large_table_full top_small_table_full
 ALL_TESTS   = $(UNIT_TESTS) $(TOP_TESTS)
 RESULTS     = $(BUILD)/results
 

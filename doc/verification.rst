@@ -168,6 +168,36 @@ fail the run.
    * - Patrol (``eu_patrol``)
      - Not built, so the record error count and detected flag are written only
        by firmware.
+   * - ``top_*_deadline_blocked``, ``top_*_table_full``
+     - Known failing tests, listed in ``KNOWN_FAIL`` of the Makefile. When the
+       channel holds ``desc_ready`` low past a job's deadline, the job whose
+       descriptor is already offered on ``desc_*`` gets its deadline
+       completion only after the channel accepts that descriptor, because
+       ``eu_seq`` sends its end pulse and deadline status only after the issue
+       pulse. Every other job in the die queues completes on time. An attempt
+       to send the end pulse first completed the job on time but left job
+       entries in use after the channel resumed, so it was not kept.
+   * - Random initial state
+     - Not in CI. A run of the large build with ``--x-initial unique`` and
+       ``+verilator+rand+reset+2`` stops on the address-range assertion of an
+       ``eu_ingress`` soft-store bank shortly after start, in every test tried
+       (smoke, deadline, random, reset, protocol). The cause is not found yet,
+       so CI runs from zero initial state.
+   * - Record checks after a guard failure
+     - Not written. ``zero_syndrome`` checks the guard and the next rung but
+       not that the best offset is left unchanged.
+   * - Record cache corner tests
+     - Not written at the top level: a miss behind an unacknowledged
+       write-back of the same block, and the directed cases taken from the
+       Murphi counterexamples (section 9.3 of the functional specification).
+       They ran only in a bench outside the repository.
+   * - Small-build bypass latency
+     - ``top_small_bypass_latency`` runs with 8 jobs in recovery, not 32,
+       because the small build's 10 normal slots would otherwise hold clean
+       reads back for want of a slot rather than test the bypass path.
+   * - Test run time
+     - The large build simulates about 280 cycles a second, so the
+       per-landing CI run takes about 20 minutes against the aim of ten.
    * - Coverage, formal and mutation targets
      - Not built. They join CI once every unit runs at the top level.
    * - Layout (``make pnr``) and full-size synthesis (``make synth``)

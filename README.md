@@ -76,6 +76,10 @@ package is used.
 
 | Figure | Value | Target | Measured by |
 |--------|-------|--------|-------------|
+| Clean bypass, worst first host beat after the last input beat (large and small) | 10 cycles | 12 | `make test-top_large_bypass_latency`, `make test-top_small_bypass_latency` |
+| Clean bypass, worst last host beat after the last input beat (large and small) | 74 cycles | 80 | `make test-top_large_bypass_latency`, `make test-top_small_bypass_latency` |
+| Large build, every codeword in error, 4.31 model iterations on average | 5.36 M codewords/s | 3.5 M | `make test-top_large_throughput` |
+| Small build, every codeword in error, 4.06 model iterations on average | 1.47 M codewords/s | 1 M | `make test-top_small_throughput` |
 | eu_bf cycles a codeword at 4.88 model iterations | 352.7 | 400 (small), 457 (large) | `make test-bf_array_single` |
 | eu_bf worst setup slack at 2500 ps, slow corner, before placement | +1232.5 ps | >= 0 | `make synth-bf` |
 | eu_bf cells after synthesis (buffers in 32 fakeregfile macros) | 349,546 | | `make synth-bf` |
@@ -84,5 +88,7 @@ package is used.
 
 The soft rung (`eu_llr`, `eu_ms`), die-parity rebuild (`eu_xor`) and patrol
 (`eu_patrol`) are not built. A job that fails its last retry therefore
-completes as uncorrectable. The full list, with the tests that are known to
+completes as uncorrectable. A job whose descriptor is held on `desc_*` by a
+stalled channel gets its deadline completion late (tests
+`top_*_deadline_blocked` and `top_*_table_full` fail and are listed). The full list, with the tests that are known to
 fail, is in the verification plan (`doc/verification.rst`, section 5).
