@@ -5,11 +5,12 @@ Eupheme-LDPC Design Review
 1 Findings
 ----------
 
-The plan was reviewed before design work by reviewers who had no part in it
-and who worked concrete cases through it. Each finding below was shown with a
-failing case or with arithmetic, and the plan was changed to fix it. The last
-column names the test or run that covers the fix, or says that none exists
-yet.
+The architecture was reviewed before design work by working concrete cases
+through it: operations that meet on the same state, full queues, errors and
+resets in mid-operation, and a recomputation of the budgets. Each finding below
+was shown with a failing case or with arithmetic, and the architecture was
+changed to fix it. The last column names the test or run that covers the fix,
+or says that none exists yet.
 
 .. list-table::
    :header-rows: 1
