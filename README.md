@@ -58,7 +58,8 @@ The two shipped builds are `eu_top_large` (eight channels) and `eu_top_small`
 
 ## Use
 
-CI runs `bash .ci/run`, which runs the three targets below.
+CI runs `bash .ci/run`, which runs `make lint`, `make test` and `make elab`
+(about 16 minutes on an 8-core machine).
 
 | Target      | Runs |
 |-------------|------|
@@ -78,8 +79,8 @@ package is used.
 |--------|-------|--------|-------------|
 | Clean bypass, worst first host beat after the last input beat (large and small) | 10 cycles | 12 | `make test-top_large_bypass_latency`, `make test-top_small_bypass_latency` |
 | Clean bypass, worst last host beat after the last input beat (large and small) | 74 cycles | 80 | `make test-top_large_bypass_latency`, `make test-top_small_bypass_latency` |
-| Large build, every codeword in error, 4.31 model iterations on average | 5.36 M codewords/s | 3.5 M | `make test-top_large_throughput` |
-| Small build, every codeword in error, 4.06 model iterations on average | 1.47 M codewords/s | 1 M | `make test-top_small_throughput` |
+| Large build, every codeword in error, 4.34 model iterations on average | 5.34 M codewords/s | 3.5 M | `make test-top_large_throughput` |
+| Small build, every codeword in error, 4.15 model iterations on average | 1.40 M codewords/s | 1 M | `make test-top_small_throughput` |
 | eu_bf cycles a codeword at 4.88 model iterations | 352.7 | 400 (small), 457 (large) | `make test-bf_array_single` |
 | eu_bf worst setup slack at 2500 ps, slow corner, before placement | +1232.5 ps | >= 0 | `make synth-bf` |
 | eu_bf cells after synthesis (buffers in 32 fakeregfile macros) | 349,546 | | `make synth-bf` |
