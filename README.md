@@ -90,6 +90,6 @@ package is used.
 The soft rung (`eu_llr`, `eu_ms`), die-parity rebuild (`eu_xor`) and patrol
 (`eu_patrol`) are not built. A job that fails its last retry therefore
 completes as uncorrectable. A job whose descriptor is held on `desc_*` by a
-stalled channel gets its deadline completion late (tests
-`top_*_deadline_blocked` and `top_*_table_full` fail and are listed). The full list, with the tests that are known to
-fail, is in the verification plan (`doc/verification.rst`, section 5).
+stalled channel gets its deadline completion late, so the tests
+`top_*_deadline_blocked` and `top_*_table_full` fail and are listed. The full
+list is in the verification plan (`doc/verification.rst`, section 5).
