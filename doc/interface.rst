@@ -83,8 +83,11 @@ A descriptor asks the channel sequencer for one sensing of one codeword, with
 two extra sensings when ``desc_sensings`` is set. The sequencer must deliver
 every plane of every descriptor that it accepts, returning a die credit on
 ``die_credit_valid`` when it has delivered the last plane. Before the transfer
-of a descriptor's planes it must hold a slot credit of ``desc_pool``; every
-pulse of ``slot_credit[p]`` grants one credit of pool p.
+of a descriptor's planes it must hold a slot credit of ``desc_pool``, and
+every pulse of ``slot_credit[p]`` grants one credit of pool p. For a
+descriptor with sensings the die performs all three sensings before the
+transfer, and the sequencer then spends one soft credit and delivers planes 0,
+1 and 2 back to back, with no other plane between them.
 
 ================= === ===== ==========================================================
 Port              Dir Width Description
@@ -193,6 +196,7 @@ Record update against a miss to the same block        Applied in arrival order; 
 Miss to a block with an unacknowledged write-back     The miss waits for the B response
 Firmware record reset against jobs in flight          Ordered with their record operations by arrival
 APB write to a table in use                           Reaches the operations that sample it after the write
+LLR table write during a codeword's LLR stream        Reaches the codewords whose stream starts after the write
 Slot credit against a transfer in the same cycle      Independent; credits are counted, never lost
 Two completions ready in one cycle                    Clean beats first; the order between jobs is free
 ===================================================== ======================================================

@@ -48,6 +48,7 @@ Offset Name              Access Reset      Description
 0x0314 BF_THRESH1        RW     0x00020203 Flip thresholds of level 1
 0x0318 BF_THRESH2        RW     0x00020304 Flip thresholds of level 2
 0x031C BF_THRESH3        RW     0x00020304 Flip thresholds of level 3
+0x0320 MS_LIMITS         RW     0x00000114 Min-sum iteration limit and offset
 0x0400 TICK_PRESCALE     RW     0x00000190 Clock cycles a microsecond
 0x0404 DEADLINE_DEFAULT  RW     0x000186A0 Default deadline in microseconds
 0x0408 DEADLINE_GUARD    RW     0x00000000 Deadline guard in microseconds
@@ -71,6 +72,8 @@ Offset Name              Access Reset      Description
 0x0718 DIE_CREDITS_OUT   RO     input      Die credits outstanding
 0x0800 STAT_CTRL         WO     0x00000000 Statistics control
 0x0840 STAT_n            RO     0x00000000 Statistics counters, n = 0 to 20 at 0x0840 + 4n
+0x1000 LLR_Tt_LO         RW     0x1C041C0C LLR table t, codes 0 to 3, t = 0 to 63 at 0x1000 + 8t
+0x1004 LLR_Tt_HI         RW     0x14041C04 LLR table t, codes 4 to 7, t = 0 to 63 at 0x1004 + 8t
 ====== ================= ====== ========== ===================================================
 
 4.2 Identity and Build
@@ -174,6 +177,40 @@ BF_THRESHl    CLASS0      2:0   3 3 4 4 Threshold of weight-4 columns, levels 0 
 BF_THRESHl    CLASS1      10:8  2 2 3 3 Threshold of column 129, levels 0 to 3
 BF_THRESHl    CLASS2      18:16 2 2 2 2 Threshold of columns 130 to 144, levels 0 to 3
 ============= =========== ===== ======= ========================================================
+
+4.5.1 Min-Sum Decoder and LLR Tables
+''''''''''''''''''''''''''''''''''''
+
+MS_LIMITS sets the iteration limit and the offset of the min-sum decoder
+(functional specification, section 7). Its fields are listed in the following
+table.
+
+========= ======== ===== ===== ================================================
+Register  Field    Bits  Reset Description
+========= ======== ===== ===== ================================================
+MS_LIMITS MAX_ITER 5:0   20    Iteration limit, values over 20 act as 20
+MS_LIMITS OFFSET   12:8  1     Offset subtracted from check message magnitudes
+========= ======== ===== ===== ================================================
+
+Each of the 64 LLR tables maps the 8 soft codes to signed 5-bit LLRs, one
+byte a code. Code c of table t is held in bits 8 (c mod 4) + 4 to 8 (c mod 4)
+of LLR_Tt_LO (c = 0 to 3) or LLR_Tt_HI (c = 4 to 7), in two's complement, and
+the upper three bits of each byte read as zero. Every table resets to the
+entries of the following table, which give the strong values to the codes
+whose three sensings agree and take the sign from the hard bit.
+
+==== ========================== =====
+Code Planes 2, 1, 0             Reset
+==== ========================== =====
+0    0 0 0                      +12
+1    0 0 1                      -4
+2    0 1 0                      +4
+3    0 1 1                      -4
+4    1 0 0                      +4
+5    1 0 1                      -4
+6    1 1 0                      +4
+7    1 1 1                      -12
+==== ========================== =====
 
 4.6 Deadlines
 ~~~~~~~~~~~~~

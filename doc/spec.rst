@@ -191,9 +191,9 @@ Rebuild    Every other stripe member, a job each        eu_xor                 U
 
 The offset of a read at Retry i is entry i - 1 of the retry table row of the
 request's page type. The offset of lowest syndrome weight is tracked over the
-Hard and Retry reads of the job (the first lowest wins a tie). The Soft and
-Rebuild rungs are not built yet, so a job that fails its last retry completes
-as uncorrectable (section 12).
+Hard and Retry reads of the job (the first lowest wins a tie). The Rebuild
+rung is not built yet, so a job that fails its Soft rung completes as
+uncorrectable with the min-sum path (section 12).
 
 The outcome of a read is the verdict of ``eu_precheck`` (clean, erased or
 needs decoding) or a failed read from ``eu_ingress``. The outcome of a decode
@@ -204,7 +204,36 @@ that read (entry 0 meaning offset 0). A guard failure, a decoder failure or a
 failed read releases the slot and issues the next rung. An erased verdict
 completes the job as erased with the bypass path. An uncorrectable or deadline
 completion carries the path of the job's current rung (bit-flipping for the
-Hard and Retry rungs).
+Hard and Retry rungs, min-sum for the Soft rung).
+
+3.2.1 Reads with sensings
+'''''''''''''''''''''''''
+
+A read with sensings is issued from the soft pool with ``desc_sensings`` set
+and the soft delta register on ``desc_soft_delta``. It is the first read of a
+host request whose block is at or over the break-even threshold (offset of the
+record's best retry index), and the read of the Soft rung (offset of lowest
+syndrome weight). Such a read has two outcomes: the verdict of its hard plane
+(or its failure) and a planes-delivered event from ``eu_ingress`` once both
+sensing planes have arrived, which says whether either failed. Its step ends
+only when both are in and any decode that they started has reported, as the
+following rules give.
+
+* A clean hard plane completes the job through the bypass at once. An erased
+  hard plane completes it as erased.
+* A hard plane that needs decoding goes to ``eu_bf`` first, and the slot is
+  kept for the sensings. A release completes the job with the bit-flipping
+  path.
+* When ``eu_bf`` fails (decoder or guard failure) and both sensings arrived
+  without error, the job is queued for ``eu_ms``. A release completes it with
+  the min-sum path.
+* A failed hard plane, a failed sensing with ``eu_bf`` failing, or an
+  ``eu_ms`` failure fails the step, and the next rung is issued only after the
+  planes-delivered event. A failed sensing is a failure of its own step, never
+  an outcome of the next one.
+
+After a failed first read with sensings the ladder goes on at Retry 1, and
+after the Soft rung at Rebuild.
 
 3.3 Break-even threshold
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -350,25 +379,63 @@ the large build and 400 in the small build at five iterations on average. The
 next codeword loads into the idle buffer while the current one decodes, and
 iterations follow each other with no bubble.
 
-7 Min-Sum Decoder
------------------
+7 Soft Read and Min-Sum Decoder
+-------------------------------
 
-``eu_ms`` and ``eu_llr`` are not built yet. The algorithm that they will
-implement is fixed here so that the reference model and the accuracy target
-can be written against it.
+7.1 Soft codes
+~~~~~~~~~~~~~~
 
-The channel LLR of a bit is a signed 5-bit value (-15 to 15), positive for a
-zero. Messages are sign and 5-bit magnitude (0 to 31), and posteriors are 8-bit
-two's complement saturated to -127 to 127. Check-node messages R start at zero
-and posteriors P at the channel LLRs. Layers are the base rows 0 to 15 in order,
-and an iteration is one pass over all layers. For every circulant (r, c, s) of
-the layer and check m, the variable message is
-q = sat31(P[c][(m + s) mod 256] - R[r][c][m]). The new check message to each
-edge is the product of the signs of the other edges' q times
-max(min of the other edges' |q| - offset, 0), and the posterior becomes
-P = sat127(q + R_new). The hard decision of a bit is 1 when its posterior is
-negative. Decoding stops after an iteration whose hard decisions satisfy every
-check, or after ``ms_max_iter`` iterations (20 at most).
+A read with sensings delivers three planes of one codeword: plane 0 at the
+read offset, plane 1 at the offset plus the soft delta and plane 2 at the
+offset minus the soft delta. The soft code of a codeword bit is the 3-bit
+value {plane 2 bit, plane 1 bit, plane 0 bit}, so bit 0 of the code is the
+hard bit. ``eu_llr`` reads the three planes from the slot store and maps every
+code through one of 64 tables to a signed 5-bit channel LLR, positive for a
+zero, 512 LLRs a beat. The table of a job is number 16 p + f, where p is the
+page type of the request and f the LLR field of the block record read at
+admission. A table entry is 5-bit two's complement, and an entry of -16 is
+used as -15. ``eu_llr`` copies the selected table when it starts the LLR
+stream of a codeword, so a table write reaches the codewords whose stream
+starts after the write. Lanes 256 to 511 of beat 72 carry LLR zero.
+
+7.2 Decoding
+~~~~~~~~~~~~
+
+This section defines ``eu_ms`` exactly, and the reference model follows it bit
+for bit. The channel LLR L of a bit lies in -15 to 15. Messages are sign and
+5-bit magnitude (-31 to 31), and posteriors are 8-bit two's complement
+saturated to -127 to 127. Check-node messages R start at zero and posteriors P
+at L. Layers are the base rows 0 to 15 in order, and an iteration is one pass
+over all layers. Each column has at most one circulant in a layer, so the
+order of the circulants within a layer does not change the result.
+
+For every circulant (r, c, s) of the layer and check m, the variable message
+is q = sat31(P[c][(m + s) mod 256] - R[r][c][m]). The new check message to
+each edge is the product of the signs of the other edges' q (a q of zero
+counts as positive) times max(min of the other edges' |q| - offset, 0), and
+the posterior becomes P = sat127(q + R_new). The offset is the register field
+``MS_LIMITS.OFFSET``.
+
+The hard decision of a bit is 1 when its posterior is negative. After each
+iteration the hard decisions are checked against every parity check. The
+decode succeeds after the first iteration whose decisions satisfy every check,
+with that number of iterations. Otherwise it fails after M = min(MAX_ITER, 20)
+iterations with M iterations, and M = 0 fails at once with zero iterations.
+
+7.3 Result
+~~~~~~~~~~
+
+The corrected-bit count of a successful decode is the number of the 37,120
+codeword bits whose final hard decision differs from the sign of its channel
+LLR (a negative LLR as a one, zero or positive as a zero). A successful decode
+sends a header with path min-sum, the iterations and the corrected bits, then
+the 65 systematic beats of the hard decisions in the layout of section 6.5. A
+failed decode sends a failure header with its iterations, zero corrected bits
+and no beats. The decoder configuration is sampled when a decode starts.
+
+Soft decodes are dispatched from their own queue in ``eu_seq`` to ``eu_llr``,
+which streams each codeword to the first idle ``eu_ms`` in arrival order. An
+ended job at the head of the queue is discarded and its slot released.
 
 8 Completion and Ordering
 -------------------------

@@ -12,6 +12,7 @@ module eu_bf
     output logic                        job_ready,
     input  logic       [     JOB_W-1:0] job_id,
     input  logic       [    SLOT_W-1:0] job_slot,
+    input  logic                        job_keep,
     output logic                        rd_req,
     output logic       [    SLOT_W-1:0] rd_slot,
     output plane_e                      rd_plane,
@@ -87,6 +88,7 @@ module eu_bf
   logic                                        load_active;
   logic                                        load_buf;
   logic       [    SLOT_W-1:0]                 load_slot;
+  logic                                        load_keep;
   logic       [BEAT_IDX_W-1:0]                 load_issue;
   logic                                        load_issue_done;
   logic       [BEAT_IDX_W-1:0]                 load_recv;
@@ -271,7 +273,7 @@ module eu_bf
   assign rd_plane   = PLANE_HARD;
   assign rd_beat    = load_issue;
   assign rd_last    = (load_issue == LAST_CW_BEAT);
-  assign rd_rel     = rd_last;
+  assign rd_rel     = rd_last && !load_keep;
   assign load_write = load_active && rd_rvalid;
 
   always_ff @(posedge clk) begin
@@ -279,6 +281,7 @@ module eu_bf
       load_active     <= 1'b0;
       load_buf        <= 1'b0;
       load_slot       <= '0;
+      load_keep       <= 1'b0;
       load_issue      <= '0;
       load_issue_done <= 1'b0;
       load_recv       <= '0;
@@ -286,6 +289,7 @@ module eu_bf
       load_active     <= 1'b1;
       load_buf        <= idle_buf;
       load_slot       <= job_slot;
+      load_keep       <= job_keep;
       load_issue      <= '0;
       load_issue_done <= 1'b0;
       load_recv       <= '0;

@@ -74,6 +74,7 @@ module eu_bf_array
         .job_ready     (job_ready[i]),
         .job_id        (dispatch.job),
         .job_slot      (dispatch.slot),
+        .job_keep      (dispatch.keep),
         .rd_req        (rd_req[i]),
         .rd_slot       (rd_slot[i]),
         .rd_plane      (rd_plane[i]),

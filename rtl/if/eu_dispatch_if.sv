@@ -9,7 +9,8 @@ interface eu_dispatch_if;
   logic              ready;
   logic [JOB_W-1:0]  job;
   logic [SLOT_W-1:0] slot;
+  logic              keep;
 
-  modport src(output valid, job, slot, input ready);
-  modport dst(input valid, job, slot, output ready);
+  modport src(output valid, job, slot, keep, input ready);
+  modport dst(input valid, job, slot, keep, output ready);
 endinterface

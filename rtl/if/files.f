@@ -4,6 +4,8 @@ rtl/if/eu_ctx_if.sv
 rtl/if/eu_dec_res_if.sv
 rtl/if/eu_dispatch_if.sv
 rtl/if/eu_gate_clr_if.sv
+rtl/if/eu_llr_if.sv
+rtl/if/eu_ms_dispatch_if.sv
 rtl/if/eu_note_if.sv
 rtl/if/eu_rec_if.sv
 rtl/if/eu_slot_rd_if.sv

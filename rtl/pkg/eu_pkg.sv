@@ -55,6 +55,18 @@ package eu_pkg;
   localparam int SLOT_RD_LAT    = 2;
 
   // ---------------------------------------------------------------------------
+  // Soft read and min-sum decoder constants
+  // ---------------------------------------------------------------------------
+  // A soft code is {plane 2 bit, plane 1 bit, hard bit}.
+  localparam int LLR_W          = 5;
+  localparam int LLR_CODES      = 8;
+  localparam int LLR_TABLES     = 64;
+  localparam int MSG_MAG_W      = 5;
+  localparam int MSG_W          = MSG_MAG_W + 1;
+  localparam int POST_W         = 8;
+  localparam int MS_MAX_ITER    = 20;
+
+  // ---------------------------------------------------------------------------
   // Field widths (fixed for both builds)
   // ---------------------------------------------------------------------------
   localparam int JOB_W       = 8;
@@ -244,6 +256,14 @@ package eu_pkg;
     logic [BF_LEVELS-2:0][WEIGHT_W-1:0]                 weight_bound;
     logic [BF_LEVELS-1:0][BF_DEGREES-1:0][THRESH_W-1:0] thresh;
   } eu_bf_cfg_t;
+
+  typedef struct packed {
+    logic [ITER_W-1:0]    max_iter;
+    logic [MSG_MAG_W-1:0] offset;
+  } eu_ms_cfg_t;
+
+  // Table t maps soft code c to the signed LLR [t][c]; t = 16 x page type + LLR field
+  typedef logic [LLR_TABLES-1:0][LLR_CODES-1:0][LLR_W-1:0] eu_llr_tables_t;
 
   typedef struct packed {
     logic [ZCOUNT_W-1:0] erased_zeros;

@@ -594,6 +594,7 @@ module eu_seq
   assign bf_dispatch.valid = disp_valid;
   assign bf_dispatch.job   = disp_reg.job;
   assign bf_dispatch.slot  = disp_reg.slot;
+  assign bf_dispatch.keep  = 1'b0;
 
   // ---------------------------------------------------------------------------
   // Status requests

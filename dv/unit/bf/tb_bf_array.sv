@@ -567,6 +567,7 @@ module tb_bf_array #(
       dispatch_bus.valid <= 1'b1;
       dispatch_bus.job   <= JOB_W'(item.job);
       dispatch_bus.slot  <= SLOT_W'(item.slot);
+      dispatch_bus.keep  <= 1'b0;
       do @(posedge clk); while (!dispatch_bus.ready);
 
       // Valid stays high into a back-to-back dispatch, because a second nonblocking
@@ -640,6 +641,7 @@ module tb_bf_array #(
     dispatch_bus.valid = 1'b0;
     dispatch_bus.job   = '0;
     dispatch_bus.slot  = '0;
+    dispatch_bus.keep  = 1'b0;
     bulk_bus.rvalid    = 1'b0;
     bulk_bus.rdata     = '0;
     res_bus.ready      = 1'b0;
