@@ -40,6 +40,7 @@ module eu_seq
     eu_arrival_if.dst    arrival,
     eu_slot_rel_if.src   rel,
     eu_dispatch_if.src   bf_dispatch,
+    eu_ms_dispatch_if.src ms_dispatch,
     eu_note_if.dst       note,
     eu_status_req_if.src status_req,
     eu_gate_clr_if.src   gate_clr,
@@ -595,6 +596,12 @@ module eu_seq
   assign bf_dispatch.job   = disp_reg.job;
   assign bf_dispatch.slot  = disp_reg.slot;
   assign bf_dispatch.keep  = 1'b0;
+
+  // Soft decode dispatch, idle until reads carry sensings
+  assign ms_dispatch.valid   = 1'b0;
+  assign ms_dispatch.job     = '0;
+  assign ms_dispatch.slot    = '0;
+  assign ms_dispatch.llr_sel = '0;
 
   // ---------------------------------------------------------------------------
   // Status requests

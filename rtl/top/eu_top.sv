@@ -151,6 +151,7 @@ module eu_top
   eu_slot_rel_if   seq_rel ();
   eu_slot_rel_if   out_rel ();
   eu_dispatch_if   bf_dispatch ();
+  eu_ms_dispatch_if ms_dispatch ();
   eu_dec_res_if    dec_res ();
   eu_note_if       note ();
   eu_status_req_if status_req ();
@@ -276,6 +277,9 @@ module eu_top
     .stat       (out_stat)
   );
 
+  // Soft decoding is not connected yet
+  assign ms_dispatch.ready = 1'b0;
+
   // ---------------------------------------------------------------------------
   // Control
   // ---------------------------------------------------------------------------
@@ -301,6 +305,7 @@ module eu_top
     .arrival         (arrival),
     .rel             (seq_rel),
     .bf_dispatch     (bf_dispatch),
+    .ms_dispatch     (ms_dispatch),
     .note            (note),
     .status_req      (status_req),
     .gate_clr        (gate_clr),
