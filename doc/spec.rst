@@ -493,12 +493,48 @@ multiple of 4, so a record never straddles two 16-byte words.
 ---------------------
 
 Patrol (``eu_patrol``) and die-parity rebuild (``eu_xor``) are not built yet.
-Patrol will walk a firmware list of fully programmed blocks, reading only on
-dies with empty host queues, at most one hard sensing at offset 0 a die, and
-write each block's page error count and detected flag to its record together.
-A rebuild will XOR the released systematic beats of every other stripe member
-into an accumulator and, for an odd member count, XOR K into both CRC fields
-(section 2.3.1) before the guard checks the result.
+The rules below fix their behaviour so that the reference model and the tests
+can be written against them.
+
+10.1 Patrol
+~~~~~~~~~~~
+
+Patrol walks a firmware list of fully programmed blocks in list order and
+skips a block whose detected flag is set. It reads only on dies whose queue is
+empty and that have no host, retry or member read outstanding, at most one
+patrol read a die, and each patrol read is one hard sensing at offset 0 from
+the normal pool. Patrol jobs are checked by ``eu_precheck`` only and never
+decoded. A page counts once when any of its codewords is not clean, and when
+the block has been covered its page error count and detected flag are written
+to the record together. Host reads never change the count. A host read that
+arrives while a patrol read is in flight on its die is issued at once and
+waits behind that one sensing only.
+
+10.2 Rebuild
+~~~~~~~~~~~~
+
+A job that fails its Soft rung and named a stripe group takes a free
+accumulator, or waits for one with its deadline running. Every other member of
+the stripe (same block, page and codeword index on the member dies of the
+group) is read as a member job of its own, which runs the normal ladder up to
+the Soft rung and never rebuilds. The released systematic beats of each member
+are XORed into the accumulator, the first write to a beat storing instead.
+When every member has arrived, K is XORed into both CRC fields if the number
+of members XORed is odd (section 2.3.1), and the result passes the guard of
+``eu_out`` before it leaves with the rebuild path.
+
+The following rules keep a rebuild from producing wrong data that passes both
+CRCs.
+
+* A member that fails its ladder, or completes as erased, is a failed member.
+  It aborts the rebuild, and the job completes as uncorrectable once the
+  members in flight have drained. An erased member never counts as an
+  arrival.
+* Every member job carries its parent's job number, and its data enters the
+  accumulator only while that parent owns it.
+* When a parent ends (deadline or abort), its members in flight are marked
+  ended and discarded wherever they are, and the accumulator is returned only
+  when every one of them has drained.
 
 11 Deadlines and Errors
 -----------------------
