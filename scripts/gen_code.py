@@ -189,17 +189,155 @@ def tables(base):
                     slots.append((0, 0, 0))
         beat.append(slots)
 
-    # Layered schedule: each layer is one base row, and within a layer the
-    # columns that the next layer also uses are placed first so that their
-    # posteriors are written back early.
     sched = []
+    reads, _writes = ms_orders(base)
     for r in range(ROWS):
-        cols = [c for c in range(COLS) if base[r][c] >= 0]
-        nxt = (r + 1) % ROWS
-        cols.sort(key=lambda c: (0 if base[nxt][c] >= 0 else 1, c))
+        cols = reads[r]
         for i, c in enumerate(cols):
             sched.append((r, c, base[r][c], 1 if i == 0 else 0, 1 if i == len(cols) - 1 else 0))
     return col_edges, beat, sched
+
+
+# -----------------------------------------------------------------------------
+# Min-sum schedule and its stall estimate
+# -----------------------------------------------------------------------------
+# Pipeline distances of eu_ms in cycles, counted between issue cycles
+MS_RD_GAP = 5       # last read of a layer to its first write
+MS_WR_GAP = 5       # write of a column to a read that sees it in the RAM
+MS_FWD_GAP = 1      # write of a column to a read that takes it forwarded
+MS_ITER_GAP = 8     # last write of an iteration to the first of the next
+MS_QBANKS = 3       # layers held in the message buffer
+MS_HOLDS = 2        # layers of check state held for the write engine
+MS_ITERS = 20
+
+
+def ms_orders(base):
+    """Read and write order of the circulants of each layer.
+
+    A layer writes first the columns that the next layer reads, then those of
+    the layer after, and reads last the columns that the two layers before it
+    write, in the order they are written.
+    """
+    cols = [[c for c in range(COLS) if base[r][c] >= 0] for r in range(ROWS)]
+    writes = []
+    for r in range(ROWS):
+        nxt = set(cols[(r + 1) % ROWS])
+        after = set(cols[(r + 2) % ROWS])
+        writes.append(sorted(cols[r], key=lambda c: (0 if c in nxt else 1 if c in after else 2, c)))
+    reads = []
+    for r in range(ROWS):
+        prev = writes[(r - 1) % ROWS]
+        before = writes[(r - 2) % ROWS]
+
+        def key(c):
+            if c in prev:
+                return (2, prev.index(c))
+            if c in before:
+                return (1, before.index(c))
+            return (0, c)
+        reads.append(sorted(cols[r], key=key))
+    return reads, writes
+
+
+MS_OTHERS = 3
+
+
+def first_index(sched, row):
+    return next(i for i, e in enumerate(sched) if e[0] == row)
+
+
+def flat_table(w, vals, fmt):
+    lines = [vals[i:i + 16] for i in range(0, len(vals), 16)]
+    for i, chunk in enumerate(lines):
+        sep = "," if i < len(lines) - 1 else ""
+        w("    " + ", ".join(fmt % v for v in chunk) + sep)
+    w("  };")
+
+
+def check_schedule(base):
+    _col_edges, _beat, sched = tables(base)
+    slots = ms_write_tables(base, sched)
+    for r in range(ROWS):
+        cols = sorted(c for c in range(COLS) if base[r][c] >= 0)
+        if sorted(e[1] for e in sched if e[0] == r) != cols:
+            return "read order of layer %d is not its row" % r
+        if sorted(sl["col"] for sl in slots if sched[sl["sidx"]][0] == r) != cols:
+            return "write order of layer %d is not its row" % r
+    rows = [e[0] for e in sched]
+    if rows != sorted(rows) or [sched[sl["sidx"]][0] for sl in slots] != rows:
+        return "a circulant moved across layers"
+    if any(len(sl["others"]) > MS_OTHERS for sl in slots):
+        return "a column has more than %d other rows" % MS_OTHERS
+    return None
+
+
+def print_stalls(base):
+    _col_edges, _beat, sched = tables(base)
+    for n, stalls, cycles in ms_stall_report(base, sched):
+        print("min-sum %2d iterations: %d read stall cycles, write stream %d cycles" % (n, stalls, cycles))
+
+
+def ms_write_tables(base, sched):
+    """Write slots in layer order, each naming its schedule entry."""
+    _reads, writes = ms_orders(base)
+    index = {(e[0], e[1]): i for i, e in enumerate(sched)}
+    first = {}
+    for i, e in enumerate(sched):
+        first.setdefault(e[0], i)
+    slots = []
+    for r in range(ROWS):
+        for k, c in enumerate(writes[r]):
+            sidx = index[(r, c)]
+            others = [(r2, (base[r2][c] - base[r][c]) % Z) for r2 in range(ROWS)
+                      if r2 != r and base[r2][c] >= 0]
+            slots.append({"sidx": sidx, "pos": sidx - first[r], "col": c, "shift": base[r][c],
+                          "last": 1 if k == len(writes[r]) - 1 else 0, "others": others})
+    return slots
+
+
+def ms_timing(base, sched, iterations, forward):
+    """Issue cycles of both engines over the given iterations, no early stop."""
+    slots = ms_write_tables(base, sched)
+    layer_reads = [[e for e in sched if e[0] == r] for r in range(ROWS)]
+    layer_writes = [[s for s in slots if sched[s["sidx"]][0] == r] for r in range(ROWS)]
+    gap = MS_FWD_GAP if forward else MS_WR_GAP
+    col_write = {}
+    last_write = []
+    read_time = []
+    t = -1
+    u = -1
+    iter_end = []
+    for it in range(iterations):
+        for r in range(ROWS):
+            seq = it * ROWS + r
+            reads = layer_reads[r]
+            for i, e in enumerate(reads):
+                t += 1
+                if e[1] in col_write:
+                    t = max(t, col_write[e[1]] + gap)
+                if i == 0 and seq >= MS_QBANKS:
+                    t = max(t, last_write[seq - MS_QBANKS] + 1)
+                if i == len(reads) - 1 and seq >= MS_HOLDS:
+                    t = max(t, last_write[seq - MS_HOLDS] + 1)
+            read_time.append(t)
+            for k, s in enumerate(layer_writes[r]):
+                u = max(u + 1, t + MS_RD_GAP)
+                if k == 0 and r == 0 and it > 0:
+                    u = max(u, iter_end[-1] + MS_ITER_GAP)
+                col_write[s["col"]] = u
+            last_write.append(u)
+        iter_end.append(u)
+    return read_time, iter_end
+
+
+def ms_stall_report(base, sched):
+    """Read stall cycles and write-stream length of a decode of n iterations."""
+    read_time, iter_end = ms_timing(base, sched, MS_ITERS, False)
+    report = []
+    for n in (1, 5, MS_ITERS):
+        stalls = read_time[n * ROWS - 1] + 1 - n * len(sched)
+        report.append((n, stalls, iter_end[n - 1] + 1))
+    return report
 
 
 # -----------------------------------------------------------------------------
@@ -279,6 +417,49 @@ def emit(base):
             w("    " + ", ".join(fmt % v for v in chunk) + sep)
         w("  };")
         w("")
+    w("  localparam logic [5:0] SCHED_POS [SCHED_LEN] = '{")
+    flat_table(w, [i - first_index(sched, e[0]) for i, e in enumerate(sched)], "6'd%d")
+    w("")
+    slots = ms_write_tables(base, sched)
+    w("  // ---------------------------------------------------------------------------")
+    w("  // Min-sum write order: one slot a circulant, each naming its schedule entry")
+    w("  // ---------------------------------------------------------------------------")
+    w("  localparam int MS_OTHER_ROWS = %d;" % MS_OTHERS)
+    w("")
+    for name, key, typ, fmt in (("WRITE_SIDX", "sidx", "logic [9:0]", "10'd%d"),
+                                ("WRITE_POS", "pos", "logic [5:0]", "6'd%d"),
+                                ("WRITE_COL", "col", "logic [7:0]", "8'd%d"),
+                                ("WRITE_SHIFT", "shift", "logic [7:0]", "8'd%d"),
+                                ("WRITE_LAST", "last", "logic      ", "1'b%d")):
+        w("  localparam %s %s [SCHED_LEN] = '{" % (typ, name))
+        flat_table(w, [sl[key] for sl in slots], fmt)
+        w("")
+    w("  // Other rows of the written column and the shift from this row to each")
+    for name, idx, typ, fmt in (("WRITE_OTHER_VALID", None, "logic      ", "1'b%d"),
+                                ("WRITE_OTHER_ROW", 0, "logic [3:0]", "4'd%d"),
+                                ("WRITE_OTHER_SHIFT", 1, "logic [7:0]", "8'd%d")):
+        w("  localparam %s %s [SCHED_LEN][MS_OTHER_ROWS] = '{" % (typ, name))
+        vals = []
+        for sl in slots:
+            row = []
+            for o in range(MS_OTHERS):
+                if o < len(sl["others"]):
+                    row.append(1 if idx is None else sl["others"][o][idx])
+                else:
+                    row.append(0)
+            vals.append(row)
+        for i, row in enumerate(vals):
+            sep = "," if i < len(vals) - 1 else ""
+            w("    " + sv_array(row, fmt) + sep)
+        w("  };")
+        w("")
+    w("  // ---------------------------------------------------------------------------")
+    w("  // Expected min-sum read stalls and write-stream length (no early stop)")
+    w("  // ---------------------------------------------------------------------------")
+    for n, stalls, cycles in ms_stall_report(base, sched):
+        w("  localparam int MS_STALLS_%-2d   = %d;" % (n, stalls))
+        w("  localparam int MS_CYCLES_%-2d   = %d;" % (n, cycles))
+    w("")
     w("endpackage")
     return "\n".join(out) + "\n"
 
@@ -302,26 +483,28 @@ def main():
     args = ap.parse_args()
     if args.out:
         base = build()
-        for check in (check_structure, check_girth, check_solvable):
+        for check in (check_structure, check_girth, check_solvable, check_schedule):
             err = check(base)
             if err:
                 raise SystemExit("generated matrix fails: " + err)
         with open(args.out, "w") as f:
             f.write(emit(base))
+        print_stalls(base)
         return 0
     if args.check:
         text = open(args.check).read()
         base = parse(text)
         failures = 0
         for name, check in (("structure", check_structure), ("girth", check_girth),
-                            ("solvability", check_solvable)):
+                            ("solvability", check_solvable), ("schedule", check_schedule)):
             err = check(base)
             print("%-12s %s" % (name, "PASS" if err is None else "FAIL " + err))
             failures += err is not None
         same = emit(build()) == text
         print("%-12s %s" % ("regenerate", "PASS" if same else "FAIL package differs from generator"))
         failures += not same
-        print("%d passed, %d failed" % (4 - failures, failures))
+        print("%d passed, %d failed" % (5 - failures, failures))
+        print_stalls(base)
         return 1 if failures else 0
     ap.print_help()
     return 2
