@@ -4,6 +4,7 @@
 -f rtl/ingress/files.f
 -f rtl/precheck/files.f
 -f rtl/bf/files.f
+-f rtl/ms/files.f
 -f rtl/out/files.f
 -f rtl/enc/files.f
 -f rtl/seq/files.f

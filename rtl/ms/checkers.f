@@ -1,0 +1,1 @@
+rtl/ms/eu_ms_chk.sv

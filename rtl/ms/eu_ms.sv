@@ -1,0 +1,441 @@
+// =============================================================================
+// eu_ms.sv : layered offset min-sum decoder
+// =============================================================================
+
+module eu_ms
+  import eu_pkg::*;
+  import eu_ms_pkg::*;
+(
+    input logic             clk,
+    input logic             rst_n,
+    input eu_ms_cfg_t       cfg,
+          eu_llr_if.dst     llr,
+          eu_dec_res_if.src res
+);
+
+  localparam logic [BEAT_IDX_W-1:0] LAST_CW_BEAT = BEAT_IDX_W'(LAST_BEAT);
+  localparam logic [ITER_W-1:0] ITER_CAP = ITER_W'(MS_MAX_ITER);
+  localparam logic signed [LLR_W-1:0] LLR_FLOOR = -LLR_W'((1 << (LLR_W - 1)) - 1);
+  localparam int HALF = BEAT_W / 2;
+
+  typedef enum logic [2:0] {
+    ST_LOAD,
+    ST_BEGIN,
+    ST_DECODE,
+    ST_WAIT_OUT,
+    ST_DRAIN
+  } state_e;
+
+  // ---------------------------------------------------------------------------
+  // Declarations
+  // ---------------------------------------------------------------------------
+  state_e                          state;
+  logic                            load_open;
+  logic                            load_accept;
+  logic                            load_started;
+  logic      [        JOB_W-1:0]   job;
+  logic      [   ITER_CNT_W-1:0]   limit;
+  logic      [    MSG_MAG_W-1:0]   offset;
+  logic      [       ITER_W-1:0]   cfg_iter;
+  logic      [   ITER_CNT_W-1:0]   iterations;
+  logic                            ok;
+  logic                            dec_start;
+  logic                            dec_abort;
+  logic                            release_iter;
+  logic      [   ITER_CNT_W-1:0]   iterations_next;
+
+  logic      [       BEAT_W-1:0]   load_hard;
+  post_vec_t                       load_even;
+  post_vec_t                       load_odd;
+
+  logic                            drain_re;
+  logic      [   BEAT_IDX_W-1:0]   drain_beat;
+  logic                            drain_valid;
+  logic      [   BEAT_IDX_W-1:0]   drain_beat_q;
+  logic      [       BEAT_W-1:0]   drain_hard;
+  logic                            fin_valid;
+  logic                            fin_ok;
+  logic                            unload_free;
+
+  logic      [              1:0]   post_re;
+  logic      [              1:0][POST_ADDR_W-1:0] post_raddr;
+  post_vec_t                       post_rdata     [2];
+  logic      [              1:0]   post_we;
+  logic      [              1:0][POST_ADDR_W-1:0] post_waddr;
+  post_vec_t                       post_wdata     [2];
+  logic                            read_bank;
+
+  logic      [       BEAT_W-1:0]   chan_rdata;
+
+  logic                            rd_post_re;
+  logic      [        COL_W-1:0]   rd_post_col;
+  logic                            rd_sign_re;
+  logic      [       SIDX_W-1:0]   rd_sign_raddr;
+  logic      [            Z-1:0]   rd_sign_rdata;
+  logic                            rd_state_re;
+  logic      [      LAYER_W-1:0]   rd_state_raddr;
+  state_vec_t                      rd_state_rdata;
+  logic                            rd_state_we;
+  logic      [      LAYER_W-1:0]   rd_state_waddr;
+  state_vec_t                      rd_state_wdata;
+  logic                            rd_msg_we;
+  logic      [   MSG_ADDR_W-1:0]   rd_msg_waddr;
+  msg_word_t                       rd_msg_wdata;
+  logic                            token;
+  hold_vec_t                       token_state;
+  // The stall flag, the scoreboard and the iteration wait are observed by the
+  // bound checker and the testbench only.
+  // verilator lint_off UNUSEDSIGNAL
+  logic                            rd_stall;
+  logic      [    BASE_COLS-1:0]   pending;
+  logic                            wr_waiting;
+  // verilator lint_on UNUSEDSIGNAL
+
+  logic                            wr_msg_re;
+  logic      [   MSG_ADDR_W-1:0]   wr_msg_raddr;
+  msg_word_t                       wr_msg_rdata;
+  logic                            wr_sign_we;
+  logic      [       SIDX_W-1:0]   wr_sign_waddr;
+  logic      [            Z-1:0]   wr_sign_wdata;
+  logic                            wr_post_we;
+  logic      [        COL_W-1:0]   wr_post_col;
+  post_vec_t                       wr_post_wdata;
+  logic                            layer_done;
+  logic                            upd_valid;
+  logic      [      LAYER_W-1:0]   upd_row;
+  logic      [       SIDX_W-1:0]   upd_slot;
+  logic      [            Z-1:0]   upd_delta;
+  logic                            upd_check;
+
+  logic                            check_valid;
+  logic                            check_zero;
+
+  // ---------------------------------------------------------------------------
+  // Control
+  // ---------------------------------------------------------------------------
+  assign cfg_iter        = (cfg.max_iter > ITER_CAP) ? ITER_CAP : cfg.max_iter;
+  assign iterations_next = iterations + 1'b1;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      state        <= ST_LOAD;
+      load_open    <= 1'b0;
+      load_started <= 1'b0;
+      job          <= '0;
+      limit        <= '0;
+      offset       <= '0;
+      iterations   <= '0;
+      ok           <= 1'b0;
+      dec_abort    <= 1'b0;
+      release_iter <= 1'b0;
+      drain_beat   <= '0;
+    end else begin
+      load_open    <= 1'b1;
+      dec_abort    <= 1'b0;
+      release_iter <= 1'b0;
+      case (state)
+        ST_LOAD: begin
+          if (load_accept) begin
+            load_started <= !llr.last;
+            if (!load_started) begin
+              job <= llr.job;
+            end
+            if (llr.last) begin
+              state <= ST_BEGIN;
+            end
+          end
+        end
+        ST_BEGIN: begin
+          limit      <= ITER_CNT_W'(cfg_iter);
+          offset     <= cfg.offset;
+          iterations <= '0;
+          ok         <= 1'b0;
+          state      <= (cfg_iter == '0) ? ST_WAIT_OUT : ST_DECODE;
+        end
+        ST_DECODE: begin
+          if (check_valid) begin
+            iterations <= iterations_next;
+            if (check_zero || iterations_next == limit) begin
+              ok        <= check_zero;
+              dec_abort <= 1'b1;
+              state     <= ST_WAIT_OUT;
+            end else begin
+              release_iter <= 1'b1;
+            end
+          end
+        end
+        ST_WAIT_OUT: begin
+          if (unload_free) begin
+            drain_beat <= '0;
+            state      <= ok ? ST_DRAIN : ST_LOAD;
+          end
+        end
+        ST_DRAIN: begin
+          if (drain_beat == LAST_CW_BEAT) begin
+            state <= ST_LOAD;
+          end else begin
+            drain_beat <= drain_beat + 1'b1;
+          end
+        end
+        default: state <= ST_LOAD;
+      endcase
+    end
+  end
+
+  assign dec_start   = (state == ST_BEGIN) && (cfg_iter != '0);
+  assign llr.ready   = load_open && (state == ST_LOAD);
+  assign llr.idle    = llr.ready && !load_started;
+  assign load_accept = llr.valid && llr.ready;
+
+  // ---------------------------------------------------------------------------
+  // Channel LLRs to posteriors
+  // ---------------------------------------------------------------------------
+  // An LLR of -16 is taken as -15, the range of the algorithm.
+  always_comb begin
+    for (int k = 0; k < Z; k++) begin
+      logic signed [LLR_W-1:0] low;
+      logic signed [LLR_W-1:0] high;
+      low  = llr.llr[k];
+      high = llr.llr[HALF+k];
+      if (low < LLR_FLOOR) begin
+        low = LLR_FLOOR;
+      end
+      if (high < LLR_FLOOR) begin
+        high = LLR_FLOOR;
+      end
+      load_even[k] = POST_W'(low);
+      load_odd[k]  = POST_W'(high);
+    end
+    for (int l = 0; l < BEAT_W; l++) begin
+      load_hard[l] = llr.llr[l][LLR_W-1];
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Posterior banks: even columns in bank 0, odd columns in bank 1
+  // ---------------------------------------------------------------------------
+  assign drain_re = (state == ST_DRAIN);
+
+  always_comb begin
+    for (int b = 0; b < 2; b++) begin
+      post_re[b]    = drain_re || (rd_post_re && (int'(rd_post_col[0]) == b));
+      post_raddr[b] = drain_re ? POST_ADDR_W'(drain_beat) : POST_ADDR_W'(rd_post_col[COL_W-1:1]);
+      post_we[b]    = load_accept || (wr_post_we && (int'(wr_post_col[0]) == b));
+      post_waddr[b] = load_accept ? POST_ADDR_W'(llr.beat) : POST_ADDR_W'(wr_post_col[COL_W-1:1]);
+    end
+    post_wdata[0] = load_accept ? load_even : wr_post_wdata;
+    post_wdata[1] = load_accept ? load_odd : wr_post_wdata;
+  end
+
+  for (genvar b = 0; b < 2; b++) begin : g_post
+    eu_ram_1r1w #(
+        .DEPTH(CW_BEATS),
+        .WIDTH(POST_VEC_W)
+    ) u_post (
+        .clk  (clk),
+        .re   (post_re[b]),
+        .raddr(post_raddr[b]),
+        .rdata(post_rdata[b]),
+        .we   (post_we[b]),
+        .waddr(post_waddr[b]),
+        .wdata(post_wdata[b])
+    );
+  end
+
+  always_ff @(posedge clk) begin
+    if (rd_post_re) begin
+      read_bank <= rd_post_col[0];
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Channel decisions for the corrected-bit count
+  // ---------------------------------------------------------------------------
+  eu_ram_1r1w #(
+      .DEPTH(CW_BEATS),
+      .WIDTH(BEAT_W)
+  ) u_chan (
+      .clk  (clk),
+      .re   (drain_re),
+      .raddr(POST_ADDR_W'(drain_beat)),
+      .rdata(chan_rdata),
+      .we   (load_accept),
+      .waddr(POST_ADDR_W'(llr.beat)),
+      .wdata(load_hard)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Check state and message memories
+  // ---------------------------------------------------------------------------
+  eu_ram_1r1w #(
+      .DEPTH(SCHED_LEN),
+      .WIDTH(Z)
+  ) u_sign (
+      .clk  (clk),
+      .re   (rd_sign_re),
+      .raddr(rd_sign_raddr),
+      .rdata(rd_sign_rdata),
+      .we   (wr_sign_we),
+      .waddr(wr_sign_waddr),
+      .wdata(wr_sign_wdata)
+  );
+
+  eu_ram_1r1w #(
+      .DEPTH(BASE_ROWS),
+      .WIDTH(STATE_W)
+  ) u_state (
+      .clk  (clk),
+      .re   (rd_state_re),
+      .raddr(rd_state_raddr),
+      .rdata(rd_state_rdata),
+      .we   (rd_state_we),
+      .waddr(rd_state_waddr),
+      .wdata(rd_state_wdata)
+  );
+
+  eu_ram_1r1w #(
+      .DEPTH(MSG_DEPTH),
+      .WIDTH(MSG_WORD_W)
+  ) u_msg (
+      .clk  (clk),
+      .re   (wr_msg_re),
+      .raddr(wr_msg_raddr),
+      .rdata(wr_msg_rdata),
+      .we   (rd_msg_we),
+      .waddr(rd_msg_waddr),
+      .wdata(rd_msg_wdata)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Engines
+  // ---------------------------------------------------------------------------
+  eu_ms_read u_read (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .start      (dec_start),
+      .abort      (dec_abort),
+      .limit      (limit),
+      .offset     (offset),
+      .layer_done (layer_done),
+      .commit     (wr_post_we),
+      .commit_col (wr_post_col),
+      .post_re    (rd_post_re),
+      .post_col   (rd_post_col),
+      .post_rdata (post_rdata[read_bank]),
+      .sign_re    (rd_sign_re),
+      .sign_raddr (rd_sign_raddr),
+      .sign_rdata (rd_sign_rdata),
+      .state_re   (rd_state_re),
+      .state_raddr(rd_state_raddr),
+      .state_rdata(rd_state_rdata),
+      .state_we   (rd_state_we),
+      .state_waddr(rd_state_waddr),
+      .state_wdata(rd_state_wdata),
+      .msg_we     (rd_msg_we),
+      .msg_waddr  (rd_msg_waddr),
+      .msg_wdata  (rd_msg_wdata),
+      .token      (token),
+      .token_state(token_state),
+      .stall      (rd_stall),
+      .pending    (pending)
+  );
+
+  eu_ms_write u_write (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .start       (dec_start),
+      .abort       (dec_abort),
+      .token       (token),
+      .token_state (token_state),
+      .release_iter(release_iter),
+      .msg_re      (wr_msg_re),
+      .msg_raddr   (wr_msg_raddr),
+      .msg_rdata   (wr_msg_rdata),
+      .sign_we     (wr_sign_we),
+      .sign_waddr  (wr_sign_waddr),
+      .sign_wdata  (wr_sign_wdata),
+      .post_we     (wr_post_we),
+      .post_col    (wr_post_col),
+      .post_wdata  (wr_post_wdata),
+      .layer_done  (layer_done),
+      .upd_valid   (upd_valid),
+      .upd_row     (upd_row),
+      .upd_slot    (upd_slot),
+      .upd_delta   (upd_delta),
+      .upd_check   (upd_check),
+      .waiting     (wr_waiting)
+  );
+
+  eu_ms_syn u_syn (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .load_valid (load_accept),
+      .load_first (!load_started),
+      .load_beat  (llr.beat),
+      .load_hard  (load_hard),
+      .upd_valid  (upd_valid),
+      .upd_row    (upd_row),
+      .upd_slot   (upd_slot),
+      .upd_delta  (upd_delta),
+      .upd_check  (upd_check),
+      .check_valid(check_valid),
+      .check_zero (check_zero)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Drain of the final decisions and output
+  // ---------------------------------------------------------------------------
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      drain_valid <= 1'b0;
+    end else begin
+      drain_valid <= drain_re;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (drain_re) begin
+      drain_beat_q <= drain_beat;
+    end
+  end
+
+  always_comb begin
+    for (int k = 0; k < Z; k++) begin
+      drain_hard[k]      = post_rdata[0][k][POST_W-1];
+      drain_hard[HALF+k] = post_rdata[1][k][POST_W-1];
+    end
+    if (drain_beat_q == LAST_CW_BEAT) begin
+      drain_hard[BEAT_W-1:HALF] = '0;
+    end
+  end
+
+  assign fin_valid = (drain_valid && drain_beat_q == LAST_CW_BEAT) ||
+                     (state == ST_WAIT_OUT && unload_free && !ok);
+  assign fin_ok    = drain_valid;
+
+  eu_ms_unload u_unload (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .drain_valid   (drain_valid),
+      .drain_beat    (drain_beat_q),
+      .drain_hard    (drain_hard),
+      .drain_chan    (chan_rdata),
+      .fin_valid     (fin_valid),
+      .fin_job       (job),
+      .fin_ok        (fin_ok),
+      .fin_iterations(ITER_W'(iterations)),
+      .free          (unload_free),
+      .res_valid     (res.valid),
+      .res_ready     (res.ready),
+      .res_hdr       (res.hdr),
+      .res_job       (res.job),
+      .res_ok        (res.ok),
+      .res_iterations(res.iterations),
+      .res_corrected (res.corrected),
+      .res_data      (res.data),
+      .res_last      (res.last)
+  );
+
+  assign res.path = PATH_MS;
+
+endmodule

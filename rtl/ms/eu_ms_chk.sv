@@ -1,0 +1,219 @@
+// =============================================================================
+// eu_ms_chk.sv : eu_ms link rules and posterior hazard checks
+// =============================================================================
+
+module eu_ms_chk
+  import eu_pkg::*;
+  import eu_ms_pkg::*;
+#(
+    parameter int LLR_PAYLOAD_W = 1,
+    parameter int RES_PAYLOAD_W = 1
+) (
+    input logic                     clk,
+    input logic                     rst_n,
+    input logic                     llr_valid,
+    input logic                     llr_ready,
+    input logic                     llr_idle,
+    input logic [   BEAT_IDX_W-1:0] llr_beat,
+    input logic                     llr_last,
+    input logic [        JOB_W-1:0] llr_job,
+    input logic [LLR_PAYLOAD_W-1:0] llr_payload,
+    input logic                     res_valid,
+    input logic                     res_ready,
+    input logic                     res_hdr,
+    input logic                     res_ok,
+    input logic                     res_last,
+    input logic [       CORR_W-1:0] res_corrected,
+    input logic [       ITER_W-1:0] res_iterations,
+    input path_e                    res_path,
+    input logic [RES_PAYLOAD_W-1:0] res_payload,
+    input logic                     dec_start,
+    input logic                     dec_abort,
+    input logic                     rd_post_re,
+    input logic [        COL_W-1:0] rd_post_col,
+    input logic [    BASE_COLS-1:0] pending,
+    input logic                     wr_post_we,
+    input logic [        COL_W-1:0] wr_post_col,
+    input logic                     load_accept,
+    input logic                     drain_re,
+    input logic                     token,
+    input logic [              1:0] tokens,
+    input logic                     check_valid,
+    input logic [   ITER_CNT_W-1:0] iterations,
+    input logic [   ITER_CNT_W-1:0] limit
+);
+
+  localparam logic [BEAT_IDX_W-1:0] LAST_CW_BEAT = BEAT_IDX_W'(LAST_BEAT);
+
+  // ---------------------------------------------------------------------------
+  // LLR link
+  // ---------------------------------------------------------------------------
+  logic [BEAT_IDX_W-1:0] expect_beat;
+  logic [     JOB_W-1:0] load_job;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      expect_beat <= '0;
+      load_job    <= '0;
+    end else if (llr_valid && llr_ready) begin
+      expect_beat <= (expect_beat == LAST_CW_BEAT) ? '0 : expect_beat + 1'b1;
+      if (expect_beat == '0) begin
+        load_job <= llr_job;
+      end
+    end
+  end
+
+  a_llr_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      llr_valid && !llr_ready |=> llr_valid && $stable(
+      llr_payload
+  ));
+
+  a_llr_beat_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      llr_valid && llr_ready |-> llr_beat == expect_beat && llr_last == (expect_beat == LAST_CW_BEAT));
+
+  a_llr_job_constant :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      llr_valid && llr_ready && expect_beat != '0 |-> llr_job == load_job);
+
+  a_idle_first_beat :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      llr_idle |-> llr_ready && expect_beat == '0);
+
+  // ---------------------------------------------------------------------------
+  // Result link: a header, then 65 beats after a success
+  // ---------------------------------------------------------------------------
+  logic                  res_in_data;
+  logic [BEAT_IDX_W-1:0] res_beats;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      res_in_data <= 1'b0;
+      res_beats   <= '0;
+    end else if (res_valid && res_ready) begin
+      if (res_hdr) begin
+        res_in_data <= res_ok;
+        res_beats   <= '0;
+      end else begin
+        res_in_data <= !res_last;
+        res_beats   <= res_beats + 1'b1;
+      end
+    end
+  end
+
+  a_res_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      res_valid && !res_ready |=> res_valid && $stable(
+      res_payload
+  ));
+
+  a_res_path :
+  assert property (@(posedge clk) disable iff (!rst_n) res_valid |-> res_path == PATH_MS);
+
+  a_res_header_first :
+  assert property (@(posedge clk) disable iff (!rst_n) res_valid |-> res_hdr == !res_in_data);
+
+  a_res_fail_header :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      res_valid && res_hdr && !res_ok |-> res_last && res_corrected == '0);
+
+  a_res_ok_header :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      res_valid && res_hdr && res_ok |-> !res_last && res_iterations != '0);
+
+  a_res_beat_count :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      res_valid && !res_hdr |-> res_last == (res_beats == BEAT_IDX_W'(HOST_BEATS - 1)));
+
+  a_res_iterations :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      res_valid && res_hdr |-> res_iterations <= ITER_W'(MS_MAX_ITER));
+
+  // ---------------------------------------------------------------------------
+  // Posterior hazards
+  // ---------------------------------------------------------------------------
+  // A column read by the read engine is owed one write by the write engine.
+  // The flags follow the RAM ports only, apart from the engine scoreboard.
+  logic [BASE_COLS-1:0] owed;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || dec_start || dec_abort) begin
+      owed <= '0;
+    end else begin
+      for (int c = 0; c < BASE_COLS; c++) begin
+        if (rd_post_re && int'(rd_post_col) == c) begin
+          owed[c] <= 1'b1;
+        end else if (wr_post_we && int'(wr_post_col) == c) begin
+          owed[c] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  a_no_stale_read :
+  assert property (@(posedge clk) disable iff (!rst_n) rd_post_re |-> !owed[rd_post_col]);
+
+  a_write_owed :
+  assert property (@(posedge clk) disable iff (!rst_n) wr_post_we |-> owed[wr_post_col]);
+
+  a_scoreboard :
+  assert property (@(posedge clk) disable iff (!rst_n) pending == owed);
+
+  a_read_column :
+  assert property (@(posedge clk) disable iff (!rst_n) rd_post_re |-> int'(rd_post_col) < BASE_COLS);
+
+  // ---------------------------------------------------------------------------
+  // Port ownership and engine bounds
+  // ---------------------------------------------------------------------------
+  a_post_writer :
+  assert property (@(posedge clk) disable iff (!rst_n) !(load_accept && wr_post_we));
+
+  a_post_reader :
+  assert property (@(posedge clk) disable iff (!rst_n) !(drain_re && rd_post_re));
+
+  a_hold_free :
+  assert property (@(posedge clk) disable iff (!rst_n) token |-> tokens < 2'd2);
+
+  a_iteration_limit :
+  assert property (@(posedge clk) disable iff (!rst_n) check_valid |-> iterations < limit);
+
+endmodule
+
+bind eu_ms eu_ms_chk #(
+    .LLR_PAYLOAD_W(eu_pkg::JOB_W + eu_pkg::BEAT_IDX_W + 1 + eu_pkg::BEAT_W * eu_pkg::LLR_W),
+    .RES_PAYLOAD_W(eu_pkg::BEAT_W + eu_pkg::JOB_W + eu_pkg::ITER_W + eu_pkg::CORR_W + 3)
+) u_eu_ms_chk (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .llr_valid     (llr.valid),
+    .llr_ready     (llr.ready),
+    .llr_idle      (llr.idle),
+    .llr_beat      (llr.beat),
+    .llr_last      (llr.last),
+    .llr_job       (llr.job),
+    .llr_payload   ({llr.job, llr.beat, llr.last, llr.llr}),
+    .res_valid     (res.valid),
+    .res_ready     (res.ready),
+    .res_hdr       (res.hdr),
+    .res_ok        (res.ok),
+    .res_last      (res.last),
+    .res_corrected (res.corrected),
+    .res_iterations(res.iterations),
+    .res_path      (res.path),
+    .res_payload   ({res.hdr, res.job, res.ok, res.iterations, res.corrected, res.data, res.last}),
+    .dec_start     (dec_start),
+    .dec_abort     (dec_abort),
+    .rd_post_re    (rd_post_re),
+    .rd_post_col   (rd_post_col),
+    .pending       (pending),
+    .wr_post_we    (wr_post_we),
+    .wr_post_col   (wr_post_col),
+    .load_accept   (load_accept),
+    .drain_re      (drain_re),
+    .token         (token),
+    .tokens        (u_write.tokens),
+    .check_valid   (check_valid),
+    .iterations    (iterations),
+    .limit         (limit)
+);

@@ -1,0 +1,65 @@
+// =============================================================================
+// eu_ms_pkg.sv : min-sum decoder widths and lane types
+// =============================================================================
+
+package eu_ms_pkg;
+  import eu_pkg::*;
+
+  // ---------------------------------------------------------------------------
+  // Schedule geometry
+  // ---------------------------------------------------------------------------
+  localparam int SCHED_LEN   = eu_code_pkg::SCHED_LEN;
+  localparam int MAX_DEG     = eu_code_pkg::MAX_ROW_DEG;
+  localparam int OTHER_ROWS  = eu_code_pkg::MS_OTHER_ROWS;
+  localparam int SIDX_W      = $clog2(SCHED_LEN);
+  localparam int POS_W       = 6;
+  localparam int COL_W       = 8;
+  localparam int SHIFT_W     = $clog2(Z);
+  localparam int LAYER_W     = $clog2(BASE_ROWS);
+  localparam int ITER_CNT_W  = 5;
+  localparam int POST_ADDR_W = $clog2(CW_BEATS);
+
+  // Message buffer: one bank of MAX_DEG entries for each layer in flight
+  localparam int MSG_BANKS   = 3;
+  localparam int MSG_DEPTH   = MSG_BANKS * MAX_DEG;
+  localparam int MSG_ADDR_W  = $clog2(MSG_DEPTH);
+  localparam int BANK_W      = 2;
+
+  // ---------------------------------------------------------------------------
+  // Lane vectors
+  // ---------------------------------------------------------------------------
+  typedef logic signed [POST_W-1:0] post_t;
+  typedef logic signed [MSG_W-1:0] msg_t;
+  typedef logic [Z-1:0][POST_W-1:0] post_vec_t;
+  typedef logic [Z-1:0][MSG_W-1:0] msg_vec_t;
+
+  // Stored check state of one check, magnitudes with the offset applied
+  typedef struct packed {
+    logic [POS_W-1:0]     index;
+    logic [MSG_MAG_W-1:0] mag2;
+    logic [MSG_MAG_W-1:0] mag1;
+  } check_state_t;
+
+  typedef check_state_t [Z-1:0] state_vec_t;
+
+  // Check state handed to the write engine
+  typedef struct packed {
+    logic                 parity;
+    logic [POS_W-1:0]     index;
+    logic [MSG_MAG_W-1:0] mag2;
+    logic [MSG_MAG_W-1:0] mag1;
+  } check_hold_t;
+
+  typedef check_hold_t [Z-1:0] hold_vec_t;
+
+  // Message buffer word: variable message and the hard decision it was read with
+  typedef struct packed {
+    logic [Z-1:0]      hard;
+    logic [Z-1:0][MSG_W-1:0] msg;
+  } msg_word_t;
+
+  localparam int STATE_W    = $bits(state_vec_t);
+  localparam int MSG_WORD_W = $bits(msg_word_t);
+  localparam int POST_VEC_W = $bits(post_vec_t);
+
+endpackage

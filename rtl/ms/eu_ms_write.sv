@@ -1,0 +1,224 @@
+// =============================================================================
+// eu_ms_write.sv : min-sum write engine and posterior update
+// =============================================================================
+
+module eu_ms_write
+  import eu_pkg::*;
+  import eu_ms_pkg::*;
+(
+    input  logic                  clk,
+    input  logic                  rst_n,
+    input  logic                  start,
+    input  logic                  abort,
+    input  logic                  token,
+    input  hold_vec_t             token_state,
+    input  logic                  release_iter,
+    output logic                  msg_re,
+    output logic [MSG_ADDR_W-1:0] msg_raddr,
+    input  msg_word_t             msg_rdata,
+    output logic                  sign_we,
+    output logic [    SIDX_W-1:0] sign_waddr,
+    output logic [         Z-1:0] sign_wdata,
+    output logic                  post_we,
+    output logic [     COL_W-1:0] post_col,
+    output post_vec_t             post_wdata,
+    output logic                  layer_done,
+    output logic                  upd_valid,
+    output logic [   LAYER_W-1:0] upd_row,
+    output logic [    SIDX_W-1:0] upd_slot,
+    output logic [         Z-1:0] upd_delta,
+    output logic                  upd_check,
+    output logic                  waiting
+);
+
+  localparam logic [SIDX_W-1:0] LAST_SLOT = SIDX_W'(SCHED_LEN - 1);
+  localparam logic [LAYER_W-1:0] LAST_LAYER = LAYER_W'(BASE_ROWS - 1);
+  localparam int HOLDS = 2;
+
+  typedef struct packed {
+    logic                 valid;
+    logic                 check;
+    logic                 hold;
+    logic [POS_W-1:0]     pos;
+    logic [LAYER_W-1:0]   layer;
+    logic [SIDX_W-1:0]    slot;
+    logic [SIDX_W-1:0]    sidx;
+    logic [COL_W-1:0]     col;
+    logic [SHIFT_W-1:0]   shift;
+  } stage_t;
+
+  // ---------------------------------------------------------------------------
+  // Declarations
+  // ---------------------------------------------------------------------------
+  hold_vec_t                  hold          [HOLDS];
+  logic                       hold_wr;
+  logic                       hold_rd;
+  logic      [           1:0] tokens;
+  logic      [    SIDX_W-1:0] slot;
+  logic      [   LAYER_W-1:0] layer;
+  logic      [    BANK_W-1:0] bank;
+  logic                       slot_last;
+  logic                       issue;
+
+  stage_t                     w1;
+  stage_t                     w2;
+  stage_t                     w3;
+  // Stage 4 uses the column and the valid flag only
+  // verilator lint_off UNUSEDSIGNAL
+  stage_t                     w4;
+  // verilator lint_on UNUSEDSIGNAL
+
+  post_vec_t                  p1;
+  logic      [         Z-1:0] sign1;
+  logic      [         Z-1:0] delta1;
+  post_vec_t                  p2;
+  logic      [         Z-1:0] sign2;
+  logic      [         Z-1:0] delta2;
+  logic      [   SHIFT_W-1:0] back_shift;
+
+  // ---------------------------------------------------------------------------
+  // Hold registers for the check state of finished layers
+  // ---------------------------------------------------------------------------
+  always_ff @(posedge clk) begin
+    if (token) begin
+      hold[hold_wr] <= token_state;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || abort || start) begin
+      hold_wr <= 1'b0;
+      tokens  <= '0;
+    end else begin
+      if (token) begin
+        hold_wr <= !hold_wr;
+      end
+      tokens <= tokens + 2'(token) - 2'(issue && slot_last);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Slot walk
+  // ---------------------------------------------------------------------------
+  assign slot_last  = eu_code_pkg::WRITE_LAST[slot];
+
+  // A token can be used in the cycle it arrives because the hold register is
+  // first read one cycle later.
+  assign issue      = (tokens != '0 || token) && (!waiting || release_iter);
+  assign layer_done = issue && slot_last;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || abort || start) begin
+      slot    <= '0;
+      layer   <= '0;
+      bank    <= '0;
+      hold_rd <= 1'b0;
+      waiting <= 1'b0;
+    end else begin
+      if (release_iter) begin
+        waiting <= 1'b0;
+      end
+      if (issue) begin
+        slot <= (slot == LAST_SLOT) ? '0 : slot + 1'b1;
+        if (slot_last) begin
+          layer   <= (layer == LAST_LAYER) ? '0 : layer + 1'b1;
+          bank    <= (bank == BANK_W'(MSG_BANKS - 1)) ? '0 : bank + 1'b1;
+          hold_rd <= !hold_rd;
+          if (layer == LAST_LAYER) begin
+            waiting <= 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Stage 0: message buffer read
+  // ---------------------------------------------------------------------------
+  assign msg_re    = issue;
+  assign msg_raddr = MSG_ADDR_W'(bank) * MSG_ADDR_W'(MAX_DEG) + MSG_ADDR_W'(eu_code_pkg::WRITE_POS[slot]);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || abort) begin
+      w1 <= '0;
+      w2 <= '0;
+      w3 <= '0;
+      w4 <= '0;
+    end else begin
+      w1 <= '{
+          valid: issue,
+          check: slot_last && (layer == LAST_LAYER),
+          hold: hold_rd,
+          pos: eu_code_pkg::WRITE_POS[slot],
+          layer: layer,
+          slot: slot,
+          sidx: eu_code_pkg::WRITE_SIDX[slot],
+          col: eu_code_pkg::WRITE_COL[slot],
+          shift: eu_code_pkg::WRITE_SHIFT[slot]
+      };
+      w2 <= w1;
+      w3 <= w2;
+      w4 <= w3;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Stage 1: new check messages and posteriors
+  // ---------------------------------------------------------------------------
+  // q and the new message both lie within -31 to 31, so the posterior sum
+  // never reaches the 127 limit and is not clamped.
+  always_comb begin
+    for (int m = 0; m < Z; m++) begin
+      logic [MSG_MAG_W-1:0] mag;
+      logic                 negative;
+      msg_t                 msg;
+      check_hold_t          state;
+      state       = hold[w1.hold][m];
+      msg         = msg_rdata.msg[m];
+      mag         = (w1.pos == state.index) ? state.mag2 : state.mag1;
+      negative    = state.parity ^ msg[MSG_W-1];
+      p1[m]       = POST_W'(msg) + (negative ? -POST_W'(mag) : POST_W'(mag));
+      sign1[m]    = negative;
+      delta1[m]   = p1[m][POST_W-1] ^ msg_rdata.hard[m];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    p2     <= p1;
+    sign2  <= sign1;
+    delta2 <= delta1;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Stage 2: message signs, syndrome update and rotation back to bit order
+  // ---------------------------------------------------------------------------
+  assign sign_we    = w2.valid;
+  assign sign_waddr = w2.sidx;
+  assign sign_wdata = sign2;
+
+  assign upd_valid  = w2.valid;
+  assign upd_row    = w2.layer;
+  assign upd_slot   = w2.slot;
+  assign upd_delta  = delta2;
+  assign upd_check  = w2.check;
+
+  assign back_shift = -w2.shift;
+
+  eu_ms_lane_rot #(
+      .LANES (Z),
+      .LANE_W(POST_W),
+      .PIPE  (2)
+  ) u_rotate (
+      .clk  (clk),
+      .in   (p2),
+      .shift(back_shift),
+      .out  (post_wdata)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Stage 4: posterior write
+  // ---------------------------------------------------------------------------
+  assign post_we  = w4.valid;
+  assign post_col = w4.col;
+
+endmodule
