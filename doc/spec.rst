@@ -232,8 +232,15 @@ following rules give.
   planes-delivered event. A failed sensing is a failure of its own step, never
   an outcome of the next one.
 
-After a failed first read with sensings the ladder goes on at Retry 1, and
-after the Soft rung at Rebuild.
+After a failed first read with sensings the ladder goes on at Retry 1 (at the
+Soft rung when the retry count is zero), and after the Soft rung at Rebuild.
+
+The hard slot of a read with sensings stays bound until the second sensing
+plane has been written, and a release that reaches ``eu_ingress`` earlier
+takes effect then. ``eu_bf`` loads such a slot with ``keep`` set and leaves it
+bound. ``eu_seq`` releases it after the ``eu_bf`` outcome unless the job is
+queued for ``eu_ms``, and ``eu_llr`` releases it after reading the planes for
+``eu_ms``. A job that has ended has its slot released wherever it waits.
 
 3.3 Break-even threshold
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -505,12 +512,19 @@ into an accumulator and, for an odd member count, XOR K into both CRC fields
 
 Each job carries an absolute deadline in microsecond ticks of the ``time_us``
 counter (the request field, or ``time_us`` plus the default register when the
-field is zero). A sweep checks one job a cycle. A job whose deadline minus the
-guard register has passed is marked ended and given a deadline completion
-through the gate. The deadline completion leaves within one sweep (one cycle a job
-entry) and one microsecond tick after the deadline minus the guard, plus the
-time to reach the host output, so firmware sets the guard to cover that margin
-when every job must complete before its deadline.
+field is zero). A sweep checks the job entries in turn and is given at least
+one job table cycle in every four, so a pass over the table takes at most
+4 x NUM_JOBS cycles (1,024 on the large build and 256 on the small). A job
+whose deadline minus the guard register has passed is marked ended and given a
+deadline completion through the gate. The deadline completion leaves within
+one sweep pass and one microsecond tick after the deadline minus the guard,
+plus the time to reach the host output, so firmware sets the guard to cover
+that margin when every job must complete before its deadline.
+
+The deadline completion never waits for a resource that the job holds. A
+descriptor already offered on ``desc_*`` stays offered until the channel takes
+it, the planes of that read are drained by ``eu_ingress``, and the entry is
+freed only after them.
 
 Error cases are handled as the following table shows. Each sets a status bit
 and a counter in ``eu_regs``.

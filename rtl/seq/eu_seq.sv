@@ -70,6 +70,7 @@ module eu_seq
   logic                                          verdict_in_ready;
   logic                                          arrival_in_ready;
   logic                                          disp_in_ready;
+  logic                                          ms_in_ready;
   logic                                          status_in_ready;
   logic                                          free_in_ready;
   logic                                          end_in_ready;
@@ -78,6 +79,7 @@ module eu_seq
   logic            [$clog2(VERDICT_DEPTH+1)-1:0] verdict_count;
   logic            [$clog2(ARRIVAL_DEPTH+1)-1:0] arrival_count;
   logic            [     $clog2(NUM_JOBS+1)-1:0] disp_count;
+  logic            [     $clog2(MS_DEPTH+1)-1:0] ms_count;
   logic            [     $clog2(NUM_JOBS+1)-1:0] status_count;
   logic            [     $clog2(NUM_JOBS+1)-1:0] free_count;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -113,6 +115,9 @@ module eu_seq
 
   logic            [                  JOB_W-1:0] sweep_ptr;
   logic                                          sweep_want;
+  logic                                          sweep_step;
+  logic            [                        1:0] sweep_hold;
+  logic                                          sweep_force;
   logic            [             DEADLINE_W-1:0] guard_time;
   logic            [             DEADLINE_W-1:0] default_deadline;
   logic            [             DEADLINE_W-1:0] deadline_rdata;
@@ -129,20 +134,30 @@ module eu_seq
   logic                                          disp_valid;
   dispatch_entry_t                               disp_reg;
 
+  ms_entry_t                                     ms_in;
+  ms_entry_t                                     ms_skid_in;
+  logic                                          ms_skid_in_valid;
+  logic                                          ms_skid_in_ready;
+  ms_entry_t                                     ms_skid_head;
+  logic                                          ms_skid_valid;
+  logic                                          ms_skid_ready;
+  logic                                          ms_drop_req;
+  logic                                          ms_load;
+  logic                                          ms_valid;
+  ms_entry_t                                     ms_reg;
+
   end_entry_t                                    end_head;
-  end_entry_t                                    end_sel;
-  end_entry_t                                    park;
-  logic                                          park_valid;
-  logic                                          park_send;
-  logic                                          park_load;
-  logic                                          fifo_send;
+  logic            [                  JOB_W-1:0] reend_job;
+  logic            [                  TAG_W-1:0] reend_tag;
+  logic            [                RETRY_W-1:0] reend_retries;
+  logic                                          reend_valid;
+  logic                                          reend_send;
   logic                                          end_free;
   status_entry_t                                 status_in;
   logic                                          status_push;
   logic                                          end_valid;
   logic                                          end_send;
   logic                                          desc_take;
-  logic                                          desc_full;
   rec_entry_t                                    rec_head;
   status_entry_t                                 status_head;
 
@@ -153,6 +168,7 @@ module eu_seq
   logic                                          take_verdict;
   logic                                          take_arrival;
   logic                                          take_drop;
+  logic                                          take_ms_drop;
   logic                                          take_note;
   logic                                          take_req;
   logic                                          take_sweep;
@@ -188,7 +204,9 @@ module eu_seq
       .rst_n    (rst_n),
       .in_valid (rec.rsp_valid && rec.rsp_op == REC_LOOKUP),
       .in_ready (rsp_in_ready),
-      .in_data  ({rec.rsp_id, rec.rsp_record.best_retry, rec.rsp_record.error_pages}),
+      .in_data  ({
+        rec.rsp_id, rec.rsp_record.best_retry, rec.rsp_record.error_pages, rec.rsp_record.llr_field
+      }),
       .out_valid(rsp_valid),
       .out_ready(take_rsp),
       .out_data (rsp_head),
@@ -210,21 +228,19 @@ module eu_seq
       .count    (verdict_count)
   );
 
-  // Sensing results never arrive because no descriptor carries sensings
   eu_fifo #(
       .WIDTH($bits(arrival_entry_t)),
       .DEPTH(ARRIVAL_DEPTH)
   ) u_arrival_q (
-      .clk(clk),
-      .rst_n(rst_n),
-      .in_valid (arrival.valid &&
-               (arrival.kind == ARRIVAL_READ_FAIL || arrival.kind == ARRIVAL_DRAINED)),
-      .in_ready(arrival_in_ready),
-      .in_data({arrival.job, arrival.kind}),
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (arrival.valid),
+      .in_ready (arrival_in_ready),
+      .in_data  ({arrival.job, arrival.kind}),
       .out_valid(arrival_valid),
       .out_ready(take_arrival),
-      .out_data(arrival_head),
-      .count(arrival_count)
+      .out_data (arrival_head),
+      .count    (arrival_count)
   );
 
   // ---------------------------------------------------------------------------
@@ -244,21 +260,28 @@ module eu_seq
   // Event arbiter, fixed priority
   // ---------------------------------------------------------------------------
   // Pulse inputs go first, so their queues stay short. Descriptor issue
-  // follows, and every later source can wait.
-  assign pulse_busy = verdict_valid || arrival_valid || rsp_valid;
-  assign head_busy = pulse_busy || head_valid || drop_req;
+  // follows, and every later source can wait. After SWEEP_HOLD cycles
+  // without a sweep slot the sweep takes the table ahead of everything, so
+  // every job is checked at least once in 4 x NUM_JOBS cycles.
+  assign sweep_force = (sweep_hold == 2'(SWEEP_HOLD)) && sweep_want && end_space;
 
-  assign take_verdict = verdict_valid;
-  assign take_arrival = !verdict_valid && arrival_valid;
-  assign take_rsp = !verdict_valid && !arrival_valid && rsp_valid;
-  assign take_head = !pulse_busy && head_valid;
-  assign take_drop = !pulse_busy && !head_valid && drop_req;
-  assign note.ready = !head_busy && rec_space;
+  assign pulse_busy = verdict_valid || arrival_valid || rsp_valid;
+  assign head_busy = pulse_busy || head_valid || drop_req || ms_drop_req;
+
+  assign take_verdict = !sweep_force && verdict_valid;
+  assign take_arrival = !sweep_force && !verdict_valid && arrival_valid;
+  assign take_rsp = !sweep_force && !verdict_valid && !arrival_valid && rsp_valid;
+  assign take_head = !sweep_force && !pulse_busy && head_valid;
+  assign take_drop = !sweep_force && !pulse_busy && !head_valid && drop_req;
+  assign take_ms_drop = !sweep_force && !pulse_busy && !head_valid && !drop_req && ms_drop_req;
+  assign note.ready = !sweep_force && !head_busy && rec_space;
   assign take_note = note.valid && note.ready;
-  assign req_ready = !head_busy && !note.valid && admit_ok;
+  assign req_ready = !sweep_force && !head_busy && !note.valid && admit_ok;
   assign take_req = req_valid && req_ready;
-  assign take_sweep = !head_busy && !note.valid && !take_req && sweep_want && end_space;
-  assign a_valid = head_busy || take_note || take_req || take_sweep;
+  assign take_sweep = sweep_force ||
+      (!head_busy && !note.valid && !take_req && sweep_want && end_space);
+  assign a_valid = take_verdict || take_arrival || take_rsp || take_head || take_drop ||
+      take_ms_drop || take_note || take_req || take_sweep;
 
   always_comb begin
     a_ev = '0;
@@ -277,6 +300,7 @@ module eu_seq
       a_ev.job         = rsp_head.job;
       a_ev.best_retry  = rsp_head.best_retry;
       a_ev.error_pages = rsp_head.error_pages;
+      a_ev.llr_field   = rsp_head.llr_field;
     end else if (take_head) begin
       a_ev.kind = head_issued ? EV_ISSUE : EV_SKIP;
       a_ev.job  = head_job;
@@ -284,6 +308,10 @@ module eu_seq
       a_ev.kind = EV_DROP;
       a_ev.job  = skid_head.job;
       a_ev.slot = skid_head.slot;
+    end else if (take_ms_drop) begin
+      a_ev.kind = EV_MS_DROP;
+      a_ev.job  = ms_skid_head.job;
+      a_ev.slot = ms_skid_head.slot;
     end else if (take_note) begin
       a_ev.kind       = EV_NOTE;
       a_ev.job        = note.job;
@@ -352,6 +380,7 @@ module eu_seq
   );
 
   assign default_deadline = time_us + cfg.deadline_default;
+  assign sweep_step = !sweep_want || take_sweep;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -420,6 +449,7 @@ module eu_seq
       lookups     <= '0;
       recovering  <= '0;
       sweep_ptr   <= '0;
+      sweep_hold  <= '0;
     end else begin
       if (c_valid) begin
         active_jobs[c_job[JOB_IDX_W-1:0]] <= c_state.active;
@@ -439,8 +469,11 @@ module eu_seq
         lookups <= lookups - 1'b1;
       end
       recovering <= recovering + COUNT_W'(c_act.recover_start) - COUNT_W'(c_act.recover_end);
-      if (!sweep_want || take_sweep) begin
-        sweep_ptr <= (sweep_ptr == LAST_JOB) ? '0 : sweep_ptr + 1'b1;
+      if (sweep_step) begin
+        sweep_ptr  <= (sweep_ptr == LAST_JOB) ? '0 : sweep_ptr + 1'b1;
+        sweep_hold <= '0;
+      end else if (sweep_hold != 2'(SWEEP_HOLD)) begin
+        sweep_hold <= sweep_hold + 1'b1;
       end
     end
   end
@@ -469,7 +502,6 @@ module eu_seq
       .head_issued     (head_issued),
       .head_take       (take_head),
       .desc_valid      (desc_valid),
-      .desc_full       (desc_full),
       .desc_ready      (desc_ready),
       .desc            (desc),
       .desc_ctx        (desc_ctx),
@@ -479,50 +511,56 @@ module eu_seq
       .credits_out     (stat.die_credits_out)
   );
 
-  // Context pulses: the issue takes the cycle of its handshake, and an end
-  // pulse waits while the same job still holds the descriptor register.
-  // The end pulse carries the whole context because a job can end before its
-  // first descriptor, and its deadline status is queued only after the pulse
-  // so that eu_out holds the tag when it claims.
-  // An ended job that still holds the descriptor register moves to the park
-  // entry, so the ended jobs queued behind it are not held up while the
-  // channel keeps desc_ready low. Only one job holds the register at a time.
-  assign desc_take = desc_valid && desc_ready;
-  assign end_free = !desc_take && !(c_valid && c_act.status_push);
-  assign park_send = park_valid && !(desc_full && desc.job == park.job) && end_free;
-  assign fifo_send = end_valid && !(desc_full && desc.job == end_head.job) && end_free &&
-                     !park_send;
-  assign park_load = end_valid && desc_full && desc.job == end_head.job && !park_valid;
-  assign end_send = park_send || fifo_send;
-  assign end_sel = park_send ? park : end_head;
+  // Context pulses: the issue takes the cycle of its handshake and the end
+  // pulse of a deadline goes out as soon as the port is free, even while the
+  // job still holds the descriptor register. The deadline status is queued
+  // only with the end pulse, so that eu_out holds the tag when it claims.
+  // The issue pulse of a descriptor taken after its job ended clears the
+  // ended flag in eu_ingress again, so a second end pulse follows it, in the
+  // next cycle because descriptor handshakes are at least four cycles apart.
+  assign desc_take  = desc_valid && desc_ready;
+  assign reend_send = reend_valid && !desc_take;
+  assign end_free   = !desc_take && !reend_valid && !(c_valid && c_act.status_push);
+  assign end_send   = end_valid && end_free;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      park_valid <= 1'b0;
-    end else if (park_load) begin
-      park_valid <= 1'b1;
-    end else if (park_send) begin
-      park_valid <= 1'b0;
+      reend_valid <= 1'b0;
+    end else if (desc_take) begin
+      reend_valid <= ended_jobs[desc.job[JOB_IDX_W-1:0]];
+    end else if (reend_send) begin
+      reend_valid <= 1'b0;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (park_load) begin
-      park <= end_head;
+    if (desc_take) begin
+      reend_job     <= desc.job;
+      reend_tag     <= desc_ctx.tag;
+      reend_retries <= desc_ctx.retries;
     end
   end
 
   always_comb begin
-    ctx.valid = desc_take || end_send;
+    ctx.valid = desc_take || reend_send || end_send;
     ctx.ended = !desc_take;
-    ctx.job   = desc_take ? desc.job : end_sel.job;
     ctx.info  = desc_ctx;
-    if (!desc_take) begin
+    if (desc_take) begin
+      ctx.job = desc.job;
+    end else if (reend_send) begin
+      ctx.job          = reend_job;
       ctx.info         = '0;
       ctx.info.pool    = POOL_NORMAL;
       ctx.info.dest    = DEST_HOST;
-      ctx.info.tag     = end_sel.tag;
-      ctx.info.retries = end_sel.retries;
+      ctx.info.tag     = reend_tag;
+      ctx.info.retries = reend_retries;
+    end else begin
+      ctx.job          = end_head.job;
+      ctx.info         = '0;
+      ctx.info.pool    = POOL_NORMAL;
+      ctx.info.dest    = DEST_HOST;
+      ctx.info.tag     = end_head.tag;
+      ctx.info.retries = end_head.retries;
     end
   end
 
@@ -536,7 +574,7 @@ module eu_seq
       .in_ready (end_in_ready),
       .in_data  ({c_job, c_state.tag, c_state.retries, c_act.path}),
       .out_valid(end_valid),
-      .out_ready(fifo_send || park_load),
+      .out_ready(end_send),
       .out_data (end_head),
       .count    (end_count)
   );
@@ -552,7 +590,7 @@ module eu_seq
       .rst_n    (rst_n),
       .in_valid (c_valid && c_act.dispatch_push),
       .in_ready (disp_in_ready),
-      .in_data  ({c_job, c_slot}),
+      .in_data  ({c_job, c_slot, c_act.keep}),
       .out_valid(skid_in_valid),
       .out_ready(skid_in_ready),
       .out_data (skid_in),
@@ -595,13 +633,65 @@ module eu_seq
   assign bf_dispatch.valid = disp_valid;
   assign bf_dispatch.job   = disp_reg.job;
   assign bf_dispatch.slot  = disp_reg.slot;
-  assign bf_dispatch.keep  = 1'b0;
+  assign bf_dispatch.keep  = disp_reg.keep;
 
-  // Soft decode dispatch, idle until reads carry sensings
-  assign ms_dispatch.valid   = 1'b0;
-  assign ms_dispatch.job     = '0;
-  assign ms_dispatch.slot    = '0;
-  assign ms_dispatch.llr_sel = '0;
+  // ---------------------------------------------------------------------------
+  // Soft decode dispatch
+  // ---------------------------------------------------------------------------
+  assign ms_in = '{job: c_job, slot: c_state.slot, llr_sel: {c_state.ptype, c_state.llr_field}};
+
+  eu_fifo #(
+      .WIDTH($bits(ms_entry_t)),
+      .DEPTH(MS_DEPTH)
+  ) u_ms_q (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (c_valid && c_act.ms_push),
+      .in_ready (ms_in_ready),
+      .in_data  (ms_in),
+      .out_valid(ms_skid_in_valid),
+      .out_ready(ms_skid_in_ready),
+      .out_data (ms_skid_in),
+      .count    (ms_count)
+  );
+
+  eu_skid #(
+      .WIDTH($bits(ms_entry_t))
+  ) u_ms_skid (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (ms_skid_in_valid),
+      .in_ready (ms_skid_in_ready),
+      .in_data  (ms_skid_in),
+      .out_valid(ms_skid_valid),
+      .out_ready(ms_skid_ready),
+      .out_data (ms_skid_head)
+  );
+
+  assign ms_drop_req   = ms_skid_valid && ended_jobs[ms_skid_head.job[JOB_IDX_W-1:0]];
+  assign ms_load       = ms_skid_valid && !ms_drop_req && (!ms_valid || ms_dispatch.ready);
+  assign ms_skid_ready = ms_load || take_ms_drop;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      ms_valid <= 1'b0;
+    end else if (ms_load) begin
+      ms_valid <= 1'b1;
+    end else if (ms_dispatch.ready) begin
+      ms_valid <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (ms_load) begin
+      ms_reg <= ms_skid_head;
+    end
+  end
+
+  assign ms_dispatch.valid   = ms_valid;
+  assign ms_dispatch.job     = ms_reg.job;
+  assign ms_dispatch.slot    = ms_reg.slot;
+  assign ms_dispatch.llr_sel = ms_reg.llr_sel;
 
   // ---------------------------------------------------------------------------
   // Status requests
@@ -626,9 +716,9 @@ module eu_seq
   always_comb begin
     if (end_send) begin
       status_in = '{
-          job: end_sel.job,
+          job: end_head.job,
           outcome: OUTCOME_DEADLINE,
-          path: end_sel.path,
+          path: end_head.path,
           iterations: '0
       };
     end else begin
@@ -677,7 +767,7 @@ module eu_seq
   // Releases, gate clears, events and status
   // ---------------------------------------------------------------------------
   assign rel.valid            = c_valid && c_act.release_slot;
-  assign rel.slot             = c_slot;
+  assign rel.slot             = c_act.release_index;
   assign gate_clr.valid       = c_valid && c_act.free;
   assign gate_clr.job         = c_job;
 

@@ -31,6 +31,13 @@ module eu_seq_chk
     input logic                       disp_ready,
     input logic          [ JOB_W-1:0] disp_job,
     input logic          [SLOT_W-1:0] disp_slot,
+    input logic                       disp_keep,
+    input logic                       ms_valid,
+    input logic                       ms_ready,
+    input logic          [ JOB_W-1:0] ms_job,
+    input logic          [SLOT_W-1:0] ms_slot,
+    input logic       [LLR_SEL_W-1:0] ms_llr_sel,
+    input logic                       rel_valid,
     input logic                       status_valid,
     input logic                       status_ready,
     input status_entry_t              status_head,
@@ -48,8 +55,8 @@ module eu_seq_chk
     // Queue pushes
     input logic                status_push,
     input status_entry_t       status_in,
-    input logic          [7:0] push_valid,
-    input logic          [7:0] push_ready,
+    input logic          [8:0] push_valid,
+    input logic          [8:0] push_ready,
 
     // Job table
     input logic         [          NUM_JOBS-1:0] active_jobs,
@@ -64,6 +71,12 @@ module eu_seq_chk
     input step_action_t                          c_act,
     input logic                                  skid_pop,
     input logic         [             JOB_W-1:0] skid_job,
+    input logic                                  ms_skid_pop,
+    input logic         [             JOB_W-1:0] ms_skid_job,
+    input logic         [             JOB_W-1:0] sweep_ptr,
+    input logic                                  end_space,
+    input logic                                  reend_valid,
+    input logic         [          NUM_JOBS-1:0] ended_jobs,
 
     // Die queues
     input logic [        NUM_DIES-1:0] nonempty,
@@ -89,6 +102,19 @@ module eu_seq_chk
   logic [ NUM_JOBS-1:0] ended_seen;
   logic [ NUM_JOBS-1:0] in_queue;
   logic [ NUM_JOBS-1:0] in_dispatch;
+  logic [ NUM_JOBS-1:0] in_ms;
+  logic [ NUM_JOBS-1:0] read_sensings;
+  logic [ NUM_JOBS-1:0] hard_pending;
+  logic [ NUM_JOBS-1:0] planes_pending;
+  logic [ NUM_JOBS-1:0] planes_good;
+  logic [ NUM_JOBS-1:0] decode_pending;
+  logic [ NUM_JOBS-1:0] released;
+  logic [          2:0] sweep_gap;
+  logic [     JOB_W-1:0] last_ptr;
+  logic                 hard_event;
+  logic                 planes_event;
+  logic                 decode_event;
+  logic [JOB_IDX_W-1:0] b_idx;
   logic [    LEN_W-1:0] queue_len    [NUM_DIES];
   logic [      JOB_W:0] accepted;
   logic [      JOB_W:0] active_count;
@@ -110,6 +136,17 @@ module eu_seq_chk
   assign return_idx = die_credit_die[DIE_IDX_W-1:0];
   assign done_note  = note_valid && note_ready && note_source != NOTE_STATUS &&
                       note_result == NOTE_DONE;
+  assign b_idx = b_ev.job[JOB_IDX_W-1:0];
+
+  // Results as the step stage takes them. A drained plane is the hard plane's
+  // result while that is still due, which eu_ingress guarantees by order.
+  assign hard_event = b_valid && (b_ev.kind == EV_VERDICT ||
+      (b_ev.kind == EV_ARRIVAL && (b_ev.arrival == ARRIVAL_READ_FAIL ||
+      (b_ev.arrival == ARRIVAL_DRAINED && hard_pending[b_idx]))));
+  assign planes_event = b_valid && b_ev.kind == EV_ARRIVAL && !hard_event &&
+      b_ev.arrival != ARRIVAL_READ_FAIL;
+  assign decode_event = b_valid && (b_ev.kind == EV_DROP || b_ev.kind == EV_MS_DROP ||
+      (b_ev.kind == EV_NOTE && b_ev.src == NOTE_DECODE));
 
   // ---------------------------------------------------------------------------
   // Shadow bookkeeping
@@ -122,7 +159,16 @@ module eu_seq_chk
       ended_seen  <= '0;
       in_queue    <= '0;
       in_dispatch <= '0;
-      accepted    <= '0;
+      in_ms       <= '0;
+      read_sensings  <= '0;
+      hard_pending   <= '0;
+      planes_pending <= '0;
+      planes_good    <= '0;
+      decode_pending <= '0;
+      released       <= '0;
+      last_ptr       <= '0;
+      sweep_gap      <= '0;
+      accepted       <= '0;
       for (int d = 0; d < NUM_DIES; d++) begin
         queue_len[d] <= '0;
       end
@@ -157,6 +203,50 @@ module eu_seq_chk
       end
       if (push_valid[1] && push_ready[1]) begin
         in_dispatch[c_idx] <= 1'b1;
+      end
+      if (ms_skid_pop) begin
+        in_ms[ms_skid_job[JOB_IDX_W-1:0]] <= 1'b0;
+      end
+      if (push_valid[8] && push_ready[8]) begin
+        in_ms[c_idx] <= 1'b1;
+      end
+
+      // Outcomes due for the current read of each job
+      if (ctx_valid && !ctx_ended) begin
+        read_sensings[ctx_job[JOB_IDX_W-1:0]]  <= ctx_ctx.sensings;
+        planes_pending[ctx_job[JOB_IDX_W-1:0]] <= ctx_ctx.sensings;
+      end
+      if (b_valid && b_ev.kind == EV_ISSUE) begin
+        hard_pending[b_idx] <= 1'b1;
+        planes_good[b_idx]  <= 1'b0;
+      end
+      if (hard_event) begin
+        hard_pending[b_idx] <= 1'b0;
+      end
+      if (planes_event) begin
+        planes_pending[b_idx] <= 1'b0;
+        planes_good[b_idx]    <= b_ev.arrival == ARRIVAL_SOFT_DONE;
+      end
+      if (decode_event) begin
+        decode_pending[b_idx] <= 1'b0;
+      end
+      if (c_valid && (c_act.dispatch_push || c_act.ms_push)) begin
+        decode_pending[c_idx] <= 1'b1;
+      end
+      if (c_valid && c_act.link) begin
+        released[c_idx] <= 1'b0;
+      end else if (rel_valid) begin
+        released[c_idx] <= 1'b1;
+      end
+
+
+      // Cycles since the sweep pointer last moved, counting only those in
+      // which the end queue had room
+      last_ptr <= sweep_ptr;
+      if (sweep_ptr != last_ptr || !end_space) begin
+        sweep_gap <= '0;
+      end else if (sweep_gap != '1) begin
+        sweep_gap <= sweep_gap + 1'b1;
       end
       for (int d = 0; d < NUM_DIES; d++) begin
         queue_len[d] <= queue_len[d] +
@@ -257,6 +347,13 @@ module eu_seq_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       skid_pop |-> in_dispatch[skid_job[JOB_IDX_W-1:0]]);
 
+  a_ms_dispatch_once :
+  assert property (@(posedge clk) disable iff (!rst_n) push_valid[8] |-> !in_ms[c_idx]);
+
+  a_ms_dispatch_pop :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ms_skid_pop |-> in_ms[ms_skid_job[JOB_IDX_W-1:0]]);
+
   generate
     for (genvar d = 0; d < NUM_DIES; d++) begin : g_die
       a_queue_len :
@@ -269,8 +366,12 @@ module eu_seq_chk
   // ---------------------------------------------------------------------------
   a_result_expected :
   assert property (@(posedge clk) disable iff (!rst_n)
-      b_valid && (b_ev.kind == EV_VERDICT || b_ev.kind == EV_ARRIVAL) |->
-      b_old.active && b_old.hard_out);
+      hard_event |-> b_old.active && b_old.hard_out && hard_pending[b_idx]);
+
+  a_planes_expected :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      planes_event |-> b_old.active && b_old.planes_out && planes_pending[b_idx] &&
+      b_old.sensings);
 
   a_drained_ended :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -282,7 +383,9 @@ module eu_seq_chk
 
   a_drop_decoding :
   assert property (@(posedge clk) disable iff (!rst_n)
-      b_valid && b_ev.kind == EV_DROP |-> b_old.decoding && b_old.ended);
+      b_valid && (b_ev.kind == EV_DROP || b_ev.kind == EV_MS_DROP) |->
+      b_old.decoding && b_old.ended && b_ev.slot == b_old.slot &&
+      (b_ev.kind == EV_MS_DROP) == b_old.soft_decode);
 
   a_rsp_lookup :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -293,6 +396,63 @@ module eu_seq_chk
       b_valid && b_ev.kind == EV_NOTE |->
       (b_ev.src == NOTE_BYPASS && b_old.bypass) || (b_ev.src == NOTE_DECODE && b_old.decoding) ||
       (b_ev.src == NOTE_STATUS && b_old.status));
+
+  // ---------------------------------------------------------------------------
+  // Reads with sensings
+  // ---------------------------------------------------------------------------
+  a_keep_sensings :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      c_valid && c_act.dispatch_push |-> c_act.keep == read_sensings[c_idx]);
+
+  a_keep_port :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      disp_valid |-> disp_keep == read_sensings[disp_job[JOB_IDX_W-1:0]]);
+
+  a_ms_after_planes :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      c_valid && c_act.ms_push |->
+      read_sensings[c_idx] && !planes_pending[c_idx] && planes_good[c_idx] &&
+      !hard_pending[c_idx]);
+
+  a_ms_port_planes :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ms_valid |-> !planes_pending[ms_job[JOB_IDX_W-1:0]] && planes_good[ms_job[JOB_IDX_W-1:0]]);
+
+  a_one_decode :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      c_valid && (c_act.dispatch_push || c_act.ms_push) |->
+      !decode_pending[c_idx] && !(c_act.dispatch_push && c_act.ms_push));
+
+  a_decode_expected :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      decode_event |-> decode_pending[b_idx]);
+
+  // The next read of a job is linked only once every outcome of its step is in
+  a_step_complete :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      c_valid && c_act.link |->
+      !hard_pending[c_idx] && !planes_pending[c_idx] && !decode_pending[c_idx]);
+
+  a_release_once :
+  assert property (@(posedge clk) disable iff (!rst_n) rel_valid |-> !released[c_idx]);
+
+  a_release_not_ms :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      c_valid && c_act.ms_push |-> !c_act.release_slot);
+
+  // ---------------------------------------------------------------------------
+  // Deadlines
+  // ---------------------------------------------------------------------------
+  a_sweep_share :
+  assert property (@(posedge clk) disable iff (!rst_n) sweep_gap < 3'd4);
+
+  a_reend_after_issue :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      desc_valid && desc_ready && ended_jobs[desc.job[JOB_IDX_W-1:0]] |=>
+      ctx_valid && ctx_ended && ctx_job == $past(desc.job));
+
+  a_reend_alone :
+  assert property (@(posedge clk) disable iff (!rst_n) reend_valid |-> !(desc_valid && desc_ready));
 
   // ---------------------------------------------------------------------------
   // Handshakes
@@ -312,12 +472,24 @@ module eu_seq_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       ctx_valid && !ctx_ended |-> desc_valid && desc_ready);
 
+  a_ms_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ms_valid && !ms_ready |=> ms_valid && $stable(
+      ms_job
+  ) && $stable(
+      ms_slot
+  ) && $stable(
+      ms_llr_sel
+  ));
+
   a_dispatch_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
       disp_valid && !disp_ready |=> disp_valid && $stable(
       disp_job
   ) && $stable(
       disp_slot
+  ) && $stable(
+      disp_keep
   ));
 
   a_status_stable :
@@ -356,6 +528,13 @@ bind eu_seq eu_seq_chk #(
     .disp_ready(bf_dispatch.ready),
     .disp_job(bf_dispatch.job),
     .disp_slot(bf_dispatch.slot),
+    .disp_keep(bf_dispatch.keep),
+    .ms_valid(ms_dispatch.valid),
+    .ms_ready(ms_dispatch.ready),
+    .ms_job(ms_dispatch.job),
+    .ms_slot(ms_dispatch.slot),
+    .ms_llr_sel(ms_dispatch.llr_sel),
+    .rel_valid(rel.valid),
     .status_valid(status_req.valid),
     .status_ready(status_req.ready),
     .status_head(status_head),
@@ -372,6 +551,7 @@ bind eu_seq eu_seq_chk #(
     .status_push(status_push),
     .status_in(status_in),
     .push_valid({
+      c_valid && c_act.ms_push,
       rec.rsp_valid && rec.rsp_op == REC_LOOKUP,
       verdict.valid,
       arrival.valid,
@@ -382,6 +562,7 @@ bind eu_seq eu_seq_chk #(
       c_valid && c_act.rec_push
     }),
     .push_ready({
+      ms_in_ready,
       rsp_in_ready,
       verdict_in_ready,
       arrival_in_ready,
@@ -403,6 +584,12 @@ bind eu_seq eu_seq_chk #(
     .c_act(c_act),
     .skid_pop(skid_valid && skid_ready),
     .skid_job(skid_head.job),
+    .ms_skid_pop(ms_skid_valid && ms_skid_ready),
+    .ms_skid_job(ms_skid_head.job),
+    .sweep_ptr(sweep_ptr),
+    .end_space(end_space),
+    .reend_valid(reend_valid),
+    .ended_jobs(ended_jobs),
     .nonempty(u_dies.nonempty),
     .outstanding(u_dies.outstanding),
     .credits_out(u_dies.credits_out),

@@ -40,7 +40,6 @@ module eu_seq_dies
 
     // Descriptors and die credits
     output logic                 desc_valid,
-    output logic                 desc_full,
     input  logic                 desc_ready,
     output eu_desc_t             desc,
     output eu_ctx_t              desc_ctx,
@@ -82,6 +81,7 @@ module eu_seq_dies
   logic                        sel_ended;
   logic                        sel_only;
   logic                        issue;
+  logic                        desc_full;
 
   logic        [    JOB_W-1:0] next_job;
   logic                        next_we;

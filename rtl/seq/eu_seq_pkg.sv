@@ -10,7 +10,13 @@ package eu_seq_pkg;
   localparam int VERDICT_DEPTH = 4;
   localparam int ARRIVAL_DEPTH = 16;
   localparam int REC_DEPTH = 4;
-  localparam int END_DEPTH = 4;
+  localparam int END_DEPTH = 8;
+
+  // Every soft dispatch entry holds a soft pool slot, and no build has more than 8
+  localparam int MS_DEPTH = 8;
+
+  // Cycles the deadline sweep can be held off the job table
+  localparam int SWEEP_HOLD = 3;
 
   // Events entering the job table pipeline
   typedef enum logic [3:0] {
@@ -22,7 +28,8 @@ package eu_seq_pkg;
     EV_SKIP    = 4'd5,
     EV_DROP    = 4'd6,
     EV_NOTE    = 4'd7,
-    EV_SWEEP   = 4'd8
+    EV_SWEEP   = 4'd8,
+    EV_MS_DROP = 4'd9
   } event_kind_e;
 
   typedef struct packed {
@@ -35,6 +42,7 @@ package eu_seq_pkg;
     logic [TAG_W-1:0]    tag;
     logic [RETRY_W-1:0]  best_retry;
     logic [ERRCNT_W-1:0] error_pages;
+    logic [LLR_FIELD_W-1:0] llr_field;
     note_src_e           src;
     note_result_e        result;
     logic [ITER_W-1:0]   iterations;
@@ -55,12 +63,22 @@ package eu_seq_pkg;
     logic                bypass;
     logic                status;
     logic                recovering;
+    logic                patrol;
+    logic                sensings;
+    logic                planes_out;
+    logic                planes_ok;
+    logic                step_failed;
+    logic                held;
+    logic                soft_decode;
     rung_e               rung;
     logic [RETRY_W-1:0]  retries;
     logic [RETRY_W-1:0]  read_index;
     logic [RETRY_W-1:0]  rec_best;
     logic [RETRY_W-1:0]  low_index;
     logic [WEIGHT_W-1:0] low_weight;
+    logic [ITER_W-1:0]   last_iterations;
+    logic [SLOT_W-1:0]   slot;
+    logic [LLR_FIELD_W-1:0] llr_field;
     logic [TAG_W-1:0]    tag;
     logic [DIE_W-1:0]    die;
     logic [BLOCK_W-1:0]  block;
@@ -96,7 +114,10 @@ package eu_seq_pkg;
     path_e              path;
     logic [ITER_W-1:0]  iterations;
     logic               dispatch_push;
+    logic               keep;
+    logic               ms_push;
     logic               release_slot;
+    logic [SLOT_W-1:0]  release_index;
     logic               end_push;
     logic               free;
     logic               recover_start;
@@ -121,12 +142,20 @@ package eu_seq_pkg;
     logic [JOB_W-1:0]    job;
     logic [RETRY_W-1:0]  best_retry;
     logic [ERRCNT_W-1:0] error_pages;
+    logic [LLR_FIELD_W-1:0] llr_field;
   } rsp_entry_t;
 
   typedef struct packed {
     logic [JOB_W-1:0]  job;
     logic [SLOT_W-1:0] slot;
+    logic              keep;
   } dispatch_entry_t;
+
+  typedef struct packed {
+    logic [JOB_W-1:0]     job;
+    logic [SLOT_W-1:0]    slot;
+    logic [LLR_SEL_W-1:0] llr_sel;
+  } ms_entry_t;
 
   typedef struct packed {
     rec_op_e            op;

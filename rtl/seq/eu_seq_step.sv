@@ -9,7 +9,7 @@ module eu_seq_step
     input  logic         [   RETRY_W-1:0]                                retry_count,
     input  logic         [NUM_PTYPES-1:0][MAX_RETRIES-1:0][OFFSET_W-1:0] retry_offset,
     input  logic         [  ERRCNT_W-1:0]                                break_even,
-    // The job and slot of the event pass around the step
+    // The job number of the event passes around the step
     /* verilator lint_off UNUSEDSIGNAL */
     input  seq_event_t                                                   ev,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -23,16 +23,21 @@ module eu_seq_step
 
   logic [RETRY_W-1:0] retry_limit;
   logic               over;
+  logic               upfront;
   logic [RETRY_W-1:0] hard_index;
+  logic               decode_ok;
   logic               climb;
   logic               complete;
   logic               busy;
 
   assign retry_limit = (retry_count > RETRY_MAX) ? RETRY_MAX : retry_count;
 
-  // Hard read index from the record
+  // First read from the record
   assign over = (break_even != '0) && (ev.error_pages >= break_even);
+  assign upfront = over && !old.patrol;
   assign hard_index = (over && ev.best_retry <= RETRY_MAX) ? ev.best_retry : '0;
+
+  assign decode_ok = (ev.result == NOTE_DONE) || (ev.result == NOTE_LOST);
 
   function automatic logic [OFFSET_W-1:0] offset_of(input logic [PTYPE_W-1:0] ptype,
                                                     input logic [RETRY_W-1:0] index);
@@ -79,16 +84,18 @@ module eu_seq_step
       // Record response, first read
       // -----------------------------------------------------------------------
       EV_RSP: begin
-        nxt.lookup   = 1'b0;
-        nxt.rec_best = ev.best_retry;
+        nxt.lookup    = 1'b0;
+        nxt.rec_best  = ev.best_retry;
+        nxt.llr_field = ev.llr_field;
         if (!old.ended) begin
           nxt.read_index     = hard_index;
+          nxt.sensings       = upfront;
           nxt.queued         = 1'b1;
           act.link           = 1'b1;
           act.issue.offset   = offset_of(old.ptype, hard_index);
           act.issue.retries  = '0;
-          act.issue.pool     = POOL_NORMAL;
-          act.issue.sensings = 1'b0;
+          act.issue.pool     = upfront ? POOL_SOFT : POOL_NORMAL;
+          act.issue.sensings = upfront;
         end
       end
 
@@ -97,7 +104,8 @@ module eu_seq_step
       // -----------------------------------------------------------------------
       EV_VERDICT: begin
         nxt.hard_out = 1'b0;
-        if (ev.weight < old.low_weight) begin
+        nxt.slot     = ev.slot;
+        if (old.rung != RUNG_SOFT && ev.weight < old.low_weight) begin
           nxt.low_weight = ev.weight;
           nxt.low_index  = old.read_index;
         end
@@ -112,6 +120,7 @@ module eu_seq_step
               nxt.decoding      = 1'b1;
               nxt.recovering    = 1'b1;
               act.dispatch_push = 1'b1;
+              act.keep          = old.sensings;
             end
           end
           VERDICT_ERASED: begin
@@ -130,24 +139,44 @@ module eu_seq_step
         endcase
       end
 
+      // A drained hard plane always comes before the drained sensings of its read
       EV_ARRIVAL: begin
-        nxt.hard_out = 1'b0;
-        climb        = (ev.arrival == ARRIVAL_READ_FAIL);
+        case (ev.arrival)
+          ARRIVAL_READ_FAIL: begin
+            nxt.hard_out    = 1'b0;
+            nxt.step_failed = 1'b1;
+          end
+          ARRIVAL_DRAINED: begin
+            if (old.hard_out) begin
+              nxt.hard_out = 1'b0;
+            end else begin
+              nxt.planes_out = 1'b0;
+            end
+          end
+          ARRIVAL_SOFT_DONE: begin
+            nxt.planes_out = 1'b0;
+            nxt.planes_ok  = 1'b1;
+          end
+          default: begin
+            nxt.planes_out = 1'b0;
+          end
+        endcase
       end
 
       // -----------------------------------------------------------------------
       // Die queue and dispatch FIFO heads
       // -----------------------------------------------------------------------
       EV_ISSUE: begin
-        nxt.queued   = 1'b0;
-        nxt.hard_out = 1'b1;
+        nxt.queued     = 1'b0;
+        nxt.hard_out   = 1'b1;
+        nxt.planes_out = old.sensings;
       end
 
       EV_SKIP: begin
         nxt.queued = 1'b0;
       end
 
-      EV_DROP: begin
+      EV_DROP, EV_MS_DROP: begin
         nxt.decoding     = 1'b0;
         act.release_slot = 1'b1;
       end
@@ -155,6 +184,8 @@ module eu_seq_step
       // -----------------------------------------------------------------------
       // Notices from eu_out
       // -----------------------------------------------------------------------
+      // eu_bf keeps the slot of a read with sensings, so that slot is owed
+      // until eu_ms takes it or the step ends.
       EV_NOTE: begin
         case (ev.src)
           NOTE_BYPASS: begin
@@ -162,9 +193,15 @@ module eu_seq_step
             complete   = 1'b1;
           end
           NOTE_DECODE: begin
-            nxt.decoding = 1'b0;
-            complete     = (ev.result == NOTE_DONE) || (ev.result == NOTE_LOST);
-            climb        = !complete;
+            nxt.decoding        = 1'b0;
+            nxt.last_iterations = ev.iterations;
+            complete            = decode_ok;
+            if (!decode_ok) begin
+              nxt.step_failed = 1'b1;
+              nxt.held        = old.sensings && !old.soft_decode;
+            end else if (old.sensings && !old.soft_decode) begin
+              act.release_slot = 1'b1;
+            end
           end
           NOTE_STATUS: begin
             nxt.status = 1'b0;
@@ -201,9 +238,30 @@ module eu_seq_step
       end
     end
 
+    // Step end, once the sensings of the read are in
+    if (nxt.ended || nxt.done) begin
+      act.release_slot = act.release_slot || nxt.held;
+      nxt.held         = 1'b0;
+      nxt.step_failed  = 1'b0;
+    end else if (nxt.step_failed && !nxt.planes_out) begin
+      nxt.step_failed = 1'b0;
+      if (nxt.held && nxt.planes_ok) begin
+        nxt.soft_decode = 1'b1;
+        nxt.decoding    = 1'b1;
+        act.ms_push     = 1'b1;
+      end else begin
+        act.release_slot = act.release_slot || nxt.held;
+        climb            = 1'b1;
+      end
+      nxt.held = 1'b0;
+    end
+
     // Next rung
-    if (climb && !old.ended) begin
-      nxt.recovering = 1'b1;
+    if (climb) begin
+      nxt.recovering  = 1'b1;
+      nxt.sensings    = 1'b0;
+      nxt.planes_ok   = 1'b0;
+      nxt.soft_decode = 1'b0;
       if (old.retries < retry_limit) begin
         nxt.rung          = RUNG_RETRY;
         nxt.retries       = old.retries + 1'b1;
@@ -214,21 +272,34 @@ module eu_seq_step
         act.issue.retries = old.retries + 1'b1;
         act.issue.pool    = POOL_NORMAL;
         act.evt.retry     = 1'b1;
+      end else if (old.rung != RUNG_SOFT) begin
+        nxt.rung           = RUNG_SOFT;
+        nxt.read_index     = old.low_index;
+        nxt.sensings       = 1'b1;
+        nxt.queued         = 1'b1;
+        act.link           = 1'b1;
+        act.issue.offset   = offset_of(old.ptype, old.low_index);
+        act.issue.retries  = old.retries;
+        act.issue.pool     = POOL_SOFT;
+        act.issue.sensings = 1'b1;
       end else begin
+        // Rebuild rung not built, so a failed Soft rung is uncorrectable
         nxt.done              = 1'b1;
         nxt.status            = 1'b1;
         act.status_push       = 1'b1;
         act.outcome           = OUTCOME_UNCORRECTABLE;
-        act.path              = PATH_BF;
-        act.iterations        = ev.iterations;
+        act.path              = path_of(old.rung);
+        act.iterations        = nxt.last_iterations;
         act.evt.uncorrectable = 1'b1;
       end
     end
 
     act.recover_start = !old.recovering && nxt.recovering;
+    act.release_index = (ev.kind == EV_DROP || ev.kind == EV_MS_DROP) ? ev.slot : nxt.slot;
 
     // Free once nothing references the job
-    busy = nxt.lookup || nxt.queued || nxt.hard_out || nxt.decoding || nxt.bypass || nxt.status;
+    busy = nxt.lookup || nxt.queued || nxt.hard_out || nxt.planes_out || nxt.decoding ||
+        nxt.bypass || nxt.status || nxt.held;
     if (nxt.active && (nxt.done || nxt.ended) && !busy) begin
       act.free        = 1'b1;
       act.recover_end = nxt.recovering;
