@@ -115,6 +115,23 @@
 #define EU_BF_THRESH_CLASS2_MASK          0x00070000u
 
 /* -----------------------------------------------------------------------------
+ * Min-sum decoder and LLR tables
+ * ----------------------------------------------------------------------------- */
+#define EU_MS_LIMITS_OFFSET               0x0320u
+#define EU_MS_LIMITS_MAX_ITER_SHIFT       0u
+#define EU_MS_LIMITS_MAX_ITER_MASK        0x0000003Fu
+#define EU_MS_LIMITS_OFFSET_SHIFT         8u
+#define EU_MS_LIMITS_OFFSET_MASK          0x00001F00u
+
+/* Table t = 16 x page type + record LLR field, code c = 0 to 7 */
+#define EU_LLR_T_LO_OFFSET(t)             (0x1000u + 8u * (t))
+#define EU_LLR_T_HI_OFFSET(t)             (0x1004u + 8u * (t))
+#define EU_LLR_CODE_OFFSET(t, c)          (0x1000u + 8u * (t) + 4u * ((c) / 4u))
+#define EU_LLR_CODE_SHIFT(c)              (8u * ((c) % 4u))
+#define EU_LLR_CODE_MASK(c)               (0x1Fu << EU_LLR_CODE_SHIFT(c))
+#define EU_LLR_TABLES                     64u
+
+/* -----------------------------------------------------------------------------
  * Deadlines
  * ----------------------------------------------------------------------------- */
 #define EU_TICK_PRESCALE_OFFSET           0x0400u

@@ -37,11 +37,13 @@ module eu_regs
     output logic                  irq,
 
     // Configuration
-    output eu_bf_cfg_t                   bf_cfg,
-    output eu_pre_cfg_t                  pre_cfg,
-    output eu_seq_cfg_t                  seq_cfg,
-    output eu_rec_cfg_t                  rec_cfg,
-    output logic        [DEADLINE_W-1:0] time_us,
+    output eu_bf_cfg_t                      bf_cfg,
+    output eu_ms_cfg_t                      ms_cfg,
+    output eu_llr_tables_t                  llr_tables,
+    output eu_pre_cfg_t                     pre_cfg,
+    output eu_seq_cfg_t                     seq_cfg,
+    output eu_rec_cfg_t                     rec_cfg,
+    output logic           [DEADLINE_W-1:0] time_us,
 
     // Firmware record commands
     eu_rec_if.client fw_rec,
@@ -67,11 +69,13 @@ module eu_regs
   logic                          cfg_hit;
   logic                          rec_hit;
   logic                          stat_hit;
+  logic                          soft_hit;
   logic         [APB_DATA_W-1:0] info_rdata;
   logic         [APB_DATA_W-1:0] irq_rdata;
   logic         [APB_DATA_W-1:0] cfg_rdata;
   logic         [APB_DATA_W-1:0] rec_rdata;
   logic         [APB_DATA_W-1:0] stat_rdata;
+  logic         [APB_DATA_W-1:0] soft_rdata;
 
   logic         [  NUM_IRQS-1:0] irq_events;
   logic         [  NUM_IRQS-1:0] irq_status;
@@ -100,8 +104,8 @@ module eu_regs
   );
 
   // Every group returns zero outside its own words
-  assign mapped = info_hit || irq_hit || cfg_hit || rec_hit || stat_hit;
-  assign rdata  = info_rdata | irq_rdata | cfg_rdata | rec_rdata | stat_rdata;
+  assign mapped = info_hit || irq_hit || cfg_hit || soft_hit || rec_hit || stat_hit;
+  assign rdata  = info_rdata | irq_rdata | cfg_rdata | soft_rdata | rec_rdata | stat_rdata;
 
   // ---------------------------------------------------------------------------
   // Identity, build and status levels
@@ -172,6 +176,16 @@ module eu_regs
       .bf_cfg (bf_cfg),
       .pre_cfg(pre_cfg),
       .seq_cfg(seq_cfg)
+  );
+
+  eu_regs_soft u_soft (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .bus       (bus),
+      .hit       (soft_hit),
+      .rdata     (soft_rdata),
+      .ms_cfg    (ms_cfg),
+      .llr_tables(llr_tables)
   );
 
   eu_regs_time u_time (

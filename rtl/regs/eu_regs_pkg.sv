@@ -42,6 +42,10 @@ package eu_regs_pkg;
   localparam logic [APB_ADDR_W-1:0] BF_BOUND_OFFSET = 16'h0304;
   localparam logic [APB_ADDR_W-1:0] BF_THRESH_OFFSET = 16'h0310;
 
+  // Min-sum decoder and LLR tables
+  localparam logic [APB_ADDR_W-1:0] MS_LIMITS_OFFSET = 16'h0320;
+  localparam logic [APB_ADDR_W-1:0] LLR_TABLE_OFFSET = 16'h1000;
+
   // Deadlines
   localparam logic [APB_ADDR_W-1:0] TICK_PRESCALE_OFFSET = 16'h0400;
   localparam logic [APB_ADDR_W-1:0] DEADLINE_DEF_OFFSET = 16'h0404;
@@ -83,10 +87,14 @@ package eu_regs_pkg;
   localparam int NUM_IRQS = 10;
   localparam int NUM_COUNTS = 21;
   localparam int COUNT_W = 32;
+  localparam int LLR_WORDS = 2 * LLR_TABLES;
+  localparam int LLR_WORD_IDX_W = $clog2(LLR_WORDS);
+  localparam int LLR_SPAN_LSB = LLR_WORD_IDX_W + 2;
 
   typedef logic [NUM_BOUNDS-1:0][WEIGHT_W-1:0] bound_table_t;
   typedef logic [BF_LEVELS-1:0][BF_DEGREES-1:0][THRESH_W-1:0] thresh_table_t;
   typedef logic [NUM_PTYPES-1:0][MAX_RETRIES-1:0][OFFSET_W-1:0] retry_offsets_t;
+  typedef logic [LLR_CODES-1:0][LLR_W-1:0] llr_table_t;
 
   // ---------------------------------------------------------------------------
   // Interrupt status bits
@@ -132,6 +140,8 @@ package eu_regs_pkg;
   // ---------------------------------------------------------------------------
   localparam int BF_STALL_LSB = 8;
   localparam int THRESH_STRIDE = 8;
+  localparam int MS_OFFSET_LSB = 8;
+  localparam int LLR_STRIDE = 8;
   localparam int REC_CMD_DIE_LSB = 8;
   localparam int REC_CMD_BLK_LSB = 16;
   localparam int REC_ERR_BIT = 1;
@@ -164,6 +174,8 @@ package eu_regs_pkg;
   localparam logic [ZCOUNT_W-1:0] ERASED_ZEROS_RESET = 16'd512;
   localparam logic [ITER_W-1:0] MAX_ITER_RESET = 6'd40;
   localparam logic [ITER_W-1:0] STALL_LIMIT_RESET = 6'd4;
+  localparam logic [ITER_W-1:0] MS_MAX_ITER_RESET = 6'd20;
+  localparam logic [MSG_MAG_W-1:0] MS_OFFSET_RESET = 5'd1;
   localparam logic [JOB_W:0] PATROL_CAP_RESET = 9'd8;
   localparam logic [2:0] DIE_CREDITS_RESET = 3'd2;
   localparam logic [15:0] PRESCALE_RESET = 16'd400;
@@ -173,6 +185,11 @@ package eu_regs_pkg;
   // Entry e of every page type resets to -4 (e + 1)
   localparam logic [APB_DATA_W-1:0] RETRY_LO_RESET = 32'hF0F4_F8FC;
   localparam logic [APB_DATA_W-1:0] RETRY_HI_RESET = 32'hE0E4_E8EC;
+
+  // Code 7 first: -12, then +4 and -4 alternating down to +12 for code 0
+  localparam llr_table_t LLR_TABLE_RESET = llr_table_t'({
+    5'h14, 5'h04, 5'h1C, 5'h04, 5'h1C, 5'h04, 5'h1C, 5'h0C
+  });
 
   localparam bound_table_t BOUND_RESET = bound_table_t'({13'd1024, 13'd256, 13'd32});
 

@@ -160,6 +160,8 @@ module eu_top
   eu_rec_if        fw_rec ();
 
   eu_bf_cfg_t       bf_cfg;
+  eu_ms_cfg_t       ms_cfg;
+  eu_llr_tables_t   llr_tables;
   eu_pre_cfg_t      pre_cfg;
   eu_seq_cfg_t      seq_cfg;
   eu_rec_cfg_t      rec_cfg;
@@ -382,6 +384,8 @@ module eu_top
     .pslverr     (pslverr),
     .irq         (irq),
     .bf_cfg      (bf_cfg),
+    .ms_cfg      (ms_cfg),
+    .llr_tables  (llr_tables),
     .pre_cfg     (pre_cfg),
     .seq_cfg     (seq_cfg),
     .rec_cfg     (rec_cfg),

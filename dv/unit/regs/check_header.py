@@ -77,7 +77,20 @@ def expectations(text):
                 offsets[name] = offset
                 retry = re.fullmatch(r"RETRY_P(\d)_(LO|HI)", name)
                 table = re.fullmatch(r"BF_(BOUND|THRESH)(\d)", name)
-                if retry:
+                llr = re.fullmatch(r"LLR_Tt_(LO|HI)", name)
+                if llr:
+                    # "t = 0 to 63 at 0x1000 + 8t" gives the last table and the stride
+                    span = re.search(r"t = 0 to (\d+) at 0x[0-9A-Fa-f]+ \+ (\d+)t",
+                                     row["Description"])
+                    last, stride = int(span[1]), int(span[2])
+                    checks.append((f"EU_LLR_T_{llr[1]}_OFFSET(0)", offset))
+                    checks.append((f"EU_LLR_T_{llr[1]}_OFFSET({last})", offset + stride * last))
+                    checks.append(("EU_LLR_TABLES", last + 1))
+                    for code in range(8):
+                        if (code >= 4) == (llr[1] == "HI"):
+                            checks.append((f"EU_LLR_CODE_OFFSET({last}, {code})",
+                                           offset + stride * last))
+                elif retry:
                     checks.append((f"EU_RETRY_P_{retry[2]}_OFFSET({retry[1]})", offset))
                 elif table:
                     checks.append((f"EU_BF_{table[1]}_OFFSET({table[2]})", offset))
@@ -116,6 +129,12 @@ def expectations(text):
                     field(f"EU_BF_THRESH_{name}", row["Bits"])
                 else:
                     field(f"EU_{register}_{name}", row["Bits"])
+
+    # Code c of an LLR table: bits 8 (c mod 4) + 4 to 8 (c mod 4)
+    if "LLR_Tt_LO" in offsets:
+        for code in range(8):
+            checks.append((f"EU_LLR_CODE_SHIFT({code})", 8 * (code % 4)))
+            checks.append((f"EU_LLR_CODE_MASK({code})", mask(8 * (code % 4) + 4, 8 * (code % 4))))
 
     # Register of each retry entry
     for page_type in range(4):

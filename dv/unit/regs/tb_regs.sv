@@ -40,6 +40,8 @@ module tb_regs #(
   localparam logic [15:0] BF_LIMITS = 16'h0300;
   localparam logic [15:0] BF_BOUND0 = 16'h0304;
   localparam logic [15:0] BF_THRESH0 = 16'h0310;
+  localparam logic [15:0] MS_LIMITS = 16'h0320;
+  localparam logic [15:0] LLR_T0_LO = 16'h1000;
   localparam logic [15:0] TICK_PRESCALE = 16'h0400;
   localparam logic [15:0] DEADLINE_DEFAULT = 16'h0404;
   localparam logic [15:0] DEADLINE_GUARD = 16'h0408;
@@ -67,6 +69,10 @@ module tb_regs #(
   localparam int NUM_STATS = 21;
   localparam int NUM_IRQ_BITS = 10;
   localparam int FW_DONE_BIT = 9;
+  localparam int NUM_TABLES = 64;
+
+  // Reset LLRs of codes 0 to 7
+  localparam int LLR_RESET[8] = '{12, -4, 4, -4, 4, -4, 4, -12};
 
   // IRQ_STATUS bit b is set by statistics event IRQ_SOURCE[b]
   localparam int IRQ_SOURCE[9] = '{0, 1, 2, 7, 8, 12, 13, 18, 20};
@@ -104,6 +110,8 @@ module tb_regs #(
   logic                    irq;
 
   eu_bf_cfg_t              bf_cfg;
+  eu_ms_cfg_t              ms_cfg;
+  eu_llr_tables_t          llr_tables;
   eu_pre_cfg_t             pre_cfg;
   eu_seq_cfg_t             seq_cfg;
   eu_rec_cfg_t             rec_cfg;
@@ -168,6 +176,8 @@ module tb_regs #(
       .pslverr     (pslverr),
       .irq         (irq),
       .bf_cfg      (bf_cfg),
+      .ms_cfg      (ms_cfg),
+      .llr_tables  (llr_tables),
       .pre_cfg     (pre_cfg),
       .seq_cfg     (seq_cfg),
       .rec_cfg     (rec_cfg),
@@ -279,6 +289,12 @@ module tb_regs #(
     add("BF_THRESH1", 16'h0314, ACC_RW, 32'h0002_0203, 32'h0007_0707);
     add("BF_THRESH2", 16'h0318, ACC_RW, 32'h0002_0304, 32'h0007_0707);
     add("BF_THRESH3", 16'h031C, ACC_RW, 32'h0002_0304, 32'h0007_0707);
+    add("MS_LIMITS", MS_LIMITS, ACC_RW, 32'h0114, 32'h0000_1F3F);
+    for (int t = 0; t < NUM_TABLES; t++) begin
+      add($sformatf("LLR_T%0d_LO", t), LLR_T0_LO + 16'(8 * t), ACC_RW, 32'h1C04_1C0C, 32'h1F1F_1F1F);
+      add($sformatf("LLR_T%0d_HI", t), LLR_T0_LO + 16'(8 * t + 4), ACC_RW, 32'h1404_1C04,
+          32'h1F1F_1F1F);
+    end
     add("TICK_PRESCALE", TICK_PRESCALE, ACC_RW, 32'd400, 32'h0000_FFFF);
     add("DEADLINE_DEFAULT", DEADLINE_DEFAULT, ACC_RW, 32'h0001_86A0, '1);
     add("DEADLINE_GUARD", DEADLINE_GUARD, ACC_RW, 32'h0, '1);
@@ -580,6 +596,14 @@ module tb_regs #(
         ok &= bf_cfg.thresh[l][c] == word[8*c+:3];
       end
     end
+    ok &= ms_cfg.max_iter == shadow[MS_LIMITS][5:0];
+    ok &= ms_cfg.offset == shadow[MS_LIMITS][12:8];
+    for (int t = 0; t < NUM_TABLES; t++) begin
+      for (int c = 0; c < 8; c++) begin
+        word = shadow[LLR_T0_LO+16'(8*t+4*(c/4))];
+        ok &= llr_tables[t][c] == word[8*(c%4)+:5];
+      end
+    end
     ok &= pre_cfg.erased_zeros == shadow[ERASED_ZEROS][15:0];
     ok &= seq_cfg.retry_count == shadow[RETRY_COUNT][3:0];
     for (int p = 0; p < 4; p++) begin
@@ -624,6 +648,12 @@ module tb_regs #(
           bf_cfg.thresh[2][0] == 4 && bf_cfg.thresh[2][1] == 3 && bf_cfg.thresh[2][2] == 2 &&
           bf_cfg.thresh[3][0] == 4 && bf_cfg.thresh[3][1] == 3 && bf_cfg.thresh[3][2] == 2,
         "bf_cfg threshold table reset");
+    check(ms_cfg.max_iter == 6'd20 && ms_cfg.offset == 5'd1, "ms_cfg reset");
+    for (int t = 0; t < NUM_TABLES; t++) begin
+      for (int c = 0; c < 8; c++) begin
+        check(llr_tables[t][c] == 5'(LLR_RESET[c]), $sformatf("LLR code %0d of table %0d reset", c, t));
+      end
+    end
     check(pre_cfg.erased_zeros == 16'd512, "pre_cfg erased zeros reset");
     for (int p = 0; p < 4; p++) begin
       for (int e = 0; e < 8; e++) begin
@@ -671,6 +701,15 @@ module tb_regs #(
     apb_write(BF_LIMITS, 32'h0000_0A11);
     check(bf_cfg.max_iter == 6'h11 && bf_cfg.stall_limit == 6'h0A,
           "bf_cfg follows BF_LIMITS in the cycle after the write");
+    apb_write(MS_LIMITS, 32'hFFFF_E73F);
+    check(ms_cfg.max_iter == 6'h3F && ms_cfg.offset == 5'h07,
+          "ms_cfg follows MS_LIMITS in the cycle after the write, upper bits dropped");
+    expect_read(MS_LIMITS, 32'h0000_073F, "MS_LIMITS reserved bits read as zero");
+    apb_write(LLR_T0_LO + 16'(8 * 45 + 4), 32'hFF10_FFFF, 4'b0100);
+    check(llr_tables[45][6] == 5'h10 && llr_tables[45][7] == shadow[LLR_T0_LO+16'(8*45+4)][28:24],
+          "one strobed byte of LLR_T45_HI reaches code 6 of table 45, -16 stored as written");
+    expect_read(LLR_T0_LO + 16'(8 * 45 + 4), shadow[LLR_T0_LO+16'(8*45+4)],
+                "LLR_T45_HI upper bits of each byte read as zero");
     apb_write(RETRY_P0_LO + 16'h1C, 32'h8090_A0B0, 4'b0100);
     check(
         seq_cfg.retry_offset[3][6] == 8'h90 &&
@@ -705,7 +744,7 @@ module tb_regs #(
         16'h021C,
         16'h0240,
         16'h02FC,
-        16'h0320,
+        16'h0324,
         16'h03FC,
         16'h0410,
         16'h050C,
@@ -716,7 +755,9 @@ module tb_regs #(
         16'h083C,
         16'h0894,
         16'h0900,
-        16'h1000,
+        16'h0FFC,
+        16'h1200,
+        16'h13FC,
         16'h8000,
         16'hFFFC
     };
