@@ -17,3 +17,6 @@ rtl/lib/eu_syn_rotate.sv
 rtl/lib/eu_syn_fold.sv
 rtl/lib/eu_syn_contrib.sv
 rtl/lib/eu_syn_acc.sv
+rtl/lib/eu_owner_lock.sv
+rtl/lib/eu_bulk_share.sv
+rtl/lib/eu_res_merge.sv
