@@ -1,0 +1,1 @@
+rtl/llr/eu_llr_chk.sv
