@@ -4,6 +4,8 @@
 -f rtl/ingress/files.f
 -f rtl/precheck/files.f
 -f rtl/bf/files.f
+-f rtl/llr/files.f
+-f rtl/ms/files.f
 -f rtl/out/files.f
 -f rtl/enc/files.f
 -f rtl/seq/files.f

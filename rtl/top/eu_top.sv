@@ -148,11 +148,14 @@ module eu_top
   eu_arrival_if    arrival ();
   eu_slot_rd_if    clean_rd ();
   eu_slot_rd_if    bulk_rd ();
+  eu_slot_rd_if    bulk_client [2] ();
   eu_slot_rel_if   seq_rel ();
   eu_slot_rel_if   out_rel ();
   eu_dispatch_if   bf_dispatch ();
   eu_ms_dispatch_if ms_dispatch ();
   eu_dec_res_if    dec_res ();
+  eu_dec_res_if    dec_src [NUM_MS+1] ();
+  eu_llr_if        llr_link [NUM_MS] ();
   eu_note_if       note ();
   eu_status_req_if status_req ();
   eu_gate_clr_if   gate_clr ();
@@ -244,6 +247,19 @@ module eu_top
     .verdict(verdict_link)
   );
 
+  // Bulk port: client 0 is the bit-flipping array, client 1 is eu_llr
+  eu_bulk_share #(
+    .N(2)
+  ) u_bulk_share (
+    .clk   (clk),
+    .rst_n (rst_n),
+    .client(bulk_client),
+    .store (bulk_rd)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Decoders
+  // ---------------------------------------------------------------------------
   eu_bf_array #(
     .NUM_BF(NUM_BF)
   ) u_bf_array (
@@ -251,8 +267,39 @@ module eu_top
     .rst_n   (rst_n),
     .cfg     (bf_cfg),
     .dispatch(bf_dispatch),
-    .bulk_rd (bulk_rd),
-    .res     (dec_res)
+    .bulk_rd (bulk_client[0]),
+    .res     (dec_src[0])
+  );
+
+  eu_llr #(
+    .NUM_MS(NUM_MS)
+  ) u_llr (
+    .clk     (clk),
+    .rst_n   (rst_n),
+    .tables  (llr_tables),
+    .dispatch(ms_dispatch),
+    .bulk_rd (bulk_client[1]),
+    .llr     (llr_link)
+  );
+
+  for (genvar i = 0; i < NUM_MS; i++) begin : g_ms
+    eu_ms u_ms (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .cfg  (ms_cfg),
+      .llr  (llr_link[i]),
+      .res  (dec_src[i+1])
+    );
+  end
+
+  // Result link: source 0 is the bit-flipping array, source 1 + i is eu_ms i
+  eu_res_merge #(
+    .N(NUM_MS + 1)
+  ) u_res_merge (
+    .clk  (clk),
+    .rst_n(rst_n),
+    .src  (dec_src),
+    .dst  (dec_res)
   );
 
   eu_out #(
@@ -278,9 +325,6 @@ module eu_top
     .evt        (out_evt),
     .stat       (out_stat)
   );
-
-  // Soft decoding is not connected yet
-  assign ms_dispatch.ready = 1'b0;
 
   // ---------------------------------------------------------------------------
   // Control
