@@ -41,12 +41,12 @@ module tb_llr #(
   eu_llr_if link[NUM_MS] ();
 
   // Slot store contents, planes 0 to 2 of every slot
-  logic           [BEAT_W-1:0] planes            [MAX_SLOTS][PLANES][CW_BEATS];
+  logic [BEAT_W-1:0] planes     [MAX_SLOTS][PLANES][CW_BEATS];
 
   // Store model controls
-  int                          gnt_pct;
-  int                          ready_pct;
-  int                          decode_max;
+  int                gnt_pct;
+  int                ready_pct;
+  int                decode_max;
 
   // ---------------------------------------------------------------------------
   // Devices under test
@@ -130,11 +130,11 @@ module tb_llr #(
   // ---------------------------------------------------------------------------
   // Plane-load reader on the other share port
   // ---------------------------------------------------------------------------
-  int                    load_slot;
-  int                    load_beat;
-  int                    load_return;
-  bit                    loading;
-  logic [BEAT_W-1:0]     load_expect [$];
+  int                load_slot;
+  int                load_beat;
+  int                load_return;
+  bit                loading;
+  logic [BEAT_W-1:0] load_expect [$];
 
   assign client[0].req   = loading && (load_beat < CW_BEATS);
   assign client[0].slot  = SLOT_W'(load_slot);
@@ -179,21 +179,21 @@ module tb_llr #(
     table_t used;
   } cw_t;
 
-  cw_t            sent          [$];
-  cw_t            streaming     [NUM_MS];
-  bit             in_stream     [NUM_MS];
-  int             next_beat     [NUM_MS];
-  bit             slot_busy     [SOFT_SLOTS];
-  bit             slot_released [SOFT_SLOTS];
-  longint         last_end;
-  longint         idle_since    [NUM_MS];
-  longint         stream_first  [NUM_MS];
-  longint         stream_cycles [$];
-  bit             table_written;
+  cw_t    sent          [         $];
+  cw_t    streaming     [    NUM_MS];
+  bit     in_stream     [    NUM_MS];
+  int     next_beat     [    NUM_MS];
+  bit     slot_busy     [SOFT_SLOTS];
+  bit     slot_released [SOFT_SLOTS];
+  longint last_end;
+  longint idle_since    [    NUM_MS];
+  longint stream_first  [    NUM_MS];
+  longint stream_cycles [         $];
+  bit     table_written;
 
   // Entry of -16 is used as -15
-  function automatic logic [LLR_W-1:0] expected_llr(table_t used, logic [SLOT_W-1:0] slot,
-                                                    int beat, int lane);
+  function automatic logic [LLR_W-1:0] expected_llr(table_t used, logic [SLOT_W-1:0] slot, int beat,
+                                                    int lane);
     logic [2:0] code;
     if (beat == LAST_BEAT && lane >= BEAT_W / 2) begin
       return '0;
@@ -217,8 +217,8 @@ module tb_llr #(
 
   // Decoder models on the LLR links
   for (genvar m = 0; m < NUM_MS; m++) begin : g_ms
-    int  busy_left;
-    bit  idle_q;
+    int   busy_left;
+    bit   idle_q;
     logic ready_roll;
 
     assign link[m].idle  = idle_q;
@@ -228,11 +228,11 @@ module tb_llr #(
 
     always @(posedge clk) begin
       if (!rst_n) begin
-        idle_q         <= 1'b1;
-        busy_left      <= 0;
-        in_stream[m]   = 1'b0;
-        next_beat[m]   = 0;
-        idle_since[m]  = 0;
+        idle_q    <= 1'b1;
+        busy_left <= 0;
+        in_stream[m]  = 1'b0;
+        next_beat[m]  = 0;
+        idle_since[m] = 0;
       end else begin
         if (link[m].valid && link[m].ready) begin
           if (!in_stream[m]) begin
@@ -262,17 +262,23 @@ module tb_llr #(
               ok &= link[m].llr[lane] ==
                   expected_llr(streaming[m].used, SLOT_W'(streaming[m].slot), next_beat[m], lane);
             end
-            check(ok, $sformatf("job %0d beat %0d on decoder %0d: index, last and 512 LLRs",
-                                streaming[m].job, next_beat[m], m));
+            check(ok, $sformatf(
+                  "job %0d beat %0d on decoder %0d: index, last and 512 LLRs",
+                  streaming[m].job,
+                  next_beat[m],
+                  m
+                  ));
           end
           if (next_beat[m] == LAST_BEAT) begin
             check(slot_released[streaming[m].slot-SOFT_FIRST], $sformatf(
-                  "slot %0d released before the last LLR beat of job %0d", streaming[m].slot,
-                  streaming[m].job));
+                  "slot %0d released before the last LLR beat of job %0d",
+                  streaming[m].slot,
+                  streaming[m].job
+                  ));
             slot_released[streaming[m].slot-SOFT_FIRST] = 1'b0;
             slot_busy[streaming[m].slot-SOFT_FIRST]     = 1'b0;
-            in_stream[m] = 1'b0;
-            last_end     = cycle;
+            in_stream[m]                                = 1'b0;
+            last_end                                    = cycle;
             stream_cycles.push_back(cycle - stream_first[m]);
             busy_left <= 1 + $urandom_range(decode_max);
             finished++;
@@ -282,7 +288,7 @@ module tb_llr #(
         if (!idle_q && !in_stream[m] && busy_left > 0) begin
           busy_left <= busy_left - 1;
           if (busy_left == 1) begin
-            idle_q        <= 1'b1;
+            idle_q <= 1'b1;
             idle_since[m] = cycle + 1;
           end
         end
@@ -300,7 +306,7 @@ module tb_llr #(
       for (int m = 0; m < NUM_MS; m++) begin
         if (in_stream[m] && next_beat[m] == 30 && $urandom_range(1) == 0) begin
           tables[streaming[m].sel] <= random_table();
-          tables[$urandom_range(LLR_TABLES - 1)] <= random_table();
+          tables[$urandom_range(LLR_TABLES-1)] <= random_table();
           table_written = 1'b1;
         end
       end
@@ -321,12 +327,15 @@ module tb_llr #(
         llr_plane   = 0;
         llr_slot    = int'(client[1].slot);
       end
-      check(int'(client[1].beat) == llr_beat && int'(client[1].plane) == llr_plane &&
-                int'(client[1].slot) == llr_slot, $sformatf(
-            "eu_llr reads beat %0d plane %0d of slot %0d in order", llr_beat, llr_plane, llr_slot));
-      check(client[1].rel == (llr_beat == LAST_BEAT && llr_plane == 2) &&
+      check(
+          int'(client[1].beat) == llr_beat && int'(client[1].plane) == llr_plane &&
+                int'(client[1].slot) == llr_slot,
+          $sformatf(
+          "eu_llr reads beat %0d plane %0d of slot %0d in order", llr_beat, llr_plane, llr_slot));
+      check(
+          client[1].rel == (llr_beat == LAST_BEAT && llr_plane == 2) &&
                 client[1].last == client[1].rel,
-            "slot released with the last read only");
+          "slot released with the last read only");
       if (client[1].rel) begin
         check(slot_busy[llr_slot-SOFT_FIRST] && !slot_released[llr_slot-SOFT_FIRST], $sformatf(
               "slot %0d released once", llr_slot));
@@ -349,7 +358,7 @@ module tb_llr #(
   // Dispatcher
   // ---------------------------------------------------------------------------
   task automatic send(input int job);
-    int slot;
+    int  slot;
     cw_t entry;
     slot = -1;
     while (slot < 0) begin
@@ -398,24 +407,24 @@ module tb_llr #(
   // ---------------------------------------------------------------------------
   initial begin
     void'($urandom(SEED));
-    passed         = 0;
-    failed         = 0;
-    printed        = 0;
-    cycle          = 0;
-    started        = 0;
-    finished       = 0;
-    releases       = 0;
-    last_end       = 0;
-    table_written  = 1'b0;
-    loads_done     = LOADS;
-    loading        = 1'b0;
-    llr_reading    = 1'b0;
-    gnt_pct        = 100;
-    ready_pct      = 100;
-    decode_max     = 20;
-    dispatch.valid = 1'b0;
-    dispatch.job   = '0;
-    dispatch.slot  = '0;
+    passed           = 0;
+    failed           = 0;
+    printed          = 0;
+    cycle            = 0;
+    started          = 0;
+    finished         = 0;
+    releases         = 0;
+    last_end         = 0;
+    table_written    = 1'b0;
+    loads_done       = LOADS;
+    loading          = 1'b0;
+    llr_reading      = 1'b0;
+    gnt_pct          = 100;
+    ready_pct        = 100;
+    decode_max       = 20;
+    dispatch.valid   = 1'b0;
+    dispatch.job     = '0;
+    dispatch.slot    = '0;
     dispatch.llr_sel = '0;
     for (int k = 0; k < SOFT_SLOTS; k++) begin
       slot_busy[k]     = 1'b0;
@@ -442,8 +451,11 @@ module tb_llr #(
     wait_done(BURST_CODEWORDS);
     foreach (stream_cycles[i]) begin
       check(stream_cycles[i] <= 3 * LAST_BEAT + 2, $sformatf(
-            "stream %0d took %0d cycles from first to last beat, at most %0d", i,
-            stream_cycles[i], 3 * LAST_BEAT + 2));
+            "stream %0d took %0d cycles from first to last beat, at most %0d",
+            i,
+            stream_cycles[i],
+            3 * LAST_BEAT + 2
+            ));
     end
 
     // Random grant gaps, back-pressure and plane loads on the shared port
