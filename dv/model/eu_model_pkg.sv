@@ -31,6 +31,7 @@ package eu_model_pkg;
   `include "eu_ref_code.svh"
   `include "eu_ref_bf.svh"
   `include "eu_ref_ms.svh"
+  `include "eu_ref_llr.svh"
   `include "eu_ref_die.svh"
 
 endpackage

@@ -7,17 +7,46 @@ typedef byte eu_llrs_t[COLS][Z];
 class eu_ref_ms;
 
   localparam int MAX_ITER = 20;
+  localparam int MAX_DEGREE = 40;
+  localparam int MSG_MAX = 31;
+  localparam int POST_MAX = 127;
 
+  // ---------------------------------------------------------------------------
+  // Configuration, reset values of MS_LIMITS
+  // ---------------------------------------------------------------------------
   int max_iter = 20;
   int offset = 1;
+
+  // ---------------------------------------------------------------------------
+  // Figures of the last decode
+  // ---------------------------------------------------------------------------
+  int limit_used;
+  int iter_weight[MAX_ITER];
+  int posterior[COLS][Z];
+
+  function void set_cfg(eu_pkg::eu_ms_cfg_t cfg);
+    max_iter = int'(cfg.max_iter);
+    offset   = int'(cfg.offset);
+  endfunction
+
+  function eu_pkg::eu_ms_cfg_t get_cfg();
+    eu_pkg::eu_ms_cfg_t cfg;
+    cfg.max_iter = eu_pkg::ITER_W'(max_iter);
+    cfg.offset   = eu_pkg::MSG_MAG_W'(offset);
+    return cfg;
+  endfunction
+
+  function int limit();
+    return max_iter < MAX_ITER ? max_iter : MAX_ITER;
+  endfunction
 
   // ---------------------------------------------------------------------------
   // Circulants of each layer
   // ---------------------------------------------------------------------------
   static bit built;
   static int row_degree[ROWS];
-  static int row_col[ROWS][40];
-  static int row_shift[ROWS][40];
+  static int row_col[ROWS][MAX_DEGREE];
+  static int row_shift[ROWS][MAX_DEGREE];
 
   static function void build();
     if (built) return;
@@ -34,9 +63,9 @@ class eu_ref_ms;
     built = 1'b1;
   endfunction
 
-  static function int saturate(int value, int limit);
-    if (value > limit) return limit;
-    if (value < -limit) return -limit;
+  static function int saturate(int value, int bound);
+    if (value > bound) return bound;
+    if (value < -bound) return -bound;
     return value;
   endfunction
 
@@ -44,42 +73,46 @@ class eu_ref_ms;
   // Decode
   // ---------------------------------------------------------------------------
   // Channel LLRs are -15 to 15, positive for a zero. Corrected bits are counted
-  // against the sign of the channel LLR (a zero LLR counts as a zero bit).
+  // against the sign of the channel LLR (a zero LLR counts as a zero bit), and
+  // only for a successful decode.
   function void decode(const ref eu_llrs_t llr, output bit ok, output int iterations,
                        output int corrected, ref eu_cw_t decisions);
-    int       posterior                                         [COLS][ Z];
-    byte      check_msg                                         [ROWS][40] [Z];
+    byte      check_msg[ROWS][MAX_DEGREE][Z];
     eu_cols_t hard;
     eu_syn_t  syn;
-    int       limit = max_iter < MAX_ITER ? max_iter : MAX_ITER;
 
     build();
+    limit_used = limit();
+    foreach (iter_weight[i]) iter_weight[i] = 0;
+
+    // Posteriors from the channel, messages at zero
     for (int c = 0; c < COLS; c++) begin
       for (int k = 0; k < Z; k++) begin
-        posterior[c][k] = saturate(int'(llr[c][k]), 15);
+        posterior[c][k] = int'(llr[c][k]);
         hard[c][k]      = posterior[c][k] < 0;
       end
     end
     for (int r = 0; r < ROWS; r++) begin
-      for (int e = 0; e < 40; e++) begin
+      for (int e = 0; e < MAX_DEGREE; e++) begin
         for (int m = 0; m < Z; m++) check_msg[r][e][m] = 8'sd0;
       end
     end
 
+    // Layers 0 to 15, then the parity check
     ok         = 1'b0;
     iterations = 0;
-    while (iterations < limit && !ok) begin
+    while (iterations < limit_used && !ok) begin
       for (int r = 0; r < ROWS; r++) begin
         for (int m = 0; m < Z; m++) begin
-          int q[40];
-          int min1 = 32;
-          int min2 = 32;
+          int q[MAX_DEGREE];
+          int min1 = MSG_MAX + 1;
+          int min2 = MSG_MAX + 1;
           int where = 0;
           bit parity = 1'b0;
           for (int e = 0; e < row_degree[r]; e++) begin
             int k = (m + row_shift[r][e]) % Z;
             int magnitude;
-            q[e] = saturate(posterior[row_col[r][e]][k] - int'(check_msg[r][e][m]), 31);
+            q[e] = saturate(posterior[row_col[r][e]][k] - int'(check_msg[r][e][m]), MSG_MAX);
             magnitude = q[e] < 0 ? -q[e] : q[e];
             parity ^= q[e] < 0;
             if (magnitude < min1) begin
@@ -98,22 +131,26 @@ class eu_ref_ms;
             if (others < 0) others = 0;
             message = negative ? -others : others;
             check_msg[r][e][m] = 8'(message);
-            posterior[row_col[r][e]][k] = saturate(q[e] + message, 127);
+            posterior[row_col[r][e]][k] = saturate(q[e] + message, POST_MAX);
           end
         end
       end
-      iterations++;
 
       for (int c = 0; c < COLS; c++) begin
         for (int k = 0; k < Z; k++) hard[c][k] = posterior[c][k] < 0;
       end
       eu_ref_code::syndrome_cols(hard, syn);
+      iter_weight[iterations] = eu_ref_code::syn_weight(syn);
+      iterations++;
       ok = eu_ref_bf::all_zero(syn);
     end
 
+    // Corrected bits of a success only
     corrected = 0;
-    for (int c = 0; c < COLS; c++) begin
-      for (int k = 0; k < Z; k++) corrected += int'(hard[c][k] != (llr[c][k] < 0));
+    if (ok) begin
+      for (int c = 0; c < COLS; c++) begin
+        for (int k = 0; k < Z; k++) corrected += int'(hard[c][k] != (llr[c][k] < 0));
+      end
     end
     eu_ref_code::from_cols(hard, decisions);
   endfunction

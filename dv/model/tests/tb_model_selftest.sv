@@ -1,5 +1,5 @@
 // =============================================================================
-// tb_model_selftest.sv : CRC, code and die model self-checks
+// tb_model_selftest.sv : CRC, code, decoder and die model self-checks
 // =============================================================================
 
 module tb_model_selftest;
@@ -433,11 +433,324 @@ module tb_model_selftest;
     end
   endtask
 
+  // ---------------------------------------------------------------------------
+  // Check-by-check min-sum decoder for cross-checking eu_ref_ms
+  // ---------------------------------------------------------------------------
+  // Every message is recomputed from all the other edges of its check, and the
+  // check messages are kept for each (row, check, column), sharing no helper with
+  // the model.
+  int serial_msg    [ROWS][Z][COLS];
+  int serial_post   [N_BITS];
+  int q_clamps;
+  int post_clamps;
+
+  function automatic void serial_ms(const ref eu_llrs_t llr, input int max_iter, input int offset,
+                                    output bit ok, output int iterations, output int corrected,
+                                    ref eu_cw_t decisions);
+    int limit = max_iter < 20 ? max_iter : 20;
+
+    for (int i = 0; i < N_BITS; i++) serial_post[i] = int'(llr[i/Z][i%Z]);
+    foreach (serial_msg[r, m, c]) serial_msg[r][m][c] = 0;
+    ok         = 1'b0;
+    iterations = 0;
+
+    while (iterations < limit) begin
+      bit satisfied = 1'b1;
+      for (int r = 0; r < ROWS; r++) begin
+        for (int m = 0; m < Z; m++) begin
+          int cols   [$];
+          int bits   [$];
+          int q      [$];
+          for (int c = 0; c < COLS; c++) begin
+            if (eu_code_pkg::BASE_NZ[r][c]) begin
+              int position = c * Z + (m + int'(eu_code_pkg::BASE_SHIFT[r][c])) % Z;
+              int value = serial_post[position] - serial_msg[r][m][c];
+              if (value > 31 || value < -31) q_clamps++;
+              if (value > 31) value = 31;
+              if (value < -31) value = -31;
+              cols.push_back(c);
+              bits.push_back(position);
+              q.push_back(value);
+            end
+          end
+          foreach (q[e]) begin
+            int smallest = 1000;
+            int sign = 1;
+            int message;
+            int sum;
+            foreach (q[o]) begin
+              if (o != e) begin
+                int magnitude = q[o] < 0 ? -q[o] : q[o];
+                if (magnitude < smallest) smallest = magnitude;
+                if (q[o] < 0) sign = -sign;
+              end
+            end
+            message = smallest > offset ? sign * (smallest - offset) : 0;
+            sum = q[e] + message;
+            if (sum > 127 || sum < -127) post_clamps++;
+            if (sum > 127) sum = 127;
+            if (sum < -127) sum = -127;
+            serial_msg[r][m][cols[e]] = message;
+            serial_post[bits[e]] = sum;
+          end
+        end
+      end
+      iterations++;
+
+      for (int r = 0; r < ROWS; r++) begin
+        for (int m = 0; m < Z; m++) begin
+          bit parity = 1'b0;
+          for (int c = 0; c < COLS; c++) begin
+            if (eu_code_pkg::BASE_NZ[r][c])
+              parity ^= serial_post[c*Z+(m+int'(eu_code_pkg::BASE_SHIFT[r][c]))%Z] < 0;
+          end
+          if (parity) satisfied = 1'b0;
+        end
+      end
+      if (satisfied) begin
+        ok = 1'b1;
+        break;
+      end
+    end
+
+    corrected = 0;
+    for (int b = 0; b < CW_BEATS; b++) decisions[b] = '0;
+    for (int i = 0; i < N_BITS; i++) begin
+      bit one = serial_post[i] < 0;
+      decisions[i/512][i%512] = one;
+      if (ok && one != (llr[i/Z][i%Z] < 0)) corrected++;
+    end
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Channel LLRs
+  // ---------------------------------------------------------------------------
+  function automatic real gauss();
+    real u1 = (real'($urandom) + 1.0) / 4294967297.0;
+    real u2 = real'($urandom) / 4294967296.0;
+    return $sqrt(-2.0 * $ln(u1)) * $cos(6.283185307179586 * u2);
+  endfunction
+
+  function automatic void noisy_llrs(const ref eu_cw_t cw, input real sigma, ref eu_llrs_t llr);
+    for (int c = 0; c < COLS; c++) begin
+      for (int k = 0; k < Z; k++) begin
+        real y = (cw[c/2][(c%2)*Z+k] ? -1.0 : 1.0) + sigma * gauss();
+        int value = int'(y * 2.0 / (sigma * sigma));
+        if (value > 15) value = 15;
+        if (value < -15) value = -15;
+        llr[c][k] = byte'(value);
+      end
+    end
+  endfunction
+
+  function automatic void strong_llrs(const ref eu_cw_t cw, input int magnitude, ref eu_llrs_t llr);
+    for (int c = 0; c < COLS; c++) begin
+      for (int k = 0; k < Z; k++) begin
+        llr[c][k] = byte'(cw[c/2][(c%2)*Z+k] ? -magnitude : magnitude);
+      end
+    end
+  endfunction
+
+  function automatic void hard_of(const ref eu_llrs_t llr, ref eu_cw_t hard);
+    for (int b = 0; b < CW_BEATS; b++) hard[b] = '0;
+    for (int c = 0; c < COLS; c++) begin
+      for (int k = 0; k < Z; k++) hard[c/2][(c%2)*Z+k] = llr[c][k] < 0;
+    end
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // eu_ref_ms against the check-by-check decoder
+  // ---------------------------------------------------------------------------
+  task automatic test_ms_serial();
+    eu_ref_ms model;
+    eu_host_t host;
+    eu_cw_t   cw;
+    eu_cw_t   fast_out;
+    eu_cw_t   slow_out;
+    eu_llrs_t llr;
+    bit       fast_ok;
+    bit       slow_ok;
+    int       fast_iter;
+    int       slow_iter;
+    int       fast_corr;
+    int       slow_corr;
+    bit       same_post;
+    int       outcomes  [2];
+    real      sigmas    [] = '{0.38, 0.45, 0.47, 0.48, 0.50, 0.55, 0.47};
+    int       offsets   [] = '{1, 0, 2, 1, 3, 1, 1};
+    int       limits    [] = '{20, 20, 20, 63, 20, 6, 2};
+
+    model = new();
+    q_clamps    = 0;
+    post_clamps = 0;
+    outcomes    = '{0, 0};
+    foreach (sigmas[n]) begin
+      random_host(host);
+      eu_ref_code::encode(host, cw);
+      noisy_llrs(cw, sigmas[n], llr);
+      model.max_iter = limits[n];
+      model.offset   = offsets[n];
+      model.decode(llr, fast_ok, fast_iter, fast_corr, fast_out);
+      serial_ms(llr, limits[n], offsets[n], slow_ok, slow_iter, slow_corr, slow_out);
+      same_post = 1'b1;
+      for (int i = 0; i < N_BITS; i++) if (model.posterior[i/Z][i%Z] != serial_post[i]) same_post = 1'b0;
+      outcomes[fast_ok]++;
+      $display("min-sum sigma %0.2f offset %0d limit %2d: model %0d/%0d/%0d, serial %0d/%0d/%0d",
+               sigmas[n], offsets[n], limits[n], fast_ok, fast_iter, fast_corr, slow_ok, slow_iter,
+               slow_corr);
+      check(fast_ok == slow_ok && fast_iter == slow_iter && fast_corr == slow_corr &&
+              fast_out == slow_out && same_post, $sformatf("min-sum cross-check %0d", n));
+    end
+    $display("min-sum cross-check: %0d ok, %0d failed, %0d message and %0d posterior clamps",
+             outcomes[1], outcomes[0], q_clamps, post_clamps);
+    check(outcomes[0] > 0 && outcomes[1] > 0, "cross-check covers success and failure");
+    check(q_clamps > 0 && post_clamps > 0, "cross-check reaches both saturation limits");
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Min-sum known cases
+  // ---------------------------------------------------------------------------
+  task automatic test_ms_known();
+    eu_ref_ms model;
+    eu_host_t host;
+    eu_cw_t   cw;
+    eu_cw_t   decisions;
+    eu_cw_t   hard;
+    eu_llrs_t llr;
+    bit       ok;
+    int       iterations;
+    int       corrected;
+    bit       same;
+
+    model = new();
+    random_host(host);
+    eu_ref_code::encode(host, cw);
+    check(model.max_iter == 20 && model.offset == 1, "MS_LIMITS reset values");
+    check(eu_ref_ms::saturate(200, 31) == 31 && eu_ref_ms::saturate(-200, 127) == -127 &&
+            eu_ref_ms::saturate(-31, 31) == -31, "saturation bounds");
+
+    // Clean strong codeword takes one iteration
+    strong_llrs(cw, 15, llr);
+    model.decode(llr, ok, iterations, corrected, decisions);
+    check(ok && iterations == 1 && corrected == 0 && decisions == cw, "clean codeword");
+
+    // One weak wrong bit
+    llr[40][17] = cw[20][17] ? 8'sd1 : -8'sd1;
+    model.decode(llr, ok, iterations, corrected, decisions);
+    check(ok && iterations == 1 && corrected == 1 && decisions == cw, $sformatf(
+          "one weak wrong bit: ok %0d iterations %0d corrected %0d", ok, iterations, corrected));
+
+    // Zero LLRs count as zeros, wrong signs count
+    strong_llrs(cw, 12, llr);
+    begin
+      int ones = 0;
+      int zeros = 0;
+      int wrong = 0;
+      for (int i = 0; i < N_BITS && (ones < 5 || zeros < 5 || wrong < 7); i += 97) begin
+        bit one = cw[i/512][i%512];
+        if (one && ones < 5) begin
+          llr[i/Z][i%Z] = 8'sd0;
+          ones++;
+        end else if (!one && zeros < 5) begin
+          llr[i/Z][i%Z] = 8'sd0;
+          zeros++;
+        end else if (wrong < 7) begin
+          llr[i/Z][i%Z] = one ? 8'sd2 : -8'sd2;
+          wrong++;
+        end
+      end
+    end
+    model.decode(llr, ok, iterations, corrected, decisions);
+    check(ok && decisions == cw && corrected == 12, $sformatf(
+          "corrected count with zero LLRs: ok %0d corrected %0d, expected 12", ok, corrected));
+
+    // Limit 0 fails at once, even for a clean codeword
+    strong_llrs(cw, 15, llr);
+    model.max_iter = 0;
+    model.decode(llr, ok, iterations, corrected, decisions);
+    check(!ok && iterations == 0 && corrected == 0, "limit 0 fails with zero iterations");
+
+    // Offset 31 keeps every message at zero, so posteriors stay at the channel LLRs
+    noisy_llrs(cw, 0.45, llr);
+    hard_of(llr, hard);
+    model.offset = 31;
+    for (int limit = 1; limit <= 63; limit += 31) begin
+      model.max_iter = limit;
+      model.decode(llr, ok, iterations, corrected, decisions);
+      same = 1'b1;
+      for (int i = 0; i < N_BITS; i++) if (model.posterior[i/Z][i%Z] != int'(llr[i/Z][i%Z])) same = 1'b0;
+      check(!ok && iterations == (limit < 20 ? limit : 20) && corrected == 0 && same &&
+              decisions == hard, $sformatf(
+            "offset 31 limit %0d: ok %0d iterations %0d corrected %0d", limit, ok, iterations,
+            corrected));
+    end
+    strong_llrs(cw, 3, llr);
+    model.decode(llr, ok, iterations, corrected, decisions);
+    check(ok && iterations == 1 && corrected == 0 && decisions == cw, "offset 31 clean codeword");
+
+    // Configuration fields
+    begin
+      eu_pkg::eu_ms_cfg_t cfg;
+      cfg.max_iter = 6'd63;
+      cfg.offset   = 5'd3;
+      model.set_cfg(cfg);
+      check(model.limit() == 20 && model.offset == 3 && model.get_cfg() == cfg, "MS_LIMITS fields");
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Soft codes and LLR tables
+  // ---------------------------------------------------------------------------
+  task automatic test_llr();
+    eu_llr_table_t                                            reset_entries;
+    eu_llr_table_t                                            from_words;
+    eu_llr_table_t                                            random_entries;
+    eu_llr_table_t                                            from_pkg;
+    logic          [eu_pkg::LLR_CODES-1:0][eu_pkg::LLR_W-1:0] row;
+    eu_cw_t                                                   planes         [3];
+    eu_llrs_t                                                 llr;
+    int                                                       wrong;
+
+    eu_ref_llr::reset_table(reset_entries);
+    eu_ref_llr::table_of_words(32'h1C041C0C, 32'h14041C04, from_words);
+    check(reset_entries == from_words, "reset table against the LLR_Tt reset words");
+    check(reset_entries == '{12, -4, 4, -4, 4, -4, 4, -12}, "reset table entries");
+    check(eu_ref_llr::code_of(1'b1, 1'b0, 1'b1) == 5 && eu_ref_llr::code_of(1'b0, 1'b1, 1'b0) == 2,
+          "soft code bit order");
+    check(eu_ref_llr::table_index(0, 0) == 0 && eu_ref_llr::table_index(1, 2) == 18 &&
+            eu_ref_llr::table_index(3, 15) == 63, "table index");
+
+    random_entries = '{-16, 15, -15, 0, -1, 7, -8, 1};
+    for (int c = 0; c < 8; c++) row[c] = 5'(random_entries[c]);
+    eu_ref_llr::table_of_pkg(row, from_pkg);
+    check(from_pkg == random_entries, "table from the package type");
+    check(eu_ref_llr::entry(random_entries, 0) == -8'sd15, "entry -16 used as -15");
+    check(eu_ref_llr::entry(random_entries, 1) == 8'sd15 && eu_ref_llr::entry(random_entries, 4) ==
+            -8'sd1, "entries 15 and -1");
+
+    for (int p = 0; p < 3; p++) begin
+      for (int b = 0; b < CW_BEATS; b++) begin
+        for (int w = 0; w < 16; w++) planes[p][b][w*32+:32] = $urandom;
+      end
+    end
+    eu_ref_llr::llrs_of(planes[0], planes[1], planes[2], random_entries, llr);
+    wrong = 0;
+    for (int i = 0; i < N_BITS; i++) begin
+      int code = 4 * planes[2][i/512][i%512] + 2 * planes[1][i/512][i%512] + planes[0][i/512][i%512];
+      int value = random_entries[code] == -16 ? -15 : random_entries[code];
+      if (int'(llr[i/Z][i%Z]) != value) wrong++;
+    end
+    check(wrong == 0, $sformatf("LLRs from three planes, %0d wrong", wrong));
+  endtask
+
   initial begin
     test_crc();
     test_code();
     test_bf();
     test_ms();
+    test_ms_known();
+    test_ms_serial();
+    test_llr();
     test_die(3, 0.45);
     test_die(4, 0.45);
     $display("%0d passed, %0d failed", passed, failed);
