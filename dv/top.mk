@@ -3,7 +3,8 @@
 # =============================================================================
 
 TOP_TB_INC   = +incdir+dv/env +incdir+dv/tests
-TOP_TB_FILES = dv/tb/eu_tb_if.sv dv/env/eu_env_pkg.sv dv/tests/eu_tests_pkg.sv dv/tb/eu_tb.sv
+TOP_TB_FILES = dv/tb/eu_tb_if.sv dv/tb/eu_tb_plane_chk.sv dv/env/eu_env_pkg.sv dv/tests/eu_tests_pkg.sv \
+               dv/tb/eu_tb.sv
 TOP_TB_DEPS  = $(wildcard dv/tb/*.sv dv/env/*.sv dv/env/*.svh dv/tests/*.sv dv/tests/*.svh \
                  dv/model/*.sv dv/model/*.svh dv/model/files.f rtl/*.f rtl/*/*.f rtl/*/*.sv)
 
@@ -19,7 +20,8 @@ TOP_DEFINES_small = +define+EU_SMALL
 # under 40 s on the large build.
 TOP_CASES = smoke encoder decode zero_syndrome all_zero parity_errors erased protocol \
             retry deadline deadline_blocked dram_error record_race bypass_latency table_full \
-            die_isolation reset throughput random_s1 random_s2
+            die_isolation reset throughput random_s1 random_s2 \
+            soft upfront_soft sensing_error soft_timing soft_rate
 
 TOP_TEST_random_s1 = random
 TOP_SEED_random_s1 = 1

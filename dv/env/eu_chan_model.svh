@@ -24,6 +24,8 @@ class eu_chan_model;
   eu_flow               data_flow                             = new(FLOW_FULL);
   int                   latency_min                           = 8;
   int                   latency_max                           = 40;
+  int                   hard_sense_cycles                     = 0;
+  int                   soft_sense_cycles                     = 0;
   bit                   die_hold     [ eu_pkg::MAX_DIES];
   bit                   dirty_tail;
 
@@ -32,6 +34,7 @@ class eu_chan_model;
   // ---------------------------------------------------------------------------
   int                   slot_credits [eu_pkg::NUM_POOLS];
   int                   die_busy     [ eu_pkg::MAX_DIES];
+  longint               die_free     [ eu_pkg::MAX_DIES];
   eu_read               die_queue    [ eu_pkg::MAX_DIES] [$];
   int                   credit_return[                $];
   eu_rogue              rogues       [                $];
@@ -66,6 +69,7 @@ class eu_chan_model;
     foreach (slot_credits[p]) slot_credits[p] = 0;
     foreach (die_busy[d]) begin
       die_busy[d] = 0;
+      die_free[d] = 0;
       die_queue[d].delete();
     end
     credit_return.delete();
@@ -157,8 +161,8 @@ class eu_chan_model;
       eu_check::check(now_desc == desc_held, "descriptor held until desc_ready");
     end
 
-    if (vif.desc_valid === 1'b1 && vif.desc_ready === 1'b1) accept(now_desc);
     if (vif.desc_valid === 1'b1 && !desc_waiting) offer_cycle = eu_check::now();
+    if (vif.desc_valid === 1'b1 && vif.desc_ready === 1'b1) accept(now_desc);
     desc_waiting = vif.desc_valid === 1'b1 && vif.desc_ready !== 1'b1;
     desc_held    = now_desc;
     vif.desc_ready <= desc_flow.next();
@@ -178,7 +182,7 @@ class eu_chan_model;
     read.patrol       = desc.patrol;
     read.accept_cycle = eu_check::now();
     read.offer_cycle  = offer_cycle;
-    read.ready_cycle  = read.accept_cycle + $urandom_range(latency_max, latency_min);
+    read.ready_cycle  = sensing_done(read) + $urandom_range(latency_max, latency_min);
     descriptors++;
 
     eu_check::check(read.die < cfg.num_dies, $sformatf("descriptor die %0d addressed", read.die));
@@ -191,6 +195,14 @@ class eu_chan_model;
     media.fill(read);
     if (read.plan.hold_until > read.ready_cycle) read.ready_cycle = read.plan.hold_until;
     die_queue[read.die].push_back(read);
+  endfunction
+
+  // A die senses one descriptor at a time, all three sensings of a soft read
+  // before any of its planes moves
+  function longint sensing_done(eu_read read);
+    longint start = read.accept_cycle > die_free[read.die] ? read.accept_cycle : die_free[read.die];
+    die_free[read.die] = start + (read.sensings ? 3 * soft_sense_cycles : hard_sense_cycles);
+    return die_free[read.die];
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -229,7 +241,7 @@ class eu_chan_model;
       beats.push_back(beat);
       beat_error.push_back(1'b0);
     end
-    if (plane == 0) begin
+    if (plane == plan.fault_plane) begin
       case (plan.fault)
         FAULT_READ_ERROR: beat_error[plan.fault_beat] = 1'b1;
         FAULT_SHORT: count = plan.fault_beat;
@@ -246,6 +258,15 @@ class eu_chan_model;
       beat_error.push_back(1'b0);
     end
     beat_index = 0;
+  endfunction
+
+  // A stray sensing plane waits while its job number has a read with sensings
+  // outstanding, where the block would take it as that read's plane
+  function bit expects_sensings(int job);
+    foreach (die_queue[d]) begin
+      foreach (die_queue[d][i]) if (die_queue[d][i].job == job && die_queue[d][i].sensings) return 1;
+    end
+    return 0;
   endfunction
 
   function void load_rogue();
@@ -293,6 +314,8 @@ class eu_chan_model;
       load_plane();
       return;
     end
+    current.all_delivered = 1'b1;
+    current.planes_cycle  = eu_check::now();
     board.on_delivered(current);
     credit_return.push_back(current.die);
     current = null;
@@ -307,7 +330,7 @@ class eu_chan_model;
     if (presenting) return;
 
     if (current == null && rogue == null) begin
-      if (rogues.size() > 0) begin
+      if (rogues.size() > 0 && !expects_sensings(rogues[0].job)) begin
         rogue = rogues.pop_front();
         load_rogue();
       end else begin

@@ -201,6 +201,9 @@ class eu_env;
         $sformatf("idle: FREE_SLOTS reads %0d, %0d, %0d", value[6:0], value[14:8], value[22:16]));
     regs.read(eu_regs_agent::DIE_CREDITS_OUT, value);
     eu_check::check(value[8:0] == 0, $sformatf("idle: DIE_CREDITS_OUT reads %0d", value[8:0]));
+    regs.read(eu_regs_agent::SECTIONS_FREE, value);
+    eu_check::check(value[2:0] == cfg.num_sections, $sformatf(
+                    "idle: SECTIONS_FREE reads %0d of %0d", value[2:0], cfg.num_sections));
   endtask
 
   function void print_figures();
@@ -225,5 +228,8 @@ class eu_env;
           board.decoded,
           real'(board.decoded_iterations) / board.decoded
       );
+    if (board.soft_reads > 0)
+      $display("figures: %0d min-sum model decodes, %0d completions by min-sum", board.soft_reads,
+               board.soft_decoded);
   endfunction
 endclass

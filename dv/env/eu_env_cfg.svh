@@ -11,6 +11,7 @@ class eu_env_cfg;
   int       num_jobs;
   int       num_dies;
   int       num_bf;
+  int       num_sections;
   int       pool_size       [ eu_pkg::NUM_POOLS];
 
   // ---------------------------------------------------------------------------
@@ -20,6 +21,8 @@ class eu_env_cfg;
   int       retry_count                                                 = 8;
   int       retry_offset    [eu_pkg::NUM_PTYPES] [eu_pkg::MAX_RETRIES];
   int       soft_delta                                                  = 4;
+  int       break_even                                                  = 0;
+  int       llr             [eu_pkg::LLR_TABLES] [eu_pkg::LLR_CODES];
   int       host_limit;
   int       die_credits                                                 = 2;
   int       tick_prescale                                               = 400;
@@ -28,6 +31,7 @@ class eu_env_cfg;
   longint   table_base                                                  = 0;
   int       block_bits                                                  = 12;
   eu_ref_bf bf;
+  eu_ref_ms ms;
 
   // ---------------------------------------------------------------------------
   // Checking knobs
@@ -43,6 +47,7 @@ class eu_env_cfg;
       num_jobs     = 64;
       num_dies     = 32;
       num_bf       = 1;
+      num_sections = 2;
       pool_size[0] = 10;
       pool_size[1] = 2;
       pool_size[2] = 4;
@@ -51,18 +56,26 @@ class eu_env_cfg;
       num_jobs     = 256;
       num_dies     = 64;
       num_bf       = 4;
+      num_sections = 4;
       pool_size[0] = 48;
       pool_size[1] = 8;
       pool_size[2] = 8;
       host_limit   = 248;
     end
     foreach (retry_offset[ptype, i]) retry_offset[ptype][i] = -4 * (i + 1);
+    foreach (llr[t]) llr[t] = '{12, -4, 4, -4, 4, -4, 4, -12};
     bf = new();
+    ms = new();
   endfunction
 
   // Offset of read `index` of a job (0 is the Hard rung)
   function int read_offset(int ptype, int index);
     return index == 0 ? 0 : retry_offset[ptype][index-1];
+  endfunction
+
+  // Table of a soft read: 16 x page type + the record's LLR field
+  function int llr_table(int ptype, int llr_field);
+    return 16 * ptype + llr_field;
   endfunction
 
   // Byte address of a block record in the DRAM table

@@ -107,7 +107,9 @@ class eu_media;
   function void fill(eu_read read);
     longint k = key(read.die, read.block, read.page, read.cw);
     int     ptype = ptype_of.exists(k) ? ptype_of[k] : 0;
+    bit     gaussian = stored.exists(k) && on_die_model[k];
     eu_plan plan;
+    eu_cw_t base;
 
     if (script.exists(k) && script[k].size() > 0) begin
       int pick = read.index < script[k].size() ? read.index : script[k].size() - 1;
@@ -118,27 +120,65 @@ class eu_media;
     read.plan = plan;
 
     if (plan.replace) begin
-      read.hard = plan.data;
-    end else if (stored.exists(k) && on_die_model[k]) begin
-      if (read.sensings) begin
-        die_model.read_soft(read.die, read.block, read.page, read.cw, ptype, read.offset,
-                            read.soft_delta, read.hard, read.high, read.low);
-      end else begin
-        die_model.read(read.die, read.block, read.page, read.cw, ptype, read.offset, read.hard);
-      end
+      base = plan.data;
     end else if (stored.exists(k)) begin
-      read.hard = stored[k].data;
+      base = stored[k].data;
     end else begin
-      foreach (read.hard[b]) read.hard[b] = '1;
+      foreach (base[b]) base[b] = '1;
     end
-    read.hard[72][511:256] = '0;
+    base[72][511:256] = '0;
 
+    // Sensings of a die-model page come from the model, others from the plan
+    if (gaussian && !plan.replace && read.sensings) begin
+      die_model.read_soft(read.die, read.block, read.page, read.cw, ptype, read.offset,
+                          read.soft_delta, read.hard, read.high, read.low);
+    end else if (gaussian && !plan.replace) begin
+      die_model.read(read.die, read.block, read.page, read.cw, ptype, read.offset, read.hard);
+    end else begin
+      read.hard = base;
+    end
     if (plan.has_flips) begin
       foreach (read.hard[b]) read.hard[b] ^= plan.flips[b];
     end
-    if (read.sensings && !(stored.exists(k) && on_die_model[k])) begin
+    if (!(gaussian && !plan.replace && read.sensings)) begin
       read.high = read.hard;
       read.low  = read.hard;
+      if (plan.has_soft) begin
+        foreach (base[b]) begin
+          read.high[b] = base[b] ^ plan.high_flips[b];
+          read.low[b]  = base[b] ^ plan.low_flips[b];
+        end
+      end
     end
+    read.hard[72][511:256] = '0;
+    read.high[72][511:256] = '0;
+    read.low[72][511:256]  = '0;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Soft planes of scripted reads
+  // ---------------------------------------------------------------------------
+  // Hard errors the sensings mark as weak, plus `doubtful` correct bits they also
+  // mark, so every error has an unreliable code and reliable bits agree
+  static function eu_plan soft_plan(int errors, int doubtful);
+    eu_plan plan = flip_plan(errors);
+    eu_cw_t doubt;
+    random_flips(doubt, doubtful);
+    plan.has_soft = 1'b1;
+    foreach (doubt[b]) begin
+      doubt[b] &= ~plan.flips[b];
+      plan.high_flips[b] = doubt[b];
+      plan.low_flips[b]  = plan.flips[b];
+    end
+    return plan;
+  endfunction
+
+  // A failed sensing plane: `plane` is 1 or 2
+  static function eu_plan sensing_fault(eu_plan base, eu_fault_e fault, int plane, int beat = 0);
+    eu_plan plan = new base;
+    plan.fault       = fault;
+    plan.fault_plane = plane;
+    plan.fault_beat  = beat;
+    return plan;
   endfunction
 endclass

@@ -17,9 +17,12 @@ class eu_regs_agent;
   localparam int IRQ_STATUS = 'h0100;
   localparam int IRQ_ENABLE = 'h0104;
   localparam int RETRY_COUNT = 'h0200;
+  localparam int SOFT_DELTA = 'h0204;
+  localparam int BREAK_EVEN = 'h0208;
   localparam int ERASED_ZEROS = 'h020C;
   localparam int RETRY_TABLE = 'h0220;
   localparam int BF_LIMITS = 'h0300;
+  localparam int MS_LIMITS = 'h0320;
   localparam int TICK_PRESCALE = 'h0400;
   localparam int DEADLINE_DEFAULT = 'h0404;
   localparam int DEADLINE_GUARD = 'h0408;
@@ -32,9 +35,11 @@ class eu_regs_agent;
   localparam int REC_RDATA = 'h061C;
   localparam int FREE_SLOTS = 'h0700;
   localparam int JOBS = 'h0704;
+  localparam int SECTIONS_FREE = 'h0708;
   localparam int DIE_CREDITS_OUT = 'h0718;
   localparam int STAT_CTRL = 'h0800;
   localparam int STAT_BASE = 'h0840;
+  localparam int LLR_BASE = 'h1000;
 
   // Interrupt status bits
   localparam int IRQ_PROTOCOL_ERROR = 0;
@@ -111,6 +116,33 @@ class eu_regs_agent;
   task set_retry_count(int count);
     apb.write(RETRY_COUNT, 32'(count));
     cfg.retry_count = count > 8 ? 8 : count;
+  endtask
+
+  task set_soft_delta(int delta);
+    apb.write(SOFT_DELTA, {24'd0, 8'(delta)});
+    cfg.soft_delta = delta;
+  endtask
+
+  task set_break_even(int pages);
+    apb.write(BREAK_EVEN, {20'd0, 12'(pages)});
+    cfg.break_even = pages;
+  endtask
+
+  task set_ms_limits(int max_iter, int offset);
+    apb.write(MS_LIMITS, {19'd0, 5'(offset), 2'd0, 6'(max_iter)});
+    cfg.ms.max_iter = max_iter;
+    cfg.ms.offset   = offset;
+  endtask
+
+  // Eight signed entries, codes 0 to 3 in the low word
+  task set_llr_table(int table_index, int entries[eu_pkg::LLR_CODES]);
+    bit [31:0] words[2];
+    foreach (entries[code]) begin
+      words[code/4][8*(code%4)+:8] = {3'd0, 5'(entries[code])};
+    end
+    apb.write(LLR_BASE + 8 * table_index, words[0]);
+    apb.write(LLR_BASE + 8 * table_index + 4, words[1]);
+    cfg.llr[table_index] = entries;
   endtask
 
   // ---------------------------------------------------------------------------

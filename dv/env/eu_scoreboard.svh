@@ -9,6 +9,7 @@ class eu_prediction;
   int               retries;
   int               iterations;
   int               corrected;
+  bit               corrected_known = 1'b1;
   int               read_index  = -1;
   eu_host_t         data;
 endclass
@@ -19,6 +20,7 @@ class eu_scoreboard;
 
   eu_job     live[int];
   eu_job     ended[longint];
+  eu_pkg::eu_record_t records[longint];
   longint    late_descriptors;
   int        live_keys[longint];
   longint    reset_cycle;
@@ -32,6 +34,8 @@ class eu_scoreboard;
   int        latency_samples;
   longint    decoded;
   longint    decoded_iterations;
+  longint    soft_decoded;
+  longint    soft_reads;
   longint    completions;
   longint    last_completion_cycle;
 
@@ -40,10 +44,13 @@ class eu_scoreboard;
     this.media = media;
   endfunction
 
+  // Records survive a reset of the block in DRAM, but not cached updates, so
+  // the mirror is cleared with the rest
   function void flush();
     live.delete();
     live_keys.delete();
     ended.delete();
+    records.delete();
   endfunction
 
   function bit busy(longint key);
@@ -59,6 +66,23 @@ class eu_scoreboard;
   endfunction
 
   // ---------------------------------------------------------------------------
+  // Block records as the ladder leaves them
+  // ---------------------------------------------------------------------------
+  static function longint block_key(int die, int block);
+    return (longint'(die) << 16) | longint'(block);
+  endfunction
+
+  function eu_pkg::eu_record_t record(int die, int block);
+    longint k = block_key(die, block);
+    return records.exists(k) ? records[k] : '0;
+  endfunction
+
+  // Firmware writes and resets go through here
+  function void note_record(int die, int block, eu_pkg::eu_record_t value);
+    records[block_key(die, block)] = value;
+  endfunction
+
+  // ---------------------------------------------------------------------------
   // Events from the port models
   // ---------------------------------------------------------------------------
   function void on_accept(eu_job job);
@@ -66,6 +90,8 @@ class eu_scoreboard;
     job.accepted         = 1'b1;
     job.deadline_set     = job.deadline != 0;
     job.deadline_us      = job.deadline != 0 ? job.deadline : now_us() + cfg.deadline_default;
+    job.record           = record(job.die, job.block);
+    job.upfront          = cfg.break_even != 0 && int'(job.record.error_pages) >= cfg.break_even;
     live[job.tag]        = job;
     live_keys[job.key()] = job.tag;
   endfunction
@@ -95,31 +121,69 @@ class eu_scoreboard;
     read.owner = job;
     read.index = job.reads.size();
     if (read.index > 0) begin
-      eu_check::check(job.reads[read.index-1].delivered, $sformatf(
-                      "%s read %0d issued after the previous read delivered", job.name(), read.index
-                      ));
+      eu_read previous = job.reads[read.index-1];
+      what = $sformatf("%s read %0d offered at %0d after every plane of read %0d (last at %0d)",
+                       job.name(), read.index, read.offer_cycle, read.index - 1,
+                       previous.all_delivered ? previous.planes_cycle : -1);
+      eu_check::check(previous.all_delivered && read.offer_cycle > previous.planes_cycle, what);
     end
-    eu_check::check(read.index <= cfg.retry_count, $sformatf(
-                    "%s read %0d within %0d retries", job.name(), read.index, cfg.retry_count));
-    eu_check::check(read.offset == cfg.read_offset(job.ptype, read.index), $sformatf(
-                    "%s read %0d offset %0d, expected %0d",
-                    job.name(),
-                    read.index,
-                    read.offset,
-                    cfg.read_offset(
-                        job.ptype, read.index
-                    )
-                    ));
-    eu_check::check(!read.sensings && read.pool == int'(eu_pkg::POOL_NORMAL) && !read.patrol,
-                    $sformatf(
-                    "%s read %0d hard sensing from the normal pool (sensings %0b pool %0d patrol %0b)",
-                    job.name(),
-                    read.index,
-                    read.sensings,
-                    read.pool,
-                    read.patrol
-                    ));
+    expect_read(job, read);
     job.reads.push_back(read);
+  endfunction
+
+  // Rung, offset, sensings and pool of the next read of a job
+  function void expect_read(eu_job job, eu_read read);
+    int    retries = cfg.retry_count;
+    bit    sensed;
+    int    pool;
+    string what;
+
+    if (read.index == 0) begin
+      sensed     = job.upfront;
+      read.entry = job.upfront ? int'(job.record.best_retry) : 0;
+    end else if (read.index <= retries) begin
+      sensed     = 1'b0;
+      read.entry = read.index;
+    end else begin
+      what = $sformatf("%s read %0d within %0d retries and the soft rung", job.name(), read.index,
+                       retries);
+      eu_check::check(read.index == retries + 1, what);
+      sensed     = 1'b1;
+      read.soft_rung = 1'b1;
+      read.entry     = lowest_weight_entry(job);
+    end
+
+    pool = sensed ? int'(eu_pkg::POOL_SOFT) : int'(eu_pkg::POOL_NORMAL);
+    what = $sformatf("%s read %0d offset %0d, expected %0d (entry %0d)", job.name(), read.index,
+                     read.offset, cfg.read_offset(job.ptype, read.entry), read.entry);
+    eu_check::check(read.offset == cfg.read_offset(job.ptype, read.entry), what);
+    what = $sformatf("%s read %0d sensings %0b pool %0d patrol %0b, expected sensings %0b pool %0d",
+                     job.name(), read.index, read.sensings, read.pool, read.patrol, sensed, pool);
+    eu_check::check(read.sensings == sensed && read.pool == pool && !read.patrol, what);
+    if (sensed) begin
+      what = $sformatf("%s read %0d soft delta %0d, expected %0d", job.name(), read.index,
+                       read.soft_delta, cfg.soft_delta);
+      eu_check::check(read.soft_delta == cfg.soft_delta, what);
+    end
+  endfunction
+
+  // Entry of the Hard or Retry read with the lowest syndrome weight, the first
+  // of equal weights
+  function int lowest_weight_entry(eu_job job);
+    int lowest = -1;
+    int entry = -1;
+    foreach (job.reads[i]) begin
+      eu_read read = job.reads[i];
+      evaluate(read);
+      if (read.hard_failed) continue;
+      if (lowest < 0 || read.weight < lowest) begin
+        lowest = read.weight;
+        entry  = read.entry;
+      end
+    end
+    eu_check::check(entry >= 0, $sformatf(
+                    "%s has a read with a verdict before its soft rung", job.name()));
+    return entry < 0 ? 0 : entry;
   endfunction
 
   function void on_delivered(eu_read read);
@@ -134,59 +198,115 @@ class eu_scoreboard;
     int iterations;
     int corrected;
     if (read.predicted) return;
-    read.predicted = 1'b1;
-    if (read.plan.fault != FAULT_NONE) return;
+    read.predicted      = 1'b1;
+    read.hard_failed    = read.plan.fault != FAULT_NONE && read.plan.fault_plane == 0;
+    read.sensing_failed = read.sensings && read.plan.fault != FAULT_NONE && read.plan.fault_plane != 0;
+    if (read.hard_failed) return;
     read.verdict =
         eu_ref_code::verdict(read.hard, cfg.erased_zeros, read.crc_ok, read.weight, read.zeros);
     if (read.verdict != eu_pkg::VERDICT_DECODE) return;
     cfg.bf.decode(read.hard, ok, iterations, corrected, read.decisions);
+    read.bf_ran     = 1'b1;
     read.decode_ok  = ok;
     read.iterations = iterations;
     read.corrected  = corrected;
     read.guard_ok   = ok && eu_ref_crc::fields_ok(read.decisions);
+    if (read.guard_ok || !read.sensings || read.sensing_failed) return;
+    soft_decode(read);
   endfunction
 
-  // The ladder replayed over the planes that were delivered
+  // Soft codes {plane 2, plane 1, plane 0} through one LLR table
+  function void soft_llrs(const ref eu_cw_t hard, const ref eu_cw_t high, const ref eu_cw_t low,
+                          input int table_index, ref eu_llrs_t llr);
+    int entries[eu_pkg::LLR_CODES] = cfg.llr[table_index];
+    foreach (entries[code]) if (entries[code] < -15) entries[code] = -15;
+    for (int c = 0; c < COLS; c++) begin
+      for (int k = 0; k < Z; k++) begin
+        int beat = (c * Z + k) / 512;
+        int lane = (c * Z + k) % 512;
+        int code = {low[beat][lane], high[beat][lane], hard[beat][lane]};
+        llr[c][k] = 8'(entries[code]);
+      end
+    end
+  endfunction
+
+  function void soft_decode(eu_read read);
+    eu_llrs_t llr;
+    bit       ok;
+    int       iterations;
+    int       corrected;
+
+    read.llr_table = cfg.llr_table(read.owner.ptype, int'(read.owner.record.llr_field));
+    soft_llrs(read.hard, read.high, read.low, read.llr_table, llr);
+    cfg.ms.decode(llr, ok, iterations, corrected, read.ms_decisions);
+    read.ms_ran        = 1'b1;
+    read.ms_ok         = ok;
+    read.ms_iterations = iterations;
+    read.ms_corrected  = ok ? corrected : 0;
+    read.ms_guard_ok   = ok && eu_ref_crc::fields_ok(read.ms_decisions);
+    soft_reads++;
+  endfunction
+
+  // The ladder replayed over the planes that were delivered. A step with
+  // sensings ends only once every plane is in, unless it completes first.
   function eu_prediction predict(eu_job job);
     eu_prediction p = new();
+    int           retries = cfg.retry_count;
     foreach (job.reads[i]) begin
       eu_read read = job.reads[i];
       if (!read.delivered) return p;
       evaluate(read);
-      if (read.plan.fault != FAULT_NONE) continue;
       p.read_index = i;
-      p.retries    = i;
+      p.retries    = i < retries ? i : retries;
       p.path       = eu_pkg::PATH_BYPASS;
-      case (read.verdict)
-        eu_pkg::VERDICT_CLEAN: begin
-          p.complete = 1'b1;
-          p.outcome  = eu_pkg::OUTCOME_CLEAN;
-          eu_ref_code::host_of(read.hard, p.data);
-          return p;
-        end
-        eu_pkg::VERDICT_ERASED: begin
-          p.complete = 1'b1;
-          p.outcome  = eu_pkg::OUTCOME_ERASED;
-          return p;
-        end
-        default: begin
-          if (read.guard_ok) begin
-            p.complete   = 1'b1;
-            p.outcome    = eu_pkg::OUTCOME_CORRECTED;
-            p.path       = eu_pkg::PATH_BF;
-            p.iterations = read.iterations;
-            p.corrected  = read.corrected;
-            eu_ref_code::host_of(read.decisions, p.data);
+      if (!read.hard_failed) begin
+        case (read.verdict)
+          eu_pkg::VERDICT_CLEAN: begin
+            p.complete = 1'b1;
+            p.outcome  = eu_pkg::OUTCOME_CLEAN;
+            eu_ref_code::host_of(read.hard, p.data);
             return p;
           end
-        end
-      endcase
-    end
-    if (job.reads.size() == cfg.retry_count + 1) begin
-      p.complete   = 1'b1;
-      p.outcome    = eu_pkg::OUTCOME_UNCORRECTABLE;
-      p.retries    = cfg.retry_count;
-      p.read_index = cfg.retry_count;
+          eu_pkg::VERDICT_ERASED: begin
+            p.complete = 1'b1;
+            p.outcome  = eu_pkg::OUTCOME_ERASED;
+            return p;
+          end
+          default: begin
+            if (read.guard_ok) begin
+              p.complete   = 1'b1;
+              p.outcome    = eu_pkg::OUTCOME_CORRECTED;
+              p.path       = eu_pkg::PATH_BF;
+              p.iterations = read.iterations;
+              p.corrected  = read.corrected;
+              eu_ref_code::host_of(read.decisions, p.data);
+              return p;
+            end
+            if (read.ms_ran && !read.all_delivered) return p;
+            if (read.ms_guard_ok) begin
+              p.complete   = 1'b1;
+              p.outcome    = eu_pkg::OUTCOME_CORRECTED;
+              p.path       = eu_pkg::PATH_MS;
+              p.iterations = read.ms_iterations;
+              p.corrected  = read.ms_corrected;
+              eu_ref_code::host_of(read.ms_decisions, p.data);
+              return p;
+            end
+          end
+        endcase
+      end
+      if (!read.all_delivered) return p;
+
+      // Rebuild is not built, so a failed soft rung is final
+      if (read.soft_rung) begin
+        p.complete   = 1'b1;
+        p.outcome    = eu_pkg::OUTCOME_UNCORRECTABLE;
+        p.path       = eu_pkg::PATH_MS;
+        p.retries    = retries;
+        p.iterations = read.ms_ran ? read.ms_iterations : read.bf_ran ? read.iterations : 0;
+        p.corrected_known = read.ms_ran ? !read.ms_ok : read.bf_ran ? !read.decode_ok : 1'b1;
+        return p;
+      end
     end
     return p;
   endfunction
@@ -207,6 +327,7 @@ class eu_scoreboard;
     live_keys.delete(job.key());
     job.done         = 1'b1;
     job.outcome      = eu_pkg::outcome_e'(c.status.outcome);
+    job.path         = eu_pkg::path_e'(c.status.path);
     job.retries      = int'(c.status.retries);
     job.done_cycle   = c.last_cycle;
     ended[job.key()] = job;
@@ -270,10 +391,35 @@ class eu_scoreboard;
 
     if (p.outcome inside {eu_pkg::OUTCOME_CLEAN, eu_pkg::OUTCOME_CORRECTED}) begin
       judge_data(job, c, p);
+      learn_offset(job, p);
     end else begin
       eu_check::check(zero_beat(c), $sformatf(
                       "%s status completion is one zero beat (%0d beats)", who, c.beats.size()));
+      judge_fields(job, c, p);
     end
+  endfunction
+
+  function void judge_fields(eu_job job, eu_completion c, eu_prediction p);
+    eu_pkg::eu_status_t s = c.status;
+    string              who = job.name();
+    eu_check::check(s.path == p.path, $sformatf(
+                    "%s path %0d, expected %s", who, s.path, p.path.name()));
+    eu_check::check(int'(s.iterations) == p.iterations, $sformatf(
+                    "%s iterations %0d, expected %0d", who, s.iterations, p.iterations));
+    if (p.corrected_known) begin
+      eu_check::check(int'(s.corrected) == p.corrected, $sformatf(
+                      "%s corrected %0d, expected %0d", who, s.corrected, p.corrected));
+    end
+  endfunction
+
+  // A success away from the best offset moves it to the completing read's entry
+  function void learn_offset(eu_job job, eu_prediction p);
+    longint             k = block_key(job.die, job.block);
+    eu_pkg::eu_record_t value = record(job.die, job.block);
+    int                 entry = job.reads[p.read_index].entry;
+    if (int'(value.best_retry) == entry) return;
+    value.best_retry = eu_pkg::RETRY_W'(entry);
+    records[k]       = value;
   endfunction
 
   function void judge_data(eu_job job, eu_completion c, eu_prediction p);
@@ -306,10 +452,11 @@ class eu_scoreboard;
                       "%s data equals the page written (%0d beats differ)", who, wrong_page));
     end
 
-    if (p.outcome == eu_pkg::OUTCOME_CORRECTED) begin
+    if (p.outcome == eu_pkg::OUTCOME_CORRECTED && p.path == eu_pkg::PATH_BF) begin
       decoded++;
       decoded_iterations += p.iterations;
     end
+    if (p.outcome == eu_pkg::OUTCOME_CORRECTED && p.path == eu_pkg::PATH_MS) soft_decoded++;
     if (p.outcome == eu_pkg::OUTCOME_CLEAN) begin
       eu_read read = job.reads[p.read_index];
       int first = int'(c.first_valid - read.last_cycle);

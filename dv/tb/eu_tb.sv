@@ -126,6 +126,20 @@ module eu_tb;
       .enc_out_tlast   (enc.out_tlast)
   );
 
+  eu_tb_plane_chk plane_chk (
+      .clk           (clk),
+      .rst_n         (clock.rst_n),
+      .desc_valid    (chan.desc_valid),
+      .desc_ready    (chan.desc_ready),
+      .desc_job      (chan.desc_job),
+      .desc_sensings (chan.desc_sensings),
+      .rd_tvalid     (chan.rd_tvalid),
+      .rd_tready     (chan.rd_tready),
+      .rd_tuser_job  (chan.rd_tuser_job),
+      .rd_tuser_plane(chan.rd_tuser_plane),
+      .rd_tlast      (chan.rd_tlast)
+  );
+
   // ---------------------------------------------------------------------------
   // Test selection and cycle watchdog
   // ---------------------------------------------------------------------------

@@ -94,6 +94,7 @@ virtual class eu_test;
   // ---------------------------------------------------------------------------
   task fw_write_record(int die, int block, eu_pkg::eu_record_t record);
     env.regs.record_write(die, block, record);
+    env.board.note_record(die, block, record);
   endtask
 
   task fw_read_record(int die, int block, output eu_pkg::eu_record_t record);
@@ -102,6 +103,7 @@ virtual class eu_test;
 
   task fw_reset_record(int die, int block);
     env.regs.record_reset(die, block);
+    env.board.note_record(die, block, '0);
   endtask
 
   // The record as firmware reads it, checked against DRAM after a flush

@@ -8,7 +8,7 @@
 class eu_test_bypass_latency extends eu_test;
   function new(eu_env env);
     super.new("bypass_latency", env);
-    watchdog = 150_000;
+    watchdog = 400_000;
   endfunction
 
   task recovering(output int count);
@@ -18,7 +18,7 @@ class eu_test_bypass_latency extends eu_test;
   endtask
 
   task body();
-    int load_jobs = cfg.small_build ? 8 : 32;
+    int load_jobs = 32;
     int clean_dies = cfg.num_dies / 2;
     int per_phase = cfg.small_build ? 12 : 20;
     eu_flow_e patterns[3] = '{FLOW_BURSTY, FLOW_ALTERNATE, FLOW_RANDOM};
@@ -69,6 +69,7 @@ class eu_test_bypass_latency extends eu_test;
 
     // Heavy patterns fail at any iteration limit, so the load drains at one iteration
     env.regs.set_bf_limits(1, 0);
+    env.regs.set_ms_limits(1, 1);
     finish(2000000);
     foreach (clean[i]) expect_outcome(clean[i], eu_pkg::OUTCOME_CLEAN, 0);
     foreach (load[i]) expect_outcome(load[i], eu_pkg::OUTCOME_UNCORRECTABLE, 3);
@@ -308,14 +309,48 @@ class eu_test_random extends eu_test;
     super.new("random", env);
   endfunction
 
-  function void random_job();
+  // Blocks at or over the break-even threshold, read with sensings first
+  task over_threshold_job(int die, longint deadline);
+    eu_pkg::eu_record_t record = '0;
+    int                 block = fresh_block();
+    int                 page = $urandom_range(255);
+    int                 pick = $urandom_range(99);
+    eu_plan             plans[$];
+    record.error_pages = eu_pkg::ERRCNT_W'(cfg.break_even + $urandom_range(3));
+    record.best_retry  = eu_pkg::RETRY_W'($urandom_range(cfg.retry_count));
+    record.llr_field   = eu_pkg::LLR_FIELD_W'($urandom_range(1));
+    fw_write_record(die, block, record);
+    env.program_random(die, block, page, 0);
+    if (pick < 25) plans = '{clean_plan()};
+    else if (pick < 50) plans = '{eu_media::flip_plan($urandom_range(80, 1))};
+    else if (pick < 75) plans = '{eu_media::soft_plan($urandom_range(600, 200), 200)};
+    else plans = '{heavy_plan(), $urandom_range(1) ? clean_plan() : eu_media::flip_plan(20)};
+    foreach (plans[i]) env.media.add_plan(die, block, page, 0, plans[i]);
+    void'(env.request(die, block, page, 0, deadline));
+  endtask
+
+  // Every hard read fails, so the job reaches the soft rung
+  function void soft_rung_job(int die, longint deadline);
+    eu_plan plans[$];
+    repeat (cfg.retry_count + 1) plans.push_back(eu_media::flip_plan($urandom_range(1500, 300)));
+    plans.push_back($urandom_range(3) != 0 ? eu_media::soft_plan($urandom_range(600, 200), 150) :
+                                             heavy_plan());
+    void'(scripted_read(die, plans, deadline));
+  endfunction
+
+  task random_job();
     int     die = $urandom_range(cfg.num_dies - 1);
     int     pick = $urandom_range(99);
+    int     ladder = $urandom_range(99);
     eu_plan plans                                  [$];
     longint deadline = 0;
 
     if ($urandom_range(99) < 4) deadline = env.board.now_us() + $urandom_range(40, 4);
-    if (pick < 40) begin
+    if (ladder < 12) begin
+      over_threshold_job(die, deadline);
+    end else if (ladder < 20) begin
+      soft_rung_job(die, deadline);
+    end else if (pick < 40) begin
       eu_job job = clean_read(die, deadline);
       if ($urandom_range(99) < 10) env.dram.fail_record_read(job.die, job.block);
     end else if (pick < 55) begin
@@ -349,12 +384,13 @@ class eu_test_random extends eu_test;
       plans = '{zero_plan(), clean_plan()};
       void'(scripted_read(die, plans, deadline));
     end else begin
-      // Only a sensing plane is stray for certain, since no descriptor here has sensings;
-      // a stray hard plane could meet a job whose descriptor was just issued
+      // Only a sensing plane is stray for certain, since the channel model holds it
+      // back from a job number with sensings outstanding. A stray hard plane could
+      // meet a job whose descriptor was just issued.
       env.chan.inject($urandom_range(cfg.num_jobs - 1), $urandom_range(2, 1));
       void'(clean_read(die, deadline));
     end
-  endfunction
+  endtask
 
   task traffic(int count);
     for (int i = 0; i < count; i++) begin
@@ -371,6 +407,8 @@ class eu_test_random extends eu_test;
 
   task body();
     int count = cfg.small_build ? 60 : 120;
+    env.regs.set_retry_count(4);
+    env.regs.set_break_even(6);
     env.dram.latency_max = 400;
     env.dram.r_flow.set(FLOW_RANDOM, 70);
     env.dram.ar_flow.set(FLOW_RANDOM, 70);
@@ -380,6 +418,8 @@ class eu_test_random extends eu_test;
     env.cycles($urandom_range(3000, 500));
     $display("figures: reset under traffic with %0d live jobs", env.live_jobs());
     env.reset();
+    env.regs.set_retry_count(4);
+    env.regs.set_break_even(6);
     traffic(count / 2);
     env.chan.data_flow.set(FLOW_FULL);
     env.host.ready_flow.set(FLOW_FULL);

@@ -16,6 +16,7 @@ package eu_tests_pkg;
   `include "eu_test_ladder.svh"
   `include "eu_test_records.svh"
   `include "eu_test_system.svh"
+  `include "eu_test_soft.svh"
 
   function automatic eu_test make_test(string name, eu_env env);
     eu_test_smoke            smoke;
@@ -37,6 +38,11 @@ package eu_tests_pkg;
     eu_test_die_isolation    die_isolation;
     eu_test_reset            reset;
     eu_test_random           random;
+    eu_test_soft             soft_rung;
+    eu_test_upfront_soft     upfront_soft;
+    eu_test_sensing_error    sensing_error;
+    eu_test_soft_timing      soft_timing;
+    eu_test_soft_rate        soft_rate;
     case (name)
       "smoke": begin
         smoke = new(env);
@@ -113,6 +119,26 @@ package eu_tests_pkg;
       "random": begin
         random = new(env);
         return random;
+      end
+      "soft": begin
+        soft_rung = new(env);
+        return soft_rung;
+      end
+      "upfront_soft": begin
+        upfront_soft = new(env);
+        return upfront_soft;
+      end
+      "sensing_error": begin
+        sensing_error = new(env);
+        return sensing_error;
+      end
+      "soft_timing": begin
+        soft_timing = new(env);
+        return soft_timing;
+      end
+      "soft_rate": begin
+        soft_rate = new(env);
+        return soft_rate;
       end
       default: return null;
     endcase
