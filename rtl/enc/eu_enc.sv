@@ -132,7 +132,7 @@ module eu_enc
   logic                         lambda_done;
   logic [ BASE_ROWS-1:0][Z-1:0] parity;
 
-  eu_enc_crc u_crc (
+  eu_crc16_cw u_crc (
       .clk        (clk),
       .rst_n      (rst_n),
       .valid      (src_fire),

@@ -1,3 +1,2 @@
-rtl/enc/eu_enc_crc.sv
 rtl/enc/eu_enc_parity.sv
 rtl/enc/eu_enc.sv

@@ -10,6 +10,7 @@ rtl/lib/eu_rr_arb.sv
 rtl/lib/eu_crc16_adv.sv
 rtl/lib/eu_crc16_data.sv
 rtl/lib/eu_crc16_step.sv
+rtl/lib/eu_crc16_cw.sv
 rtl/lib/eu_rotator.sv
 rtl/lib/eu_popcount.sv
 rtl/lib/eu_or_tree.sv

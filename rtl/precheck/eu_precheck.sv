@@ -17,8 +17,6 @@ module eu_precheck
   localparam int HALF = BEAT_W / 2;
   localparam int BEAT_ZERO_W = $clog2(BEAT_W + 1);
   localparam int SYN_WEIGHT_W = $clog2(SYN_BITS + 1);
-  localparam int CRC_B_FIRST = CRC_A_BEATS;
-  localparam int CRC_B_LAST = 2 * CRC_A_BEATS - 1;
 
   // Rows that the last beat still touches, so every other row is final one
   // cycle earlier and its zero test can take a stage of its own.
@@ -40,14 +38,10 @@ module eu_precheck
   // ---------------------------------------------------------------------------
   logic first_beat;
   logic plane_end;
-  logic crc_a_beat;
-  logic crc_b_beat;
   logic meta_beat;
 
   assign first_beat = (beat.beat == '0);
   assign plane_end  = beat.valid && beat.last && !beat.err;
-  assign crc_a_beat = (int'(beat.beat) < CRC_A_BEATS);
-  assign crc_b_beat = (int'(beat.beat) >= CRC_B_FIRST) && (int'(beat.beat) <= CRC_B_LAST);
   assign meta_beat  = (int'(beat.beat) == META_BEAT);
 
   // ---------------------------------------------------------------------------
@@ -110,127 +104,37 @@ module eu_precheck
   end
 
   // ---------------------------------------------------------------------------
-  // CRC-A and CRC-B (contributions in cycle 1, register step in cycle 2)
+  // CRC-A and CRC-B (final in cycle 2, compared in cycle 3)
   // ---------------------------------------------------------------------------
-  logic [CRC_W-1:0] beat_contrib;
-  logic [CRC_W-1:0] meta_a_contrib;
-  logic [CRC_W-1:0] meta_b_contrib;
-
-  eu_crc16_data #(
-      .DATA_W(BEAT_W)
-  ) u_crc_beat (
-      .data   (beat.data),
-      .contrib(beat_contrib)
-  );
-
-  eu_crc16_data #(
-      .DATA_W(META_HALF_W)
-  ) u_crc_meta_a (
-      .data   (beat.data[META_A_LSB+:META_HALF_W]),
-      .contrib(meta_a_contrib)
-  );
-
-  eu_crc16_data #(
-      .DATA_W(META_HALF_W)
-  ) u_crc_meta_b (
-      .data   (beat.data[META_B_LSB+:META_HALF_W]),
-      .contrib(meta_b_contrib)
-  );
-
-  logic             step_a;
-  logic             step_b;
-  logic             step_meta;
-  logic             restart_a;
-  logic             restart_b;
-  logic [CRC_W-1:0] beat_contrib_q;
-  logic [CRC_W-1:0] meta_a_q;
-  logic [CRC_W-1:0] meta_b_q;
+  logic             crc_final;
+  logic [CRC_W-1:0] crc_a;
+  logic [CRC_W-1:0] crc_b;
+  logic [CRC_W-1:0] crc_a_q;
+  logic [CRC_W-1:0] crc_b_q;
   logic [CRC_W-1:0] field_a_q;
   logic [CRC_W-1:0] field_b_q;
+  logic             compare_q;
+  logic             crc_ok;
+
+  eu_crc16_cw u_crc (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .valid      (beat.valid),
+      .beat       (beat.beat),
+      .data       (beat.data),
+      .final_valid(crc_final),
+      .crc_a      (crc_a),
+      .crc_b      (crc_b)
+  );
 
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      step_a    <= 1'b0;
-      step_b    <= 1'b0;
-      step_meta <= 1'b0;
-      restart_a <= 1'b0;
-      restart_b <= 1'b0;
-    end else begin
-      step_a    <= beat.valid && crc_a_beat;
-      step_b    <= beat.valid && crc_b_beat;
-      step_meta <= beat.valid && meta_beat;
-      restart_a <= first_beat;
-      restart_b <= (int'(beat.beat) == CRC_B_FIRST);
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    beat_contrib_q <= beat_contrib;
-    meta_a_q       <= meta_a_contrib;
-    meta_b_q       <= meta_b_contrib;
     if (beat.valid && meta_beat) begin
       field_a_q <= beat.data[CRC_A_LSB+:CRC_W];
       field_b_q <= beat.data[CRC_B_LSB+:CRC_W];
     end
-  end
-
-  logic [CRC_W-1:0] crc_a;
-  logic [CRC_W-1:0] crc_b;
-  logic [CRC_W-1:0] beat_base_a;
-  logic [CRC_W-1:0] beat_base_b;
-  logic [CRC_W-1:0] beat_adv_a;
-  logic [CRC_W-1:0] beat_adv_b;
-  logic [CRC_W-1:0] meta_adv_a;
-  logic [CRC_W-1:0] meta_adv_b;
-  logic             compare_q;
-  logic             crc_ok;
-
-  assign beat_base_a = restart_a ? CRC_INIT : crc_a;
-  assign beat_base_b = restart_b ? CRC_INIT : crc_b;
-
-  eu_crc16_adv #(
-      .DATA_W(BEAT_W)
-  ) u_adv_beat_a (
-      .crc_in (beat_base_a),
-      .crc_out(beat_adv_a)
-  );
-
-  eu_crc16_adv #(
-      .DATA_W(BEAT_W)
-  ) u_adv_beat_b (
-      .crc_in (beat_base_b),
-      .crc_out(beat_adv_b)
-  );
-
-  eu_crc16_adv #(
-      .DATA_W(META_HALF_W)
-  ) u_adv_meta_a (
-      .crc_in (crc_a),
-      .crc_out(meta_adv_a)
-  );
-
-  eu_crc16_adv #(
-      .DATA_W(META_HALF_W)
-  ) u_adv_meta_b (
-      .crc_in (crc_b),
-      .crc_out(meta_adv_b)
-  );
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      crc_a <= CRC_INIT;
-      crc_b <= CRC_INIT;
-    end else begin
-      if (step_a) begin
-        crc_a <= beat_adv_a ^ beat_contrib_q;
-      end else if (step_meta) begin
-        crc_a <= meta_adv_a ^ meta_a_q;
-      end
-      if (step_b) begin
-        crc_b <= beat_adv_b ^ beat_contrib_q;
-      end else if (step_meta) begin
-        crc_b <= meta_adv_b ^ meta_b_q;
-      end
+    if (crc_final) begin
+      crc_a_q <= crc_a;
+      crc_b_q <= crc_b;
     end
   end
 
@@ -239,9 +143,9 @@ module eu_precheck
       compare_q <= 1'b0;
       crc_ok    <= 1'b0;
     end else begin
-      compare_q <= step_meta;
+      compare_q <= crc_final;
       if (compare_q) begin
-        crc_ok <= (crc_a == field_a_q) && (crc_b == field_b_q);
+        crc_ok <= (crc_a_q == field_a_q) && (crc_b_q == field_b_q);
       end
     end
   end

@@ -1,8 +1,8 @@
 // =============================================================================
-// eu_enc_crc.sv : CRC-A and CRC-B of an encoder codeword
+// eu_crc16_cw.sv : CRC-A and CRC-B over one codeword
 // =============================================================================
 
-module eu_enc_crc
+module eu_crc16_cw
   import eu_pkg::*;
 (
     input  logic                  clk,
@@ -28,13 +28,13 @@ module eu_enc_crc
   logic [     CRC_W-1:0] stage_beat_contrib;
   logic [     CRC_W-1:0] stage_meta_a;
   logic [     CRC_W-1:0] stage_meta_b;
-  logic [     CRC_W-1:0] running;
-  logic [     CRC_W-1:0] half_a;
+  logic                  stage_start;
   logic [     CRC_W-1:0] step_base;
   logic [     CRC_W-1:0] step_advanced;
+  logic [     CRC_W-1:0] running;
+  logic [     CRC_W-1:0] half_a;
   logic [     CRC_W-1:0] final_a_advanced;
   logic [     CRC_W-1:0] final_b_advanced;
-  logic                  stage_start;
 
   // ---------------------------------------------------------------------------
   // Data contributions, registered
@@ -78,7 +78,7 @@ module eu_enc_crc
   end
 
   // ---------------------------------------------------------------------------
-  // Running register over beats 0 to 63, restarted at beat 32
+  // Running register over the user beats, restarted at CRC-B
   // ---------------------------------------------------------------------------
   assign stage_start = (stage_beat == '0) || (stage_beat == B_START);
   assign step_base   = stage_start ? CRC_INIT : running;
@@ -103,7 +103,7 @@ module eu_enc_crc
   end
 
   // ---------------------------------------------------------------------------
-  // Metadata halves close both CRCs one cycle after beat 64
+  // Metadata halves close both CRCs
   // ---------------------------------------------------------------------------
   eu_crc16_adv #(
       .DATA_W(META_HALF_W)
