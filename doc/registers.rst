@@ -63,6 +63,7 @@ Offset Name              Access Reset      Description
 0x0614 REC_WDATA         RW     0x00000000 Record for a firmware write
 0x0618 REC_STATUS        RO     0x00000000 Firmware record command status
 0x061C REC_RDATA         RO     0x00000000 Record of the last firmware read
+0x0620 REC_ERR_ADDR      RO     0x00000000 Block of the most recent record error response
 0x0700 FREE_SLOTS        RO     input      Free hard slots of each pool
 0x0704 JOBS              RO     input      Job table occupancy
 0x0708 SECTIONS_FREE     RO     input      Free result buffer sections
@@ -256,7 +257,14 @@ the die and block of REC_CMD, and a write takes the record that REC_WDATA holds
 when REC_CMD is written. A read and a flush end when the record cache answers,
 and a write and a reset end when the cache accepts them. At the end BUSY is
 cleared, ERR is updated and IRQ_STATUS.FW_DONE is set, and a read also loads
-REC_RDATA. A write to REC_CMD while BUSY is set is ignored. The fields are
+REC_RDATA. A write to REC_CMD while BUSY is set is ignored.
+
+REC_ERR_ADDR is loaded at every record error response, the event that also sets
+IRQ_STATUS.RECORD_ERROR and counts STAT_RECORD_ERROR. It holds the die and
+block of that record, split from the table row with the REC_BLOCK_BITS value
+of the time, so BLOCK keeps only the low REC_BLOCK_BITS bits. A fetch error
+leaves the default record in the cache. A write-back error loses the update,
+and firmware can rewrite the record with a REC_CMD write. The fields are
 listed in the following table.
 
 ============== =========== ===== ===== =================================================
@@ -270,6 +278,9 @@ REC_CMD        DIE         13:8  0     Die of the record
 REC_CMD        BLOCK       31:16 0     Block of the record
 REC_STATUS     BUSY        0     0     A command is running
 REC_STATUS     ERR         1     0     Error flag of the last response, 0 after a write or reset
+REC_ERR_ADDR   WRITE       0     0     1 for a write-back error, 0 for a fetch error
+REC_ERR_ADDR   DIE         13:8  0     Die of the record
+REC_ERR_ADDR   BLOCK       31:16 0     Block of the record
 ============== =========== ===== ===== =================================================
 
 REC_WDATA and REC_RDATA hold a record in the layout of the following table.

@@ -483,9 +483,14 @@ flush. Operations on one block take effect in arrival order. An operation on a
 block that has a miss in flight is merged into that miss as a composed update,
 and every lookup waiting on the miss receives the record with all earlier
 operations applied. A miss to a block whose write-back is not yet acknowledged
-waits for the B response. A DRAM error response leaves the default record
-(all fields zero) and raises the record error status. The table base must be a
-multiple of 4, so a record never straddles two 16-byte words.
+waits for the B response. The table base must be a multiple of 4, so a record
+never straddles two 16-byte words.
+
+A DRAM error response to a fetch leaves the default record (all fields zero)
+in the cache. An error response to a write-back frees the miss register and
+the update it carried is lost, which is acceptable because records are only
+hints. Both raise the record error status and load REC_ERR_ADDR with the die
+and block of the record, so firmware can rewrite a lost record.
 
 .. include:: records.rst
 
@@ -515,18 +520,19 @@ when every job must complete before its deadline.
 Error cases are handled as the following table shows. Each sets a status bit
 and a counter in ``eu_regs``.
 
-============================================================ ==========================================
+============================================================ ==================================================
 Case                                                         Action
-============================================================ ==========================================
+============================================================ ==================================================
 Plane for a job that expects none, or a plane not expected   Plane drained, protocol error
 Plane with a wrong beat count or the read-error flag         Data dropped, read failed, next rung
 CRC guard failure after a decoder reported success           Section dropped, miscorrection, next rung
-Record fetch or write-back error response                    Default record used, record error
+Record fetch error response                                  Default record used, record error, block captured
+Record write-back error response                             Update lost, record error, block captured
 Failed job with no further rung                              Uncorrectable completion
 Job table full                                               Request port backpressure
 Encoder input of the wrong length                            Codeword flagged bad, encoder error
 APB access to an unmapped address                            PSLVERR
-============================================================ ==========================================
+============================================================ ==================================================
 
 Reset is synchronous and clears every table. The neighbours are reset with the
 block, so no plane from before the reset arrives after it.

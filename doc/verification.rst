@@ -83,7 +83,8 @@ ingress_smoke       Slot store, credits, failed and drained planes, precheck ver
 enc_smoke           Encoder against a serial encoder, wrong lengths, full rate
 out_smoke           Completion gate, clean path, guard, status beats (4 sections)
 out_smoke_small     The same with 2 sections
-regs_large          Register reset values, access types, counters and interrupts
+regs_large          Register reset values, access types, counters, interrupts and
+                    the record error address
 regs_small          The same for the small build
 regs_header         The C header against the register document
 =================== =================================================================

@@ -185,6 +185,14 @@
 
 #define EU_REC_RDATA_OFFSET               0x061Cu
 
+#define EU_REC_ERR_ADDR_OFFSET            0x0620u
+#define EU_REC_ERR_ADDR_WRITE_SHIFT       0u
+#define EU_REC_ERR_ADDR_WRITE_MASK        0x00000001u
+#define EU_REC_ERR_ADDR_DIE_SHIFT         8u
+#define EU_REC_ERR_ADDR_DIE_MASK          0x00003F00u
+#define EU_REC_ERR_ADDR_BLOCK_SHIFT       16u
+#define EU_REC_ERR_ADDR_BLOCK_MASK        0xFFFF0000u
+
 /* Record layout of REC_WDATA and REC_RDATA */
 #define EU_RECORD_BEST_RETRY_SHIFT        0u
 #define EU_RECORD_BEST_RETRY_MASK         0x0000000Fu

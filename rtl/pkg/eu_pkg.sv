@@ -315,10 +315,13 @@ package eu_pkg;
   } eu_seq_evt_t;
 
   typedef struct packed {
-    logic hit;
-    logic miss;
-    logic writeback;
-    logic record_error;
+    logic               hit;
+    logic               miss;
+    logic               writeback;
+    logic               record_error;
+    logic               error_write;
+    logic [DIE_W-1:0]   error_die;
+    logic [BLOCK_W-1:0] error_block;
   } eu_rec_evt_t;
 
   typedef struct packed {

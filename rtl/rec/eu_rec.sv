@@ -65,6 +65,7 @@ module eu_rec
   localparam int WCNT_W = $clog2(WAITERS + 1);
 
   localparam logic [4:0] MSHRS_USED_MAX = 5'(MSHRS);
+  localparam logic [4:0] BLOCK_BITS_MAX = 5'(BLOCK_W);
   localparam logic [SRC_W-1:0] WALK_IDX = 2'd2;
 
   localparam logic [SET_W-1:0] LAST_SET = SET_W'(SETS - 1);
@@ -191,6 +192,8 @@ module eu_rec
   logic                               flush_pending;
   logic                               evt_writeback;
   logic                               evt_error;
+  logic                               error_write;
+  logic       [ ROW_W-1:0]            error_row;
 
   // P2 decisions
   logic       [ MSHRS-1:0]            cam_live;
@@ -574,7 +577,9 @@ module eu_rec
       .m_axi_rvalid (m_axi_rvalid),
       .m_axi_rready (m_axi_rready),
       .evt_writeback(evt_writeback),
-      .evt_error    (evt_error)
+      .evt_error    (evt_error),
+      .error_write  (error_write),
+      .error_row    (error_row)
   );
 
   eu_rec_wait #(
@@ -649,14 +654,20 @@ module eu_rec
   // ---------------------------------------------------------------------------
   // Events and status
   // ---------------------------------------------------------------------------
+  // The error row is split back into die and block with the live block_bits
   always_comb begin
-    logic client;
+    logic       client;
+    logic [4:0] width;
     client           = p2_valid && ((p2.kind == KIND_LOOKUP) || (p2.kind == KIND_WRITE));
+    width            = (cfg.block_bits > BLOCK_BITS_MAX) ? BLOCK_BITS_MAX : cfg.block_bits;
     evt              = '0;
     evt.hit          = client && p2_hit;
     evt.miss         = client && !p2_hit;
     evt.writeback    = evt_writeback;
     evt.record_error = evt_error;
+    evt.error_write  = error_write;
+    evt.error_block  = BLOCK_W'(error_row & ~({ROW_W{1'b1}} << width));
+    evt.error_die    = DIE_W'(error_row >> width);
 
     stat             = '0;
     stat.busy        = init_busy || p1_valid || p2_valid || (|mshr_busy) || wait_any || walk_busy;

@@ -83,8 +83,10 @@ module eu_rec_mshr
     input  logic                    m_axi_rvalid,
     output logic                    m_axi_rready,
 
-    output logic evt_writeback,
-    output logic evt_error
+    output logic             evt_writeback,
+    output logic             evt_error,
+    output logic             error_write,
+    output logic [ROW_W-1:0] error_row
 );
 
   typedef enum logic [2:0] {
@@ -260,6 +262,11 @@ module eu_rec_mshr
 
   assign evt_writeback = m_axi_awvalid && m_axi_awready;
   assign evt_error     = (m_axi_rvalid && r_error) || (m_axi_bvalid && b_error);
+
+  // A write-back error wins over a fetch error of the same cycle, because its
+  // update is the one that is lost.
+  assign error_write   = m_axi_bvalid && b_error;
+  assign error_row     = error_write ? row[IDX_W'(m_axi_bid)] : row[IDX_W'(m_axi_rid)];
 
   // ---------------------------------------------------------------------------
   // Entry state

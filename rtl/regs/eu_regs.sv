@@ -185,14 +185,18 @@ module eu_regs
   // Record table
   // ---------------------------------------------------------------------------
   eu_regs_rec u_rec (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .bus    (bus),
-      .hit    (rec_hit),
-      .rdata  (rec_rdata),
-      .rec_cfg(rec_cfg),
-      .done   (fw_done),
-      .fw_rec (fw_rec)
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .bus           (bus),
+      .hit           (rec_hit),
+      .rdata         (rec_rdata),
+      .rec_cfg       (rec_cfg),
+      .error_valid   (rec_evt.record_error),
+      .error_write_in(rec_evt.error_write),
+      .error_die_in  (rec_evt.error_die),
+      .error_block_in(rec_evt.error_block),
+      .done          (fw_done),
+      .fw_rec        (fw_rec)
   );
 
   // ---------------------------------------------------------------------------

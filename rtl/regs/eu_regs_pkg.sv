@@ -61,6 +61,7 @@ package eu_regs_pkg;
   localparam logic [APB_ADDR_W-1:0] REC_WDATA_OFFSET = 16'h0614;
   localparam logic [APB_ADDR_W-1:0] REC_STATUS_OFFSET = 16'h0618;
   localparam logic [APB_ADDR_W-1:0] REC_RDATA_OFFSET = 16'h061C;
+  localparam logic [APB_ADDR_W-1:0] REC_ERR_ADDR_OFFSET = 16'h0620;
 
   // Status levels
   localparam logic [APB_ADDR_W-1:0] FREE_SLOTS_OFFSET = 16'h0700;
@@ -135,6 +136,8 @@ package eu_regs_pkg;
   localparam int REC_CMD_DIE_LSB = 8;
   localparam int REC_CMD_BLK_LSB = 16;
   localparam int REC_ERR_BIT = 1;
+  localparam int REC_ERR_DIE_LSB = 8;
+  localparam int REC_ERR_BLK_LSB = 16;
   localparam int SLOTS_SOFT_LSB = 8;
   localparam int SLOTS_REB_LSB = 16;
   localparam int JOBS_RECOV_LSB = 16;

@@ -12,6 +12,10 @@ module eu_regs_rec
     output logic                             hit,
     output logic            [APB_DATA_W-1:0] rdata,
     output eu_rec_cfg_t                      rec_cfg,
+    input  logic                             error_valid,
+    input  logic                             error_write_in,
+    input  logic            [     DIE_W-1:0] error_die_in,
+    input  logic            [   BLOCK_W-1:0] error_block_in,
     output logic                             done,
            eu_rec_if.client                  fw_rec
 );
@@ -40,6 +44,9 @@ module eu_regs_rec
   eu_record_t                  request_record;
   eu_record_t                  response_record;
   logic                        response_error;
+  logic                        error_write;
+  logic       [     DIE_W-1:0] error_die;
+  logic       [   BLOCK_W-1:0] error_block;
   fw_state_e                   state;
 
   logic                        busy;
@@ -76,6 +83,11 @@ module eu_regs_rec
         image[REC_ERR_BIT] = response_error;
       end
       REC_RDATA_OFFSET:   image = response_record;
+      REC_ERR_ADDR_OFFSET: begin
+        image[0]                        = error_write;
+        image[REC_ERR_DIE_LSB+:DIE_W]   = error_die;
+        image[REC_ERR_BLK_LSB+:BLOCK_W] = error_block;
+      end
       default:            hit = 1'b0;
     endcase
   end
@@ -160,6 +172,21 @@ module eu_regs_rec
         end
         default: state <= FW_IDLE;
       endcase
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Most recent record error response
+  // ---------------------------------------------------------------------------
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      error_write <= 1'b0;
+      error_die   <= '0;
+      error_block <= '0;
+    end else if (error_valid) begin
+      error_write <= error_write_in;
+      error_die   <= error_die_in;
+      error_block <= error_block_in;
     end
   end
 

@@ -54,6 +54,7 @@ module tb_regs #(
   localparam logic [15:0] REC_WDATA = 16'h0614;
   localparam logic [15:0] REC_STATUS = 16'h0618;
   localparam logic [15:0] REC_RDATA = 16'h061C;
+  localparam logic [15:0] REC_ERR_ADDR = 16'h0620;
   localparam logic [15:0] FREE_SLOTS = 16'h0700;
   localparam logic [15:0] JOBS = 16'h0704;
   localparam logic [15:0] SECTIONS_FREE = 16'h0708;
@@ -67,6 +68,8 @@ module tb_regs #(
   localparam int NUM_STATS = 21;
   localparam int NUM_IRQ_BITS = 10;
   localparam int FW_DONE_BIT = 9;
+  localparam int STAT_RECORD_ERROR = 18;
+  localparam int IRQ_RECORD_ERROR = 7;
 
   // IRQ_STATUS bit b is set by statistics event IRQ_SOURCE[b]
   localparam int IRQ_SOURCE[9] = '{0, 1, 2, 7, 8, 12, 13, 18, 20};
@@ -123,6 +126,10 @@ module tb_regs #(
   logic   [   NUM_STATS-1:0] ev;
   logic   [   NUM_STATS-1:0] ev_random;
   logic   [   NUM_STATS-1:0] ev_manual;
+  logic                      error_write;
+  logic   [       DIE_W-1:0] error_die;
+  logic   [     BLOCK_W-1:0] error_block;
+  logic   [            31:0] error_expected;
   bit                        events_on;
   int                        event_pct;
 
@@ -130,9 +137,9 @@ module tb_regs #(
   int                        failed;
   longint                    cycle;
 
-  reg_t                      regs          [        $];
-  logic   [            31:0] shadow        [logic       [15:0]];
-  logic   [            31:0] model_count   [NUM_STATS];
+  reg_t                      regs           [        $];
+  logic   [            31:0] shadow         [logic       [15:0]];
+  logic   [            31:0] model_count    [NUM_STATS];
   logic   [NUM_IRQ_BITS-1:0] model_status;
   int                        irq_mismatch;
   int                        irq_samples;
@@ -204,6 +211,9 @@ module tb_regs #(
   assign rec_evt.miss               = ev[16];
   assign rec_evt.writeback          = ev[17];
   assign rec_evt.record_error       = ev[18];
+  assign rec_evt.error_write        = error_write;
+  assign rec_evt.error_die          = error_die;
+  assign rec_evt.error_block        = error_block;
   assign enc_evt.done               = ev[19];
   assign enc_evt.length_error       = ev[20];
 
@@ -293,6 +303,7 @@ module tb_regs #(
     add("REC_WDATA", REC_WDATA, ACC_RW, 32'h0, '1);
     add("REC_STATUS", REC_STATUS, ACC_RO, 32'h0, '0);
     add("REC_RDATA", REC_RDATA, ACC_RO, 32'h0, '0);
+    add("REC_ERR_ADDR", REC_ERR_ADDR, ACC_RO, 32'h0, '0);
     add("FREE_SLOTS", FREE_SLOTS, ACC_RO, 32'h0, '0);
     add("JOBS", JOBS, ACC_RO, 32'h0, '0);
     add("SECTIONS_FREE", SECTIONS_FREE, ACC_RO, 32'h0, '0);
@@ -413,6 +424,15 @@ module tb_regs #(
   end
 
   assign ev = ev_random | ev_manual;
+
+  // Record error address, captured at every record error pulse
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      error_expected <= '0;
+    end else if (ev[STAT_RECORD_ERROR]) begin
+      error_expected <= {error_block, 2'b00, error_die, 7'b0000000, error_write};
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // Record cache responder
@@ -710,7 +730,7 @@ module tb_regs #(
         16'h0410,
         16'h050C,
         16'h060C,
-        16'h0620,
+        16'h0624,
         16'h071C,
         16'h0804,
         16'h083C,
@@ -1079,6 +1099,51 @@ module tb_regs #(
     apb_write(TICK_PRESCALE, 32'd400);
   endtask
 
+  task automatic set_error(input logic write, input logic [5:0] die, input logic [15:0] block);
+    @(negedge clk);
+    error_write = write;
+    error_die   = die;
+    error_block = block;
+  endtask
+
+  task automatic test_record_error();
+    logic [31:0] count_before;
+    logic [31:0] count_after;
+
+    // Write-back error, then a fetch error
+    apb_read(STAT_BASE + 16'(4 * STAT_RECORD_ERROR), count_before);
+    apb_write(IRQ_STATUS, 32'h0000_03FF);
+    set_error(1'b1, 6'h2A, 16'hBEEF);
+    pulse(5'(STAT_RECORD_ERROR));
+    expect_read(REC_ERR_ADDR, 32'hBEEF_2A01, "REC_ERR_ADDR after a write-back error");
+    expect_read(IRQ_STATUS, 32'h1 << IRQ_RECORD_ERROR,
+                "IRQ_STATUS.RECORD_ERROR on a write-back error");
+    apb_write(IRQ_STATUS, 32'h0000_03FF);
+    set_error(1'b0, 6'h05, 16'h1234);
+    pulse(5'(STAT_RECORD_ERROR));
+    expect_read(REC_ERR_ADDR, 32'h1234_0500, "REC_ERR_ADDR after a fetch error");
+    expect_read(IRQ_STATUS, 32'h1 << IRQ_RECORD_ERROR, "IRQ_STATUS.RECORD_ERROR on a fetch error");
+    apb_read(STAT_BASE + 16'(4 * STAT_RECORD_ERROR), count_after);
+    check(count_after == count_before + 2, "STAT_RECORD_ERROR counts write-back and fetch errors");
+
+    // Fields change without a pulse
+    set_error(1'b1, 6'h3F, 16'hFFFF);
+    idle(4);
+    expect_read(REC_ERR_ADDR, 32'h1234_0500, "REC_ERR_ADDR holds without an error pulse");
+
+    // Random errors with random fields
+    event_pct = 20;
+    events_on = 1'b1;
+    for (int k = 0; k < 200; k++) begin
+      set_error(1'($urandom), 6'($urandom), 16'($urandom));
+    end
+    events_on = 1'b0;
+    idle(2);
+    expect_read(REC_ERR_ADDR, error_expected, "REC_ERR_ADDR after random errors");
+    check(error_expected != 32'h1234_0500, "random errors replaced the captured block");
+    apb_write(IRQ_STATUS, 32'h0000_03FF);
+  endtask
+
   // ---------------------------------------------------------------------------
   // Sequence
   // ---------------------------------------------------------------------------
@@ -1092,6 +1157,9 @@ module tb_regs #(
     events_on     = 1'b0;
     event_pct     = 0;
     ev_manual     = '0;
+    error_write   = 1'b0;
+    error_die     = '0;
+    error_block   = '0;
     apb_free_time = 0;
     ready_pct     = 50;
     error_next    = 1'b0;
@@ -1122,6 +1190,7 @@ module tb_regs #(
     test_irq();
     test_fw();
     test_time();
+    test_record_error();
 
     check(irq_mismatch == 0 && irq_samples > 1000, $sformatf(
           "irq matched the enabled status bits in %0d of %0d cycles",
