@@ -187,9 +187,9 @@ beats, and one that runs past 65 beats is cut at its ``enc_in_tlast``.
 The outcome where two requests meet on one job, address or resource is given
 in the following table.
 
-===================================================== ======================================================
+===================================================== ================================================================
 Meeting                                               Outcome
-===================================================== ======================================================
+===================================================== ================================================================
 Two completion claims for one job                     The first claim wins; the other is dropped and counted
 Deadline against a decode result or a clean bypass    Whichever claims the gate first completes the job
 Record update against a miss to the same block        Applied in arrival order; later lookups see the update
@@ -199,8 +199,8 @@ Firmware record reset against jobs in flight          Ordered with their record 
 APB write to a table in use                           Reaches the operations that sample it after the write
 LLR table write during a codeword's LLR stream        Reaches the codewords whose stream starts after the write
 Slot credit against a transfer in the same cycle      Independent; credits are counted, never lost
-Two completions ready in one cycle                    Clean beats first; the order between jobs is free
-===================================================== ======================================================
+Two completions ready in one cycle                    Clean beats first, except for a turn (specification, section 8)
+===================================================== ================================================================
 
 4 Registers
 -----------

@@ -462,10 +462,14 @@ only when nothing references the job. Late planes of an ended job are drained
 by ``eu_ingress`` and counted.
 
 The host output carries one completion beat stream per job, tagged by TID.
-Clean completions have priority at every beat and other completions fill the
-remaining cycles, so at most two completions (one clean, one other) are open at
-a time and their beats interleave by TID. Completions carry no order between
-jobs.
+Clean completions normally win every beat and other completions (decoded,
+rebuilt or status) fill the remaining cycles, so at most two completions (one
+clean, one other) are open at a time and their beats interleave by TID. When a
+clean completion ends while another clean one waits and an other completion
+is waiting, the oldest other completion is sent whole before the next clean
+one. With a ready host two clean completions never wait at once, so the bypass
+latency of section 12 is unchanged, and under backpressure no completion can
+starve. Completions carry no order between jobs.
 
 9 Block Records
 ---------------

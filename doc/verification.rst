@@ -81,7 +81,9 @@ bf_array_single     One eu_bf against the model, bit for bit, with backpressure,
 bf_array            Four eu_bf instances against the model, bit for bit
 ingress_smoke       Slot store, credits, failed and drained planes, precheck verdicts
 enc_smoke           Encoder against a serial encoder, wrong lengths, full rate
-out_smoke           Completion gate, clean path, guard, status beats (4 sections)
+out_smoke           Completion gate, clean path, guard, status beats, and decoded and
+                    status completions against clean traffic at a 90 % host (4
+                    sections)
 out_smoke_small     The same with 2 sections
 regs_large          Register reset values, access types, counters, interrupts and
                     the record error address

@@ -126,6 +126,7 @@ module eu_out
   logic [  TAG_W-1:0] clean_beat_tag;
   logic [RETRY_W-1:0] clean_beat_retries;
   logic               clean_beat_last;
+  logic               clean_next_waiting;
 
   eu_out_clean u_clean (
       .clk         (clk),
@@ -150,7 +151,8 @@ module eu_out
       .beat_data   (clean_beat_data),
       .beat_tag    (clean_beat_tag),
       .beat_retries(clean_beat_retries),
-      .beat_last   (clean_beat_last)
+      .beat_last   (clean_beat_last),
+      .next_waiting(clean_next_waiting)
   );
 
   // ---------------------------------------------------------------------------
@@ -428,6 +430,10 @@ module eu_out
   host_t      host_head;
   logic       host_in_ready;
   eu_status_t clean_status;
+  logic       clean_sel;
+  logic       clean_fire;
+  logic       fill_fire;
+  logic       fill_turn;
 
   always_comb begin
     clean_status = '0;
@@ -438,8 +444,25 @@ module eu_out
     end
   end
 
+  // A clean completion that ends with another clean one waiting hands the
+  // output to the waiting other completion until its last beat. Clean beats
+  // otherwise win every beat, so a ready host never sees the turn.
+  assign clean_sel  = clean_beat_valid && !fill_turn;
+  assign clean_fire = clean_sel && host_in_ready;
+  assign fill_fire  = fill_beat_valid && fill_beat_ready;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      fill_turn <= 1'b0;
+    end else if (clean_fire && clean_beat_last && clean_next_waiting && fill_beat_valid) begin
+      fill_turn <= 1'b1;
+    end else if (fill_fire && fill_beat_last) begin
+      fill_turn <= 1'b0;
+    end
+  end
+
   always_comb begin
-    if (clean_beat_valid) begin
+    if (clean_sel) begin
       host_in = '{
           data: clean_beat_data,
           tid: clean_beat_tag,
@@ -456,15 +479,15 @@ module eu_out
     end
   end
 
-  assign clean_beat_ready = host_in_ready;
-  assign fill_beat_ready  = host_in_ready && !clean_beat_valid;
+  assign clean_beat_ready = host_in_ready && !fill_turn;
+  assign fill_beat_ready  = host_in_ready && !clean_sel;
 
   eu_skid #(
       .WIDTH($bits(host_t))
   ) u_host_skid (
       .clk      (clk),
       .rst_n    (rst_n),
-      .in_valid (clean_beat_valid || fill_beat_valid),
+      .in_valid (clean_sel || fill_beat_valid),
       .in_ready (host_in_ready),
       .in_data  (host_in),
       .out_valid(host_tvalid),

@@ -64,6 +64,13 @@ module eu_out_chk
     input logic                                             fill_push,
     input logic                                             fill_buf_ready,
     input logic       [                     2:0]            dup_backlog,
+    // Output arbiter
+    input logic                                             clean_fire,
+    input logic                                             clean_beat_last,
+    input logic                                             clean_next_waiting,
+    input logic                                             fill_beat_valid,
+    input logic                                             fill_fire,
+    input logic                                             fill_beat_last,
     // Host stream
     input logic                                             host_tvalid,
     input logic                                             host_tready,
@@ -265,6 +272,43 @@ module eu_out_chk
   assert property (@(posedge clk) disable iff (!rst_n) clean_gnt |-> clean_req);
 
   // ---------------------------------------------------------------------------
+  // Output arbiter
+  // ---------------------------------------------------------------------------
+  // A waiting other beat sees at most one clean completion pass when the host
+  // takes every beat. The second one is allowed for a clean claim that lands
+  // just after a clean end while the host stalls through the gap.
+  localparam int FILL_WAIT_BEATS = 2 * HOST_BEATS;
+
+  logic [7:0] clean_passed;
+  logic       other_owed;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      clean_passed <= '0;
+    end else if (!fill_beat_valid || fill_fire) begin
+      clean_passed <= '0;
+    end else if (clean_fire) begin
+      clean_passed <= clean_passed + 8'd1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      other_owed <= 1'b0;
+    end else if (clean_fire && clean_beat_last && clean_next_waiting && fill_beat_valid) begin
+      other_owed <= 1'b1;
+    end else if (fill_fire && fill_beat_last) begin
+      other_owed <= 1'b0;
+    end
+  end
+
+  a_fill_wait_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) int'(clean_passed) <= FILL_WAIT_BEATS);
+
+  a_other_sent_whole :
+  assert property (@(posedge clk) disable iff (!rst_n) other_owed |-> !clean_fire);
+
+  // ---------------------------------------------------------------------------
   // Host stream
   // ---------------------------------------------------------------------------
   a_host_stable :
@@ -337,6 +381,12 @@ bind eu_out eu_out_chk #(
     .fill_push          (u_fill.issued.valid),
     .fill_buf_ready     (u_fill.buf_in_ready),
     .dup_backlog        (dup_backlog),
+    .clean_fire         (clean_fire),
+    .clean_beat_last    (clean_beat_last),
+    .clean_next_waiting (clean_next_waiting),
+    .fill_beat_valid    (fill_beat_valid),
+    .fill_fire          (fill_fire),
+    .fill_beat_last     (fill_beat_last),
     .host_tvalid        (host_tvalid),
     .host_tready        (host_tready),
     .host_tdata         (host_tdata),

@@ -35,7 +35,8 @@ module eu_out_clean
     output logic                [ BEAT_W-1:0] beat_data,
     output logic                [  TAG_W-1:0] beat_tag,
     output logic                [RETRY_W-1:0] beat_retries,
-    output logic                              beat_last
+    output logic                              beat_last,
+    output logic                              next_waiting
 );
 
   localparam int BUF_CNT_W = $clog2(BUF_DEPTH + 1);
@@ -230,6 +231,10 @@ module eu_out_clean
       .out_data (buf_head),
       .count    (buf_count)
   );
+
+  // A further claimed completion behind the one at the buffer head. Its
+  // reading starts only after the head's last beat was read.
+  assign next_waiting = read_active || queue_valid || host_won;
 
   assign beat_data    = buf_head.data;
   assign beat_tag     = buf_head.tag;

@@ -11,6 +11,10 @@ module tb_out
   localparam int NUM_JOBS = 256;
   localparam int HALF = BEAT_W / 2;
 
+  // A decoded completion waits for at most one clean completion and then its
+  // own turn, each about 72 cycles at 90 % host acceptance
+  localparam int OTHER_WAIT_MAX = 400;
+
   typedef struct {
     logic [BEAT_W-1:0] data;
     eu_status_t        user;
@@ -100,6 +104,7 @@ module tb_out
   int                       first_beat_cycle = -1;
   int                       last_beat_cycle = -1;
   int                       watch_tag = -1;
+  int                       done_cycle                [int];
   logic                     gnt_roll;
 
   function automatic logic [BEAT_W-1:0] slot_pattern(int slot, int beat);
@@ -247,6 +252,7 @@ module tb_out
         end
         if (host_tlast) begin
           completions++;
+          done_cycle[int'(host_tid)] = cycle;
         end
       end
       if (rst_n && note.valid && note.ready) begin
@@ -276,9 +282,9 @@ module tb_out
     job_tag[job]     = TAG_W'($urandom());
     job_retries[job] = RETRY_W'($urandom_range(8));
     @(negedge clk);
-    ctx.valid       = 1'b1;
-    ctx.ended       = 1'b0;
-    ctx.job         = JOB_W'(job);
+    ctx.valid        = 1'b1;
+    ctx.ended        = 1'b0;
+    ctx.job          = JOB_W'(job);
     ctx.info         = '0;
     ctx.info.dest    = dest;
     ctx.info.tag     = job_tag[job];
@@ -484,7 +490,7 @@ module tb_out
     ctx.valid             = 1'b0;
     ctx.ended             = 1'b0;
     ctx.job               = '0;
-    ctx.info               = '0;
+    ctx.info              = '0;
     dec.valid             = 1'b0;
     dec.hdr               = 1'b0;
     dec.job               = '0;
@@ -583,6 +589,63 @@ module tb_out
       end
     end
     drain(20000);
+
+    // Clean traffic at the input rate against a 90 % host, with decoded and
+    // status completions that must not starve
+    begin
+      int sent_cycle[int];
+      int worst;
+      gnt_pct   = 100;
+      ready_pct = 90;
+      for (int job = 20; job < 60; job++) begin
+        clear_gate(job);
+        write_ctx(job, DEST_HOST);
+      end
+      for (int job = 120; job < 130; job++) begin
+        clear_gate(job);
+        write_ctx(job, DEST_HOST);
+      end
+      for (int job = 220; job < 230; job++) begin
+        clear_gate(job);
+        write_ctx(job, DEST_HOST);
+      end
+      fork
+        for (int job = 20; job < 60; job++) begin
+          send_clean(job, job % MAX_SLOTS, 1'b1, 1'b1);
+          repeat (CW_BEATS - 1) @(posedge clk);
+        end
+        begin
+          repeat (200) @(posedge clk);
+          for (int job = 120; job < 130; job++) begin
+            send_result(job, 0, 1'b1);
+            sent_cycle[job] = cycle;
+            repeat (250) @(posedge clk);
+          end
+        end
+        begin
+          repeat (300) @(posedge clk);
+          for (int job = 220; job < 230; job++) begin
+            send_status(job, OUTCOME_UNCORRECTABLE, 1'b1);
+            sent_cycle[job] = cycle;
+            repeat (180) @(posedge clk);
+          end
+        end
+      join
+      drain(20000);
+      worst = 0;
+      foreach (sent_cycle[job]) begin
+        int waited;
+        waited = done_cycle.exists(int'(job_tag[job])) ?
+            done_cycle[int'(job_tag[job])] - sent_cycle[job] : cycle;
+        worst = (waited > worst) ? waited : worst;
+      end
+      $display("host backpressure: longest decoded or status completion wait %0d cycles", worst);
+      check(worst <= OTHER_WAIT_MAX, $sformatf(
+            "decoded and status completions leave within %0d cycles under clean traffic (%0d)",
+            OTHER_WAIT_MAX,
+            worst
+            ));
+    end
 
     check(errors == 0, $sformatf("host beats and notices match (%0d errors)", errors));
     check(completions == expect_completions, $sformatf(
