@@ -469,10 +469,14 @@ only when nothing references the job. Late planes of an ended job are drained
 by ``eu_ingress`` and counted.
 
 The host output carries one completion beat stream per job, tagged by TID.
-Clean completions have priority at every beat and other completions fill the
-remaining cycles, so at most two completions (one clean, one other) are open at
-a time and their beats interleave by TID. Completions carry no order between
-jobs.
+Clean completions normally win every beat and other completions (decoded,
+rebuilt or status) fill the remaining cycles, so at most two completions (one
+clean, one other) are open at a time and their beats interleave by TID. When a
+clean completion ends while another clean one waits and an other completion
+is waiting, the oldest other completion is sent whole before the next clean
+one. With a ready host two clean completions never wait at once, so the bypass
+latency of section 12 is unchanged, and under backpressure no completion can
+starve. Completions carry no order between jobs.
 
 9 Block Records
 ---------------
@@ -490,9 +494,14 @@ flush. Operations on one block take effect in arrival order. An operation on a
 block that has a miss in flight is merged into that miss as a composed update,
 and every lookup waiting on the miss receives the record with all earlier
 operations applied. A miss to a block whose write-back is not yet acknowledged
-waits for the B response. A DRAM error response leaves the default record
-(all fields zero) and raises the record error status. The table base must be a
-multiple of 4, so a record never straddles two 16-byte words.
+waits for the B response. The table base must be a multiple of 4, so a record
+never straddles two 16-byte words.
+
+A DRAM error response to a fetch leaves the default record (all fields zero)
+in the cache. An error response to a write-back frees the miss register and
+the update it carried is lost, which is acceptable because records are only
+hints. Both raise the record error status and load REC_ERR_ADDR with the die
+and block of the record, so firmware can rewrite a lost record.
 
 .. include:: records.rst
 
@@ -565,18 +574,19 @@ freed only after them.
 Error cases are handled as the following table shows. Each sets a status bit
 and a counter in ``eu_regs``.
 
-============================================================ ==========================================
+============================================================ ==================================================
 Case                                                         Action
-============================================================ ==========================================
+============================================================ ==================================================
 Plane for a job that expects none, or a plane not expected   Plane drained, protocol error
 Plane with a wrong beat count or the read-error flag         Data dropped, read failed, next rung
 CRC guard failure after a decoder reported success           Section dropped, miscorrection, next rung
-Record fetch or write-back error response                    Default record used, record error
+Record fetch error response                                  Default record used, record error, block captured
+Record write-back error response                             Update lost, record error, block captured
 Failed job with no further rung                              Uncorrectable completion
 Job table full                                               Request port backpressure
 Encoder input of the wrong length                            Codeword flagged bad, encoder error
 APB access to an unmapped address                            PSLVERR
-============================================================ ==========================================
+============================================================ ==================================================
 
 Reset is synchronous and clears every table. The neighbours are reset with the
 block, so no plane from before the reset arrives after it.
