@@ -32,6 +32,7 @@ module eu_bf_core
   localparam int SHIFT_W = $clog2(Z);
   localparam int CLASS_W = 2;
   localparam int UNSAT_W = 3;
+  localparam int CMP_W = (UNSAT_W > THRESH_W) ? UNSAT_W : THRESH_W;
   localparam int COUNT_W = $clog2(BEAT_W + 1);
   localparam int CHG_LSB = BEAT_W;
 
@@ -134,6 +135,44 @@ module eu_bf_core
       end
     end
     return thresholds;
+  endfunction
+
+  // Per-bit count of unsatisfied checks against one threshold, computed on bit
+  // planes so that every bit position of the column is handled at once. The
+  // count wraps at UNSAT_W bits. The planes are an unpacked array, because the
+  // same loop on a packed array is miscomputed by Verilator 5.052.
+  function automatic logic [Z-1:0] at_threshold(logic [HALF_SLOTS-1:0][Z-1:0] checks,
+                                                logic [THRESH_W-1:0] threshold);
+    logic [    Z-1:0] planes     [CMP_W];
+    logic [CMP_W-1:0] limit;
+    logic [    Z-1:0] carry;
+    logic [    Z-1:0] carry_next;
+    logic [    Z-1:0] greater;
+    logic [    Z-1:0] equal;
+    for (int p = 0; p < CMP_W; p++) begin
+      planes[p] = '0;
+    end
+    for (int e = 0; e < HALF_SLOTS; e++) begin
+      carry = checks[e];
+      for (int p = 0; p < UNSAT_W; p++) begin
+        carry_next = planes[p] & carry;
+        planes[p]  = planes[p] ^ carry;
+        carry      = carry_next;
+      end
+    end
+
+    limit   = CMP_W'(threshold);
+    greater = '0;
+    equal   = '1;
+    for (int p = CMP_W - 1; p >= 0; p--) begin
+      if (limit[p]) begin
+        equal = equal & planes[p];
+      end else begin
+        greater = greater | (equal & planes[p]);
+        equal   = equal & ~planes[p];
+      end
+    end
+    return greater | equal;
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -420,20 +459,9 @@ module eu_bf_core
   // ---------------------------------------------------------------------------
   // Count stage: unsatisfied checks against the class threshold
   // ---------------------------------------------------------------------------
-  always_comb begin
-    logic [UNSAT_W-1:0] unsat_low;
-    logic [UNSAT_W-1:0] unsat_high;
-    for (int k = 0; k < Z; k++) begin
-      unsat_low  = '0;
-      unsat_high = '0;
-      for (int e = 0; e < HALF_SLOTS; e++) begin
-        unsat_low  = unsat_low + UNSAT_W'(row_aligned[e][k]);
-        unsat_high = unsat_high + UNSAT_W'(row_aligned[e+HALF_SLOTS][k]);
-      end
-      flip_c[k]   = live_c && (unsat_low >= thr_low_c);
-      flip_c[Z+k] = live_c && (unsat_high >= thr_high_c);
-    end
-  end
+  assign flip_c[Z-1:0] = {Z{live_c}} & at_threshold(row_aligned[HALF_SLOTS-1:0], thr_low_c);
+  assign flip_c[BEAT_W-1:Z] = {Z{live_c}} &
+      at_threshold(row_aligned[SLOTS-1:HALF_SLOTS], thr_high_c);
 
   assign word_c = mem_rdata ^ {flip_c, flip_c};
 

@@ -46,11 +46,9 @@ module eu_rotator #(
       assign shift_cur = g_level[l-1].g_shift.shift_next;
     end
 
-    always_comb begin
-      for (int j = 0; j < WIDTH; j++) begin
-        rotated[j] = shift_cur[0] ? data_cur[(j+AMOUNT)%WIDTH] : data_cur[j];
-      end
-    end
+    // Bit j takes bit (j + AMOUNT) mod WIDTH, written as two constant shifts
+    assign rotated = shift_cur[0] ? ((data_cur >> AMOUNT) | (data_cur << (WIDTH - AMOUNT))) :
+        data_cur;
 
     if (reg_after(l)) begin : g_reg
       always_ff @(posedge clk) begin
