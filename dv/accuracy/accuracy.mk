@@ -1,0 +1,40 @@
+# =============================================================================
+# accuracy.mk : min-sum accuracy against floating belief propagation
+# =============================================================================
+
+ACC_FILES  = -f rtl/pkg/files.f -f dv/model/files.f
+ACC_BENCH  = $(BUILD)/accuracy/Vtb_accuracy
+ACC_DEPS   = dv/accuracy/tb_accuracy.sv $(wildcard dv/model/*.sv dv/model/*.svh rtl/pkg/*.sv)
+
+# Operating points, codewords a point and shards a point for make accuracy
+ACC_SIGMA     ?= 0.470 0.475
+ACC_CODEWORDS ?= 2000
+ACC_SHARDS    ?= 4
+
+# Short check in make test
+ACC_CHECK_SIGMA     = 0.465
+ACC_CHECK_CODEWORDS = 12
+
+UNIT_TESTS    += accuracy_check
+TEST_BINARIES += $(ACC_BENCH)
+
+.PHONY: accuracy test-accuracy_check
+
+$(ACC_BENCH): $(ACC_DEPS)
+	mkdir -p $(BUILD)/accuracy
+	$(VERILATOR) $(VFLAGS) --top-module tb_accuracy -Mdir $(BUILD)/accuracy -o Vtb_accuracy \
+	  $(ACC_FILES) dv/accuracy/tb_accuracy.sv
+
+# -----------------------------------------------------------------------------
+# Full run (outside CI)
+# -----------------------------------------------------------------------------
+accuracy: $(ACC_BENCH)
+	$(PYTHON) scripts/accuracy.py run --bench $(ACC_BENCH) --out $(BUILD)/accuracy/run \
+	  --sigma $(ACC_SIGMA) --codewords $(ACC_CODEWORDS) --shards $(ACC_SHARDS)
+
+# -----------------------------------------------------------------------------
+# Model against the NumPy port
+# -----------------------------------------------------------------------------
+test-accuracy_check: $(ACC_BENCH)
+	$(PYTHON) scripts/accuracy.py check --bench $(ACC_BENCH) --out $(BUILD)/accuracy/check \
+	  --sigma $(ACC_CHECK_SIGMA) --codewords $(ACC_CHECK_CODEWORDS)
