@@ -9,6 +9,14 @@ class eu_axi_txn;
   bit     [1:0] resp;
 endclass
 
+// One address, write or response handshake, for ordering checks
+class eu_axi_event;
+  string  kind;
+  longint word;
+  longint cycle;
+  bit     [1:0] resp;
+endclass
+
 class eu_dram_model;
   virtual eu_tb_axi_if         vif;
   eu_env_cfg                   cfg;
@@ -25,6 +33,7 @@ class eu_dram_model;
   longint                      read_hold[longint];
   int                          read_errors[longint];
   int                          write_errors[longint];
+  longint                      write_hold[longint];
 
   // ---------------------------------------------------------------------------
   // State
@@ -41,6 +50,7 @@ class eu_dram_model;
   longint                      write_count;
   longint                      error_count;
   bit                          resetting;
+  eu_axi_event                 events[$];
 
   function new(eu_env_cfg cfg);
     this.cfg = cfg;
@@ -84,6 +94,20 @@ class eu_dram_model;
 
   function void hold_record_read(int die, int block, longint until_cycle);
     read_hold[cfg.record_addr(die, block)>>4] = until_cycle;
+  endfunction
+
+  // B response of the next write-back of the block held until the cycle
+  function void hold_record_write(int die, int block, longint until_cycle);
+    write_hold[cfg.record_addr(die, block)>>4] = until_cycle;
+  endfunction
+
+  function void log_event(string kind, longint word, bit [1:0] resp = 2'b00);
+    eu_axi_event item = new();
+    item.kind  = kind;
+    item.word  = word;
+    item.cycle = eu_check::now();
+    item.resp  = resp;
+    events.push_back(item);
   endfunction
 
   function void fail_record_read(int die, int block, int count = 1);
@@ -160,6 +184,7 @@ class eu_dram_model;
       eu_check::check(txn.addr[3:0] == 0, $sformatf("read address %h 16-byte aligned", txn.addr));
       reads[txn.id].push_back(txn);
       read_count++;
+      log_event("AR", word, txn.resp);
     end
     if (vif.awvalid === 1'b1 && vif.awready === 1'b1) begin
       eu_axi_txn txn = new();
@@ -199,8 +224,13 @@ class eu_dram_model;
         mem[word] = value;
       end
       txn.ready_cycle = eu_check::now() + latency();
+      if (write_hold.exists(word) && write_hold[word] > txn.ready_cycle) begin
+        txn.ready_cycle = write_hold[word];
+        write_hold.delete(word);
+      end
       writes[txn.id].push_back(txn);
       write_count++;
+      log_event("W", word, txn.resp);
     end
   endfunction
 
@@ -216,6 +246,8 @@ class eu_dram_model;
   endfunction
 
   function void respond_read();
+    if (r_current != null && vif.rvalid === 1'b1 && vif.rready === 1'b1)
+      log_event("R", r_current.addr >> 4, r_current.resp);
     if (r_current != null && vif.rvalid === 1'b1 && vif.rready === 1'b1) r_current = null;
     if (r_current == null && r_flow.next()) begin
       r_current = pick(reads);
@@ -233,6 +265,8 @@ class eu_dram_model;
   endfunction
 
   function void respond_write();
+    if (b_current != null && vif.bvalid === 1'b1 && vif.bready === 1'b1)
+      log_event("B", b_current.addr >> 4, b_current.resp);
     if (b_current != null && vif.bvalid === 1'b1 && vif.bready === 1'b1) b_current = null;
     if (b_current == null) begin
       b_current = pick(writes);

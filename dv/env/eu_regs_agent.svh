@@ -30,6 +30,7 @@ class eu_regs_agent;
   localparam int REC_WDATA = 'h0614;
   localparam int REC_STATUS = 'h0618;
   localparam int REC_RDATA = 'h061C;
+  localparam int REC_ERR_ADDR = 'h0620;
   localparam int FREE_SLOTS = 'h0700;
   localparam int JOBS = 'h0704;
   localparam int DIE_CREDITS_OUT = 'h0718;

@@ -16,6 +16,7 @@ package eu_tests_pkg;
   `include "eu_test_ladder.svh"
   `include "eu_test_records.svh"
   `include "eu_test_system.svh"
+  `include "eu_test_rec_cache.svh"
 
   function automatic eu_test make_test(string name, eu_env env);
     eu_test_smoke            smoke;
@@ -37,6 +38,15 @@ package eu_tests_pkg;
     eu_test_die_isolation    die_isolation;
     eu_test_reset            reset;
     eu_test_random           random;
+    eu_test_record_wb_wait           record_wb_wait;
+    eu_test_record_flush_merge       record_flush_merge;
+    eu_test_record_flush_read_error  record_flush_read_error;
+    eu_test_record_p1_hold           record_p1_hold;
+    eu_test_record_p2_hold           record_p2_hold;
+    eu_test_record_port_order        record_port_order;
+    eu_test_record_flush_walk        record_flush_walk;
+    eu_test_record_guard             record_guard;
+    eu_test_record_wb_error          record_wb_error;
     case (name)
       "smoke": begin
         smoke = new(env);
@@ -113,6 +123,42 @@ package eu_tests_pkg;
       "random": begin
         random = new(env);
         return random;
+      end
+      "record_wb_wait": begin
+        record_wb_wait = new(env);
+        return record_wb_wait;
+      end
+      "record_flush_merge": begin
+        record_flush_merge = new(env);
+        return record_flush_merge;
+      end
+      "record_flush_read_error": begin
+        record_flush_read_error = new(env);
+        return record_flush_read_error;
+      end
+      "record_p1_hold": begin
+        record_p1_hold = new(env);
+        return record_p1_hold;
+      end
+      "record_p2_hold": begin
+        record_p2_hold = new(env);
+        return record_p2_hold;
+      end
+      "record_port_order": begin
+        record_port_order = new(env);
+        return record_port_order;
+      end
+      "record_flush_walk": begin
+        record_flush_walk = new(env);
+        return record_flush_walk;
+      end
+      "record_guard": begin
+        record_guard = new(env);
+        return record_guard;
+      end
+      "record_wb_error": begin
+        record_wb_error = new(env);
+        return record_wb_error;
       end
       default: return null;
     endcase
