@@ -48,7 +48,8 @@ Target          What it runs
 =============== ==================================================================
 
 ``make model`` runs the two Murphi models of the record cache outside CI. It
-needs the Debian package ``rumur``.
+needs the Debian package ``rumur``. ``make accuracy`` runs the min-sum
+accuracy comparison of section 3.3, also outside CI.
 
 3 Tests
 -------
@@ -86,6 +87,8 @@ out_smoke_small     The same with 2 sections
 regs_large          Register reset values, access types, counters and interrupts
 regs_small          The same for the small build
 regs_header         The C header against the register document
+accuracy_check      ``eu_ref_ms`` against an integer NumPy port of the min-sum decoder
+                    on 12 codewords, and the floating decoder of section 3.3
 =================== =================================================================
 
 3.2 Top-level tests
@@ -119,7 +122,81 @@ reset               Reset with jobs mid-ladder, then clean traffic
 throughput          Codewords a second with every codeword in error
 random_s1           Random traffic with backpressure and errors, seed 1
 random_s2           Random traffic with backpressure and errors, seed 2
+record_wb_wait      Lookup and firmware read of a block whose write-back has its B
+                    response held, read issued only after the B
+record_flush_merge  Set offset joining a held write-back, then a flush (case 1)
+record_flush_read_  Lookup joining a held write-back, a flush, and an error on the read
+error               after the B (case 2)
+record_p1_hold      Firmware write swept over the cycles around a lookup miss, one
+                    DRAM read each (case 3)
+record_p2_hold      Lookup swept over the cycles around a held fill, one DRAM read
+                    each (case 4)
+record_port_order   Firmware read swept around a set offset, no old record after a
+                    new one (case 5)
+record_flush_walk   Flush of two dirty ways in each of two neighbouring sets, at sets
+                    0, 20 and the last pair (case 6)
+record_guard        Guard failures leave the record unchanged, and a clean retry after
+                    one moves only the best offset
+record_wb_error     Write-back error raises RECORD_ERROR and loses the update, and
+                    REC_ERR_ADDR holds the block of a write-back and a fetch error
 =================== =================================================================
+
+The case numbers are those of section 9.3 of the functional specification.
+The top level cannot see the cycle in which a port hands an operation to the
+record cache, so the tests of cases 3 to 5 sweep one operation over the
+cycles around the other, one fresh block a step, and check the outcome of
+every step.
+
+3.3 Min-Sum Accuracy
+~~~~~~~~~~~~~~~~~~~~
+
+The fixed-point min-sum decoder of the reference model is compared with a
+floating-point sum-product decoder on the same soft reads. The requirement is
+that at two operating points where the floating frame error rate lies between
+0.01 and 0.1, the min-sum frame error rate is at most twice it, over 2,000
+codewords each. A frame error is a failed decode or decisions that differ from
+the sent codeword.
+
+``scripts/accuracy.py`` encodes random codewords with the code table and checks
+H x = 0 for each. The threshold voltage of a bit is Gaussian with mean +1 for a
+zero and -1 for a one and standard deviation sigma. The bit is read at 0
+(plane 0), +0.3 (plane 1) and -0.3 (plane 2), and a read gives 1 below its
+threshold, so only the soft codes 0, 2, 3 and 7 occur.
+
+The floating decoder uses a flooding schedule with at most 50 iterations,
+stops on a zero syndrome, and takes the exact LLR of each code, which is the
+log of the ratio of the probabilities of its voltage region for a zero and for
+a one. The min-sum table holds each exact LLR times 1.5, rounded half away
+from zero and limited to 15 in magnitude, with zero for the codes that cannot
+occur. The offset is 1 and the iteration limit 20. The script prints the
+table of each point.
+
+The min-sum results come from ``eu_ref_ms`` in the Verilator bench
+``dv/accuracy/tb_accuracy.sv``, which reads a case file and writes one result
+line a codeword. An integer NumPy port of section 7.2 of the functional
+specification decodes every codeword again and must agree with the model on
+success, iterations, corrected bits and decisions. The case file is plain
+text, as the following table shows.
+
+============== ===============================================================
+Line           Contents
+============== ===============================================================
+First          ``table v0 v1 v2 v3 v4 v5 v6 v7 offset O max_iter M``, decimal,
+               with v signed
+Each further   ``cw n codes sent``, where codes is 37,120 characters ``0`` to
+               ``7`` (character i is the soft code of codeword bit i) and sent is
+               9,280 hex characters (character j holds bits 4j to 4j + 3, bit 4j
+               in its least significant bit)
+Result         ``cw n ok iterations corrected match decisions``, with the
+               decisions in the format of sent
+============== ===============================================================
+
+``make accuracy`` leaves the first 20 codewords of each point in
+``build/accuracy/run/s<sigma>_sample.cases`` for benches that take
+``+CASES=<file>``. The results measured by ``make accuracy`` are given in the
+following table.
+
+RESULTS_TABLE
 
 4 Cover Points
 --------------
@@ -141,6 +218,8 @@ Uncorrectable after the last retry                           retry
 Deadline in die queue, FIFO, decoder, record miss, planes    deadline
 Gate claim lost by a late result                             deadline
 Record hit, miss, merge into a miss, write-back wait         record_race
+Miss behind a write-back whose B response is held            record_wb_wait
+Record write-back error response                             record_wb_error
 DRAM error response                                          dram_error
 Every protocol error kind                                    protocol
 Reset with jobs in every rung                                reset
@@ -183,14 +262,15 @@ fail the run.
        ``eu_ingress`` soft-store bank shortly after start, in every test tried
        (smoke, deadline, random, reset, protocol). The cause is not found yet,
        so CI runs from zero initial state.
-   * - Record checks after a guard failure
-     - Not written. ``zero_syndrome`` checks the guard and the next rung but
-       not that the best offset is left unchanged.
-   * - Record cache corner tests
-     - Not written at the top level: a miss behind an unacknowledged
-       write-back of the same block, and the directed cases taken from the
-       Murphi counterexamples (section 9.3 of the functional specification).
-       They ran only in a bench outside the repository.
+   * - Record cache cases 3 to 5
+     - ``record_p1_hold``, ``record_p2_hold`` and ``record_port_order`` sweep
+       the timing of one operation, but the top level cannot show that a step
+       met the exact cycle pair of the model counterexample. Case 3 uses a
+       firmware write in place of a set offset, because only the register port
+       can be timed to the cycle.
+   * - ``top_*_record_wb_error``
+     - Needs REC_ERR_ADDR (0x0620), which is being added to the register
+       file. The test fails on a register file that does not decode it.
    * - Small-build bypass latency
      - ``top_small_bypass_latency`` runs with 8 jobs in recovery, not 32,
        because the small build's 10 normal slots would otherwise hold clean

@@ -20,7 +20,7 @@ TOP_DEFINES_small = +define+EU_SMALL
 TOP_CASES = smoke encoder decode zero_syndrome all_zero parity_errors erased protocol \
             retry deadline deadline_blocked dram_error record_race bypass_latency table_full \
             die_isolation reset throughput random_s1 random_s2
-TOP_CASES += record_wb_wait record_flush_merge record_flush_read_error record_p1_hold \
+TOP_CASES += record_wb_wait record_flush_merge record_refetch_err record_p1_hold \
              record_p2_hold record_port_order record_flush_walk record_guard record_wb_error
 
 TOP_TEST_random_s1 = random

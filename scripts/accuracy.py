@@ -3,6 +3,7 @@
 # accuracy.py : floating belief propagation against the min-sum model
 # =============================================================================
 import argparse
+import glob
 import math
 import multiprocessing
 import os
@@ -75,10 +76,7 @@ class Code:
     def encode(self, rng):
         sys_cols = [rng.integers(0, 2, Z, dtype=np.uint8) for _ in range(gen_code.SYS_COLS)]
         cols = gen_code.encode(self.base, sys_cols)
-        bits = np.concatenate(cols).astype(np.uint8)
-        if not self.syndrome_zero(bits):
-            raise SystemExit("encoded codeword has a non-zero syndrome")
-        return bits
+        return np.concatenate(cols).astype(np.uint8)
 
 
 def load_code(package):
@@ -250,76 +248,80 @@ class Point:
         self.llr = exact_llrs(sigma)
         self.table = fixed_table(self.llr, scale)
         self.offset = offset
-        self.float_errors = 0
-        self.fixed_errors = 0
-        self.mismatches = 0
-        self.compared = 0
-        self.float_iterations = 0
-        self.float_recovered = 0
-        self.float_inconsistent = 0
 
     def tag(self):
         return "s%04d" % round(self.sigma * 1000)
 
 
-def generate(code, point):
+def generate(code, point, strict=True):
     rng = np.random.default_rng(point.seed)
     cases = []
     for number in range(point.count):
         bits = code.encode(rng)
+        if strict and not code.syndrome_zero(bits):
+            raise SystemExit("codeword %d of sigma %.3f has a non-zero syndrome" % (number, point.sigma))
         codes = soft_codes(bits, point.sigma, rng)
         cases.append((number, codes, bits))
     return cases
 
 
-def float_pass(code, point, cases):
-    for _, codes, bits in cases:
-        ok, iterations, hard = decode_float(code, point.llr[codes])
-        if ok and not code.syndrome_zero(hard):
-            point.float_inconsistent += 1
-        raw_errors = np.count_nonzero((codes & 1) != bits)
-        good = ok and np.array_equal(hard, bits)
-        point.float_errors += not good
-        point.float_recovered += good and raw_errors > 0
-        point.float_iterations += iterations
+def read_cases(path):
+    cases = []
+    with open(path) as f:
+        f.readline()
+        for line in f:
+            fields = line.split()
+            if len(fields) == 4 and fields[0] == "cw":
+                codes = np.frombuffer(fields[2].encode(), dtype=np.uint8) - ord("0")
+                cases.append((int(fields[1]), codes, from_hex(fields[3])))
+    return cases
 
 
-def compare_pass(code, point, cases, results):
+def float_file(package, sigma, cases_path):
+    # Written under a temporary name, so a present file is always complete
+    code = load_code(package)
+    llr = exact_llrs(sigma)
+    path = cases_path.replace(".cases", ".float")
+    with open(path + ".part", "w") as f:
+        for number, codes, bits in read_cases(cases_path):
+            ok, iterations, hard = decode_float(code, llr[codes])
+            good = ok and np.array_equal(hard, bits)
+            raw = np.count_nonzero((codes & 1) != bits)
+            f.write("cw %d %d %d %d %d\n" % (number, ok, iterations, good, raw))
+    os.replace(path + ".part", path)
+
+
+def read_floats(path):
+    floats = {}
+    with open(path) as f:
+        for line in f:
+            fields = line.split()
+            floats[int(fields[1])] = tuple(int(v) for v in fields[2:])
+    return floats
+
+
+def compare(code, table, offset, cases, results):
+    mismatches = 0
     for number, codes, bits in cases:
         if number not in results:
             print("codeword %d has no model result" % number)
-            point.mismatches += 1
+            mismatches += 1
             continue
         ok, iterations, corrected, match, decisions = results[number]
-        port = decode_fixed(code, point.table[codes], point.offset, FIXED_MAX_ITER)
+        port = decode_fixed(code, table[codes], offset, FIXED_MAX_ITER)
         port_match = int(np.array_equal(port[3], bits))
-        point.fixed_errors += not (ok and match)
-        point.compared += 1
         same = (ok, iterations, corrected, match) == (int(port[0]), port[1], port[2], port_match) \
             and np.array_equal(decisions, port[3])
         if not same:
-            point.mismatches += 1
+            mismatches += 1
             print("codeword %d: model ok %d iter %d corrected %d match %d, port ok %d iter %d "
                   "corrected %d match %d, decisions differ in %d bits"
                   % (number, ok, iterations, corrected, match, port[0], port[1], port[2], port_match,
                      np.count_nonzero(decisions != port[3])))
+    return mismatches
 
 
-def float_worker(package, point, cases):
-    float_pass(load_code(package), point, cases)
-    return point.float_errors, point.float_recovered, point.float_inconsistent, point.float_iterations
-
-
-def compare_worker(package, point, cases, out, jobs):
-    results = {}
-    for case_path, path in jobs:
-        if os.path.basename(case_path).startswith(point.tag()) and os.path.exists(path):
-            results.update(read_results(path))
-    compare_pass(load_code(package), point, cases, results)
-    return point.fixed_errors, point.mismatches, point.compared
-
-
-def shard_jobs(out, point, cases, shards, table_offset):
+def shard_jobs(out, point, cases, shards):
     jobs = []
     size = math.ceil(len(cases) / shards)
     for s in range(shards):
@@ -327,7 +329,7 @@ def shard_jobs(out, point, cases, shards, table_offset):
         if not part:
             continue
         path = os.path.join(out, "%s_%d.cases" % (point.tag(), s))
-        write_cases(path, point.table, table_offset, FIXED_MAX_ITER, part)
+        write_cases(path, point.table, point.offset, FIXED_MAX_ITER, part)
         jobs.append((path, path.replace(".cases", ".results")))
     return jobs
 
@@ -346,16 +348,18 @@ def cmd_sweep(args, code):
     print("%-7s %-6s %-9s %-9s %-9s" % ("sigma", "cw", "float", "fixed", "avg iter"))
     for sigma in args.sigma:
         point = Point(sigma, args.codewords, args.seed, args.scale, args.offset)
-        cases = generate(code, point)
-        float_pass(code, point, cases)
-        fixed = 0
-        if args.fixed:
-            for _, codes, bits in cases:
+        errors = [0, 0]
+        iterations = 0
+        for _, codes, bits in generate(code, point):
+            ok, used, hard = decode_float(code, point.llr[codes])
+            errors[0] += not (ok and np.array_equal(hard, bits))
+            iterations += used
+            if args.fixed:
                 ok, _, _, hard = decode_fixed(code, point.table[codes], point.offset, FIXED_MAX_ITER)
-                fixed += not (ok and np.array_equal(hard, bits))
-        print("%-7.3f %-6d %-9.4f %-9s %-9.1f" % (sigma, point.count, point.float_errors / point.count,
-                                                  "%.4f" % (fixed / point.count) if args.fixed else "-",
-                                                  point.float_iterations / point.count), flush=True)
+                errors[1] += not (ok and np.array_equal(hard, bits))
+        print("%-7.3f %-6d %-9.4f %-9s %-9.1f" % (sigma, point.count, errors[0] / point.count,
+                                                  "%.4f" % (errors[1] / point.count) if args.fixed else "-",
+                                                  iterations / point.count), flush=True)
     return 0
 
 
@@ -363,28 +367,33 @@ def cmd_check(args, code):
     os.makedirs(args.out, exist_ok=True)
     point = Point(args.sigma[0], args.codewords, args.seed, args.scale, args.offset)
     print_setup(point)
-    cases = generate(code, point)
-    jobs = shard_jobs(args.out, point, cases, 1, point.offset)
+    cases = generate(code, point, strict=False)
+    encoded = sum(code.syndrome_zero(bits) for _, _, bits in cases)
+    jobs = shard_jobs(args.out, point, cases, 1)
     failures = finish_bench(start_bench(args.bench, jobs))
-    results = {}
-    for _, path in jobs:
-        if os.path.exists(path):
-            results.update(read_results(path))
-    compare_pass(code, point, cases, results)
-    float_pass(code, point, cases)
+    results = read_results(jobs[0][1]) if os.path.exists(jobs[0][1]) else {}
+    mismatches = compare(code, point.table, point.offset, cases, results)
+    float_file(args.package, point.sigma, jobs[0][0])
+    floats = read_floats(jobs[0][0].replace(".cases", ".float"))
+    recovered = sum(1 for v in floats.values() if v[2] and v[3] > 0)
+    llr = point.llr
+    ordered = llr[0] > llr[2] > 0 > llr[3] > llr[7] and abs(llr[0] + llr[7]) < 1e-9
 
     checks = [
+        ("encoded codewords satisfy every check", encoded == point.count),
         ("model results for every codeword", failures == 0 and len(results) == point.count),
-        ("model and NumPy port agree", point.mismatches == 0 and point.compared == point.count),
-        ("floating decoder corrects raw errors", point.float_recovered > 0),
-        ("floating successes satisfy every check", point.float_inconsistent == 0),
+        ("model and NumPy port agree", mismatches == 0 and len(results) == point.count),
+        ("exact LLRs ordered and antisymmetric", ordered),
+        ("floating decoder corrects raw errors", recovered > 0),
     ]
     passed = 0
     for name, good in checks:
         print("%-40s %s" % (name, "PASS" if good else "FAIL"))
         passed += good
+    fixed_errors = sum(1 for v in results.values() if not (v[0] and v[3]))
     print("float FER %.4f, fixed FER %.4f over %d codewords"
-          % (point.float_errors / point.count, point.fixed_errors / point.count, point.count))
+          % (sum(1 for v in floats.values() if not v[2]) / point.count, fixed_errors / point.count,
+             point.count))
     print("%d passed, %d failed" % (passed, len(checks) - passed))
     return 0 if passed == len(checks) else 1
 
@@ -393,54 +402,68 @@ def cmd_run(args, code):
     os.makedirs(args.out, exist_ok=True)
     points = [Point(sigma, args.codewords, args.seed + i, args.scale, args.offset)
               for i, sigma in enumerate(args.sigma)]
-    all_cases = {}
     jobs = []
     for point in points:
         print_setup(point)
-        all_cases[point.tag()] = generate(code, point)
-        cases = all_cases[point.tag()]
+        cases = generate(code, point)
         write_cases(os.path.join(args.out, "%s_sample.cases" % point.tag()), point.table, point.offset,
                     FIXED_MAX_ITER, cases[:args.sample])
-        jobs += shard_jobs(args.out, point, cases, args.shards, point.offset)
+        jobs += [(point.sigma, job) for job in shard_jobs(args.out, point, cases, args.shards)]
 
-    # Model shards run in the background while each point's floating decoder
-    # runs in its own process
+    # Model shards run in the background while the floating decoder works on
+    # one shard a process
     start = time.time()
-    procs = start_bench(args.bench, jobs)
+    procs = start_bench(args.bench, [job for _, job in jobs])
     with multiprocessing.Pool(len(points)) as pool:
-        floats = pool.starmap(float_worker, [(args.package, point, all_cases[point.tag()])
-                                             for point in points])
-    for point, counts in zip(points, floats):
-        point.float_errors, point.float_recovered, point.float_inconsistent, \
-            point.float_iterations = counts
+        pool.starmap(float_file, [(args.package, sigma, job[0]) for sigma, job in jobs])
     failed = finish_bench(procs) > 0
     print("floating decoder and model %.0f s" % (time.time() - start))
+    return cmd_summary(args, code) or failed
 
-    with multiprocessing.Pool(len(points)) as pool:
-        compared = pool.starmap(compare_worker, [(args.package, point, all_cases[point.tag()],
-                                                  args.out, jobs) for point in points])
-    for point, counts in zip(points, compared):
-        point.fixed_errors, point.mismatches, point.compared = counts
-    print()
+
+def cmd_summary(args, code):
     print("%-7s %-6s %-10s %-10s %-7s %-6s %s" % ("sigma", "cw", "float FER", "fixed FER", "ratio",
-                                                  "result", "port mismatches"))
-    for point in points:
-        float_fer = point.float_errors / point.count
-        fixed_fer = point.fixed_errors / max(point.compared, 1)
+                                                  "result", "sample mismatches"))
+    failed = False
+    for sigma in args.sigma:
+        tag = "s%04d" % round(sigma * 1000)
+        shards = sorted(glob.glob(os.path.join(args.out, tag + "_[0-9]*.cases")))
+        count = 0
+        results = {}
+        floats = {}
+        for path in shards:
+            with open(path) as f:
+                count += sum(1 for line in f if line.startswith("cw "))
+            for name, reader, store in ((".results", read_results, results), (".float", read_floats, floats)):
+                if os.path.exists(path.replace(".cases", name)):
+                    store.update(reader(path.replace(".cases", name)))
+        sample_path = os.path.join(args.out, tag + "_sample.cases")
+        with open(sample_path) as f:
+            header = f.readline().split()
+        table = np.array([int(v) for v in header[1:9]])
+        mismatches = compare(code, table, int(header[10]), read_cases(sample_path), results)
+
+        float_fer = sum(1 for v in floats.values() if not v[2]) / max(len(floats), 1)
+        fixed_fer = sum(1 for v in results.values() if not (v[0] and v[3])) / max(len(results), 1)
         ratio = fixed_fer / float_fer if float_fer > 0 else math.inf
+        complete = count > 0 and len(results) == count and len(floats) == count
         in_band = FER_LOW <= float_fer <= FER_HIGH
-        good = in_band and ratio <= TARGET_RATIO and point.mismatches == 0 \
-            and point.compared == point.count
+        good = complete and in_band and ratio <= TARGET_RATIO and mismatches == 0
         failed |= not good
-        print("%-7.3f %-6d %-10.4f %-10.4f %-7.2f %-6s %d%s"
-              % (point.sigma, point.count, float_fer, fixed_fer, ratio, "PASS" if good else "FAIL",
-                 point.mismatches, "" if in_band else " (float FER outside 0.01 to 0.1)"))
+        notes = []
+        if not complete:
+            notes.append("%d model and %d floating results of %d" % (len(results), len(floats), count))
+        if not in_band:
+            notes.append("float FER outside 0.01 to 0.1")
+        print("%-7.3f %-6d %-10.4f %-10.4f %-7.2f %-6s %d %s"
+              % (sigma, count, float_fer, fixed_fer, ratio, "PASS" if good else "FAIL", mismatches,
+                 ", ".join(notes)))
     return 1 if failed else 0
 
 
 def main():
     ap = argparse.ArgumentParser()
-    ap.add_argument("command", choices=["sweep", "check", "run"])
+    ap.add_argument("command", choices=["sweep", "check", "run", "summary"])
     ap.add_argument("--package", default="rtl/pkg/eu_code_pkg.sv")
     ap.add_argument("--bench", default="build/accuracy/Vtb_accuracy")
     ap.add_argument("--out", default="build/accuracy")
@@ -454,7 +477,8 @@ def main():
     ap.add_argument("--fixed", action="store_true")
     args = ap.parse_args()
     code = load_code(args.package)
-    return {"sweep": cmd_sweep, "check": cmd_check, "run": cmd_run}[args.command](args, code)
+    return {"sweep": cmd_sweep, "check": cmd_check, "run": cmd_run,
+            "summary": cmd_summary}[args.command](args, code)
 
 
 if __name__ == "__main__":

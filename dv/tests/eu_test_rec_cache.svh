@@ -273,9 +273,9 @@ endclass
 // -----------------------------------------------------------------------------
 // Lookup joining a write-back, a flush, and a failed read after the B response
 // -----------------------------------------------------------------------------
-class eu_test_record_flush_read_error extends eu_rec_test;
+class eu_test_record_refetch_err extends eu_rec_test;
   function new(eu_env env);
-    super.new("record_flush_read_error", env);
+    super.new("record_refetch_err", env);
   endfunction
 
   task body();

@@ -38,15 +38,15 @@ package eu_tests_pkg;
     eu_test_die_isolation    die_isolation;
     eu_test_reset            reset;
     eu_test_random           random;
-    eu_test_record_wb_wait           record_wb_wait;
-    eu_test_record_flush_merge       record_flush_merge;
-    eu_test_record_flush_read_error  record_flush_read_error;
-    eu_test_record_p1_hold           record_p1_hold;
-    eu_test_record_p2_hold           record_p2_hold;
-    eu_test_record_port_order        record_port_order;
-    eu_test_record_flush_walk        record_flush_walk;
-    eu_test_record_guard             record_guard;
-    eu_test_record_wb_error          record_wb_error;
+    eu_test_record_wb_wait      record_wb_wait;
+    eu_test_record_flush_merge  record_flush_merge;
+    eu_test_record_refetch_err  record_refetch_err;
+    eu_test_record_p1_hold      record_p1_hold;
+    eu_test_record_p2_hold      record_p2_hold;
+    eu_test_record_port_order   record_port_order;
+    eu_test_record_flush_walk   record_flush_walk;
+    eu_test_record_guard        record_guard;
+    eu_test_record_wb_error     record_wb_error;
     case (name)
       "smoke": begin
         smoke = new(env);
@@ -132,9 +132,9 @@ package eu_tests_pkg;
         record_flush_merge = new(env);
         return record_flush_merge;
       end
-      "record_flush_read_error": begin
-        record_flush_read_error = new(env);
-        return record_flush_read_error;
+      "record_refetch_err": begin
+        record_refetch_err = new(env);
+        return record_refetch_err;
       end
       "record_p1_hold": begin
         record_p1_hold = new(env);
