@@ -437,6 +437,87 @@ Soft decodes are dispatched from their own queue in ``eu_seq`` to ``eu_llr``,
 which streams each codeword to the first idle ``eu_ms`` in arrival order. An
 ended job at the head of the queue is discarded and its slot released.
 
+7.4 Pipeline and cycles
+~~~~~~~~~~~~~~~~~~~~~~~
+
+``eu_ms`` processes one circulant a cycle on 256 lanes. A read engine walks the
+layered schedule of ``eu_code_pkg`` (``SCHED_*``), forms the variable messages
+of each layer and keeps their two minima. When a layer has been read, its
+check state is handed to a write engine, which walks the same layer in the
+write order (``WRITE_*``) and forms the new check messages and posteriors. The
+generator may order the circulants differently within a layer for the two
+engines, but never moves one to another layer. At most three layers are open
+at once, because the message buffer holds three layers and the write engine
+holds the check state of two.
+
+The decoder keeps its state in the following memories, each behind
+``eu_ram_1r1w``.
+
+================ ================== ==================================================
+Memory           Words x bits       Contents
+================ ================== ==================================================
+Posteriors       2 x 73 x 2,048     8-bit posteriors, even columns in bank 0, odd in 1
+Channel signs    73 x 512           hard decisions of the channel LLRs, beat layout
+Message signs    549 x 256          sign of every check message, one word a circulant
+Check state      16 x 4,096         per check: both minima less the offset, position
+Message buffer   105 x 1,792        variable messages and decisions of three layers
+Result           65 x 512           systematic decisions of the last success
+================ ================== ==================================================
+
+The stages are counted from the cycle in which an engine issues a circulant.
+
+===== ============================================ ==========================================
+Cycle Read engine                                  Write engine
+===== ============================================ ==========================================
+0     posterior, message sign and check state read message buffer read
+1     old check message, rotation to check order   new check message and posterior
+2     rotation                                     sign write, syndrome change, rotation back
+3     variable message, saturated to 31            syndrome update of every row of the column
+4     message buffer write, minimum search         posterior write
+5     offset, check state write, hand-over
+===== ============================================ ==========================================
+
+A pending-write scoreboard holds one bit for each of the 145 columns. The bit
+is set when the read engine issues the column and cleared by its posterior
+write, so a column written by any earlier layer, however far back, cannot be
+read before the write has reached the RAM. A read issued 5 cycles or more
+after the write engine issued the write sees the new value, and an earlier
+read stalls. The first write of a layer follows its last read by 5 cycles.
+The first read of a layer waits for the last write of the layer three back to
+be issued, and its last read for that of the layer two back. The generator
+orders each layer so that it writes first the columns that the next two
+layers read, and reads last the columns that the two layers before it write.
+
+The hard decisions are checked by a syndrome that starts from the channel
+decisions and is updated from the decision changes of every posterior write,
+rotated to each row of the column. After the last write of an iteration, the
+write engine waits 8 cycles for the zero test before it issues the first write
+of the next iteration, so no write of a further iteration reaches the
+posteriors of a decode that stops. This wait delays the writes of layer 0, and
+the reads of layer 1 that depend on them stall. ``scripts/gen_code.py``
+models these rules and prints the expected figures for decodes without early
+stop (``make code-check``), as the following table shows. The same figures
+are kept in ``eu_code_pkg`` (``MS_STALLS_n``, ``MS_HAZARDS_n``,
+``MS_CYCLES_n``), and the last write of iteration n is issued MS_CYCLES_n - 1
+cycles after the first read.
+
+========== =========== ================= =========================
+Iterations Read stalls Stalls on columns Write stream (cycles)
+========== =========== ================= =========================
+1          0           0                 588
+5          14          14                2,812
+20         119         119               11,152
+========== =========== ================= =========================
+
+A codeword is loaded in 73 cycles into the posterior banks, the channel signs
+and the syndrome. The decode starts one cycle after the last beat, with the
+configuration sampled in that cycle. After a success, the final decisions are
+read out in 73 cycles into the result buffer while the corrected bits are
+counted, and the header and the 65 beats are sent from the result buffer.
+The next codeword can load from the second cycle of the read-out, so the
+unload overlaps the next load and decode. The next codeword cannot load during
+a decode, because the posteriors have one copy.
+
 8 Completion and Ordering
 -------------------------
 

@@ -204,7 +204,6 @@ def tables(base):
 # Pipeline distances of eu_ms in cycles, counted between issue cycles
 MS_RD_GAP = 5       # last read of a layer to its first write
 MS_WR_GAP = 5       # write of a column to a read that sees it in the RAM
-MS_FWD_GAP = 1      # write of a column to a read that takes it forwarded
 MS_ITER_GAP = 8     # last write of an iteration to the first of the next
 MS_QBANKS = 3       # layers held in the message buffer
 MS_HOLDS = 2        # layers of check state held for the write engine
@@ -273,8 +272,9 @@ def check_schedule(base):
 
 def print_stalls(base):
     _col_edges, _beat, sched = tables(base)
-    for n, stalls, cycles in ms_stall_report(base, sched):
-        print("min-sum %2d iterations: %d read stall cycles, write stream %d cycles" % (n, stalls, cycles))
+    for n, stalls, hazard, cycles in ms_stall_report(base, sched):
+        print("min-sum %2d iterations: %d read stall cycles (%d on a pending column), write stream %d cycles"
+              % (n, stalls, hazard, cycles))
 
 
 def ms_write_tables(base, sched):
@@ -295,30 +295,34 @@ def ms_write_tables(base, sched):
     return slots
 
 
-def ms_timing(base, sched, iterations, forward):
+def ms_timing(base, sched, iterations):
     """Issue cycles of both engines over the given iterations, no early stop."""
     slots = ms_write_tables(base, sched)
     layer_reads = [[e for e in sched if e[0] == r] for r in range(ROWS)]
     layer_writes = [[s for s in slots if sched[s["sidx"]][0] == r] for r in range(ROWS)]
-    gap = MS_FWD_GAP if forward else MS_WR_GAP
     col_write = {}
     last_write = []
     read_time = []
     t = -1
     u = -1
     iter_end = []
+    hazard_stalls = [0]
+    hazard_by_iter = []
     for it in range(iterations):
         for r in range(ROWS):
             seq = it * ROWS + r
             reads = layer_reads[r]
             for i, e in enumerate(reads):
                 t += 1
-                if e[1] in col_write:
-                    t = max(t, col_write[e[1]] + gap)
+                window = t
                 if i == 0 and seq >= MS_QBANKS:
-                    t = max(t, last_write[seq - MS_QBANKS] + 1)
+                    window = max(window, last_write[seq - MS_QBANKS] + 1)
                 if i == len(reads) - 1 and seq >= MS_HOLDS:
-                    t = max(t, last_write[seq - MS_HOLDS] + 1)
+                    window = max(window, last_write[seq - MS_HOLDS] + 1)
+                hazard = col_write[e[1]] + MS_WR_GAP if e[1] in col_write else t
+                if hazard > window:
+                    hazard_stalls[0] += hazard - window
+                t = max(window, hazard)
             read_time.append(t)
             for k, s in enumerate(layer_writes[r]):
                 u = max(u + 1, t + MS_RD_GAP)
@@ -327,16 +331,17 @@ def ms_timing(base, sched, iterations, forward):
                 col_write[s["col"]] = u
             last_write.append(u)
         iter_end.append(u)
-    return read_time, iter_end
+        hazard_by_iter.append(hazard_stalls[0])
+    return read_time, iter_end, hazard_by_iter
 
 
 def ms_stall_report(base, sched):
     """Read stall cycles and write-stream length of a decode of n iterations."""
-    read_time, iter_end = ms_timing(base, sched, MS_ITERS, False)
+    read_time, iter_end, hazard = ms_timing(base, sched, MS_ITERS)
     report = []
     for n in (1, 5, MS_ITERS):
         stalls = read_time[n * ROWS - 1] + 1 - n * len(sched)
-        report.append((n, stalls, iter_end[n - 1] + 1))
+        report.append((n, stalls, hazard[n - 1], iter_end[n - 1] + 1))
     return report
 
 
@@ -456,8 +461,9 @@ def emit(base):
     w("  // ---------------------------------------------------------------------------")
     w("  // Expected min-sum read stalls and write-stream length (no early stop)")
     w("  // ---------------------------------------------------------------------------")
-    for n, stalls, cycles in ms_stall_report(base, sched):
+    for n, stalls, hazard, cycles in ms_stall_report(base, sched):
         w("  localparam int MS_STALLS_%-2d   = %d;" % (n, stalls))
+        w("  localparam int MS_HAZARDS_%-2d  = %d;" % (n, hazard))
         w("  localparam int MS_CYCLES_%-2d   = %d;" % (n, cycles))
     w("")
     w("endpackage")

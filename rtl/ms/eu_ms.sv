@@ -22,93 +22,95 @@ module eu_ms
     ST_LOAD,
     ST_BEGIN,
     ST_DECODE,
-    ST_WAIT_OUT,
-    ST_DRAIN
+    ST_WAIT_OUT
   } state_e;
 
   // ---------------------------------------------------------------------------
   // Declarations
   // ---------------------------------------------------------------------------
-  state_e                          state;
-  logic                            load_open;
-  logic                            load_accept;
-  logic                            load_started;
-  logic      [        JOB_W-1:0]   job;
-  logic      [   ITER_CNT_W-1:0]   limit;
-  logic      [    MSG_MAG_W-1:0]   offset;
-  logic      [       ITER_W-1:0]   cfg_iter;
-  logic      [   ITER_CNT_W-1:0]   iterations;
-  logic                            ok;
-  logic                            dec_start;
-  logic                            dec_abort;
-  logic                            release_iter;
-  logic      [   ITER_CNT_W-1:0]   iterations_next;
+  state_e                                       state;
+  logic                                         load_open;
+  logic                                         load_accept;
+  logic                                         load_started;
+  logic       [     JOB_W-1:0]                  job;
+  logic       [ITER_CNT_W-1:0]                  limit;
+  logic       [ MSG_MAG_W-1:0]                  offset;
+  logic       [    ITER_W-1:0]                  cfg_iter;
+  logic       [ITER_CNT_W-1:0]                  iterations;
+  logic                                         ok;
+  logic                                         dec_start;
+  logic                                         dec_abort;
+  logic                                         release_iter;
+  logic       [ITER_CNT_W-1:0]                  iterations_next;
 
-  logic      [       BEAT_W-1:0]   load_hard;
-  post_vec_t                       load_even;
-  post_vec_t                       load_odd;
+  logic       [    BEAT_W-1:0]                  load_hard;
+  post_vec_t                                    load_even;
+  post_vec_t                                    load_odd;
 
-  logic                            drain_re;
-  logic      [   BEAT_IDX_W-1:0]   drain_beat;
-  logic                            drain_valid;
-  logic      [   BEAT_IDX_W-1:0]   drain_beat_q;
-  logic      [       BEAT_W-1:0]   drain_hard;
-  logic                            fin_valid;
-  logic                            fin_ok;
-  logic                            unload_free;
+  logic                                         drain_re;
+  logic                                         drain_active;
+  logic       [BEAT_IDX_W-1:0]                  drain_beat;
+  logic                                         drain_valid;
+  logic       [BEAT_IDX_W-1:0]                  drain_beat_q;
+  logic       [    BEAT_W-1:0]                  drain_hard;
+  logic                                         fin_valid;
+  logic                                         fin_ok;
+  logic                                         unload_free;
 
-  logic      [              1:0]   post_re;
-  logic      [              1:0][POST_ADDR_W-1:0] post_raddr;
-  post_vec_t                       post_rdata     [2];
-  logic      [              1:0]   post_we;
-  logic      [              1:0][POST_ADDR_W-1:0] post_waddr;
-  post_vec_t                       post_wdata     [2];
-  logic                            read_bank;
+  logic       [           1:0]                  post_re;
+  logic       [           1:0][POST_ADDR_W-1:0] post_raddr;
+  post_vec_t                                    post_rdata      [2];
+  logic       [           1:0]                  post_we;
+  logic       [           1:0][POST_ADDR_W-1:0] post_waddr;
+  post_vec_t                                    post_wdata      [2];
+  logic                                         read_bank;
 
-  logic      [       BEAT_W-1:0]   chan_rdata;
+  logic       [    BEAT_W-1:0]                  chan_rdata;
 
-  logic                            rd_post_re;
-  logic      [        COL_W-1:0]   rd_post_col;
-  logic                            rd_sign_re;
-  logic      [       SIDX_W-1:0]   rd_sign_raddr;
-  logic      [            Z-1:0]   rd_sign_rdata;
-  logic                            rd_state_re;
-  logic      [      LAYER_W-1:0]   rd_state_raddr;
-  state_vec_t                      rd_state_rdata;
-  logic                            rd_state_we;
-  logic      [      LAYER_W-1:0]   rd_state_waddr;
-  state_vec_t                      rd_state_wdata;
-  logic                            rd_msg_we;
-  logic      [   MSG_ADDR_W-1:0]   rd_msg_waddr;
-  msg_word_t                       rd_msg_wdata;
-  logic                            token;
-  hold_vec_t                       token_state;
+  logic                                         rd_post_re;
+  logic       [     COL_W-1:0]                  rd_post_col;
+  logic                                         rd_sign_re;
+  logic       [    SIDX_W-1:0]                  rd_sign_raddr;
+  logic       [         Z-1:0]                  rd_sign_rdata;
+  logic                                         rd_state_re;
+  logic       [   LAYER_W-1:0]                  rd_state_raddr;
+  state_vec_t                                   rd_state_rdata;
+  logic                                         rd_state_we;
+  logic       [   LAYER_W-1:0]                  rd_state_waddr;
+  state_vec_t                                   rd_state_wdata;
+  logic                                         rd_msg_we;
+  logic       [MSG_ADDR_W-1:0]                  rd_msg_waddr;
+  msg_word_t                                    rd_msg_wdata;
+  logic                                         token;
+  hold_vec_t                                    token_state;
   // The stall flag, the scoreboard and the iteration wait are observed by the
   // bound checker and the testbench only.
   // verilator lint_off UNUSEDSIGNAL
-  logic                            rd_stall;
-  logic      [    BASE_COLS-1:0]   pending;
-  logic                            wr_waiting;
+  logic                                         rd_stall;
+  logic       [ BASE_COLS-1:0]                  pending;
+  logic                                         wr_waiting;
   // verilator lint_on UNUSEDSIGNAL
 
-  logic                            wr_msg_re;
-  logic      [   MSG_ADDR_W-1:0]   wr_msg_raddr;
-  msg_word_t                       wr_msg_rdata;
-  logic                            wr_sign_we;
-  logic      [       SIDX_W-1:0]   wr_sign_waddr;
-  logic      [            Z-1:0]   wr_sign_wdata;
-  logic                            wr_post_we;
-  logic      [        COL_W-1:0]   wr_post_col;
-  post_vec_t                       wr_post_wdata;
-  logic                            layer_done;
-  logic                            upd_valid;
-  logic      [      LAYER_W-1:0]   upd_row;
-  logic      [       SIDX_W-1:0]   upd_slot;
-  logic      [            Z-1:0]   upd_delta;
-  logic                            upd_check;
+  logic                                         wr_msg_re;
+  logic       [MSG_ADDR_W-1:0]                  wr_msg_raddr;
+  msg_word_t                                    wr_msg_rdata;
+  logic                                         wr_sign_we;
+  logic       [    SIDX_W-1:0]                  wr_sign_waddr;
+  logic       [         Z-1:0]                  wr_sign_wdata;
+  logic                                         wr_post_we;
+  logic       [     COL_W-1:0]                  wr_post_col;
+  post_vec_t                                    wr_post_wdata;
+  logic                                         layer_done;
+  logic                                         upd_valid;
+  logic       [   LAYER_W-1:0]                  upd_row;
+  logic       [OTHER_ROWS-1:0]                  upd_other_valid;
+  logic       [OTHER_ROWS-1:0][    LAYER_W-1:0] upd_other_row;
+  logic       [OTHER_ROWS-1:0][    SHIFT_W-1:0] upd_other_shift;
+  logic       [         Z-1:0]                  upd_delta;
+  logic                                         upd_check;
 
-  logic                            check_valid;
-  logic                            check_zero;
+  logic                                         check_valid;
+  logic                                         check_zero;
 
   // ---------------------------------------------------------------------------
   // Control
@@ -128,6 +130,7 @@ module eu_ms
       ok           <= 1'b0;
       dec_abort    <= 1'b0;
       release_iter <= 1'b0;
+      drain_active <= 1'b0;
       drain_beat   <= '0;
     end else begin
       load_open    <= 1'b1;
@@ -166,24 +169,27 @@ module eu_ms
         end
         ST_WAIT_OUT: begin
           if (unload_free) begin
-            drain_beat <= '0;
-            state      <= ok ? ST_DRAIN : ST_LOAD;
-          end
-        end
-        ST_DRAIN: begin
-          if (drain_beat == LAST_CW_BEAT) begin
-            state <= ST_LOAD;
-          end else begin
-            drain_beat <= drain_beat + 1'b1;
+            drain_active <= ok;
+            drain_beat   <= '0;
+            state        <= ST_LOAD;
           end
         end
         default: state <= ST_LOAD;
       endcase
+      if (drain_active) begin
+        if (drain_beat == LAST_CW_BEAT) begin
+          drain_active <= 1'b0;
+        end else begin
+          drain_beat <= drain_beat + 1'b1;
+        end
+      end
     end
   end
 
   assign dec_start   = (state == ST_BEGIN) && (cfg_iter != '0);
-  assign llr.ready   = load_open && (state == ST_LOAD);
+  // The next codeword loads behind the read-out of the last one. Beat b is
+  // read out one cycle or more before the load can write it.
+  assign llr.ready   = load_open && (state == ST_LOAD) && !(drain_active && drain_beat == '0);
   assign llr.idle    = llr.ready && !load_started;
   assign load_accept = llr.valid && llr.ready;
 
@@ -214,7 +220,7 @@ module eu_ms
   // ---------------------------------------------------------------------------
   // Posterior banks: even columns in bank 0, odd columns in bank 1
   // ---------------------------------------------------------------------------
-  assign drain_re = (state == ST_DRAIN);
+  assign drain_re = drain_active;
 
   always_comb begin
     for (int b = 0; b < 2; b++) begin
@@ -341,45 +347,49 @@ module eu_ms
   );
 
   eu_ms_write u_write (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .start       (dec_start),
-      .abort       (dec_abort),
-      .token       (token),
-      .token_state (token_state),
-      .release_iter(release_iter),
-      .msg_re      (wr_msg_re),
-      .msg_raddr   (wr_msg_raddr),
-      .msg_rdata   (wr_msg_rdata),
-      .sign_we     (wr_sign_we),
-      .sign_waddr  (wr_sign_waddr),
-      .sign_wdata  (wr_sign_wdata),
-      .post_we     (wr_post_we),
-      .post_col    (wr_post_col),
-      .post_wdata  (wr_post_wdata),
-      .layer_done  (layer_done),
-      .upd_valid   (upd_valid),
-      .upd_row     (upd_row),
-      .upd_slot    (upd_slot),
-      .upd_delta   (upd_delta),
-      .upd_check   (upd_check),
-      .waiting     (wr_waiting)
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .start          (dec_start),
+      .abort          (dec_abort),
+      .token          (token),
+      .token_state    (token_state),
+      .release_iter   (release_iter),
+      .msg_re         (wr_msg_re),
+      .msg_raddr      (wr_msg_raddr),
+      .msg_rdata      (wr_msg_rdata),
+      .sign_we        (wr_sign_we),
+      .sign_waddr     (wr_sign_waddr),
+      .sign_wdata     (wr_sign_wdata),
+      .post_we        (wr_post_we),
+      .post_col       (wr_post_col),
+      .post_wdata     (wr_post_wdata),
+      .layer_done     (layer_done),
+      .upd_valid      (upd_valid),
+      .upd_row        (upd_row),
+      .upd_other_valid(upd_other_valid),
+      .upd_other_row  (upd_other_row),
+      .upd_other_shift(upd_other_shift),
+      .upd_delta      (upd_delta),
+      .upd_check      (upd_check),
+      .waiting        (wr_waiting)
   );
 
   eu_ms_syn u_syn (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .load_valid (load_accept),
-      .load_first (!load_started),
-      .load_beat  (llr.beat),
-      .load_hard  (load_hard),
-      .upd_valid  (upd_valid),
-      .upd_row    (upd_row),
-      .upd_slot   (upd_slot),
-      .upd_delta  (upd_delta),
-      .upd_check  (upd_check),
-      .check_valid(check_valid),
-      .check_zero (check_zero)
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .load_valid     (load_accept),
+      .load_first     (!load_started),
+      .load_beat      (llr.beat),
+      .load_hard      (load_hard),
+      .upd_valid      (upd_valid),
+      .upd_row        (upd_row),
+      .upd_other_valid(upd_other_valid),
+      .upd_other_row  (upd_other_row),
+      .upd_other_shift(upd_other_shift),
+      .upd_delta      (upd_delta),
+      .upd_check      (upd_check),
+      .check_valid    (check_valid),
+      .check_zero     (check_zero)
   );
 
   // ---------------------------------------------------------------------------
@@ -411,7 +421,7 @@ module eu_ms
 
   assign fin_valid = (drain_valid && drain_beat_q == LAST_CW_BEAT) ||
                      (state == ST_WAIT_OUT && unload_free && !ok);
-  assign fin_ok    = drain_valid;
+  assign fin_ok = drain_valid;
 
   eu_ms_unload u_unload (
       .clk           (clk),

@@ -9,38 +9,38 @@ module eu_ms_chk
     parameter int LLR_PAYLOAD_W = 1,
     parameter int RES_PAYLOAD_W = 1
 ) (
-    input logic                     clk,
-    input logic                     rst_n,
-    input logic                     llr_valid,
-    input logic                     llr_ready,
-    input logic                     llr_idle,
-    input logic [   BEAT_IDX_W-1:0] llr_beat,
-    input logic                     llr_last,
-    input logic [        JOB_W-1:0] llr_job,
-    input logic [LLR_PAYLOAD_W-1:0] llr_payload,
-    input logic                     res_valid,
-    input logic                     res_ready,
-    input logic                     res_hdr,
-    input logic                     res_ok,
-    input logic                     res_last,
-    input logic [       CORR_W-1:0] res_corrected,
-    input logic [       ITER_W-1:0] res_iterations,
-    input path_e                    res_path,
-    input logic [RES_PAYLOAD_W-1:0] res_payload,
-    input logic                     dec_start,
-    input logic                     dec_abort,
-    input logic                     rd_post_re,
-    input logic [        COL_W-1:0] rd_post_col,
-    input logic [    BASE_COLS-1:0] pending,
-    input logic                     wr_post_we,
-    input logic [        COL_W-1:0] wr_post_col,
-    input logic                     load_accept,
-    input logic                     drain_re,
-    input logic                     token,
-    input logic [              1:0] tokens,
-    input logic                     check_valid,
-    input logic [   ITER_CNT_W-1:0] iterations,
-    input logic [   ITER_CNT_W-1:0] limit
+    input logic                      clk,
+    input logic                      rst_n,
+    input logic                      llr_valid,
+    input logic                      llr_ready,
+    input logic                      llr_idle,
+    input logic  [   BEAT_IDX_W-1:0] llr_beat,
+    input logic                      llr_last,
+    input logic  [        JOB_W-1:0] llr_job,
+    input logic  [LLR_PAYLOAD_W-1:0] llr_payload,
+    input logic                      res_valid,
+    input logic                      res_ready,
+    input logic                      res_hdr,
+    input logic                      res_ok,
+    input logic                      res_last,
+    input logic  [       CORR_W-1:0] res_corrected,
+    input logic  [       ITER_W-1:0] res_iterations,
+    input path_e                     res_path,
+    input logic  [RES_PAYLOAD_W-1:0] res_payload,
+    input logic                      dec_start,
+    input logic                      dec_abort,
+    input logic                      rd_post_re,
+    input logic  [        COL_W-1:0] rd_post_col,
+    input logic  [    BASE_COLS-1:0] pending,
+    input logic                      wr_post_we,
+    input logic  [        COL_W-1:0] wr_post_col,
+    input logic                      load_accept,
+    input logic                      drain_re,
+    input logic                      token,
+    input logic  [              1:0] tokens,
+    input logic                      check_valid,
+    input logic  [   ITER_CNT_W-1:0] iterations,
+    input logic  [   ITER_CNT_W-1:0] limit
 );
 
   localparam logic [BEAT_IDX_W-1:0] LAST_CW_BEAT = BEAT_IDX_W'(LAST_BEAT);
@@ -78,8 +78,7 @@ module eu_ms_chk
       llr_valid && llr_ready && expect_beat != '0 |-> llr_job == load_job);
 
   a_idle_first_beat :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      llr_idle |-> llr_ready && expect_beat == '0);
+  assert property (@(posedge clk) disable iff (!rst_n) llr_idle |-> llr_ready && expect_beat == '0);
 
   // ---------------------------------------------------------------------------
   // Result link: a header, then 65 beats after a success

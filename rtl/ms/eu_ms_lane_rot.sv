@@ -8,9 +8,9 @@ module eu_ms_lane_rot #(
     parameter int PIPE   = 2
 ) (
     input  logic                                 clk,
-    input  logic [ LANES-1:0][       LANE_W-1:0] in,
+    input  logic [        LANES-1:0][LANE_W-1:0] in,
     input  logic [$clog2(LANES)-1:0]             shift,
-    output logic [ LANES-1:0][       LANE_W-1:0] out
+    output logic [        LANES-1:0][LANE_W-1:0] out
 );
 
   // out[j] = in[(j + shift) mod LANES], one rotator a bit plane

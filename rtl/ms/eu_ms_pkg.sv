@@ -8,22 +8,22 @@ package eu_ms_pkg;
   // ---------------------------------------------------------------------------
   // Schedule geometry
   // ---------------------------------------------------------------------------
-  localparam int SCHED_LEN   = eu_code_pkg::SCHED_LEN;
-  localparam int MAX_DEG     = eu_code_pkg::MAX_ROW_DEG;
-  localparam int OTHER_ROWS  = eu_code_pkg::MS_OTHER_ROWS;
-  localparam int SIDX_W      = $clog2(SCHED_LEN);
-  localparam int POS_W       = 6;
-  localparam int COL_W       = 8;
-  localparam int SHIFT_W     = $clog2(Z);
-  localparam int LAYER_W     = $clog2(BASE_ROWS);
-  localparam int ITER_CNT_W  = 5;
+  localparam int SCHED_LEN = eu_code_pkg::SCHED_LEN;
+  localparam int MAX_DEG = eu_code_pkg::MAX_ROW_DEG;
+  localparam int OTHER_ROWS = eu_code_pkg::MS_OTHER_ROWS;
+  localparam int SIDX_W = $clog2(SCHED_LEN);
+  localparam int POS_W = 6;
+  localparam int COL_W = 8;
+  localparam int SHIFT_W = $clog2(Z);
+  localparam int LAYER_W = $clog2(BASE_ROWS);
+  localparam int ITER_CNT_W = 5;
   localparam int POST_ADDR_W = $clog2(CW_BEATS);
 
   // Message buffer: one bank of MAX_DEG entries for each layer in flight
-  localparam int MSG_BANKS   = 3;
-  localparam int MSG_DEPTH   = MSG_BANKS * MAX_DEG;
-  localparam int MSG_ADDR_W  = $clog2(MSG_DEPTH);
-  localparam int BANK_W      = 2;
+  localparam int MSG_BANKS = 3;
+  localparam int MSG_DEPTH = MSG_BANKS * MAX_DEG;
+  localparam int MSG_ADDR_W = $clog2(MSG_DEPTH);
+  localparam int BANK_W = 2;
 
   // ---------------------------------------------------------------------------
   // Lane vectors
@@ -54,11 +54,11 @@ package eu_ms_pkg;
 
   // Message buffer word: variable message and the hard decision it was read with
   typedef struct packed {
-    logic [Z-1:0]      hard;
+    logic [Z-1:0]            hard;
     logic [Z-1:0][MSG_W-1:0] msg;
   } msg_word_t;
 
-  localparam int STATE_W    = $bits(state_vec_t);
+  localparam int STATE_W = $bits(state_vec_t);
   localparam int MSG_WORD_W = $bits(msg_word_t);
   localparam int POST_VEC_W = $bits(post_vec_t);
 

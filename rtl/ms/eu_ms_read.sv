@@ -6,34 +6,34 @@ module eu_ms_read
   import eu_pkg::*;
   import eu_ms_pkg::*;
 (
-    input  logic                  clk,
-    input  logic                  rst_n,
-    input  logic                  start,
-    input  logic                  abort,
-    input  logic [ITER_CNT_W-1:0] limit,
-    input  logic [ MSG_MAG_W-1:0] offset,
-    input  logic                  layer_done,
-    input  logic                  commit,
-    input  logic [     COL_W-1:0] commit_col,
-    output logic                  post_re,
-    output logic [     COL_W-1:0] post_col,
-    input  post_vec_t             post_rdata,
-    output logic                  sign_re,
-    output logic [    SIDX_W-1:0] sign_raddr,
-    input  logic [         Z-1:0] sign_rdata,
-    output logic                  state_re,
-    output logic [   LAYER_W-1:0] state_raddr,
-    input  state_vec_t            state_rdata,
-    output logic                  state_we,
-    output logic [   LAYER_W-1:0] state_waddr,
-    output state_vec_t            state_wdata,
-    output logic                  msg_we,
-    output logic [MSG_ADDR_W-1:0] msg_waddr,
-    output msg_word_t             msg_wdata,
-    output logic                  token,
-    output hold_vec_t             token_state,
-    output logic                  stall,
-    output logic [ BASE_COLS-1:0] pending
+    input  logic                        clk,
+    input  logic                        rst_n,
+    input  logic                        start,
+    input  logic                        abort,
+    input  logic       [ITER_CNT_W-1:0] limit,
+    input  logic       [ MSG_MAG_W-1:0] offset,
+    input  logic                        layer_done,
+    input  logic                        commit,
+    input  logic       [     COL_W-1:0] commit_col,
+    output logic                        post_re,
+    output logic       [     COL_W-1:0] post_col,
+    input  post_vec_t                   post_rdata,
+    output logic                        sign_re,
+    output logic       [    SIDX_W-1:0] sign_raddr,
+    input  logic       [         Z-1:0] sign_rdata,
+    output logic                        state_re,
+    output logic       [   LAYER_W-1:0] state_raddr,
+    input  state_vec_t                  state_rdata,
+    output logic                        state_we,
+    output logic       [   LAYER_W-1:0] state_waddr,
+    output state_vec_t                  state_wdata,
+    output logic                        msg_we,
+    output logic       [MSG_ADDR_W-1:0] msg_waddr,
+    output msg_word_t                   msg_wdata,
+    output logic                        token,
+    output hold_vec_t                   token_state,
+    output logic                        stall,
+    output logic       [ BASE_COLS-1:0] pending
 );
 
   localparam logic [SIDX_W-1:0] LAST_SIDX = SIDX_W'(SCHED_LEN - 1);
@@ -42,52 +42,52 @@ module eu_ms_read
   localparam logic signed [DIFF_W-1:0] MSG_LIMIT = DIFF_W'((1 << MSG_MAG_W) - 1);
 
   typedef struct packed {
-    logic                 valid;
-    logic                 first;
-    logic                 last;
-    logic                 zero_msg;
-    logic [POS_W-1:0]     pos;
-    logic [LAYER_W-1:0]   layer;
-    logic [BANK_W-1:0]    bank;
-    logic [SHIFT_W-1:0]   shift;
+    logic               valid;
+    logic               first;
+    logic               last;
+    logic               zero_msg;
+    logic [POS_W-1:0]   pos;
+    logic [LAYER_W-1:0] layer;
+    logic [BANK_W-1:0]  bank;
+    logic [SHIFT_W-1:0] shift;
   } stage_t;
 
   // ---------------------------------------------------------------------------
   // Declarations
   // ---------------------------------------------------------------------------
-  logic                  active;
-  logic [    SIDX_W-1:0] sidx;
-  logic [ITER_CNT_W-1:0] iteration;
-  logic [    BANK_W-1:0] bank;
-  logic [           1:0] in_flight;
+  logic                       active;
+  logic      [    SIDX_W-1:0] sidx;
+  logic      [ITER_CNT_W-1:0] iteration;
+  logic      [    BANK_W-1:0] bank;
+  logic      [           1:0] in_flight;
 
-  logic [     COL_W-1:0] entry_col;
-  logic [   SHIFT_W-1:0] entry_shift;
-  logic [   LAYER_W-1:0] entry_layer;
-  logic [     POS_W-1:0] entry_pos;
-  logic                  entry_first;
-  logic                  entry_last;
-  logic                  window_ok;
-  logic                  issue;
+  logic      [     COL_W-1:0] entry_col;
+  logic      [   SHIFT_W-1:0] entry_shift;
+  logic      [   LAYER_W-1:0] entry_layer;
+  logic      [     POS_W-1:0] entry_pos;
+  logic                       entry_first;
+  logic                       entry_last;
+  logic                       window_ok;
+  logic                       issue;
 
-  stage_t                s1;
-  stage_t                s2;
-  stage_t                s3;
-  stage_t                s4;
+  stage_t                     s1;
+  stage_t                     s2;
+  stage_t                     s3;
+  stage_t                     s4;
   // Stage 5 uses the layer and the end flags only
   // verilator lint_off UNUSEDSIGNAL
-  stage_t                s5;
+  stage_t                     s5;
   // verilator lint_on UNUSEDSIGNAL
 
-  msg_vec_t              r1_msg;
-  msg_vec_t              r2_msg;
-  msg_vec_t              r3_msg;
-  post_vec_t             r3_post;
-  msg_vec_t              q3;
-  logic      [    Z-1:0] hard3;
-  msg_vec_t              q4;
-  logic      [    Z-1:0] hard4;
-  hold_vec_t             acc;
+  msg_vec_t                   r1_msg;
+  msg_vec_t                   r2_msg;
+  msg_vec_t                   r3_msg;
+  post_vec_t                  r3_post;
+  msg_vec_t                   q3;
+  logic      [         Z-1:0] hard3;
+  msg_vec_t                   q4;
+  logic      [         Z-1:0] hard4;
+  hold_vec_t                  acc;
 
   // ---------------------------------------------------------------------------
   // Schedule walk

@@ -6,19 +6,21 @@ module eu_ms_syn
   import eu_pkg::*;
   import eu_ms_pkg::*;
 (
-    input  logic                  clk,
-    input  logic                  rst_n,
-    input  logic                  load_valid,
-    input  logic                  load_first,
-    input  logic [BEAT_IDX_W-1:0] load_beat,
-    input  logic [    BEAT_W-1:0] load_hard,
-    input  logic                  upd_valid,
-    input  logic [   LAYER_W-1:0] upd_row,
-    input  logic [    SIDX_W-1:0] upd_slot,
-    input  logic [         Z-1:0] upd_delta,
-    input  logic                  upd_check,
-    output logic                  check_valid,
-    output logic                  check_zero
+    input  logic                               clk,
+    input  logic                               rst_n,
+    input  logic                               load_valid,
+    input  logic                               load_first,
+    input  logic [BEAT_IDX_W-1:0]              load_beat,
+    input  logic [    BEAT_W-1:0]              load_hard,
+    input  logic                               upd_valid,
+    input  logic [   LAYER_W-1:0]              upd_row,
+    input  logic [OTHER_ROWS-1:0]              upd_other_valid,
+    input  logic [OTHER_ROWS-1:0][LAYER_W-1:0] upd_other_row,
+    input  logic [OTHER_ROWS-1:0][SHIFT_W-1:0] upd_other_shift,
+    input  logic [         Z-1:0]              upd_delta,
+    input  logic                               upd_check,
+    output logic                               check_valid,
+    output logic                               check_zero
 );
 
   localparam int LOAD_LAT = 2;
@@ -28,21 +30,21 @@ module eu_ms_syn
   // ---------------------------------------------------------------------------
   // Declarations
   // ---------------------------------------------------------------------------
-  logic                                       contrib_valid;
-  logic [ BASE_ROWS-1:0][       Z-1:0]        contrib;
-  logic [  LOAD_LAT-1:0]                      first_pipe;
+  logic                               contrib_valid;
+  logic [ BASE_ROWS-1:0][      Z-1:0] contrib;
+  logic [  LOAD_LAT-1:0]              first_pipe;
 
-  logic                                       own_valid;
-  logic                                       own_check;
-  logic [   LAYER_W-1:0]                      own_row;
-  logic [         Z-1:0]                      own_delta;
-  logic [OTHER_ROWS-1:0]                      other_valid;
-  logic [OTHER_ROWS-1:0][ LAYER_W-1:0]        other_row;
-  logic [OTHER_ROWS-1:0][       Z-1:0]        other_delta;
+  logic                               own_valid;
+  logic                               own_check;
+  logic [   LAYER_W-1:0]              own_row;
+  logic [         Z-1:0]              own_delta;
+  logic [OTHER_ROWS-1:0]              other_valid;
+  logic [OTHER_ROWS-1:0][LAYER_W-1:0] other_row;
+  logic [OTHER_ROWS-1:0][      Z-1:0] other_delta;
 
-  logic [ BASE_ROWS-1:0][       Z-1:0]        syndrome;
-  logic [ ZERO_PIPE:0]                        check_pipe;
-  logic                                       any_one;
+  logic [ BASE_ROWS-1:0][      Z-1:0] syndrome;
+  logic [   ZERO_PIPE:0]              check_pipe;
+  logic                               any_one;
 
   // ---------------------------------------------------------------------------
   // Channel decisions of the loaded codeword
@@ -76,13 +78,13 @@ module eu_ms_syn
     ) u_rotator (
         .clk  (clk),
         .in   (upd_delta),
-        .shift(eu_code_pkg::WRITE_OTHER_SHIFT[upd_slot][o]),
+        .shift(upd_other_shift[o]),
         .out  (other_delta[o])
     );
 
     always_ff @(posedge clk) begin
-      other_valid[o] <= eu_code_pkg::WRITE_OTHER_VALID[upd_slot][o];
-      other_row[o]   <= eu_code_pkg::WRITE_OTHER_ROW[upd_slot][o];
+      other_valid[o] <= upd_other_valid[o];
+      other_row[o]   <= upd_other_row[o];
     end
   end
 

@@ -51,40 +51,40 @@ module eu_ms_unload
   // ---------------------------------------------------------------------------
   // Declarations
   // ---------------------------------------------------------------------------
-  logic                      res_we;
-  logic [  RES_ADDR_W-1:0]   res_waddr;
-  logic [      BEAT_W-1:0]   res_wdata;
-  logic                      res_re;
-  logic [  RES_ADDR_W-1:0]   res_raddr;
-  logic [      BEAT_W-1:0]   res_rdata;
+  logic                        res_we;
+  logic       [RES_ADDR_W-1:0] res_waddr;
+  logic       [    BEAT_W-1:0] res_wdata;
+  logic                        res_re;
+  logic       [RES_ADDR_W-1:0] res_raddr;
+  logic       [    BEAT_W-1:0] res_rdata;
 
-  logic [     COUNT_W-1:0]   beat_count;
-  logic [  COUNT_PIPE-1:0]   count_valid;
-  logic [  COUNT_PIPE-1:0]   count_first;
-  logic [      CORR_W-1:0]   corrected;
+  logic       [   COUNT_W-1:0] beat_count;
+  logic       [COUNT_PIPE-1:0] count_valid;
+  logic       [COUNT_PIPE-1:0] count_first;
+  logic       [    CORR_W-1:0] corrected;
 
-  logic [     FIN_LAT-1:0]   fin_pipe;
-  logic [       JOB_W-1:0]   fin_job_q;
-  logic                      fin_ok_q;
-  logic [      ITER_W-1:0]   fin_iterations_q;
-  logic                      fin_ready;
+  logic       [   FIN_LAT-1:0] fin_pipe;
+  logic       [     JOB_W-1:0] fin_job_q;
+  logic                        fin_ok_q;
+  logic       [    ITER_W-1:0] fin_iterations_q;
+  logic                        fin_ready;
 
-  logic                      unload_active;
-  logic                      need_header;
-  logic [  BEAT_IDX_W-1:0]   unload_beat;
-  logic                      read_inflight;
-  logic                      inflight_last;
-  logic                      out_space;
-  logic                      push_header;
-  logic                      unload_read;
-  logic                      out_push;
+  logic                        unload_active;
+  logic                        need_header;
+  logic       [BEAT_IDX_W-1:0] unload_beat;
+  logic                        read_inflight;
+  logic                        inflight_last;
+  logic                        out_space;
+  logic                        push_header;
+  logic                        unload_read;
+  logic                        out_push;
   // Pushes are issued only into free entries, so in_ready is left unused.
   // verilator lint_off UNUSEDSIGNAL
-  logic                      out_push_ready;
+  logic                        out_push_ready;
   // verilator lint_on UNUSEDSIGNAL
-  res_entry_t                out_in;
-  res_entry_t                out_head;
-  logic [   OUT_CNT_W-1:0]   out_count;
+  res_entry_t                  out_in;
+  res_entry_t                  out_head;
+  logic       [ OUT_CNT_W-1:0] out_count;
 
   // ---------------------------------------------------------------------------
   // Result buffer, systematic beats only
@@ -162,8 +162,8 @@ module eu_ms_unload
     end
   end
 
-  assign fin_ready = fin_pipe[FIN_LAT-1];
-  assign free      = !(|fin_pipe) && !unload_active;
+  assign fin_ready   = fin_pipe[FIN_LAT-1];
+  assign free        = !(|fin_pipe) && !unload_active;
 
   // ---------------------------------------------------------------------------
   // Unload: header, then the 65 systematic beats of a successful decode

@@ -6,29 +6,31 @@ module eu_ms_write
   import eu_pkg::*;
   import eu_ms_pkg::*;
 (
-    input  logic                  clk,
-    input  logic                  rst_n,
-    input  logic                  start,
-    input  logic                  abort,
-    input  logic                  token,
-    input  hold_vec_t             token_state,
-    input  logic                  release_iter,
-    output logic                  msg_re,
-    output logic [MSG_ADDR_W-1:0] msg_raddr,
-    input  msg_word_t             msg_rdata,
-    output logic                  sign_we,
-    output logic [    SIDX_W-1:0] sign_waddr,
-    output logic [         Z-1:0] sign_wdata,
-    output logic                  post_we,
-    output logic [     COL_W-1:0] post_col,
-    output post_vec_t             post_wdata,
-    output logic                  layer_done,
-    output logic                  upd_valid,
-    output logic [   LAYER_W-1:0] upd_row,
-    output logic [    SIDX_W-1:0] upd_slot,
-    output logic [         Z-1:0] upd_delta,
-    output logic                  upd_check,
-    output logic                  waiting
+    input  logic                                    clk,
+    input  logic                                    rst_n,
+    input  logic                                    start,
+    input  logic                                    abort,
+    input  logic                                    token,
+    input  hold_vec_t                               token_state,
+    input  logic                                    release_iter,
+    output logic                                    msg_re,
+    output logic      [MSG_ADDR_W-1:0]              msg_raddr,
+    input  msg_word_t                               msg_rdata,
+    output logic                                    sign_we,
+    output logic      [    SIDX_W-1:0]              sign_waddr,
+    output logic      [         Z-1:0]              sign_wdata,
+    output logic                                    post_we,
+    output logic      [     COL_W-1:0]              post_col,
+    output post_vec_t                               post_wdata,
+    output logic                                    layer_done,
+    output logic                                    upd_valid,
+    output logic      [   LAYER_W-1:0]              upd_row,
+    output logic      [OTHER_ROWS-1:0]              upd_other_valid,
+    output logic      [OTHER_ROWS-1:0][LAYER_W-1:0] upd_other_row,
+    output logic      [OTHER_ROWS-1:0][SHIFT_W-1:0] upd_other_shift,
+    output logic      [         Z-1:0]              upd_delta,
+    output logic                                    upd_check,
+    output logic                                    waiting
 );
 
   localparam logic [SIDX_W-1:0] LAST_SLOT = SIDX_W'(SCHED_LEN - 1);
@@ -36,45 +38,48 @@ module eu_ms_write
   localparam int HOLDS = 2;
 
   typedef struct packed {
-    logic                 valid;
-    logic                 check;
-    logic                 hold;
-    logic [POS_W-1:0]     pos;
-    logic [LAYER_W-1:0]   layer;
-    logic [SIDX_W-1:0]    slot;
-    logic [SIDX_W-1:0]    sidx;
-    logic [COL_W-1:0]     col;
-    logic [SHIFT_W-1:0]   shift;
+    logic               valid;
+    logic               check;
+    logic               hold;
+    logic [POS_W-1:0]   pos;
+    logic [LAYER_W-1:0] layer;
+    logic [SIDX_W-1:0]  slot;
+    logic [SIDX_W-1:0]  sidx;
+    logic [COL_W-1:0]   col;
+    logic [SHIFT_W-1:0] shift;
   } stage_t;
 
   // ---------------------------------------------------------------------------
   // Declarations
   // ---------------------------------------------------------------------------
-  hold_vec_t                  hold          [HOLDS];
-  logic                       hold_wr;
-  logic                       hold_rd;
-  logic      [           1:0] tokens;
-  logic      [    SIDX_W-1:0] slot;
-  logic      [   LAYER_W-1:0] layer;
-  logic      [    BANK_W-1:0] bank;
-  logic                       slot_last;
-  logic                       issue;
+  hold_vec_t                               hold         [HOLDS];
+  logic                                    hold_wr;
+  logic                                    hold_rd;
+  logic      [           1:0]              tokens;
+  logic      [    SIDX_W-1:0]              slot;
+  logic      [   LAYER_W-1:0]              layer;
+  logic      [    BANK_W-1:0]              bank;
+  logic                                    slot_last;
+  logic                                    issue;
 
-  stage_t                     w1;
-  stage_t                     w2;
-  stage_t                     w3;
+  stage_t                                  w1;
+  stage_t                                  w2;
+  stage_t                                  w3;
   // Stage 4 uses the column and the valid flag only
   // verilator lint_off UNUSEDSIGNAL
-  stage_t                     w4;
+  stage_t                                  w4;
   // verilator lint_on UNUSEDSIGNAL
 
-  post_vec_t                  p1;
-  logic      [         Z-1:0] sign1;
-  logic      [         Z-1:0] delta1;
-  post_vec_t                  p2;
-  logic      [         Z-1:0] sign2;
-  logic      [         Z-1:0] delta2;
-  logic      [   SHIFT_W-1:0] back_shift;
+  post_vec_t                               p1;
+  logic      [         Z-1:0]              sign1;
+  logic      [         Z-1:0]              delta1;
+  post_vec_t                               p2;
+  logic      [         Z-1:0]              sign2;
+  logic      [         Z-1:0]              delta2;
+  logic      [   SHIFT_W-1:0]              back_shift;
+  logic      [OTHER_ROWS-1:0]              other_valid2;
+  logic      [OTHER_ROWS-1:0][LAYER_W-1:0] other_row2;
+  logic      [OTHER_ROWS-1:0][SHIFT_W-1:0] other_shift2;
 
   // ---------------------------------------------------------------------------
   // Hold registers for the check state of finished layers
@@ -135,7 +140,7 @@ module eu_ms_write
   // ---------------------------------------------------------------------------
   // Stage 0: message buffer read
   // ---------------------------------------------------------------------------
-  assign msg_re    = issue;
+  assign msg_re = issue;
   assign msg_raddr = MSG_ADDR_W'(bank) * MSG_ADDR_W'(MAX_DEG) + MSG_ADDR_W'(eu_code_pkg::WRITE_POS[slot]);
 
   always_ff @(posedge clk) begin
@@ -169,24 +174,30 @@ module eu_ms_write
   // never reaches the 127 limit and is not clamped.
   always_comb begin
     for (int m = 0; m < Z; m++) begin
-      logic [MSG_MAG_W-1:0] mag;
-      logic                 negative;
-      msg_t                 msg;
-      check_hold_t          state;
-      state       = hold[w1.hold][m];
-      msg         = msg_rdata.msg[m];
-      mag         = (w1.pos == state.index) ? state.mag2 : state.mag1;
-      negative    = state.parity ^ msg[MSG_W-1];
-      p1[m]       = POST_W'(msg) + (negative ? -POST_W'(mag) : POST_W'(mag));
-      sign1[m]    = negative;
-      delta1[m]   = p1[m][POST_W-1] ^ msg_rdata.hard[m];
+      logic        [MSG_MAG_W-1:0] mag;
+      logic                        negative;
+      msg_t                        msg;
+      check_hold_t                 state;
+      state     = hold[w1.hold][m];
+      msg       = msg_rdata.msg[m];
+      mag       = (w1.pos == state.index) ? state.mag2 : state.mag1;
+      negative  = state.parity ^ msg[MSG_W-1];
+      p1[m]     = POST_W'(msg) + (negative ? -POST_W'(mag) : POST_W'(mag));
+      sign1[m]  = negative;
+      delta1[m] = p1[m][POST_W-1] ^ msg_rdata.hard[m];
     end
   end
 
+  // Rows of the column for the syndrome, looked up a stage early
   always_ff @(posedge clk) begin
     p2     <= p1;
     sign2  <= sign1;
     delta2 <= delta1;
+    for (int o = 0; o < OTHER_ROWS; o++) begin
+      other_valid2[o] <= eu_code_pkg::WRITE_OTHER_VALID[w1.slot][o];
+      other_row2[o]   <= eu_code_pkg::WRITE_OTHER_ROW[w1.slot][o];
+      other_shift2[o] <= eu_code_pkg::WRITE_OTHER_SHIFT[w1.slot][o];
+    end
   end
 
   // ---------------------------------------------------------------------------
@@ -198,7 +209,9 @@ module eu_ms_write
 
   assign upd_valid  = w2.valid;
   assign upd_row    = w2.layer;
-  assign upd_slot   = w2.slot;
+  assign upd_other_valid = other_valid2;
+  assign upd_other_row   = other_row2;
+  assign upd_other_shift = other_shift2;
   assign upd_delta  = delta2;
   assign upd_check  = w2.check;
 

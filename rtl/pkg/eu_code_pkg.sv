@@ -2377,10 +2377,13 @@ package eu_code_pkg;
   // Expected min-sum read stalls and write-stream length (no early stop)
   // ---------------------------------------------------------------------------
   localparam int MS_STALLS_1    = 0;
+  localparam int MS_HAZARDS_1   = 0;
   localparam int MS_CYCLES_1    = 588;
   localparam int MS_STALLS_5    = 14;
+  localparam int MS_HAZARDS_5   = 14;
   localparam int MS_CYCLES_5    = 2812;
   localparam int MS_STALLS_20   = 119;
+  localparam int MS_HAZARDS_20  = 119;
   localparam int MS_CYCLES_20   = 11152;
 
 endpackage
