@@ -44,7 +44,10 @@ module eu_bulk_share_chk
   assert property (@(posedge clk) disable iff (!rst_n) (client_gnt & ~req) == '0);
 
   a_gnt_is_store_gnt :
-  assert property (@(posedge clk) disable iff (!rst_n) (client_gnt != '0) == (store_req && store_gnt));
+  assert property (@(posedge clk) disable iff (!rst_n) (client_gnt != '0) == fire);
+
+  a_fire :
+  assert property (@(posedge clk) disable iff (!rst_n) fire == (store_req && store_gnt));
 
   a_store_req_owner :
   assert property (@(posedge clk) disable iff (!rst_n) store_req == |(req & sel));

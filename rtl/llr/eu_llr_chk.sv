@@ -39,7 +39,18 @@ module eu_llr_chk
   logic [     OUT_W-1:0] reads_out;
   logic [BEAT_IDX_W-1:0] expect_beat;
 
-  assign out_fire = out_valid && out_ready;
+  logic                  table_has_min;
+  logic                  beat_is_last;
+
+  assign out_fire     = out_valid && out_ready;
+  assign beat_is_last = (int'(out_beat) == LAST_BEAT);
+
+  always_comb begin
+    table_has_min = 1'b0;
+    for (int code = 0; code < LLR_CODES; code++) begin
+      table_has_min |= (table_q[code] == LLR_MIN);
+    end
+  end
 
   // Reads granted and not yet returned
   always_ff @(posedge clk) begin
@@ -63,10 +74,10 @@ module eu_llr_chk
   // Start and stream
   // ---------------------------------------------------------------------------
   a_start_idle_target :
-  assert property (@(posedge clk) disable iff (!rst_n) start |-> (target_pick & idle) != '0 &&
-      $onehot(
-      target_pick
-  ));
+  assert property (@(posedge clk) disable iff (!rst_n) start |-> (target_pick & idle) != '0);
+
+  a_pick_onehot :
+  assert property (@(posedge clk) disable iff (!rst_n) start |-> $onehot(target_pick));
 
   a_start_when_done :
   assert property (@(posedge clk) disable iff (!rst_n) start |-> !active && !reading && !out_valid);
@@ -75,16 +86,13 @@ module eu_llr_chk
   assert property (@(posedge clk) disable iff (!rst_n) active && !start |=> $stable(target));
 
   a_table_no_min :
-  assert property (@(posedge clk) disable iff (!rst_n) active |-> table_q[0] != LLR_MIN &&
-      table_q[1] != LLR_MIN && table_q[2] != LLR_MIN && table_q[3] != LLR_MIN &&
-      table_q[4] != LLR_MIN && table_q[5] != LLR_MIN && table_q[6] != LLR_MIN &&
-      table_q[7] != LLR_MIN);
+  assert property (@(posedge clk) disable iff (!rst_n) active |-> !table_has_min);
 
   a_beat_order :
   assert property (@(posedge clk) disable iff (!rst_n) out_valid |-> out_beat == expect_beat);
 
   a_last_beat :
-  assert property (@(posedge clk) disable iff (!rst_n) out_valid |-> out_last == (int'(out_beat) == LAST_BEAT));
+  assert property (@(posedge clk) disable iff (!rst_n) out_valid |-> out_last == beat_is_last);
 
   a_out_stable :
   assert property (@(posedge clk) disable iff (!rst_n) out_valid && !out_ready |=> out_valid &&
