@@ -443,6 +443,7 @@ module tb_model_selftest;
   int serial_post   [N_BITS];
   int q_clamps;
   int post_clamps;
+  int post_largest;
 
   function automatic void serial_ms(const ref eu_llrs_t llr, input int max_iter, input int offset,
                                     output bit ok, output int iterations, output int corrected,
@@ -488,6 +489,8 @@ module tb_model_selftest;
             message = smallest > offset ? sign * (smallest - offset) : 0;
             sum = q[e] + message;
             if (sum > 127 || sum < -127) post_clamps++;
+            if (sum > post_largest) post_largest = sum;
+            if (-sum > post_largest) post_largest = -sum;
             if (sum > 127) sum = 127;
             if (sum < -127) sum = -127;
             serial_msg[r][m][cols[e]] = message;
@@ -581,8 +584,9 @@ module tb_model_selftest;
     int       limits    [] = '{20, 20, 20, 63, 20, 6, 2};
 
     model = new();
-    q_clamps    = 0;
-    post_clamps = 0;
+    q_clamps     = 0;
+    post_clamps  = 0;
+    post_largest = 0;
     outcomes    = '{0, 0};
     foreach (sigmas[n]) begin
       random_host(host);
@@ -601,10 +605,15 @@ module tb_model_selftest;
       check(fast_ok == slow_ok && fast_iter == slow_iter && fast_corr == slow_corr &&
               fast_out == slow_out && same_post, $sformatf("min-sum cross-check %0d", n));
     end
-    $display("min-sum cross-check: %0d ok, %0d failed, %0d message and %0d posterior clamps",
-             outcomes[1], outcomes[0], q_clamps, post_clamps);
+    $display("min-sum cross-check: %0d ok, %0d failed, %0d message clamps, largest posterior %0d",
+             outcomes[1], outcomes[0], q_clamps, post_largest);
     check(outcomes[0] > 0 && outcomes[1] > 0, "cross-check covers success and failure");
-    check(q_clamps > 0 && post_clamps > 0, "cross-check reaches both saturation limits");
+    check(q_clamps > 0, "cross-check reaches the message limit");
+
+    // A posterior is a clamped message plus a message, so it never passes 62 and the
+    // 127 limit is never reached
+    check(post_clamps == 0 && post_largest <= 62 && post_largest > 31, $sformatf(
+          "posteriors within 62, largest %0d", post_largest));
   endtask
 
   // ---------------------------------------------------------------------------

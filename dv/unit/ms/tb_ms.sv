@@ -419,8 +419,16 @@ module tb_ms;
 
     // Returns early when reset is asserted in mid-stream
     task send(ms_item item, int gap_max, int gap_pct);
-      int beat = 0;
-      do @(posedge clock.clk); while (!(clock.rst_n && llr.idle === 1'b1) && !aborted);
+      int     beat = 0;
+      longint start = clock.cycle;
+      do begin
+        @(posedge clock.clk);
+        if (clock.cycle - start > RESULT_WAIT) begin
+          check(1'b0, $sformatf("%s: llr idle not seen", describe(item)));
+          summary();
+          $fatal(1, "llr idle not seen");
+        end
+      end while (!(clock.rst_n && llr.idle === 1'b1) && !aborted);
       if (aborted) return;
       pending.push_back(item);
 
@@ -484,6 +492,9 @@ module tb_ms;
           res.ready <= 1'b0;
           continue;
         end
+
+        if ($isunknown({res.valid, llr.ready, llr.idle}))
+          check(1'b0, "res valid, llr ready or llr idle unknown out of reset");
 
         // Valid and payload held until ready
         if (held) begin

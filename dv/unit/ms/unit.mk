@@ -2,9 +2,10 @@
 # unit.mk : eu_ms unit tests
 # =============================================================================
 
+MS_PKG_F   ?= rtl/pkg/files.f
 MS_RTL_F   ?= rtl/ms/files.f
 MS_CHK_F   ?= $(wildcard rtl/ms/checkers.f)
-MS_FILES    = -f rtl/pkg/files.f -f dv/model/files.f -f rtl/lib/files.f -f rtl/if/files.f \
+MS_FILES    = -f $(MS_PKG_F) -f dv/model/files.f -f rtl/lib/files.f -f rtl/if/files.f \
               -f $(MS_RTL_F) -f rtl/lib/checkers.f $(addprefix -f ,$(MS_CHK_F))
 MS_TESTS    = ms_unit
 MS_SEED    ?= 1
