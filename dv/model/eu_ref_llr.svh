@@ -27,7 +27,7 @@ class eu_ref_llr;
                                       output eu_llr_table_t table_out);
     for (int c = 0; c < CODES; c++) begin
       bit [31:0] word = c < 4 ? lo : hi;
-      bit [4:0] field = word[8*(c%4)+:5];
+      bit [ 4:0] field = word[8*(c%4)+:5];
       table_out[c] = int'($signed(field));
     end
   endfunction

@@ -439,8 +439,8 @@ module tb_model_selftest;
   // Every message is recomputed from all the other edges of its check, and the
   // check messages are kept for each (row, check, column), sharing no helper with
   // the model.
-  int serial_msg    [ROWS][Z][COLS];
-  int serial_post   [N_BITS];
+  int serial_msg   [  ROWS] [Z][COLS];
+  int serial_post  [N_BITS];
   int q_clamps;
   int post_clamps;
   int post_largest;
@@ -459,9 +459,9 @@ module tb_model_selftest;
       bit satisfied = 1'b1;
       for (int r = 0; r < ROWS; r++) begin
         for (int m = 0; m < Z; m++) begin
-          int cols   [$];
-          int bits   [$];
-          int q      [$];
+          int cols[$];
+          int bits[$];
+          int q   [$];
           for (int c = 0; c < COLS; c++) begin
             if (eu_code_pkg::BASE_NZ[r][c]) begin
               int position = c * Z + (m + int'(eu_code_pkg::BASE_SHIFT[r][c])) % Z;
@@ -538,7 +538,7 @@ module tb_model_selftest;
     for (int c = 0; c < COLS; c++) begin
       for (int k = 0; k < Z; k++) begin
         real y = (cw[c/2][(c%2)*Z+k] ? -1.0 : 1.0) + sigma * gauss();
-        int value = int'(y * 2.0 / (sigma * sigma));
+        int  value = int'(y * 2.0 / (sigma * sigma));
         if (value > 15) value = 15;
         if (value < -15) value = -15;
         llr[c][k] = byte'(value);
@@ -578,16 +578,16 @@ module tb_model_selftest;
     int       fast_corr;
     int       slow_corr;
     bit       same_post;
-    int       outcomes  [2];
+    int       outcomes  [                                               2];
     real      sigmas    [] = '{0.38, 0.45, 0.47, 0.48, 0.50, 0.55, 0.47};
-    int       offsets   [] = '{1, 0, 2, 1, 3, 1, 1};
-    int       limits    [] = '{20, 20, 20, 63, 20, 6, 2};
+    int       offsets   [                     ] = '{1, 0, 2, 1, 3, 1, 1};
+    int       limits    [                ] = '{20, 20, 20, 63, 20, 6, 2};
 
-    model = new();
+    model        = new();
     q_clamps     = 0;
     post_clamps  = 0;
     post_largest = 0;
-    outcomes    = '{0, 0};
+    outcomes     = '{0, 0};
     foreach (sigmas[n]) begin
       random_host(host);
       eu_ref_code::encode(host, cw);
@@ -597,13 +597,16 @@ module tb_model_selftest;
       model.decode(llr, fast_ok, fast_iter, fast_corr, fast_out);
       serial_ms(llr, limits[n], offsets[n], slow_ok, slow_iter, slow_corr, slow_out);
       same_post = 1'b1;
-      for (int i = 0; i < N_BITS; i++) if (model.posterior[i/Z][i%Z] != serial_post[i]) same_post = 1'b0;
+      for (int i = 0; i < N_BITS; i++)
+      if (model.posterior[i/Z][i%Z] != serial_post[i]) same_post = 1'b0;
       outcomes[fast_ok]++;
       $display("min-sum sigma %0.2f offset %0d limit %2d: model %0d/%0d/%0d, serial %0d/%0d/%0d",
                sigmas[n], offsets[n], limits[n], fast_ok, fast_iter, fast_corr, slow_ok, slow_iter,
                slow_corr);
-      check(fast_ok == slow_ok && fast_iter == slow_iter && fast_corr == slow_corr &&
-              fast_out == slow_out && same_post, $sformatf("min-sum cross-check %0d", n));
+      check(
+          fast_ok == slow_ok && fast_iter == slow_iter && fast_corr == slow_corr &&
+              fast_out == slow_out && same_post,
+          $sformatf("min-sum cross-check %0d", n));
     end
     $display("min-sum cross-check: %0d ok, %0d failed, %0d message clamps, largest posterior %0d",
              outcomes[1], outcomes[0], q_clamps, post_largest);
@@ -635,8 +638,8 @@ module tb_model_selftest;
     random_host(host);
     eu_ref_code::encode(host, cw);
     check(model.max_iter == 20 && model.offset == 1, "MS_LIMITS reset values");
-    check(eu_ref_ms::saturate(200, 31) == 31 && eu_ref_ms::saturate(-200, 127) == -127 &&
-            eu_ref_ms::saturate(-31, 31) == -31, "saturation bounds");
+    check(eu_ref_ms::saturate(200, 31) == 31 && eu_ref_ms::saturate(-200, 127
+          ) == -127 && eu_ref_ms::saturate(-31, 31) == -31, "saturation bounds");
 
     // Clean strong codeword takes one iteration
     strong_llrs(cw, 15, llr);
@@ -687,11 +690,18 @@ module tb_model_selftest;
       model.max_iter = limit;
       model.decode(llr, ok, iterations, corrected, decisions);
       same = 1'b1;
-      for (int i = 0; i < N_BITS; i++) if (model.posterior[i/Z][i%Z] != int'(llr[i/Z][i%Z])) same = 1'b0;
-      check(!ok && iterations == (limit < 20 ? limit : 20) && corrected == 0 && same &&
-              decisions == hard, $sformatf(
-            "offset 31 limit %0d: ok %0d iterations %0d corrected %0d", limit, ok, iterations,
-            corrected));
+      for (int i = 0; i < N_BITS; i++)
+      if (model.posterior[i/Z][i%Z] != int'(llr[i/Z][i%Z])) same = 1'b0;
+      check(
+          !ok && iterations == (limit < 20 ? limit : 20) && corrected == 0 && same &&
+              decisions == hard,
+          $sformatf(
+          "offset 31 limit %0d: ok %0d iterations %0d corrected %0d",
+          limit,
+          ok,
+          iterations,
+          corrected
+          ));
     end
     strong_llrs(cw, 3, llr);
     model.decode(llr, ok, iterations, corrected, decisions);
@@ -726,16 +736,16 @@ module tb_model_selftest;
     check(reset_entries == '{12, -4, 4, -4, 4, -4, 4, -12}, "reset table entries");
     check(eu_ref_llr::code_of(1'b1, 1'b0, 1'b1) == 5 && eu_ref_llr::code_of(1'b0, 1'b1, 1'b0) == 2,
           "soft code bit order");
-    check(eu_ref_llr::table_index(0, 0) == 0 && eu_ref_llr::table_index(1, 2) == 18 &&
-            eu_ref_llr::table_index(3, 15) == 63, "table index");
+    check(eu_ref_llr::table_index(0, 0) == 0 && eu_ref_llr::table_index(1, 2
+          ) == 18 && eu_ref_llr::table_index(3, 15) == 63, "table index");
 
     random_entries = '{-16, 15, -15, 0, -1, 7, -8, 1};
     for (int c = 0; c < 8; c++) row[c] = 5'(random_entries[c]);
     eu_ref_llr::table_of_pkg(row, from_pkg);
     check(from_pkg == random_entries, "table from the package type");
     check(eu_ref_llr::entry(random_entries, 0) == -8'sd15, "entry -16 used as -15");
-    check(eu_ref_llr::entry(random_entries, 1) == 8'sd15 && eu_ref_llr::entry(random_entries, 4) ==
-            -8'sd1, "entries 15 and -1");
+    check(eu_ref_llr::entry(random_entries, 1) == 8'sd15 && eu_ref_llr::entry(random_entries, 4
+          ) == -8'sd1, "entries 15 and -1");
 
     for (int p = 0; p < 3; p++) begin
       for (int b = 0; b < CW_BEATS; b++) begin

@@ -33,13 +33,13 @@ module tb_ms;
   // Codewords that share one configuration and one traffic setting
   class ms_case;
     string  name;
-    ms_item items         [$];
-    int     gap_max            = 3;
-    int     gap_pct            = 30;
-    int     ready_pct          = 80;
-    bit     isolated           = 1'b0;
-    int     reset_mode         = RESET_NONE;
-    bit     timed              = 1'b0;
+    ms_item items     [$];
+    int     gap_max        = 3;
+    int     gap_pct        = 30;
+    int     ready_pct      = 80;
+    bit     isolated       = 1'b0;
+    int     reset_mode     = RESET_NONE;
+    bit     timed          = 1'b0;
   endclass
 
   // ---------------------------------------------------------------------------
@@ -47,7 +47,7 @@ module tb_ms;
   // ---------------------------------------------------------------------------
   class ms_stimulus;
     eu_ref_ms model;
-    int       r8_list    [     $];
+    int       r8_list  [$];
     int       r8_inner;
     bit       long_run;
 
@@ -135,14 +135,15 @@ module tb_ms;
       for (int c = 0; c < COLS; c++) begin
         for (int k = 0; k < Z; k++) begin
           bit one = item.sent[c/2][(c%2)*Z+k];
-          if ((item.llr[c][k] < 0) != one || item.llr[c][k] == 0) item.llr[c][k] = one ? -8'sd6 : 8'sd6;
+          if ((item.llr[c][k] < 0) != one || item.llr[c][k] == 0)
+            item.llr[c][k] = one ? -8'sd6 : 8'sd6;
         end
       end
       for (int n = 0; n < errors; n++) begin
-        int c = r8_list[$urandom_range(r8_list.size() - 1)];
+        int c = r8_list[$urandom_range(r8_list.size()-1)];
         int k = $urandom_range(Z - 1);
         bit one = item.sent[c/2][(c%2)*Z+k];
-        int magnitude = $urandom_range(4, 1);
+        int magnitude = $urandom_range(6, 1);
         item.llr[c][k] = byte'(one ? magnitude : -magnitude);
       end
       predict(item);
@@ -228,7 +229,7 @@ module tb_ms;
         end
         9: begin
           next.name = "r8 columns";
-          for (int n = 0; n < 4 * scale; n++) next.items.push_back(r8_item(cfg, 300 + 200 * n));
+          for (int n = 0; n < 4 * scale; n++) next.items.push_back(r8_item(cfg, 300 + 400 * n));
         end
         10: begin
           next.name      = "back to back";
@@ -314,10 +315,20 @@ module tb_ms;
       fd = $fopen(path, "r");
       if (fd == 0) return $sformatf("cannot open case file %s", path);
       if ($fgets(line, fd) == 0) return "case file is empty";
-      count = $sscanf(line, "table %d %d %d %d %d %d %d %d offset %d max_iter %d",
-                      table_entries[0], table_entries[1], table_entries[2], table_entries[3],
-                      table_entries[4], table_entries[5], table_entries[6], table_entries[7],
-                      offset, max_iter);
+      count = $sscanf(
+          line,
+          "table %d %d %d %d %d %d %d %d offset %d max_iter %d",
+          table_entries[0],
+          table_entries[1],
+          table_entries[2],
+          table_entries[3],
+          table_entries[4],
+          table_entries[5],
+          table_entries[6],
+          table_entries[7],
+          offset,
+          max_iter
+      );
       if (count != 10) return $sformatf("case file header has %0d fields: %s", count, line);
 
       forever begin
@@ -326,14 +337,15 @@ module tb_ms;
         string  sent;
         int     number;
         ms_item item;
-        eu_cw_t planes[3];
+        eu_cw_t planes [3];
         if ($fscanf(fd, "%s", tag) != 1) break;
         if (tag != "cw") return $sformatf("case file line starts with %s", tag);
         if ($fscanf(fd, "%d %s %s", number, codes, sent) != 3)
           return "case file codeword line is short";
         if (codes.len() != N_BITS || sent.len() != N_BITS / 4)
-          return $sformatf("codeword %0d has %0d codes and %0d hex characters", number,
-                           codes.len(), sent.len());
+          return $sformatf(
+              "codeword %0d has %0d codes and %0d hex characters", number, codes.len(), sent.len()
+          );
         item      = new();
         item.kind = $sformatf("case %0d", number);
         item.cfg  = stimulus.make_cfg(max_iter, offset);
@@ -372,7 +384,7 @@ module tb_ms;
     int                   failed;
     eu_ref_ms             model;
     ms_stimulus           stimulus;
-    ms_item               pending       [$];
+    ms_item               pending   [$];
     int                   next_job;
     int                   completed;
     int                   ready_pct;
@@ -399,8 +411,14 @@ module tb_ms;
     endfunction
 
     function string describe(ms_item item);
-      return $sformatf("job %0d (%s, sigma %0.2f, max_iter %0d, offset %0d)", item.job, item.kind,
-                       item.sigma, item.cfg.max_iter, item.cfg.offset);
+      return $sformatf(
+          "job %0d (%s, sigma %0.2f, max_iter %0d, offset %0d)",
+          item.job,
+          item.kind,
+          item.sigma,
+          item.cfg.max_iter,
+          item.cfg.offset
+      );
     endfunction
 
     // ---------------------------------------------------------------------------
@@ -519,14 +537,16 @@ module tb_ms;
               ms_item item = pending[0];
               check(int'(res.job) == item.job, $sformatf(
                     "%s: header job %0d", describe(item), res.job));
-              check(res.path == PATH_MS, $sformatf(
-                    "%s: header path %0d", describe(item), res.path));
+              check(res.path == PATH_MS, $sformatf("%s: header path %0d", describe(item), res.path
+                    ));
               check(
                   res.ok === item.ok && int'(res.iterations) == item.iterations &&
                     int'(res.corrected) == item.corrected,
                   $sformatf(
                   "%s: header ok %0d iterations %0d corrected %0d, model %0d %0d %0d",
-                  describe(item),
+                  describe(
+                      item
+                  ),
                   res.ok,
                   res.iterations,
                   res.corrected,
@@ -551,9 +571,13 @@ module tb_ms;
             check(res.hdr === 1'b0, $sformatf("%s: header inside a result", describe(current)));
             check(res.data === expected, $sformatf(
                   "%s: data beat %0d differs in %0d bits",
-                  describe(current),
+                  describe(
+                      current
+                  ),
                   beat,
-                  $countones(res.data ^ expected)
+                  $countones(
+                      res.data ^ expected
+                  )
                   ));
             check(res.last === (beat == HOST_BEATS - 1), $sformatf(
                   "%s: last %0d on data beat %0d", describe(current), res.last, beat));
@@ -601,7 +625,7 @@ module tb_ms;
       clock.rst_n <= 1'b0;
       repeat (length) @(posedge clock.clk);
       pending.delete();
-      llr.valid <= 1'b0;
+      llr.valid   <= 1'b0;
       clock.rst_n <= 1'b1;
       @(posedge clock.clk);
       aborted = 1'b0;
@@ -661,9 +685,9 @@ module tb_ms;
         wait_results(next.name);
       end
       repeat (10) @(posedge clock.clk);
-      $display("case %-13s %3d codewords, %3d ok, model average %5.2f iterations, %0d failed so far",
-               next.name, next.items.size(), ok_count, real'(iteration_sum) / next.items.size(),
-               failed);
+      $display(
+          "case %-13s %3d codewords, %3d ok, model average %5.2f iterations, %0d failed so far",
+          next.name, next.items.size(), ok_count, real'(iteration_sum) / next.items.size(), failed);
 
       if (next.timed) begin
         longint total = 0;
@@ -686,16 +710,16 @@ module tb_ms;
 
       case_path = "";
       if ($value$plusargs("SEED=%d", seed)) void'($urandom(seed));
-      long_mode = $test$plusargs("LONG");
-      passed    = 0;
-      failed    = 0;
-      completed = 0;
-      next_job  = 0;
-      ready_pct = 100;
-      aborted   = 1'b0;
-      model     = new();
-      stimulus  = new(model, long_mode);
-      clock.cfg = model.get_cfg();
+      long_mode   = $test$plusargs("LONG");
+      passed      = 0;
+      failed      = 0;
+      completed   = 0;
+      next_job    = 0;
+      ready_pct   = 100;
+      aborted     = 1'b0;
+      model       = new();
+      stimulus    = new(model, long_mode);
+      clock.cfg   = model.get_cfg();
 
       llr.valid   = 1'b0;
       llr.job     = '0;
@@ -738,6 +762,13 @@ module tb_ms;
             end
           end
           if (next.timed) check(next.items.size() > 0, $sformatf("%s: codewords found", next.name));
+          if (next.name == "r8 columns") begin
+            int longest = 0;
+            foreach (next.items[n]) begin
+              if (next.items[n].iterations > longest) longest = next.items[n].iterations;
+            end
+            check(longest >= 3, "r8 codewords decode for several iterations");
+          end
           cases.push_back(next);
         end
       end
