@@ -148,7 +148,7 @@ class eu_scoreboard;
       what = $sformatf("%s read %0d within %0d retries and the soft rung", job.name(), read.index,
                        retries);
       eu_check::check(read.index == retries + 1, what);
-      sensed     = 1'b1;
+      sensed         = 1'b1;
       read.soft_rung = 1'b1;
       read.entry     = lowest_weight_entry(job);
     end

@@ -49,6 +49,44 @@ virtual class eu_test_soft_base extends eu_test;
     return plan;
   endfunction
 
+  // A soft plan that bit-flipping cannot correct and min-sum corrects through
+  // table `table_index`, and not through table `fails_with` when one is given.
+  // Both decoders are symmetric in the data, so the pattern is tried on the
+  // all-zero codeword.
+  function eu_plan soft_case(int errors, int doubtful, int table_index, int fails_with = -1);
+    eu_plan   plan;
+    eu_cw_t   decisions;
+    eu_llrs_t llr;
+    bit       ok;
+    bit       wanted;
+    int       iterations;
+    int       corrected;
+    int       tries = 0;
+    do begin
+      plan = eu_media::soft_plan(errors, doubtful);
+      tries++;
+      cfg.bf.decode(plan.flips, ok, iterations, corrected, decisions);
+      wanted = !ok;
+      env.board.soft_llrs(plan.flips, plan.high_flips, plan.low_flips, table_index, llr);
+      cfg.ms.decode(llr, ok, iterations, corrected, decisions);
+      wanted &= ok && is_zero(decisions);
+      if (wanted && fails_with >= 0) begin
+        env.board.soft_llrs(plan.flips, plan.high_flips, plan.low_flips, fails_with, llr);
+        cfg.ms.decode(llr, ok, iterations, corrected, decisions);
+        wanted = !ok;
+      end
+    end while (!wanted && tries < 20);
+    eu_check::check(wanted, $sformatf(
+                    "soft plan of %0d errors for table %0d found in %0d tries", errors, table_index,
+                    tries));
+    return plan;
+  endfunction
+
+  static function bit is_zero(const ref eu_cw_t word);
+    foreach (word[b]) if (word[b] != '0) return 0;
+    return 1;
+  endfunction
+
   function void expect_path(eu_job job, eu_pkg::outcome_e outcome, eu_pkg::path_e path,
                             int retries);
     expect_outcome(job, outcome, retries);
@@ -155,11 +193,11 @@ class eu_test_soft extends eu_test_soft_base;
 
     env.regs.set_retry_count(4);
     begin
-      eu_plan plans[$] = '{heavy, middle, low_weight, middle, heavy, eu_media::soft_plan(500, 300)};
+      eu_plan plans[$] = '{heavy, middle, low_weight, middle, heavy, soft_case(500, 250, 0)};
       lowest = scripted_read(1, plans);
     end
     begin
-      eu_plan plans[$] = '{heavy, middle, tie, tie, heavy, eu_media::soft_plan(500, 300)};
+      eu_plan plans[$] = '{heavy, middle, tie, tie, heavy, soft_case(500, 250, 0)};
       tied = scripted_read(2, plans);
     end
     begin
@@ -249,7 +287,7 @@ class eu_test_upfront_soft extends eu_test_soft_base;
   endfunction
 
   task body();
-    int    sharp[eu_pkg::LLR_CODES] = '{15, -2, 2, -2, 2, -2, 2, -16};
+    int    sharp[eu_pkg::LLR_CODES] = '{15, -5, 5, -5, 5, -5, 5, -16};
     int    flat[eu_pkg::LLR_CODES] = '{1, -1, 1, -1, 1, -1, 1, -1};
     eu_job clean;
     eu_job by_bf;
@@ -271,7 +309,7 @@ class eu_test_upfront_soft extends eu_test_soft_base;
       over_threshold_read(die + 1, plans, 3, 1, by_bf);
     end
     begin
-      eu_plan plans[$] = '{eu_media::soft_plan(500, 200)};
+      eu_plan plans[$] = '{soft_case(500, 200, 0)};
       over_threshold_read(die + 2, plans, 0, 0, by_ms);
     end
     begin
@@ -286,11 +324,13 @@ class eu_test_upfront_soft extends eu_test_soft_base;
     print_reads(clean);
     print_reads(by_ms);
 
-    // Only table 16 x page type + 7 is sharp, so only the right table decodes
+    // Only table 16 x page type + 7 is sharp, so only the right table decodes.
+    // Entry -16 of code 7 is used as -15.
     for (int t = 0; t < eu_pkg::LLR_TABLES; t++) env.regs.set_llr_table(t, flat);
     env.regs.set_llr_table(cfg.llr_table(env.ptype_of_page(40), 7), sharp);
     begin
-      eu_plan plans[$] = '{eu_media::soft_plan(900, 300)};
+      int     target = cfg.llr_table(env.ptype_of_page(40), 7);
+      eu_plan plans[$] = '{soft_case(600, 200, target, cfg.llr_table(env.ptype_of_page(40), 0))};
       over_threshold_read(die + 4, plans, 0, 7, by_table, 40);
     end
     env.drain();
@@ -439,7 +479,7 @@ class eu_test_soft_timing extends eu_test_soft_base;
       over_threshold_read(10, plans, 0, 0, fast);
     end
     begin
-      eu_plan plans[$] = '{eu_media::soft_plan(500, 200)};
+      eu_plan plans[$] = '{soft_case(500, 200, 0)};
       over_threshold_read(11, plans, 0, 0, waits);
     end
     env.drain();
@@ -471,7 +511,7 @@ class eu_test_soft_timing extends eu_test_soft_base;
       over_threshold_read(12, plans, 0, 0, slow);
     end
     begin
-      eu_plan plans[$] = '{eu_media::soft_plan(500, 200)};
+      eu_plan plans[$] = '{soft_case(500, 200, 0)};
       over_threshold_read(13, plans, 0, 0, waits);
     end
     env.drain();
@@ -504,14 +544,14 @@ class eu_test_soft_timing extends eu_test_soft_base;
       eu_plan plans[$];
       case (i % 3)
         0: plans = '{clean_plan()};
-        1: plans = '{eu_media::soft_plan(500, 200)};
+        1: plans = '{soft_case(500, 200, 0)};
         default: plans = '{heavy_plan(), clean_plan()};
       endcase
       over_threshold_read(30 + i % 2, plans, 0, 0, job);
       soft_jobs.push_back(job);
     end
     begin
-      eu_plan plans[$] = '{heavy_plan(), heavy_plan(), eu_media::soft_plan(500, 200)};
+      eu_plan plans[$] = '{heavy_plan(), heavy_plan(), soft_case(500, 200, 0)};
       soft_jobs.push_back(scripted_read(29, plans));
     end
     for (int i = 0; i < 24; i++) hard_jobs.push_back(clean_read(i % 8));
