@@ -27,6 +27,7 @@ module tb_bf_array #(
     int     corrected;
     eu_cw_t decisions;
     bit     released;
+    bit     keep;
   endclass
 
   // Traffic settings of one case
@@ -151,6 +152,11 @@ module tb_bf_array #(
       for (int n = 0; n < count; n++) items.push_back(with_errors(kind, first + step * n));
     endfunction
 
+    // Keep set on every item, or on a random half of them
+    function void set_keep(ref bf_item items[$], input bit mixed);
+      foreach (items[n]) items[n].keep = mixed ? 1'($urandom_range(1)) : 1'b1;
+    endfunction
+
     // Fixed error count lowered until the model averages at most five iterations
     function real throughput(ref bf_item items[$], inout int errors);
       real average;
@@ -233,14 +239,29 @@ module tb_bf_array #(
           steps(next.items, "thresholds", 10, 2, 12);
         end
         10: begin
-          if (num_bf != 1) return null;
-          next.name       = "throughput";
+          // Measured with one instance only. The empty case keeps its place so
+          // that the cases after it run in both tests.
+          next.name = "throughput";
+          if (num_bf != 1) return next;
           next.gap_max    = 0;
           next.gnt_pct    = 100;
           next.ready_pct  = 100;
           next.throughput = 1'b1;
           next.errors     = 84;
           next.average    = throughput(next.items, next.errors);
+        end
+        11: begin
+          next.name = "keep";
+          uniform(next.items, "keep", 16, 0, 60);
+          set_keep(next.items, 1'b0);
+        end
+        12: begin
+          next.name      = "keep mixed";
+          next.gap_max   = 0;
+          next.gnt_pct   = 100;
+          next.ready_pct = 75;
+          uniform(next.items, "keep mixed", 32, 0, 60);
+          set_keep(next.items, 1'b1);
         end
         default: return null;
       endcase
@@ -278,6 +299,8 @@ module tb_bf_array #(
   bf_slot_store        store;
 
   bit                  slot_held       [SLOTS];
+  bit                  slot_keep       [SLOTS];
+  int                  kept_freed      [    $];
   bit           [72:0] slot_read       [SLOTS];
   int                  slot_job        [SLOTS];
   int                  free_slots      [    $];
@@ -352,6 +375,7 @@ module tb_bf_array #(
     forever begin
       @(posedge clk);
       while (released.size() != 0) free_slots.push_back(released.pop_front());
+      while (kept_freed.size() != 0) free_slots.push_back(kept_freed.pop_front());
       bulk_bus.rvalid <= stage_valid;
       bulk_bus.rdata  <= stage_data;
       stage_valid = 1'b0;
@@ -376,8 +400,13 @@ module tb_bf_array #(
         stage_data = store.beat(slot, beat);
         slot_read[slot][beat] = 1'b1;
         if (bulk_bus.last) begin
-          check(bulk_bus.rel, $sformatf("last bulk read of slot %0d without rel", slot));
-          check(&slot_read[slot], $sformatf("slot %0d released before every beat was read", slot));
+          check(bulk_bus.rel == !slot_keep[slot], $sformatf(
+                "last bulk read of slot %0d with rel %0d, dispatched with keep %0d",
+                slot,
+                bulk_bus.rel,
+                slot_keep[slot]
+                ));
+          check(&slot_read[slot], $sformatf("slot %0d last read before every beat was read", slot));
         end
         if (bulk_bus.rel) begin
           if (outstanding.exists(slot_job[slot])) outstanding[slot_job[slot]].released = 1'b1;
@@ -393,6 +422,18 @@ module tb_bf_array #(
   // ---------------------------------------------------------------------------
   // Result monitor with backpressure
   // ---------------------------------------------------------------------------
+  // A slot dispatched with keep stays held by the decoder, so the bench frees it
+  // once the result is complete, as the sequencer would after the soft read.
+  function automatic void finish_item(bf_item item);
+    if (item.keep) begin
+      slot_held[item.slot] <= 1'b0;
+      kept_freed.push_back(item.slot);
+    end
+    outstanding.delete(item.job);
+    completed++;
+    last_beat_cycle = cycle;
+  endfunction
+
   task automatic result_loop();
     bit                  held;
     logic                held_hdr;
@@ -442,7 +483,17 @@ module tb_bf_array #(
             end else begin
               bf_item item = outstanding[job];
               check(res_bus.path == PATH_BF, $sformatf("job %0d path %0d", job, res_bus.path));
-              check(item.released, $sformatf("job %0d result before its slot was released", job));
+              if (item.keep) begin
+                check(!item.released && slot_held[item.slot], $sformatf(
+                      "job %0d dispatched with keep, slot %0d released by the decoder",
+                      job,
+                      item.slot
+                      ));
+                check(&slot_read[item.slot], $sformatf(
+                      "job %0d result before every beat of slot %0d was read", job, item.slot));
+              end else begin
+                check(item.released, $sformatf("job %0d result before its slot was released", job));
+              end
               check(
                   res_bus.ok == item.ok && int'(res_bus.iterations) == item.iterations &&
                     int'(res_bus.corrected) == item.corrected,
@@ -467,9 +518,7 @@ module tb_bf_array #(
                 current = item;
                 beat    = 0;
               end else begin
-                outstanding.delete(job);
-                completed++;
-                last_beat_cycle = cycle;
+                finish_item(item);
               end
             end
           end
@@ -488,9 +537,7 @@ module tb_bf_array #(
                 "job %0d last %0d on data beat %0d", current.job, res_bus.last, beat));
           beat++;
           if (res_bus.last || res_bus.hdr || beat == 65) begin
-            outstanding.delete(current.job);
-            completed++;
-            last_beat_cycle = cycle;
+            finish_item(current);
             current = null;
           end
         end
@@ -561,13 +608,14 @@ module tb_bf_array #(
       store.fill(item.slot, item.hard);
       slot_read[item.slot] = '0;
       slot_job[item.slot]  = item.job;
+      slot_keep[item.slot] = item.keep;
       slot_held[item.slot] <= 1'b1;
       outstanding[item.job] = item;
 
       dispatch_bus.valid <= 1'b1;
       dispatch_bus.job   <= JOB_W'(item.job);
       dispatch_bus.slot  <= SLOT_W'(item.slot);
-      dispatch_bus.keep  <= 1'b0;
+      dispatch_bus.keep  <= item.keep;
       do @(posedge clk); while (!dispatch_bus.ready);
 
       // Valid stays high into a back-to-back dispatch, because a second nonblocking
@@ -630,6 +678,7 @@ module tb_bf_array #(
     ready_stalls = 1'b0;
     for (int s = 0; s < SLOTS; s++) begin
       slot_held[s] = 1'b0;
+      slot_keep[s] = 1'b0;
       slot_read[s] = '0;
       slot_job[s]  = -1;
       free_slots.push_back(s);
@@ -666,7 +715,12 @@ module tb_bf_array #(
         end
       end
       if (index == 3) check(next.items.size() == 12, "flip-back patterns found");
-      run_case(next);
+      if (index == 12) begin
+        int kept = 0;
+        foreach (next.items[n]) kept += next.items[n].keep;
+        check(kept != 0 && kept != next.items.size(), "keep mixed case holds both kinds");
+      end
+      if (next.items.size() != 0) run_case(next);
     end
 
     check(completed > 0, "results received");
