@@ -196,7 +196,29 @@ Result         ``cw n ok iterations corrected match decisions``, with the
 ``+CASES=<file>``. The results measured by ``make accuracy`` are given in the
 following table.
 
-RESULTS_TABLE
+===== ========= ============== ============== ===== ====== ======
+Sigma Codewords Floating FER   Min-sum FER    Ratio Target Result
+===== ========= ============== ============== ===== ====== ======
+0.476 2,000     0.0235 (47)    0.3335 (667)   14.2  2      FAIL
+0.478 2,000     0.0590 (118)   0.4890 (978)   8.3   2      FAIL
+===== ========= ============== ============== ===== ====== ======
+
+The points were found with ``scripts/accuracy.py sweep`` on 200 codewords a
+point, which gave a floating FER of 0 at sigma 0.470 and 0.4725, 0.010 at
+0.475 and 0.045 at 0.4775. The first 20 codewords of each point decode
+identically in the model and the NumPy port. Other tables were tried with the
+NumPy port on the first 100 codewords at sigma 0.476, as the following table
+shows. The entry for scale 1.5 with offset 1 is the 2,000-codeword result above.
+
+===== ============= ======== ======== ========
+Scale Table (0, 2)  Offset 0 Offset 1 Offset 2
+===== ============= ======== ======== ========
+1.0   6, 1          1.00     0.97     1.00
+1.2   7, 2          1.00     0.30     1.00
+1.5   9, 2          0.98     0.33     1.00
+2.0   11, 3         1.00     0.76     0.62
+3.0   15, 4         1.00     0.98     0.89
+===== ============= ======== ======== ========
 
 4 Cover Points
 --------------
@@ -262,6 +284,10 @@ fail the run.
        ``eu_ingress`` soft-store bank shortly after start, in every test tried
        (smoke, deadline, random, reset, protocol). The cause is not found yet,
        so CI runs from zero initial state.
+   * - Min-sum accuracy
+     - The requirement is missed at both points of section 3.3, by a factor
+       of 8 to 14 against the allowed 2. The best table found leaves the
+       min-sum frame error rate near 0.3 where the floating one is 0.02.
    * - Record cache cases 3 to 5
      - ``record_p1_hold``, ``record_p2_hold`` and ``record_port_order`` sweep
        the timing of one operation, but the top level cannot show that a step

@@ -7,9 +7,9 @@ ACC_BENCH  = $(BUILD)/accuracy/Vtb_accuracy
 ACC_DEPS   = dv/accuracy/tb_accuracy.sv $(wildcard dv/model/*.sv dv/model/*.svh rtl/pkg/*.sv)
 
 # Operating points, codewords a point and shards a point for make accuracy
-ACC_SIGMA     ?= 0.470 0.475
+ACC_SIGMA     ?= 0.476 0.478
 ACC_CODEWORDS ?= 2000
-ACC_SHARDS    ?= 4
+ACC_SHARDS    ?= 2
 
 # Short check in make test
 ACC_CHECK_SIGMA     = 0.465

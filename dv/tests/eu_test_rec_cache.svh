@@ -103,6 +103,13 @@ virtual class eu_rec_test extends eu_test;
                     "die %0d block %0d written back after reads of its set", die, block));
   endtask
 
+  // A firmware write ends when the cache takes it, so a read follows to wait
+  // until the record is installed and to check it
+  task install(int die, int block, eu_pkg::eu_record_t record);
+    fw_write_record(die, block, record);
+    expect_record(die, block, record, "firmware read after the write");
+  endtask
+
   task wait_event(string kind, longint word, int from, longint limit);
     longint start = eu_check::now();
     while (count_events(kind, word, from) == 0 && eu_check::now() - start < limit) env.cycles(1);
@@ -172,7 +179,7 @@ class eu_test_record_wb_wait extends eu_rec_test;
     longint             ar_cycle;
     int                 from;
 
-    fw_write_record(die, block, written);
+    install(die, block, written);
     from    = env.dram.events.size();
     release_cycle = eu_check::now() + 3000;
     env.dram.hold_record_write(die, block, release_cycle);
@@ -230,7 +237,7 @@ class eu_test_record_flush_merge extends eu_rec_test;
     int                 from;
     bit                 error;
 
-    fw_write_record(die, block, written);
+    install(die, block, written);
     env.program_random(die, block, 9, 1);
     late.hold_until = eu_check::now() + 2500;
     env.media.add_plan(die, block, 9, 1, heavy_plan());
@@ -292,7 +299,7 @@ class eu_test_record_refetch_err extends eu_rec_test;
     bit                 error;
 
     env.regs.stat(eu_regs_agent::STAT_RECORD_ERROR, errors_before);
-    fw_write_record(die, block, written);
+    install(die, block, written);
     from    = env.dram.events.size();
     release_cycle = eu_check::now() + 4000;
     env.dram.hold_record_write(die, block, release_cycle);
@@ -502,13 +509,17 @@ class eu_test_record_port_order extends eu_rec_test;
 
     if (switch_at > 0) begin
       bit seen_new = 1'b0;
+      int first_new = switch_at;
       for (int delay = switch_at - COARSE_STEP + 1; delay <= switch_at; delay++) begin
         probe(delay, result);
+        if (result == 1 && !seen_new) first_new = delay;
         if (result == 1) seen_new = 1'b1;
         else if (result == 0 && seen_new) old_after_new++;
       end
       eu_check::check(seen_new && old_after_new == 0, $sformatf(
                       "fine sweep: %0d old records returned after a new one", old_after_new));
+      $display("figures: firmware reads from %0d cycles after the plane see the new offset",
+               first_new);
     end
     finish();
   endtask
@@ -555,10 +566,9 @@ class eu_test_record_flush_walk extends eu_rec_test;
         blocks.push_back(set_mate(first, mate));
         blocks.push_back(set_mate(first ^ 1, mate));
       end
-      foreach (blocks[i]) begin
-        written.push_back(make_record(i + 1, 200 + i, i % 2));
-        fw_write_record(die, blocks[i], written[i]);
-      end
+      foreach (blocks[i]) written.push_back(make_record(i + 1, 200 + i, i % 2));
+      foreach (blocks[i]) fw_write_record(die, blocks[i], written[i]);
+      foreach (blocks[i]) expect_record(die, blocks[i], written[i], "before the flush");
       env.regs.flush(error);
       flush_end = eu_check::now();
       eu_check::check(!error, "flush leaves REC_STATUS.ERR clear");
@@ -605,7 +615,7 @@ class eu_test_record_guard extends eu_rec_test;
     // A valid codeword as the error pattern gives a zero syndrome and failing CRCs
     pattern.has_flips = 1'b1;
     eu_media::random_codeword(pattern.flips);
-    fw_write_record(die, block, written);
+    install(die, block, written);
     env.regs.stat(eu_regs_agent::STAT_MISCORRECTION, miscorrections);
 
     // Every read fails the guard
@@ -671,7 +681,7 @@ class eu_test_record_wb_error extends eu_rec_test;
     env.regs.stat(eu_regs_agent::STAT_RECORD_ERROR, errors_before);
 
     // Dirty record evicted into an error response
-    fw_write_record(die, block, written);
+    install(die, block, written);
     env.dram.fail_record_write(die, block);
     from = env.dram.events.size();
     evict(die, block);
