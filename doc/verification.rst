@@ -125,8 +125,8 @@ random_s2           Random traffic with backpressure and errors, seed 2
 record_wb_wait      Lookup and firmware read of a block whose write-back has its B
                     response held, read issued only after the B
 record_flush_merge  Set offset joining a held write-back, then a flush (case 1)
-record_flush_read_  Lookup joining a held write-back, a flush, and an error on the read
-error               after the B (case 2)
+record_refetch_err  Lookup joining a held write-back, a flush, and an error on the read
+                    after the B (case 2)
 record_p1_hold      Firmware write swept over the cycles around a lookup miss, one
                     DRAM read each (case 3)
 record_p2_hold      Lookup swept over the cycles around a held fill, one DRAM read
@@ -174,7 +174,8 @@ table of each point.
 The min-sum results come from ``eu_ref_ms`` in the Verilator bench
 ``dv/accuracy/tb_accuracy.sv``, which reads a case file and writes one result
 line a codeword. An integer NumPy port of section 7.2 of the functional
-specification decodes every codeword again and must agree with the model on
+specification decodes the codewords of ``accuracy_check`` and the first 20 of
+each point of ``make accuracy`` again, and must agree with the model on
 success, iterations, corrected bits and decisions. The case file is plain
 text, as the following table shows.
 
@@ -208,7 +209,8 @@ point, which gave a floating FER of 0 at sigma 0.470 and 0.4725, 0.010 at
 0.475 and 0.045 at 0.4775. The first 20 codewords of each point decode
 identically in the model and the NumPy port. Other tables were tried with the
 NumPy port on the first 100 codewords at sigma 0.476, as the following table
-shows. The entry for scale 1.5 with offset 1 is the 2,000-codeword result above.
+shows. The entry for scale 1.5 with offset 1 is the 2,000-codeword result
+above.
 
 ===== ============= ======== ======== ========
 Scale Table (0, 2)  Offset 0 Offset 1 Offset 2
