@@ -16,31 +16,31 @@ import numpy as np
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 import gen_code  # noqa: E402
 
-Z = gen_code.Z
-ROWS = gen_code.ROWS
-COLS = gen_code.COLS
-N_BITS = Z * COLS
+Z         = gen_code.Z
+ROWS      = gen_code.ROWS
+COLS      = gen_code.COLS
+N_BITS    = Z * COLS
 HEX_CHARS = N_BITS // 4
 
 # Channel: threshold voltage +MU for a zero and -MU for a one, reads at 0,
 # +DELTA and -DELTA, a read giving 1 below its threshold
-MU = 1.0
+MU    = 1.0
 DELTA = 0.3
 CODES = 8
 
 FLOAT_MAX_ITER = 50
 FIXED_MAX_ITER = 20
-LLR_LIMIT = 15
-MSG_LIMIT = 31
-POST_LIMIT = 127
+LLR_LIMIT      = 15
+MSG_LIMIT      = 31
+POST_LIMIT     = 127
 
 # Table scale (LSB per nat of exact LLR) and min-sum offset
-SCALE = 1.5
+SCALE  = 1.5
 OFFSET = 1
 
 TARGET_RATIO = 2.0
-FER_LOW = 0.01
-FER_HIGH = 0.1
+FER_LOW      = 0.01
+FER_HIGH     = 0.1
 
 
 # -----------------------------------------------------------------------------
