@@ -33,6 +33,7 @@ module eu_ms
   logic                                         load_accept;
   logic                                         load_started;
   logic       [     JOB_W-1:0]                  job;
+  logic       [     JOB_W-1:0]                  dec_job;
   logic       [ITER_CNT_W-1:0]                  limit;
   logic       [ MSG_MAG_W-1:0]                  offset;
   logic       [    ITER_W-1:0]                  cfg_iter;
@@ -124,6 +125,7 @@ module eu_ms
       load_open    <= 1'b0;
       load_started <= 1'b0;
       job          <= '0;
+      dec_job      <= '0;
       limit        <= '0;
       offset       <= '0;
       iterations   <= '0;
@@ -149,6 +151,7 @@ module eu_ms
           end
         end
         ST_BEGIN: begin
+          dec_job    <= job;
           limit      <= ITER_CNT_W'(cfg_iter);
           offset     <= cfg.offset;
           iterations <= '0;
@@ -431,7 +434,7 @@ module eu_ms
       .drain_hard    (drain_hard),
       .drain_chan    (chan_rdata),
       .fin_valid     (fin_valid),
-      .fin_job       (job),
+      .fin_job       (dec_job),
       .fin_ok        (fin_ok),
       .fin_iterations(ITER_W'(iterations)),
       .free          (unload_free),

@@ -21,6 +21,7 @@ module eu_ms_chk
     input logic                      res_valid,
     input logic                      res_ready,
     input logic                      res_hdr,
+    input logic  [        JOB_W-1:0] res_job,
     input logic                      res_ok,
     input logic                      res_last,
     input logic  [       CORR_W-1:0] res_corrected,
@@ -100,6 +101,46 @@ module eu_ms_chk
       end
     end
   end
+
+  // Jobs of loaded codewords, oldest first, each reported by one header
+  localparam int JOBS_HELD = 4;
+  localparam int HELD_W = $clog2(JOBS_HELD + 1);
+
+  logic [JOBS_HELD-1:0][JOB_W-1:0] held_job;
+  logic [   HELD_W-1:0]            held_count;
+  logic                            job_push;
+  logic                            job_pop;
+
+  assign job_push = llr_valid && llr_ready && expect_beat == '0;
+  assign job_pop  = res_valid && res_ready && res_hdr;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      held_count <= '0;
+    end else begin
+      held_count <= held_count + HELD_W'(job_push) - HELD_W'(job_pop);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (job_pop) begin
+      for (int i = 0; i < JOBS_HELD - 1; i++) begin
+        held_job[i] <= held_job[i+1];
+      end
+    end
+    if (job_push) begin
+      held_job[int'(held_count)-int'(job_pop)] <= llr_job;
+    end
+  end
+
+  a_jobs_held :
+  assert property (@(posedge clk) disable iff (!rst_n) int'(held_count) < JOBS_HELD);
+
+  a_header_owed :
+  assert property (@(posedge clk) disable iff (!rst_n) job_pop |-> held_count != '0);
+
+  a_header_job :
+  assert property (@(posedge clk) disable iff (!rst_n) job_pop |-> res_job == held_job[0]);
 
   a_res_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -195,6 +236,7 @@ bind eu_ms eu_ms_chk #(
     .res_valid     (res.valid),
     .res_ready     (res.ready),
     .res_hdr       (res.hdr),
+    .res_job       (res.job),
     .res_ok        (res.ok),
     .res_last      (res.last),
     .res_corrected (res.corrected),
