@@ -84,12 +84,9 @@ module eu_ms
   msg_word_t                                    rd_msg_wdata;
   logic                                         token;
   hold_vec_t                                    token_state;
-  // The stall flag, the scoreboard and the iteration wait are observed by the
-  // bound checker and the testbench only.
+  // The scoreboard is observed by the bound checker only.
   // verilator lint_off UNUSEDSIGNAL
-  logic                                         rd_stall;
   logic       [ BASE_COLS-1:0]                  pending;
-  logic                                         wr_waiting;
   // verilator lint_on UNUSEDSIGNAL
 
   logic                                         wr_msg_re;
@@ -345,7 +342,6 @@ module eu_ms
       .msg_wdata  (rd_msg_wdata),
       .token      (token),
       .token_state(token_state),
-      .stall      (rd_stall),
       .pending    (pending)
   );
 
@@ -373,8 +369,7 @@ module eu_ms
       .upd_other_row  (upd_other_row),
       .upd_other_shift(upd_other_shift),
       .upd_delta      (upd_delta),
-      .upd_check      (upd_check),
-      .waiting        (wr_waiting)
+      .upd_check      (upd_check)
   );
 
   eu_ms_syn u_syn (

@@ -32,7 +32,6 @@ module eu_ms_read
     output msg_word_t                   msg_wdata,
     output logic                        token,
     output hold_vec_t                   token_state,
-    output logic                        stall,
     output logic       [ BASE_COLS-1:0] pending
 );
 
@@ -102,7 +101,6 @@ module eu_ms_read
   // The first read of a layer needs a free message bank, and its last read a
   // free hold register in the write engine, so three layers at most are open.
   assign window_ok   = !(entry_first || entry_last) || (in_flight != 2'd3);
-  assign stall       = active && !(!pending[entry_col] && window_ok);
   assign issue       = active && !pending[entry_col] && window_ok;
 
   always_ff @(posedge clk) begin

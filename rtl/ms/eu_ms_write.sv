@@ -29,8 +29,7 @@ module eu_ms_write
     output logic      [OTHER_ROWS-1:0][LAYER_W-1:0] upd_other_row,
     output logic      [OTHER_ROWS-1:0][SHIFT_W-1:0] upd_other_shift,
     output logic      [         Z-1:0]              upd_delta,
-    output logic                                    upd_check,
-    output logic                                    waiting
+    output logic                                    upd_check
 );
 
   localparam logic [SIDX_W-1:0] LAST_SLOT = SIDX_W'(SCHED_LEN - 1);
@@ -61,6 +60,7 @@ module eu_ms_write
   logic      [    BANK_W-1:0]              bank;
   logic                                    slot_last;
   logic                                    issue;
+  logic                                    waiting;
 
   stage_t                                  w1;
   stage_t                                  w2;
