@@ -33,6 +33,7 @@ module eu_ms
   logic                                         load_accept;
   logic                                         load_started;
   logic       [     JOB_W-1:0]                  job;
+  logic       [     JOB_W-1:0]                  dec_job;
   logic       [ITER_CNT_W-1:0]                  limit;
   logic       [ MSG_MAG_W-1:0]                  offset;
   logic       [    ITER_W-1:0]                  cfg_iter;
@@ -83,12 +84,9 @@ module eu_ms
   msg_word_t                                    rd_msg_wdata;
   logic                                         token;
   hold_vec_t                                    token_state;
-  // The stall flag, the scoreboard and the iteration wait are observed by the
-  // bound checker and the testbench only.
+  // The scoreboard is observed by the bound checker only.
   // verilator lint_off UNUSEDSIGNAL
-  logic                                         rd_stall;
   logic       [ BASE_COLS-1:0]                  pending;
-  logic                                         wr_waiting;
   // verilator lint_on UNUSEDSIGNAL
 
   logic                                         wr_msg_re;
@@ -124,6 +122,7 @@ module eu_ms
       load_open    <= 1'b0;
       load_started <= 1'b0;
       job          <= '0;
+      dec_job      <= '0;
       limit        <= '0;
       offset       <= '0;
       iterations   <= '0;
@@ -149,6 +148,7 @@ module eu_ms
           end
         end
         ST_BEGIN: begin
+          dec_job    <= job;
           limit      <= ITER_CNT_W'(cfg_iter);
           offset     <= cfg.offset;
           iterations <= '0;
@@ -342,7 +342,6 @@ module eu_ms
       .msg_wdata  (rd_msg_wdata),
       .token      (token),
       .token_state(token_state),
-      .stall      (rd_stall),
       .pending    (pending)
   );
 
@@ -370,8 +369,7 @@ module eu_ms
       .upd_other_row  (upd_other_row),
       .upd_other_shift(upd_other_shift),
       .upd_delta      (upd_delta),
-      .upd_check      (upd_check),
-      .waiting        (wr_waiting)
+      .upd_check      (upd_check)
   );
 
   eu_ms_syn u_syn (
@@ -431,7 +429,7 @@ module eu_ms
       .drain_hard    (drain_hard),
       .drain_chan    (chan_rdata),
       .fin_valid     (fin_valid),
-      .fin_job       (job),
+      .fin_job       (dec_job),
       .fin_ok        (fin_ok),
       .fin_iterations(ITER_W'(iterations)),
       .free          (unload_free),
