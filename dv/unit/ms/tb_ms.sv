@@ -696,6 +696,7 @@ module tb_ms;
                  next.items[0].iterations, real'(total) / next.items.size(), next.items.size(),
                  ok_count);
       end
+      $fflush();
     endtask
 
     // -------------------------------------------------------------------------
