@@ -19,7 +19,7 @@ TOP_DEFINES_small = +define+EU_SMALL
 # under 40 s on the large build.
 TOP_CASES = smoke encoder decode zero_syndrome all_zero parity_errors erased protocol \
             retry deadline deadline_blocked dram_error record_race bypass_latency table_full \
-            die_isolation reset throughput random_s1 random_s2
+            die_isolation reset throughput random_s1 random_s2 backpressure
 
 TOP_TEST_random_s1 = random
 TOP_SEED_random_s1 = 1

@@ -16,6 +16,7 @@ package eu_tests_pkg;
   `include "eu_test_ladder.svh"
   `include "eu_test_records.svh"
   `include "eu_test_system.svh"
+  `include "eu_test_backpressure.svh"
 
   function automatic eu_test make_test(string name, eu_env env);
     eu_test_smoke            smoke;
@@ -37,6 +38,7 @@ package eu_tests_pkg;
     eu_test_die_isolation    die_isolation;
     eu_test_reset            reset;
     eu_test_random           random;
+    eu_test_backpressure     backpressure;
     case (name)
       "smoke": begin
         smoke = new(env);
@@ -113,6 +115,10 @@ package eu_tests_pkg;
       "random": begin
         random = new(env);
         return random;
+      end
+      "backpressure": begin
+        backpressure = new(env);
+        return backpressure;
       end
       default: return null;
     endcase
