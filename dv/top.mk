@@ -26,6 +26,7 @@ TOP_CASES = smoke encoder decode zero_syndrome all_zero parity_errors erased pro
 # record_port_order 51 s, measured with every core busy
 TOP_CASES += record_wb_wait record_flush_merge record_refetch_err record_p1_hold \
              record_p2_hold record_port_order record_flush_walk record_guard record_wb_error
+TOP_CASES += backpressure
 
 TOP_TEST_random_s1 = random
 TOP_SEED_random_s1 = 1

@@ -18,6 +18,7 @@ package eu_tests_pkg;
   `include "eu_test_system.svh"
   `include "eu_test_soft.svh"
   `include "eu_test_rec_cache.svh"
+  `include "eu_test_backpressure.svh"
 
   function automatic eu_test make_test(string name, eu_env env);
     eu_test_smoke            smoke;
@@ -53,6 +54,7 @@ package eu_tests_pkg;
     eu_test_record_flush_walk   record_flush_walk;
     eu_test_record_guard        record_guard;
     eu_test_record_wb_error     record_wb_error;
+    eu_test_backpressure     backpressure;
     case (name)
       "smoke": begin
         smoke = new(env);
@@ -185,6 +187,10 @@ package eu_tests_pkg;
       "record_wb_error": begin
         record_wb_error = new(env);
         return record_wb_error;
+      end
+      "backpressure": begin
+        backpressure = new(env);
+        return backpressure;
       end
       default: return null;
     endcase
