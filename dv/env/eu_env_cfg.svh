@@ -63,7 +63,7 @@ class eu_env_cfg;
       host_limit   = 248;
     end
     foreach (retry_offset[ptype, i]) retry_offset[ptype][i] = -4 * (i + 1);
-    foreach (llr[t]) llr[t] = '{12, -4, 4, -4, 4, -4, 4, -12};
+    foreach (llr[t]) eu_ref_llr::reset_table(llr[t]);
     bf = new();
     ms = new();
   endfunction
@@ -75,7 +75,7 @@ class eu_env_cfg;
 
   // Table of a soft read: 16 x page type + the record's LLR field
   function int llr_table(int ptype, int llr_field);
-    return 16 * ptype + llr_field;
+    return eu_ref_llr::table_index(ptype, llr_field);
   endfunction
 
   // Byte address of a block record in the DRAM table

@@ -218,16 +218,8 @@ class eu_scoreboard;
   // Soft codes {plane 2, plane 1, plane 0} through one LLR table
   function void soft_llrs(const ref eu_cw_t hard, const ref eu_cw_t high, const ref eu_cw_t low,
                           input int table_index, ref eu_llrs_t llr);
-    int entries[eu_pkg::LLR_CODES] = cfg.llr[table_index];
-    foreach (entries[code]) if (entries[code] < -15) entries[code] = -15;
-    for (int c = 0; c < COLS; c++) begin
-      for (int k = 0; k < Z; k++) begin
-        int beat = (c * Z + k) / 512;
-        int lane = (c * Z + k) % 512;
-        int code = {low[beat][lane], high[beat][lane], hard[beat][lane]};
-        llr[c][k] = 8'(entries[code]);
-      end
-    end
+    eu_llr_table_t entries = cfg.llr[table_index];
+    eu_ref_llr::llrs_of(hard, high, low, entries, llr);
   endfunction
 
   function void soft_decode(eu_read read);
