@@ -46,6 +46,7 @@ lint-%:
 # -----------------------------------------------------------------------------
 -include $(wildcard dv/unit/*/unit.mk)
 -include dv/top.mk
+-include dv/xinit.mk
 TEST_BINARIES += $(if $(TOP_TESTS),$(foreach b,$(BUILDS),$(BUILD)/top_$(b)/Veu_tb))
 -include model/model.mk
 

@@ -124,6 +124,13 @@ random_s1           Random traffic with backpressure and errors, seed 1
 random_s2           Random traffic with backpressure and errors, seed 2
 =================== =================================================================
 
+The runs ``top_large_xinit_s1`` and ``top_large_xinit_s2`` repeat smoke and
+random on the large build from a random initial state, with seeds 1 and 2 for
+both the test and the initial values. Their binary is built with Verilator
+``--x-assign unique --x-initial unique`` and run with
+``+verilator+rand+reset+2`` (``dv/xinit.mk``). A flop or checker that depends
+on its value before the first reset edge fails these runs.
+
 4 Cover Points
 --------------
 
@@ -180,12 +187,15 @@ fail the run.
        pulse. Every other job in the die queues completes on time. An attempt
        to send the end pulse first completed the job on time but left job
        entries in use after the channel resumed, so it was not kept.
-   * - Random initial state
-     - Not in CI. A run of the large build with ``--x-initial unique`` and
-       ``+verilator+rand+reset+2`` stops on the address-range assertion of an
-       ``eu_ingress`` soft-store bank shortly after start, in every test tried
-       (smoke, deadline, random, reset, protocol). The cause is not found yet,
-       so CI runs from zero initial state.
+   * - Random initial state in ``eu_bf``
+     - The RAM checkers have no reset, so they sample the first clock edge,
+       before any synchronous reset has taken effect. ``eu_ingress`` (slot
+       store banks) and ``eu_out`` (result buffer) hold their RAM ports off
+       during reset for this reason. ``eu_bf`` does not yet. With the smoke
+       test on initial-state seeds 1 to 24, seeds 4, 15, 18, 19 and 21 fail
+       ``a_raddr_range`` or ``a_waddr_range`` of its buffer RAMs
+       (``g_buf[*].u_ram``, driven by ``ram_re``, ``ram_raddr``, ``ram_we``
+       and ``ram_waddr``) at that edge. Seeds 1 and 2, used in CI, pass.
    * - Record checks after a guard failure
      - Not written. ``zero_syndrome`` checks the guard and the next rung but
        not that the best offset is left unchanged.

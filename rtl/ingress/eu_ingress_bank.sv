@@ -80,8 +80,10 @@ module eu_ingress_bank #(
   // ---------------------------------------------------------------------------
   // RAM port
   // ---------------------------------------------------------------------------
-  assign ram_we    = pop || bypass;
-  assign ram_en    = rd_en || ram_we;
+  // The port is held off during reset. Before the first reset edge the queue
+  // count is unknown and would present a queued address that was never written.
+  assign ram_we    = rst_n && (pop || bypass);
+  assign ram_en    = rst_n && (rd_en || ram_we);
   assign ram_addr  = rd_en ? rd_addr : (pop ? entry[0].addr : wr_addr);
   assign ram_wdata = pop ? entry[0].data : wr_data;
 

@@ -214,15 +214,17 @@ module eu_out
       .sections_free  (stat.sections_free)
   );
 
+  // Both ports are held off during reset, because before the first reset edge
+  // the fill and decoder state can present an address beyond the buffer.
   eu_ram_1r1w #(
       .DEPTH(BUF_DEPTH),
       .WIDTH(BEAT_W)
   ) u_result_buf (
       .clk  (clk),
-      .re   (buf_re),
+      .re   (rst_n && buf_re),
       .raddr(buf_raddr),
       .rdata(buf_rdata),
-      .we   (buf_we),
+      .we   (rst_n && buf_we),
       .waddr(buf_waddr),
       .wdata(buf_wdata)
   );
