@@ -224,6 +224,12 @@ Scale Table (0, 2)  Offset 0 Offset 1 Offset 2
 2.0   11, 3         1.00     0.76     0.62
 3.0   15, 4         1.00     0.98     0.89
 ===== ============= ======== ======== ========
+The runs ``top_large_xinit_s1`` and ``top_large_xinit_s2`` repeat smoke and
+random on the large build from a random initial state, with seeds 1 and 2 for
+both the test and the initial values. Their binary is built with Verilator
+``--x-assign unique --x-initial unique`` and run with
+``+verilator+rand+reset+2`` (``dv/xinit.mk``). A flop or checker that depends
+on its value before the first reset edge fails these runs.
 
 4 Cover Points
 --------------
@@ -302,6 +308,15 @@ fail the run.
    * - ``top_*_record_wb_error``
      - Needs REC_ERR_ADDR (0x0620), which is being added to the register
        file. The test fails on a register file that does not decode it.
+   * - Random initial state in ``eu_bf``
+     - The RAM checkers have no reset, so they sample the first clock edge,
+       before any synchronous reset has taken effect. ``eu_ingress`` (slot
+       store banks) and ``eu_out`` (result buffer) hold their RAM ports off
+       during reset for this reason. ``eu_bf`` does not yet. With the smoke
+       test on initial-state seeds 1 to 24, seeds 4, 15, 18, 19 and 21 fail
+       ``a_raddr_range`` or ``a_waddr_range`` of its buffer RAMs
+       (``g_buf[*].u_ram``, driven by ``ram_re``, ``ram_raddr``, ``ram_we``
+       and ``ram_waddr``) at that edge. Seeds 1 and 2, used in CI, pass.
    * - Small-build bypass latency
      - ``top_small_bypass_latency`` runs with 8 jobs in recovery, not 32,
        because the small build's 10 normal slots would otherwise hold clean
