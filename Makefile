@@ -22,7 +22,7 @@ BUILDS     = large small
 UNIT_TESTS =
 TOP_TESTS  =
 
-.PHONY: all lint test elab model code-check synth-bf clean
+.PHONY: all lint test elab model code-check synth clean
 
 all: lint test elab
 
@@ -95,10 +95,12 @@ elab-%:
 	  select -assert-none t:\$$dlatch t:\$$adlatch t:\$$dlatchsr"
 
 # -----------------------------------------------------------------------------
-# Timing of one bit-flipping decoder (outside CI)
+# Synthesis and timing of one unit (outside CI)
 # -----------------------------------------------------------------------------
-synth-bf:
-	BF_SYN_OUT=$(BUILD)/syn_bf sh syn/bf/run.sh
+UNIT ?= eu_bf
+
+synth:
+	sh syn/run.sh $(UNIT) $(BUILD)/syn/$(UNIT)
 
 clean:
 	rm -rf $(BUILD)

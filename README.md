@@ -67,7 +67,7 @@ CI runs `bash .ci/run`, which runs `make lint`, `make test` and `make elab`
 | `make test` | Code-table checks, unit tests and top-level tests; ends with `N passed, M failed` |
 | `make elab` | Yosys elaboration of both builds, failing on latches and netlist problems |
 | `make model`| Record-cache Murphi models (outside CI, needs the `rumur` package) |
-| `make synth-bf` | ASAP7 synthesis and timing of one eu_bf (outside CI) |
+| `make synth UNIT=eu_bf` | ASAP7 synthesis and slow-corner timing of one unit (outside CI) |
 
 The tools are the ones of the machine image: Verilator 5.052, slang, Yosys with
 `read_slang`, OpenSTA and the OpenROAD flow scripts with ASAP7. No registry
