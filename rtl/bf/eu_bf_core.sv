@@ -83,8 +83,8 @@ module eu_bf_core
     rowsel_t rows;
     rows = '0;
     for (int e = 0; e < SLOTS; e++) begin
-      if (eu_code_pkg::BEAT_EDGE_VALID[beat][e]) begin
-        rows[e][eu_code_pkg::BEAT_EDGE_ROW[beat][e]] = 1'b1;
+      if (eu_edge_pkg::EDGE_VALID[beat][e]) begin
+        rows[e][eu_edge_pkg::EDGE_ROW[beat][e]] = 1'b1;
       end
     end
     return rows;
@@ -93,7 +93,7 @@ module eu_bf_core
   function automatic shifts_t edge_shifts(logic [BEAT_IDX_W-1:0] beat);
     shifts_t shifts;
     for (int e = 0; e < SLOTS; e++) begin
-      shifts[e] = eu_code_pkg::BEAT_EDGE_SHIFT[beat][e];
+      shifts[e] = eu_edge_pkg::EDGE_SHIFT[beat][e];
     end
     return shifts;
   endfunction
@@ -102,7 +102,7 @@ module eu_bf_core
   function automatic shifts_t edge_back_shifts(logic [BEAT_IDX_W-1:0] beat);
     shifts_t shifts;
     for (int e = 0; e < SLOTS; e++) begin
-      shifts[e] = '0 - eu_code_pkg::BEAT_EDGE_SHIFT[beat][e];
+      shifts[e] = '0 - eu_edge_pkg::EDGE_SHIFT[beat][e];
     end
     return shifts;
   endfunction
@@ -432,11 +432,14 @@ module eu_bf_core
   // ---------------------------------------------------------------------------
   // Read stage: syndrome rows of the step's edges, aligned to the bits
   // ---------------------------------------------------------------------------
+  // Rows that never reach a slot are left out of its select
   always_comb begin
     for (int e = 0; e < SLOTS; e++) begin
       row_read[e] = '0;
       for (int r = 0; r < ROWS; r++) begin
-        row_read[e] = row_read[e] | (rows_r[e][r] ? syn[r] : '0);
+        if (eu_edge_pkg::SLOT_ROWS[e][r]) begin
+          row_read[e] = row_read[e] | (rows_r[e][r] ? syn[r] : '0);
+        end
       end
     end
   end
@@ -496,7 +499,9 @@ module eu_bf_core
     for (int r = 0; r < ROWS; r++) begin
       syn_delta[r] = '0;
       for (int e = 0; e < SLOTS; e++) begin
-        syn_delta[r] = syn_delta[r] ^ (rows_x[e][r] ? flip_aligned[e] : '0);
+        if (eu_edge_pkg::SLOT_ROWS[e][r]) begin
+          syn_delta[r] = syn_delta[r] ^ (rows_x[e][r] ? flip_aligned[e] : '0);
+        end
       end
     end
   end

@@ -12,7 +12,9 @@ module eu_syn_fold (
     for (int r = 0; r < eu_pkg::BASE_ROWS; r++) begin
       delta[r] = '0;
       for (int e = 0; e < eu_code_pkg::BEAT_SLOTS; e++) begin
-        delta[r] = delta[r] ^ (row_sel[e][r] ? rotated[e] : '0);
+        if (eu_edge_pkg::SLOT_ROWS[e][r]) begin
+          delta[r] = delta[r] ^ (row_sel[e][r] ? rotated[e] : '0);
+        end
       end
     end
   end

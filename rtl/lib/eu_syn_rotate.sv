@@ -35,9 +35,9 @@ module eu_syn_rotate #(
       shift[e]   = '0;
       sel_now[e] = '0;
       if (beat_ok) begin
-        shift[e] = eu_code_pkg::BEAT_EDGE_SHIFT[beat][e];
-        if (eu_code_pkg::BEAT_EDGE_VALID[beat][e]) begin
-          sel_now[e][eu_code_pkg::BEAT_EDGE_ROW[beat][e]] = 1'b1;
+        shift[e] = eu_edge_pkg::EDGE_SHIFT[beat][e];
+        if (eu_edge_pkg::EDGE_VALID[beat][e]) begin
+          sel_now[e][eu_edge_pkg::EDGE_ROW[beat][e]] = 1'b1;
         end
       end
     end

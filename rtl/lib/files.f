@@ -1,3 +1,4 @@
+rtl/lib/eu_edge_pkg.sv
 rtl/lib/eu_ram_sp_macro.sv
 rtl/lib/eu_ram_rf_macro.sv
 rtl/lib/eu_ram_1rw_macro.sv
