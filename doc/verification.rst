@@ -78,7 +78,8 @@ model_selftest      Reference CRC, encoder, verdict, bit-flipping decoder agains
                     bit-by-bit decoder, and the die model's offset response
 bf_array_single     One eu_bf against the model, bit for bit, with backpressure, and
                     its throughput
-bf_array            Four eu_bf instances against the model, bit for bit
+bf_array            Four eu_bf instances against the model, bit for bit, with and
+                    without the dispatch keep bit
 ingress_smoke       Slot store, credits, failed and drained planes, precheck verdicts
 enc_smoke           Encoder against a serial encoder, wrong lengths, full rate
 out_smoke           Completion gate, clean path, guard, status beats (4 sections)
@@ -196,9 +197,11 @@ fail the run.
        because the small build's 10 normal slots would otherwise hold clean
        reads back for want of a slot rather than test the bypass path.
    * - Test run time
-     - The large build simulates about 280 cycles a second, so the
-       per-landing CI run takes about 20 minutes against the aim of ten.
+     - The large build simulates about 785 cycles a second
+       (``top_large_throughput``, 16,146 cycles in 20.6 s on a shared 8-core
+       machine). The per-landing CI time has not been measured at this speed.
    * - Coverage, formal and mutation targets
      - Not built. They join CI once every unit runs at the top level.
-   * - Layout (``make pnr``) and full-size synthesis (``make synth``)
-     - Not run.
+   * - Layout (``make pnr``) and synthesis of the whole top
+     - Not run. Units are synthesized one at a time (``make synth UNIT=...``),
+       with the results in the README.
