@@ -38,10 +38,10 @@ or says that none exists yet.
      - High
      - Each decoder sends a header before its beats to ``eu_out``, which
        returns exactly one outcome per decode. ``eu_seq`` acts only on it.
-     - In part. ``top_*_zero_syndrome`` checks that a zero-syndrome error
-       pattern fails the guard and moves the job to its next rung, and every
-       top-level test checks the status fields of each decoded completion. A
-       check of the best offset after a guard failure is not written yet.
+     - ``top_*_zero_syndrome`` (a zero-syndrome error pattern fails the
+       guard and moves the job to its next rung), ``top_*_record_guard`` (the
+       record's best offset is unchanged after guard failures), and the status
+       checks of every decoded completion in every top-level test
    * - R3
      - The error count rose once per job with a first read that was not clean,
        so healthy blocks crossed the threshold after a few reads.
@@ -72,8 +72,9 @@ or says that none exists yet.
      - High
      - Slots are bound at transfer time through per-pool transfer credits.
      - The idle check that ends every top-level test (slot credits back to
-       the pool sizes) and the credit assertions of ``eu_ingress``. The case
-       with more soft reads than soft slots waits for the soft rung.
+       the pool sizes), the credit assertions of ``eu_ingress``, and
+       ``top_*_soft_rate`` (more reads with sensings than soft slots, with
+       reads on other dies issuing meanwhile)
    * - R7
      - With a zero initial value the CRC was linear, so a codeword plus a
        valid codeword, and an all-zero read, passed both CRCs.
@@ -89,7 +90,10 @@ or says that none exists yet.
      - High
      - A pending-write scoreboard over all 145 columns forwards or stalls
        against every write in flight.
-     - Not covered yet: ``eu_ms`` is not built
+     - ``ms_unit`` (``eu_ms`` bit-exact against the model, with codewords
+       whose errors sit in columns shared two layers back), the pending-write
+       assertion of the ``eu_ms`` checker in every run, and the soft tests at
+       the top level
    * - R9
      - Two 512-bit bit-flipping buffers could not form the corrected-bit
        count, and decode, unload and the next load needed three buffers.
@@ -99,6 +103,75 @@ or says that none exists yet.
      - ``bf_array`` and ``bf_array_single`` (bit-exact against the model with
        flips and flips back, corrected bits and iterations, unloads stalled by
        random backpressure, and the cycles a codeword)
+
+   * - R10
+     - An eight-member stripe with two members still erased: counted as
+       arrivals with no data, the XOR of five valid codewords passed both CRCs
+       and unrelated data left as good. Not counted, the accumulator waited
+       until the deadline.
+     - Critical
+     - An erased member is a failed member. It aborts the rebuild, and the
+       job completes as uncorrectable once the members in flight have drained.
+     - Not covered yet: ``eu_xor`` is not built. The rule is in the
+       functional specification (section 10.2) and the case in the test plan
+   * - R11
+     - A rebuilding job ended by its deadline with members in flight, its
+       accumulator went to a second rebuild, and the late members made that
+       rebuild look complete with wrong data that passed the guard.
+     - Critical
+     - Members carry their parent's job number and enter the accumulator only
+       while that parent owns it. An ended parent marks its members ended,
+       and the accumulator is returned only when every member has drained.
+     - Not covered yet: ``eu_xor`` is not built. The rule is in the
+       functional specification (section 10.2) and the case in the test plan
+   * - R12
+     - A read with sensings had only its hard-plane outcome, so eu_ms could
+       start on absent planes, and a sensing error during the eu_bf decode
+       moved the job on before the late eu_bf failure, which was then taken
+       as the next rung's outcome.
+     - High
+     - ``eu_ingress`` reports planes delivered with a failure flag, and the
+       step ends only when that event and any eu_bf outcome are both in.
+     - ``top_*_sensing_error`` and ``top_*_soft_timing`` (eu_bf ending before
+       and after the last sensing, long sensing delays), and the step
+       assertions of the ``eu_seq`` checker
+   * - R13
+     - With the host accepting fewer beats than clean traffic offers, clean
+       completions won every beat and decoded and status completions starved
+       past their deadlines.
+     - High
+     - When a clean completion ends while another waits and an other
+       completion has been waiting, the oldest other completion is sent whole
+       first.
+     - ``out_smoke`` (90 % host acceptance, the longest wait of an other
+       completion bounded) and ``top_*_backpressure``, with the wait-bound
+       assertion of the ``eu_out`` checker in every run
+   * - R14
+     - One soft credit taken at the first transfer held a soft slot while the
+       die sensed twice more, capping reads over the threshold near 160 k a
+       second.
+     - High
+     - The die performs every sensing before the transfer, and the sequencer
+       then spends one soft credit and delivers the three planes back to back.
+     - ``top_*_soft_rate`` (realistic sensing delays, codewords a second
+       printed) and the plane-order checker of the testbench on the read-data
+       port
+   * - R15
+     - A job whose descriptor was held on ``desc_*`` by a stalled channel got
+       its deadline completion only after the channel took the descriptor.
+     - High
+     - The deadline completion never waits for a resource of the job. The
+       descriptor leaves when the channel takes it, its planes are drained,
+       and only then is the entry freed.
+     - ``top_*_deadline_blocked`` and ``top_*_table_full``
+   * - R16
+     - The deadline sweep ran only in cycles that no other event took, so a
+       steady stream of events held it off and no bound followed.
+     - Medium
+     - The sweep takes the job table at least once in every four cycles, so a
+       full pass takes at most 4 x NUM_JOBS cycles.
+     - The sweep-interval assertion of the ``eu_seq`` checker in every run,
+       and ``top_*_deadline`` and ``top_*_random_s1`` under traffic
 
 A further point from the budget review is kept as a requirement rather than a
 fault. Reads of blocks over the threshold carry three planes, so their rate is
