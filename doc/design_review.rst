@@ -10,7 +10,9 @@ through it: operations that meet on the same state, full queues, errors and
 resets in mid-operation, and a recomputation of the budgets. Each finding below
 was shown with a failing case or with arithmetic, and the architecture was
 changed to fix it. The last column names the test or run that covers the fix,
-or says that none exists yet.
+or says that none exists yet. R1 to R9 came from the first reading of the
+plan, R10 to R14 from a second reading against the requirements, and R15 and
+R16 from a review of the landed control logic.
 
 .. list-table::
    :header-rows: 1
