@@ -82,8 +82,36 @@ package is used.
 | Large build, every codeword in error, 4.34 model iterations on average | 5.34 M codewords/s | 3.5 M | `make test-top_large_throughput` |
 | Small build, every codeword in error, 4.15 model iterations on average | 1.40 M codewords/s | 1 M | `make test-top_small_throughput` |
 | eu_bf cycles a codeword at 4.88 model iterations | 352.7 | 400 (small), 457 (large) | `make test-bf_array_single` |
-| eu_bf worst setup slack at 2500 ps, slow corner, before placement | +1232.5 ps | >= 0 | `make synth-bf` |
-| eu_bf cells after synthesis (buffers in 32 fakeregfile macros) | 349,546 | | `make synth-bf` |
+| Large build simulation speed, 16,146 cycles on a shared 8-core machine | 785 cycles/s | | `make test-top_large_throughput` |
+
+### Synthesis
+
+Each unit of the large build is synthesized out of context by the OpenROAD
+flow scripts' Yosys (slang front end, ABC area script, hierarchy kept above
+the platform's keep size) and timed by OpenSTA with the ASAP7 slow-corner
+libraries at 2500 ps, before placement. `make synth UNIT=eu_bf` runs one unit
+and leaves the netlist, the cell statistics and `sta.log` in
+`build/syn/<unit>`. The constraints in `syn/constraint.sdc` give the logic
+between a port and a register 40 % of the cycle on each side of a unit-to-unit
+link (input and output delays of 1500 ps), so a link meets at the top when
+both units meet here and 20 % is left for the wire. Paths from a unit input
+straight to a unit output are timed in their own group, because they chain
+across units at the top, and `sta.log` lists them one line a port pair. The
+reset is not timed, because it is buffered only after placement.
+
+The table below gives the cells after synthesis, the macros and the worst
+setup slack of the register-bounded paths, each from one run of
+`make synth UNIT=<unit>`.
+
+| Unit | Cells | Macros | Worst slack | Worst path | Input-to-output paths |
+|------|-------|--------|-------------|------------|-----------------------|
+| eu_bf | 349,605 | 32 fakeregfile_128x64 | +598.4 ps | `rd_rvalid` to the write enable of a buffer macro, 3 cells | none |
+| eu_precheck | 224,110 | none | -459.6 ps | `beat.beat[0]` to `u_zero_count.out[7]`, 40 cells | none |
+
+eu_precheck was synthesized before the unused row terms were dropped from
+`eu_syn_fold`, so its figure is high by about the difference between its fold
+(109,714 cells) and the fold of the eu_bf run (36,894 cells). The units
+eu_ingress, eu_out, eu_enc, eu_seq, eu_rec and eu_regs have not been run.
 
 ## Known Issues
 
