@@ -31,6 +31,7 @@ all: lint test elab
 # -----------------------------------------------------------------------------
 code-check:
 	$(PYTHON) scripts/gen_code.py --check rtl/pkg/eu_code_pkg.sv
+	$(PYTHON) scripts/gen_edges.py --check rtl/lib/eu_edge_pkg.sv
 
 # -----------------------------------------------------------------------------
 # Lint
