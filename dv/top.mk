@@ -15,8 +15,8 @@ TOP_DEFINES_small = +define+EU_SMALL
 # -----------------------------------------------------------------------------
 # Long runs, wall time on the large and small builds: throughput 52 s and 19 s,
 # random_s1 45 s and 16 s, random_s2 29 s and 14 s, deadline 105 s and 29 s,
-# table_full 101 s and 29 s, bypass_latency 75 s and 9 s. Every other test takes
-# under 40 s on the large build.
+# table_full 101 s and 29 s, bypass_latency 75 s and 9 s, backpressure about 2 min
+# and 71 s. Every other test takes under 40 s on the large build.
 TOP_CASES = smoke encoder decode zero_syndrome all_zero parity_errors erased protocol \
             retry deadline deadline_blocked dram_error record_race bypass_latency table_full \
             die_isolation reset throughput random_s1 random_s2 backpressure
