@@ -250,16 +250,18 @@ module eu_bf
     end
   end
 
+  // The ports are held off during reset, because before the first reset edge
+  // the buffer states are unknown and would present addresses never written.
   for (genvar b = 0; b < BUFFERS; b++) begin : g_buf
     eu_ram_1r1w #(
         .DEPTH(CW_BEATS),
         .WIDTH(WORD_W)
     ) u_ram (
         .clk  (clk),
-        .re   (ram_re[b]),
+        .re   (rst_n && ram_re[b]),
         .raddr(ram_raddr[b]),
         .rdata(ram_rdata[b]),
-        .we   (ram_we[b]),
+        .we   (rst_n && ram_we[b]),
         .waddr(ram_waddr[b]),
         .wdata(ram_wdata[b])
     );
