@@ -4,9 +4,9 @@ Eupheme-LDPC is a NAND read-recovery subsystem in SystemVerilog for an
 eight-channel enterprise SSD controller. It screens every 4 KiB QC-LDPC
 codeword (rate 0.89, Z = 256, 16 x 145 base matrix) with its syndrome and two
 CRC-16s while the codeword streams in at 512 bits a cycle, lets clean codewords
-bypass decoding, and sends the others through bit-flipping decoding and
-re-reads at retry offsets. It keeps up to 256 jobs in flight and runs on one
-400 MHz clock. The detect-first method follows "CDF-LDPC: A New Error
+bypass decoding, and sends the others through bit-flipping decoding, re-reads
+at retry offsets, and soft sensing with layered min-sum decoding. It keeps up
+to 256 jobs in flight and runs on one 400 MHz clock. The detect-first method follows "CDF-LDPC: A New Error
 Correction Method for SSD to Improve the Read Performance".
 
 ```
@@ -16,6 +16,7 @@ Correction Method for SSD to Improve the Read Performance".
  rd in ─> eu_ingress ─> eu_precheck ─(verdict)─> eu_seq, eu_out
            │  slot store ──(clean port)──────────────> eu_out ─> host out
            └─(bulk port)─> eu_bf x4 ─────────────────> eu_out
+                      └──> eu_llr ─> eu_ms x2 ───────> eu_out
  APB4 ──> eu_regs ──> every unit
 ```
 
@@ -32,9 +33,17 @@ Correction Method for SSD to Improve the Read Performance".
 * Four bit-flipping decoders (one in the small build), bit-exact to the
   reference model, with double buffering so that the next codeword loads while
   one decodes.
+* Soft reads with two extra sensings, combined into 3-bit codes and mapped to
+  5-bit LLRs through 64 programmable tables chosen by page type and block
+  record.
+* Two layered offset min-sum decoders (one in the small build) with 256 lanes,
+  one circulant a cycle, 6-bit messages and 8-bit posteriors, a pending-write
+  scoreboard over all 145 columns, and exact early stop, bit-exact to the
+  reference model.
 * CRC miscorrection guard on every decoded result before it leaves.
-* Job table with per-die descriptor queues, die credits, the Hard and Retry
-  rungs of the recovery ladder, deadlines and safe reuse of ended jobs.
+* Job table with per-die descriptor queues, die credits, the Hard, Retry and
+  Soft rungs of the recovery ladder, the up-front soft read of blocks over the
+  break-even threshold, deadlines and safe reuse of ended jobs.
 * Write-back block-record cache with 16 misses outstanding over AXI4, checked
   by two Murphi models (`make model`).
 * Write-path encoder producing CRCs and dual-diagonal parity at full rate.
