@@ -92,12 +92,13 @@ def normal_cdf(x):
 
 
 # Region bounds of each soft code {plane 2, plane 1, plane 0}
-REGIONS = {0: (DELTA, math.inf), 2: (0.0, DELTA), 3: (-DELTA, 0.0), 7: (-math.inf, -DELTA)}
+def regions(delta):
+    return {0: (delta, math.inf), 2: (0.0, delta), 3: (-delta, 0.0), 7: (-math.inf, -delta)}
 
 
-def exact_llrs(sigma):
+def exact_llrs(sigma, delta):
     llr = np.zeros(CODES)
-    for code, (low, high) in REGIONS.items():
+    for code, (low, high) in regions(delta).items():
         zero = normal_cdf((high - MU) / sigma) - normal_cdf((low - MU) / sigma)
         one = normal_cdf((high + MU) / sigma) - normal_cdf((low + MU) / sigma)
         llr[code] = math.log(zero / one)
@@ -111,11 +112,17 @@ def fixed_table(llr, scale):
     return np.clip(table, -LLR_LIMIT, LLR_LIMIT).astype(int)
 
 
-def soft_codes(bits, sigma, rng):
+def table_of_magnitudes(strong, weak):
+    table = np.zeros(CODES, dtype=int)
+    table[[0, 2, 3, 7]] = [strong, weak, -weak, -strong]
+    return table
+
+
+def soft_codes(bits, sigma, delta, rng):
     voltage = MU * (1.0 - 2.0 * bits) + sigma * rng.standard_normal(bits.size)
     plane0 = voltage < 0.0
-    plane1 = voltage < DELTA
-    plane2 = voltage < -DELTA
+    plane1 = voltage < delta
+    plane2 = voltage < -delta
     return (plane0 + 2 * plane1 + 4 * plane2).astype(np.uint8)
 
 
@@ -153,8 +160,9 @@ def decode_float(code, llr):
 # -----------------------------------------------------------------------------
 # Fixed-point layered offset min-sum, integer port of eu_ms
 # -----------------------------------------------------------------------------
-def decode_fixed(code, channel, offset, max_iter):
-    limit = min(max_iter, FIXED_MAX_ITER)
+# A cap above FIXED_MAX_ITER is for analysis only, because eu_ms stops at 20.
+def decode_fixed(code, channel, offset, max_iter, cap=FIXED_MAX_ITER, trace=None):
+    limit = min(max_iter, cap)
     posterior = np.clip(channel.astype(np.int32), -LLR_LIMIT, LLR_LIMIT)
     check = [np.zeros(index.shape, dtype=np.int32) for index in code.row_index]
     hard = (posterior < 0).astype(np.uint8)
@@ -179,8 +187,12 @@ def decode_fixed(code, channel, offset, max_iter):
             posterior[index] = np.clip(q + message, -POST_LIMIT, POST_LIMIT)
         iterations += 1
         hard = (posterior < 0).astype(np.uint8)
-        ok = code.syndrome_zero(hard)
-    corrected = int(np.count_nonzero(hard != (channel < 0)))
+        if trace is None:
+            ok = code.syndrome_zero(hard)
+        else:
+            trace.append(code.syndrome_weight(hard))
+            ok = trace[-1] == 0
+    corrected = int(np.count_nonzero(hard != (channel < 0))) if ok else 0
     return ok, iterations, corrected, hard
 
 
@@ -241,13 +253,17 @@ def finish_bench(procs):
 # One operating point
 # -----------------------------------------------------------------------------
 class Point:
-    def __init__(self, sigma, count, seed, scale, offset):
+    def __init__(self, sigma, count, seed, args):
         self.sigma = sigma
+        self.delta = args.delta
         self.count = count
         self.seed = seed
-        self.llr = exact_llrs(sigma)
-        self.table = fixed_table(self.llr, scale)
-        self.offset = offset
+        self.llr = exact_llrs(sigma, self.delta)
+        if args.table:
+            self.table = table_of_magnitudes(*args.table)
+        else:
+            self.table = fixed_table(self.llr, args.scale)
+        self.offset = args.offset
 
     def tag(self):
         return "s%04d" % round(self.sigma * 1000)
@@ -260,7 +276,7 @@ def generate(code, point, strict=True):
         bits = code.encode(rng)
         if strict and not code.syndrome_zero(bits):
             raise SystemExit("codeword %d of sigma %.3f has a non-zero syndrome" % (number, point.sigma))
-        codes = soft_codes(bits, point.sigma, rng)
+        codes = soft_codes(bits, point.sigma, point.delta, rng)
         cases.append((number, codes, bits))
     return cases
 
@@ -277,10 +293,10 @@ def read_cases(path):
     return cases
 
 
-def float_file(package, sigma, cases_path):
+def float_file(package, sigma, delta, cases_path):
     # Written under a temporary name, so a present file is always complete
     code = load_code(package)
-    llr = exact_llrs(sigma)
+    llr = exact_llrs(sigma, delta)
     path = cases_path.replace(".cases", ".float")
     with open(path + ".part", "w") as f:
         for number, codes, bits in read_cases(cases_path):
@@ -335,7 +351,7 @@ def shard_jobs(out, point, cases, shards):
 
 
 def print_setup(point):
-    print("channel      mu %.2f, reads at 0 and +-%.2f" % (MU, DELTA))
+    print("channel      mu %.2f, reads at 0 and +-%.3f" % (MU, point.delta))
     print("sigma %.3f   exact LLR %s" % (point.sigma, " ".join("%.3f" % v for v in point.llr)))
     print("             table %s, offset %d, max_iter %d"
           % (" ".join(str(v) for v in point.table), point.offset, FIXED_MAX_ITER))
@@ -347,7 +363,7 @@ def print_setup(point):
 def cmd_sweep(args, code):
     print("%-7s %-6s %-9s %-9s %-9s" % ("sigma", "cw", "float", "fixed", "avg iter"))
     for sigma in args.sigma:
-        point = Point(sigma, args.codewords, args.seed, args.scale, args.offset)
+        point = Point(sigma, args.codewords, args.seed, args)
         errors = [0, 0]
         iterations = 0
         for _, codes, bits in generate(code, point):
@@ -363,9 +379,115 @@ def cmd_sweep(args, code):
     return 0
 
 
+# -----------------------------------------------------------------------------
+# Table search and failure analysis with the NumPy port
+# -----------------------------------------------------------------------------
+# Workers are forked after these are set, so the cases are shared, not copied
+SHARED = {}
+
+
+def float_error(number):
+    code, cases, llr = SHARED["code"], SHARED["cases"], SHARED["llr"]
+    _, codes, bits = cases[number]
+    ok, _, hard = decode_float(code, llr[codes])
+    return not (ok and np.array_equal(hard, bits))
+
+
+def fixed_errors(candidate):
+    strong, weak, offset = candidate
+    code, cases, stop = SHARED["code"], SHARED["cases"], SHARED["stop"]
+    table = table_of_magnitudes(strong, weak)
+    errors = 0
+    decoded = 0
+    for _, codes, bits in cases:
+        ok, _, _, hard = decode_fixed(code, table[codes], offset, FIXED_MAX_ITER)
+        errors += not (ok and np.array_equal(hard, bits))
+        decoded += 1
+        if stop and errors >= stop:
+            break
+    return candidate, errors, decoded
+
+
+def cmd_search(args, code):
+    candidates = [(strong, weak, offset) for strong in args.strong for weak in args.weak
+                  for offset in args.offsets if weak <= strong]
+    context = multiprocessing.get_context("fork")
+    print("%-7s %-6s %-5s %-9s %-7s %-5s %-7s %-9s %s"
+          % ("sigma", "delta", "cw", "float", "strong", "weak", "offset", "fixed", "ratio"), flush=True)
+    for sigma in args.sigma:
+        for delta in args.deltas:
+            args.delta = delta
+            point = Point(sigma, args.codewords, args.seed, args)
+            SHARED.update(code=code, cases=generate(code, point), llr=point.llr, stop=args.stop)
+            with context.Pool(args.jobs) as pool:
+                float_count = sum(pool.map(float_error, range(point.count)))
+                rows = pool.map(fixed_errors, candidates, chunksize=1)
+            for (strong, weak, offset), errors, decoded in sorted(rows, key=lambda row: row[1] / row[2]):
+                fixed = "%d/%d" % (errors, decoded)
+                ratio = (errors / decoded) / (float_count / point.count) if float_count else math.inf
+                print("%-7.4f %-6.3f %-5d %-9.4f %-7d %-5d %-7d %-9s %.2f"
+                      % (sigma, delta, point.count, float_count / point.count, strong, weak, offset,
+                         fixed, ratio), flush=True)
+    return 0
+
+
+def frame_fate(number):
+    code, cases, table, offset, cap = (SHARED[k] for k in ("code", "cases", "table", "offset", "cap"))
+    _, codes, bits = cases[number]
+    trace = []
+    ok, iterations, _, hard = decode_fixed(code, table[codes], offset, cap, cap=cap, trace=trace)
+    good = ok and np.array_equal(hard, bits)
+    wrong_bits = int(np.count_nonzero(hard != bits))
+    float_ok, float_iterations, float_hard = decode_float(code, SHARED["llr"][codes])
+    float_good = float_ok and np.array_equal(float_hard, bits)
+    return good, ok, iterations, trace, wrong_bits, float_good, float_iterations
+
+
+def cmd_diagnose(args, code):
+    point = Point(args.sigma[0], args.codewords, args.seed, args)
+    print_setup(point)
+    cap = max(args.cap, FIXED_MAX_ITER)
+    SHARED.update(code=code, cases=generate(code, point), llr=point.llr, table=point.table,
+                  offset=point.offset, cap=cap)
+    with multiprocessing.get_context("fork").Pool(args.jobs) as pool:
+        fates = pool.map(frame_fate, range(point.count))
+
+    limits = sorted({FIXED_MAX_ITER, 30, cap} & set(range(cap + 1)))
+    success = [sum(1 for f in fates if f[0] and f[2] <= limit) for limit in limits]
+    wrong = [f for f in fates if f[1] and not f[0]]
+    print("%-28s %s" % ("iteration limit", " ".join("%6d" % v for v in limits)))
+    print("%-28s %s" % ("fixed frame errors", " ".join("%6d" % (point.count - v) for v in success)))
+    print("%-28s %d" % ("float frame errors", sum(1 for f in fates if not f[5])))
+    print("%-28s %d (bits wrong %s)" % ("converged to a wrong word", len(wrong),
+                                        " ".join(str(f[4]) for f in wrong[:10])))
+
+    iterations = [f[2] for f in fates if f[0] and f[2] <= FIXED_MAX_ITER]
+    if iterations:
+        print("%-28s mean %.1f, median %d, max %d" % ("iterations of successes", np.mean(iterations),
+                                                         int(np.median(iterations)), max(iterations)))
+    float_iterations = [f[6] for f in fates if f[5]]
+    if float_iterations:
+        print("%-28s mean %.1f, median %d, max %d" % ("float flooding iterations", np.mean(float_iterations),
+                                                         int(np.median(float_iterations)),
+                                                         max(float_iterations)))
+
+    # Unsatisfied checks of the frames that fail at the limit
+    failed = [f for f in fates if not f[1] or f[2] > FIXED_MAX_ITER]
+    residual = sorted(f[3][FIXED_MAX_ITER - 1] for f in failed)
+    if residual:
+        print("%-28s %d frames, median %d, range %d to %d" % ("unsatisfied checks at 20", len(residual),
+                                                              residual[len(residual) // 2], residual[0],
+                                                              residual[-1]))
+        print("%-28s %s" % ("of which 10 or fewer", sum(1 for v in residual if v <= 10)))
+        print("%-28s %s" % ("  and float decodes", sum(1 for f in failed if f[5])))
+    for f in failed[:args.traces]:
+        print("trace %s" % " ".join(str(v) for v in f[3]))
+    return 0
+
+
 def cmd_check(args, code):
     os.makedirs(args.out, exist_ok=True)
-    point = Point(args.sigma[0], args.codewords, args.seed, args.scale, args.offset)
+    point = Point(args.sigma[0], args.codewords, args.seed, args)
     print_setup(point)
     cases = generate(code, point, strict=False)
     encoded = sum(code.syndrome_zero(bits) for _, _, bits in cases)
@@ -373,7 +495,7 @@ def cmd_check(args, code):
     failures = finish_bench(start_bench(args.bench, jobs))
     results = read_results(jobs[0][1]) if os.path.exists(jobs[0][1]) else {}
     mismatches = compare(code, point.table, point.offset, cases, results)
-    float_file(args.package, point.sigma, jobs[0][0])
+    float_file(args.package, point.sigma, point.delta, jobs[0][0])
     floats = read_floats(jobs[0][0].replace(".cases", ".float"))
     recovered = sum(1 for v in floats.values() if v[2] and v[3] > 0)
     llr = point.llr
@@ -400,7 +522,7 @@ def cmd_check(args, code):
 
 def cmd_run(args, code):
     os.makedirs(args.out, exist_ok=True)
-    points = [Point(sigma, args.codewords, args.seed + i, args.scale, args.offset)
+    points = [Point(sigma, args.codewords, args.seed + i, args)
               for i, sigma in enumerate(args.sigma)]
     jobs = []
     for point in points:
@@ -415,7 +537,7 @@ def cmd_run(args, code):
     start = time.time()
     procs = start_bench(args.bench, [job for _, job in jobs])
     with multiprocessing.Pool(len(points)) as pool:
-        pool.starmap(float_file, [(args.package, sigma, job[0]) for sigma, job in jobs])
+        pool.starmap(float_file, [(args.package, sigma, args.delta, job[0]) for sigma, job in jobs])
     failed = finish_bench(procs) > 0
     print("floating decoder and model %.0f s" % (time.time() - start))
     return cmd_summary(args, code) or failed
@@ -463,7 +585,7 @@ def cmd_summary(args, code):
 
 def main():
     ap = argparse.ArgumentParser()
-    ap.add_argument("command", choices=["sweep", "check", "run", "summary"])
+    ap.add_argument("command", choices=["sweep", "search", "diagnose", "check", "run", "summary"])
     ap.add_argument("--package", default="rtl/pkg/eu_code_pkg.sv")
     ap.add_argument("--bench", default="build/accuracy/Vtb_accuracy")
     ap.add_argument("--out", default="build/accuracy")
@@ -473,12 +595,22 @@ def main():
     ap.add_argument("--shards", type=int, default=4)
     ap.add_argument("--seed", type=int, default=1)
     ap.add_argument("--scale", type=float, default=SCALE)
+    ap.add_argument("--table", type=int, nargs=2, metavar=("STRONG", "WEAK"))
+    ap.add_argument("--delta", type=float, default=DELTA)
     ap.add_argument("--offset", type=int, default=OFFSET)
     ap.add_argument("--fixed", action="store_true")
+    ap.add_argument("--deltas", type=float, nargs="+", default=[DELTA])
+    ap.add_argument("--strong", type=int, nargs="+", default=[8, 10, 12, 15])
+    ap.add_argument("--weak", type=int, nargs="+", default=[1, 2, 3, 4])
+    ap.add_argument("--offsets", type=int, nargs="+", default=[0, 1, 2, 3])
+    ap.add_argument("--stop", type=int, default=0)
+    ap.add_argument("--cap", type=int, default=40)
+    ap.add_argument("--traces", type=int, default=0)
+    ap.add_argument("--jobs", type=int, default=3)
     args = ap.parse_args()
     code = load_code(args.package)
-    return {"sweep": cmd_sweep, "check": cmd_check, "run": cmd_run,
-            "summary": cmd_summary}[args.command](args, code)
+    return {"sweep": cmd_sweep, "search": cmd_search, "diagnose": cmd_diagnose, "check": cmd_check,
+            "run": cmd_run, "summary": cmd_summary}[args.command](args, code)
 
 
 if __name__ == "__main__":
