@@ -160,31 +160,37 @@ def decode_float(code, llr):
 # -----------------------------------------------------------------------------
 # Fixed-point layered offset min-sum, integer port of eu_ms
 # -----------------------------------------------------------------------------
-# A cap above FIXED_MAX_ITER is for analysis only, because eu_ms stops at 20.
-def decode_fixed(code, channel, offset, max_iter, cap=FIXED_MAX_ITER, trace=None):
+# A cap above FIXED_MAX_ITER, other limits or a float type are for analysis
+# only, because eu_ms stops at 20 and saturates as below.
+SPEC_LIMITS = (LLR_LIMIT, MSG_LIMIT, POST_LIMIT)
+
+
+def decode_fixed(code, channel, offset, max_iter, cap=FIXED_MAX_ITER, trace=None,
+                 limits=SPEC_LIMITS, dtype=np.int32):
+    llr_limit, msg_limit, post_limit = limits
     limit = min(max_iter, cap)
-    posterior = np.clip(channel.astype(np.int32), -LLR_LIMIT, LLR_LIMIT)
-    check = [np.zeros(index.shape, dtype=np.int32) for index in code.row_index]
+    posterior = np.clip(channel.astype(dtype), -llr_limit, llr_limit)
+    check = [np.zeros(index.shape, dtype=dtype) for index in code.row_index]
     hard = (posterior < 0).astype(np.uint8)
     lanes = np.arange(Z)
     ok = False
     iterations = 0
     while iterations < limit and not ok:
         for r, index in enumerate(code.row_index):
-            q = np.clip(posterior[index] - check[r], -MSG_LIMIT, MSG_LIMIT)
+            q = np.clip(posterior[index] - check[r], -msg_limit, msg_limit)
             magnitude = np.abs(q)
             negative = q < 0
             where = np.argmin(magnitude, axis=0)
             min1 = magnitude[where, lanes]
             masked = magnitude.copy()
-            masked[where, lanes] = MSG_LIMIT + 1
+            masked[where, lanes] = msg_limit + 1
             min2 = masked.min(axis=0)
             edge = np.arange(index.shape[0])[:, None]
             others = np.maximum(np.where(edge == where, min2, min1) - offset, 0)
             parity = np.bitwise_xor.reduce(negative, axis=0)
             message = np.where(parity ^ negative, -others, others)
             check[r] = message
-            posterior[index] = np.clip(q + message, -POST_LIMIT, POST_LIMIT)
+            posterior[index] = np.clip(q + message, -post_limit, post_limit)
         iterations += 1
         hard = (posterior < 0).astype(np.uint8)
         if trace is None:
@@ -435,7 +441,13 @@ def frame_fate(number):
     code, cases, table, offset, cap = (SHARED[k] for k in ("code", "cases", "table", "offset", "cap"))
     _, codes, bits = cases[number]
     trace = []
-    ok, iterations, _, hard = decode_fixed(code, table[codes], offset, cap, cap=cap, trace=trace)
+    if SHARED["float_offset"] is None:
+        ok, iterations, _, hard = decode_fixed(code, table[codes], offset, cap, cap=cap, trace=trace,
+                                               limits=SHARED["limits"])
+    else:
+        ok, iterations, _, hard = decode_fixed(code, SHARED["llr"][codes], SHARED["float_offset"], cap,
+                                               cap=cap, trace=trace, limits=(math.inf,) * 3,
+                                               dtype=np.float64)
     good = ok and np.array_equal(hard, bits)
     wrong_bits = int(np.count_nonzero(hard != bits))
     float_ok, float_iterations, float_hard = decode_float(code, SHARED["llr"][codes])
@@ -443,12 +455,22 @@ def frame_fate(number):
     return good, ok, iterations, trace, wrong_bits, float_good, float_iterations
 
 
+def near_then_far(trace):
+    low = [i for i, v in enumerate(trace[:FIXED_MAX_ITER]) if v <= 10]
+    return bool(low) and max(trace[low[0]:FIXED_MAX_ITER]) > 100
+
+
 def cmd_diagnose(args, code):
     point = Point(args.sigma[0], args.codewords, args.seed, args)
     print_setup(point)
     cap = max(args.cap, FIXED_MAX_ITER)
     SHARED.update(code=code, cases=generate(code, point), llr=point.llr, table=point.table,
-                  offset=point.offset, cap=cap)
+                  offset=point.offset, cap=cap, float_offset=args.float_offset,
+                  limits=(LLR_LIMIT, args.msg_limit, args.post_limit))
+    if args.float_offset is not None:
+        print("analysis: float layered min-sum, offset %.3f, no saturation" % args.float_offset)
+    elif (args.msg_limit, args.post_limit) != (MSG_LIMIT, POST_LIMIT):
+        print("analysis: message limit %d, posterior limit %d" % (args.msg_limit, args.post_limit))
     with multiprocessing.get_context("fork").Pool(args.jobs) as pool:
         fates = pool.map(frame_fate, range(point.count))
 
@@ -480,6 +502,7 @@ def cmd_diagnose(args, code):
                                                               residual[-1]))
         print("%-28s %s" % ("of which 10 or fewer", sum(1 for v in residual if v <= 10)))
         print("%-28s %s" % ("  and float decodes", sum(1 for f in failed if f[5])))
+        print("%-28s %d" % ("fell to 10, then above 100", sum(1 for f in failed if near_then_far(f[3]))))
     for f in failed[:args.traces]:
         print("trace %s" % " ".join(str(v) for v in f[3]))
     return 0
@@ -532,15 +555,45 @@ def cmd_run(args, code):
                     FIXED_MAX_ITER, cases[:args.sample])
         jobs += [(point.sigma, job) for job in shard_jobs(args.out, point, cases, args.shards)]
 
-    # Model shards run in the background while the floating decoder works on
-    # one shard a process
+    # Model and floating shards share a limit on processes, so a run never
+    # takes more than --jobs cores of the shared machine
+    tasks = []
+    for sigma, (cases, results) in jobs:
+        tasks.append(([args.bench, "+CASES=" + cases, "+RESULTS=" + results], results + ".log"))
+        tasks.append(([sys.executable, os.path.abspath(__file__), "float", "--package", args.package,
+                       "--sigma", str(sigma), "--delta", str(args.delta), "--cases", cases],
+                      cases.replace(".cases", ".float.log")))
     start = time.time()
-    procs = start_bench(args.bench, [job for _, job in jobs])
-    with multiprocessing.Pool(len(points)) as pool:
-        pool.starmap(float_file, [(args.package, sigma, args.delta, job[0]) for sigma, job in jobs])
-    failed = finish_bench(procs) > 0
+    failed = run_limited(tasks, args.jobs) > 0
     print("floating decoder and model %.0f s" % (time.time() - start))
     return cmd_summary(args, code) or failed
+
+
+def run_limited(tasks, limit):
+    failures = 0
+    running = []
+    pending = list(tasks)
+    while pending or running:
+        while pending and len(running) < limit:
+            command, log_path = pending.pop(0)
+            log = open(log_path, "w")
+            running.append((subprocess.Popen(command, stdout=log, stderr=subprocess.STDOUT), log, log_path))
+        time.sleep(1)
+        for entry in list(running):
+            proc, log, log_path = entry
+            if proc.poll() is None:
+                continue
+            log.close()
+            running.remove(entry)
+            if proc.returncode != 0:
+                print("%s failed (see %s)" % (os.path.basename(proc.args[0]), log_path))
+                failures += 1
+    return failures
+
+
+def cmd_float(args, code):
+    float_file(args.package, args.sigma[0], args.delta, args.cases)
+    return 0
 
 
 def cmd_summary(args, code):
@@ -585,7 +638,7 @@ def cmd_summary(args, code):
 
 def main():
     ap = argparse.ArgumentParser()
-    ap.add_argument("command", choices=["sweep", "search", "diagnose", "check", "run", "summary"])
+    ap.add_argument("command", choices=["sweep", "search", "diagnose", "check", "run", "float", "summary"])
     ap.add_argument("--package", default="rtl/pkg/eu_code_pkg.sv")
     ap.add_argument("--bench", default="build/accuracy/Vtb_accuracy")
     ap.add_argument("--out", default="build/accuracy")
@@ -607,10 +660,14 @@ def main():
     ap.add_argument("--cap", type=int, default=40)
     ap.add_argument("--traces", type=int, default=0)
     ap.add_argument("--jobs", type=int, default=3)
+    ap.add_argument("--msg-limit", type=int, default=MSG_LIMIT)
+    ap.add_argument("--post-limit", type=int, default=POST_LIMIT)
+    ap.add_argument("--float-offset", type=float)
+    ap.add_argument("--cases")
     args = ap.parse_args()
     code = load_code(args.package)
     return {"sweep": cmd_sweep, "search": cmd_search, "diagnose": cmd_diagnose, "check": cmd_check,
-            "run": cmd_run, "summary": cmd_summary}[args.command](args, code)
+            "run": cmd_run, "float": cmd_float, "summary": cmd_summary}[args.command](args, code)
 
 
 if __name__ == "__main__":

@@ -6,10 +6,15 @@ ACC_FILES  = -f rtl/pkg/files.f -f dv/model/files.f
 ACC_BENCH  = $(BUILD)/accuracy/Vtb_accuracy
 ACC_DEPS   = dv/accuracy/tb_accuracy.sv $(wildcard dv/model/*.sv dv/model/*.svh rtl/pkg/*.sv)
 
-# Operating points, codewords a point and shards a point for make accuracy
+# Operating points, read spacing, table magnitudes (strong, weak) and offset
 ACC_SIGMA     ?= 0.476 0.478
+ACC_DELTA     ?= 0.3
+ACC_TABLE     ?= 9 2
+ACC_OFFSET    ?= 1
 ACC_CODEWORDS ?= 2000
 ACC_SHARDS    ?= 2
+ACC_JOBS      ?= 3
+ACC_SETTINGS   = --delta $(ACC_DELTA) --table $(ACC_TABLE) --offset $(ACC_OFFSET)
 
 # Short check in make test
 ACC_CHECK_SIGMA     = 0.465
@@ -30,11 +35,12 @@ $(ACC_BENCH): $(ACC_DEPS)
 # -----------------------------------------------------------------------------
 accuracy: $(ACC_BENCH)
 	$(PYTHON) scripts/accuracy.py run --bench $(ACC_BENCH) --out $(BUILD)/accuracy/run \
-	  --sigma $(ACC_SIGMA) --codewords $(ACC_CODEWORDS) --shards $(ACC_SHARDS)
+	  --sigma $(ACC_SIGMA) --codewords $(ACC_CODEWORDS) --shards $(ACC_SHARDS) --jobs $(ACC_JOBS) \
+	  $(ACC_SETTINGS)
 
 # -----------------------------------------------------------------------------
 # Model against the NumPy port
 # -----------------------------------------------------------------------------
 test-accuracy_check: $(ACC_BENCH)
 	$(PYTHON) scripts/accuracy.py check --bench $(ACC_BENCH) --out $(BUILD)/accuracy/check \
-	  --sigma $(ACC_CHECK_SIGMA) --codewords $(ACC_CHECK_CODEWORDS)
+	  --sigma $(ACC_CHECK_SIGMA) --codewords $(ACC_CHECK_CODEWORDS) $(ACC_SETTINGS)
