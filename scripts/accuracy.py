@@ -591,6 +591,17 @@ def run_limited(tasks, limit):
     return failures
 
 
+def cmd_compare(args, code):
+    with open(args.cases) as f:
+        header = f.readline().split()
+    table = np.array([int(v) for v in header[1:9]])
+    cases = read_cases(args.cases)
+    mismatches = compare(code, table, int(header[10]), cases,
+                         read_results(args.cases.replace(".cases", ".results")))
+    print("%s: %d codewords, %d mismatches" % (args.cases, len(cases), mismatches))
+    return 1 if mismatches else 0
+
+
 def cmd_float(args, code):
     float_file(args.package, args.sigma[0], args.delta, args.cases)
     return 0
@@ -638,7 +649,8 @@ def cmd_summary(args, code):
 
 def main():
     ap = argparse.ArgumentParser()
-    ap.add_argument("command", choices=["sweep", "search", "diagnose", "check", "run", "float", "summary"])
+    ap.add_argument("command", choices=["sweep", "search", "diagnose", "check", "run", "float", "compare",
+                                           "summary"])
     ap.add_argument("--package", default="rtl/pkg/eu_code_pkg.sv")
     ap.add_argument("--bench", default="build/accuracy/Vtb_accuracy")
     ap.add_argument("--out", default="build/accuracy")
@@ -667,7 +679,8 @@ def main():
     args = ap.parse_args()
     code = load_code(args.package)
     return {"sweep": cmd_sweep, "search": cmd_search, "diagnose": cmd_diagnose, "check": cmd_check,
-            "run": cmd_run, "float": cmd_float, "summary": cmd_summary}[args.command](args, code)
+            "run": cmd_run, "float": cmd_float, "compare": cmd_compare,
+            "summary": cmd_summary}[args.command](args, code)
 
 
 if __name__ == "__main__":
