@@ -163,23 +163,28 @@ the sent codeword.
 ``scripts/accuracy.py`` encodes random codewords with the code table and checks
 H x = 0 for each. The threshold voltage of a bit is Gaussian with mean +1 for a
 zero and -1 for a one and standard deviation sigma. The bit is read at 0
-(plane 0), +0.3 (plane 1) and -0.3 (plane 2), and a read gives 1 below its
-threshold, so only the soft codes 0, 2, 3 and 7 occur.
+(plane 0), +d (plane 1) and -d (plane 2), and a read gives 1 below its
+threshold, so only the soft codes 0, 2, 3 and 7 occur. The read spacing d is a
+choice of the operating point (``ACC_DELTA``, 0.3 by default). Both decoders
+take the soft codes of one case file, so they see the same codewords and the
+same reads.
 
 The floating decoder uses a flooding schedule with at most 50 iterations,
 stops on a zero syndrome, and takes the exact LLR of each code, which is the
 log of the ratio of the probabilities of its voltage region for a zero and for
-a one. The min-sum table holds each exact LLR times 1.5, rounded half away
-from zero and limited to 15 in magnitude, with zero for the codes that cannot
-occur. The offset is 1 and the iteration limit 20. The script prints the
-table of each point.
+a one. The min-sum table holds +S for code 0, +W for code 2, -W for code 3 and
+-S for code 7, with zero for the codes that cannot occur. The magnitudes S and
+W (``ACC_TABLE``) and the offset (``ACC_OFFSET``) are register settings, and
+the iteration limit is 20. The script prints the exact LLRs and the table of
+each point.
 
 The min-sum results come from ``eu_ref_ms`` in the Verilator bench
 ``dv/accuracy/tb_accuracy.sv``, which reads a case file and writes one result
 line a codeword. An integer NumPy port of section 7.2 of the functional
 specification decodes the codewords of ``accuracy_check`` and the first 20 of
 each point of ``make accuracy`` again, and must agree with the model on
-success, iterations, corrected bits and decisions. The case file is plain
+success, iterations, corrected bits and decisions. The port reports zero
+corrected bits for a failed decode, as the model does. The case file is plain
 text, as the following table shows.
 
 ============== ===============================================================
@@ -197,33 +202,102 @@ Result         ``cw n ok iterations corrected match decisions``, with the
 
 ``make accuracy`` leaves the first 20 codewords of each point in
 ``build/accuracy/run/s<sigma>_sample.cases`` for benches that take
-``+CASES=<file>``. The results measured by ``make accuracy`` are given in the
-following table.
+``+CASES=<file>``. It runs at most ``ACC_JOBS`` (3) model and floating shards
+at once. The results measured by ``make accuracy`` with d = 0.3, S = 8, W = 2
+and offset 1 are given in the following table.
 
-===== ========= ============== ============== ===== ====== ======
-Sigma Codewords Floating FER   Min-sum FER    Ratio Target Result
-===== ========= ============== ============== ===== ====== ======
-0.476 2,000     0.0235 (47)    0.3335 (667)   14.2  2      FAIL
-0.478 2,000     0.0590 (118)   0.4890 (978)   8.3   2      FAIL
-===== ========= ============== ============== ===== ====== ======
+===== ===== ========= ============ ============ ===== ====== ======
+Sigma d     Codewords Floating FER Min-sum FER  Ratio Target Result
+===== ===== ========= ============ ============ ===== ====== ======
+0.476 0.3   2,000     0.0235 (47)  0.2760 (552) 11.7  2      FAIL
+0.478 0.3   2,000     0.0590 (118) 0.4890 (978) 8.3   2      FAIL
+===== ===== ========= ============ ============ ===== ====== ======
 
 The points were found with ``scripts/accuracy.py sweep`` on 200 codewords a
 point, which gave a floating FER of 0 at sigma 0.470 and 0.4725, 0.010 at
-0.475 and 0.045 at 0.4775. The first 20 codewords of each point decode
-identically in the model and the NumPy port. Other tables were tried with the
-NumPy port on the first 100 codewords at sigma 0.476, as the following table
-shows. The entry for scale 1.5 with offset 1 is the 2,000-codeword result
-above.
+0.475 and 0.045 at 0.4775. The model and the NumPy port agree on every one of
+the 4,000 codewords (``scripts/accuracy.py compare`` on each shard). With
+``ACC_TABLE="9 2"`` the min-sum FER at sigma 0.476 is 0.3335 (667). At sigma
+0.478 both settings give the same result.
 
-===== ============= ======== ======== ========
-Scale Table (0, 2)  Offset 0 Offset 1 Offset 2
-===== ============= ======== ======== ========
-1.0   6, 1          1.00     0.97     1.00
-1.2   7, 2          1.00     0.30     1.00
-1.5   9, 2          0.98     0.33     1.00
-2.0   11, 3         1.00     0.76     0.62
-3.0   15, 4         1.00     0.98     0.89
-===== ============= ======== ======== ========
+3.3.1 Table search
+''''''''''''''''''
+
+Settings were searched with ``scripts/accuracy.py search``, which decodes the
+same codewords with the NumPy port for every candidate. A candidate stops once
+it reaches the error count given by ``--stop``, so a count of 35 below means
+that many errors before the end. The best candidate of each read spacing is
+given in the following table, together with the floating FER of the same
+codewords.
+
+===== ==== ============ ====== ====== ============== =================
+Sigma d    Floating FER S, W   Offset Min-sum errors Min-sum codewords
+===== ==== ============ ====== ====== ============== =================
+0.470 0.20 0.14         9, 2   1      35             50
+0.473 0.25 0.04         9, 2   1      35             79
+0.476 0.30 0.04         8, 2   1      24             100
+0.476 0.30 0.04         9, 2   1      28             100
+0.476 0.35 0.01         8, 2   1      11             100
+0.476 0.40 0.01         7, 2   1      22             100
+0.476 0.50 0.11         11, 3  1      35             40
+===== ==== ============ ====== ====== ============== =================
+
+A weak magnitude of 2 with offset 1 was best at every spacing but 0.5. At
+d = 0.3 on 60 codewords, offsets 0, 2 and 3, weak magnitudes of 1, 3 and 4 and
+strong magnitudes of 6, 12 and 15 were all worse (``--strong 6 9 12 15 --weak
+1 2 3 4 --offsets 0 1 2 3 --stop 30``). A wider spacing lowers both error rates at a
+given sigma, but the ratio does not fall. A narrower spacing raises the
+floating FER above 0.1 while the min-sum FER is still above 0.4.
+
+3.3.2 Failed frames
+'''''''''''''''''''
+
+``scripts/accuracy.py diagnose`` decodes one point with the NumPy port, lets
+the failed frames run on past the limit, and records the unsatisfied checks
+after every iteration. Its ``--msg-limit``, ``--post-limit`` and
+``--float-offset`` options change the saturation or decode without
+quantisation. They exist for analysis only and do not describe ``eu_ms``. The
+results at sigma 0.476 and d = 0.3 are given in the following table.
+
+================================================== ============ ===========
+Decoder on the first 100 codewords                 Frame errors Late jumps
+================================================== ============ ===========
+Floating sum-product, flooding, 50 iterations      4            -
+Specified min-sum, S 8, W 2, offset 1              24           0
+The same with 30 iterations                        20           -
+The same with 40 iterations                        17           -
+Specified min-sum, S 9, W 2, offset 1              28           5
+8-bit variable messages, S 8, W 2, offset 1        24           0
+Offset min-sum without quantisation, offset 0.3    48           0
+Offset min-sum without quantisation, offset 0.5    21           0
+Offset min-sum without quantisation, offset 0.8    25           0
+================================================== ============ ===========
+
+The iteration limit is 20 unless stated, and the offsets without quantisation
+are in nats. A late jump is a frame that falls to 10 or fewer unsatisfied
+checks within 20 iterations and later rises above 100.
+
+No failed frame converged to a wrong codeword. Successful frames of the
+specified decoder take 11.9 iterations on average. Every one of its 24 failed
+frames still has 20 or more unsatisfied checks at iteration 20 (482 in the
+median), and 20 of them are decoded by the floating decoder. A limit of 40
+iterations recovers 7 of them, so the limit accounts for a small part of the
+gap.
+
+The late jumps of the table with S = 9 follow from the variable message being
+saturated to 31 before the posterior is rebuilt from it. One wrong check
+message then removes the evidence of the other layers from a bit, and the
+error spreads through the other 33 or 34 bits of each of its checks. On the
+first 60 codewords, S = 9 gave 16 frame errors with the specified saturation
+and 12 with 8-bit messages. With S = 8 the saturation costs nothing
+measurable.
+
+Offset min-sum without any quantisation is five times worse than the floating
+decoder on the same frames, and the specified decoder is close to it. The
+largest part of the gap therefore comes from the min-sum approximation at a
+check-node degree of 34 and 35. The floating FER rises from 0 to 0.06 between
+sigma 0.4725 and 0.478 (about 0.1 dB), so a loss of a few hundredths of a dB
+already costs more than the allowed factor of 2.
 
 4 Cover Points
 --------------
@@ -291,8 +365,10 @@ fail the run.
        so CI runs from zero initial state.
    * - Min-sum accuracy
      - The requirement is missed at both points of section 3.3, by a factor
-       of 8 to 14 against the allowed 2. The best table found leaves the
-       min-sum frame error rate near 0.3 where the floating one is 0.02.
+       of 8 to 12 against the allowed 2, with d = 0.3, S = 8, W = 2 and
+       offset 1. Unquantised offset min-sum is about five times worse than
+       the floating decoder at sigma 0.476, so no table or offset setting is
+       expected to close the gap.
    * - Record cache cases 3 to 5
      - ``record_p1_hold``, ``record_p2_hold`` and ``record_port_order`` sweep
        the timing of one operation, but the top level cannot show that a step
