@@ -366,11 +366,8 @@ class eu_scoreboard;
 
     if (!p.complete) begin
       eu_check::fail($sformatf(
-                     "%s completed (outcome %0d) after %0d reads, none of them final",
-                     who,
-                     s.outcome,
-                     job.reads.size()
-                     ));
+                     "%s completed (outcome %0d path %0d iterations %0d corrected %0d) after %0d reads, none of them final",
+                     who, s.outcome, s.path, s.iterations, s.corrected, job.reads.size()));
       return;
     end
     eu_check::check(

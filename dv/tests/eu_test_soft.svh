@@ -287,7 +287,7 @@ class eu_test_upfront_soft extends eu_test_soft_base;
   endfunction
 
   task body();
-    int    sharp[eu_pkg::LLR_CODES] = '{15, -5, 5, -5, 5, -5, 5, -16};
+    int    sharp[eu_pkg::LLR_CODES] = '{12, -4, 4, -4, 4, -4, 4, -16};
     int    flat[eu_pkg::LLR_CODES] = '{1, -1, 1, -1, 1, -1, 1, -1};
     eu_job clean;
     eu_job by_bf;
@@ -324,8 +324,9 @@ class eu_test_upfront_soft extends eu_test_soft_base;
     print_reads(clean);
     print_reads(by_ms);
 
-    // Only table 16 x page type + 7 is sharp, so only the right table decodes.
-    // Entry -16 of code 7 is used as -15.
+    // Every other table is flat, and a flat table gives no check message at
+    // offset 1, so only table 16 x page type + 7 decodes. Its entry -16 of
+    // code 7 is used as -15.
     for (int t = 0; t < eu_pkg::LLR_TABLES; t++) env.regs.set_llr_table(t, flat);
     env.regs.set_llr_table(cfg.llr_table(env.ptype_of_page(40), 7), sharp);
     begin
