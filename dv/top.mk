@@ -23,9 +23,9 @@ TOP_CASES = smoke encoder decode zero_syndrome all_zero parity_errors erased pro
             die_isolation reset throughput random_s1 random_s2 \
             soft upfront_soft sensing_error soft_timing soft_rate
 # Soft-read tests, wall time on the large and small builds with every core busy:
-# soft 278 s and 144 s, sensing_error 230 s and 153 s, soft_timing 311 s on the
-# small build, soft_rate 285 s on the small build. bypass_latency takes 351 s and
-# 516 s with 32 jobs in recovery on both builds.
+# soft 278 s and 144 s (both stopped early), sensing_error 230 s and 153 s,
+# soft_timing 552 s and 311 s, soft_rate 695 s and 285 s, upfront_soft 485 s on
+# the large build. bypass_latency takes 351 s and 516 s with 32 jobs in recovery.
 # Record cache sweeps, wall time on the large build: record_p2_hold 65 s and
 # record_port_order 51 s, measured with every core busy
 TOP_CASES += record_wb_wait record_flush_merge record_refetch_err record_p1_hold \
