@@ -55,11 +55,7 @@ TEST_BINARIES += $(if $(TOP_TESTS),$(foreach b,$(BUILDS),$(BUILD)/top_$(b)/Veu_t
 # Every test runs, its log and exit status go to $(BUILD)/results, and the
 # summary fails on any test that is not listed in KNOWN_FAIL.
 # Tests of the known-issues list (doc/verification.rst, section 5)
-KNOWN_FAIL ?= top_large_deadline_blocked top_small_deadline_blocked \
-              top_large_table_full top_small_table_full
-# A min-sum completion carries the header and data of another job's decode
-KNOWN_FAIL += top_large_soft top_small_soft top_small_upfront_soft top_small_soft_timing \
-              top_large_random_s1 top_small_random_s1 top_large_random_s2
+KNOWN_FAIL ?=
 ALL_TESTS   = $(UNIT_TESTS) $(TOP_TESTS)
 RESULTS     = $(BUILD)/results
 

@@ -171,7 +171,8 @@ class eu_env;
     bit     [31:0] value;
     do begin
       @(posedge clock.clk);
-      home = chan.idle() && host.idle() && dram.idle() && enc.idle();
+      home = chan.idle() && host.idle() && dram.idle() && enc.idle() &&
+             chan.vif.desc_valid !== 1'b1;
       for (int p = 0; p < eu_pkg::NUM_POOLS; p++) home &= chan.slot_credits[p] == cfg.pool_size[p];
     end while (!home && eu_check::now() - start < limit);
     for (int p = 0; p < eu_pkg::NUM_POOLS; p++) begin
