@@ -501,7 +501,11 @@ rotated to each row of the column. After the last write of an iteration, the
 write engine waits 8 cycles for the zero test before it issues the first write
 of the next iteration, so no write of a further iteration reaches the
 posteriors of a decode that stops. This wait delays the writes of layer 0, and
-the reads of layer 1 that depend on them stall. ``scripts/gen_code.py``
+the reads of layer 1 that depend on them stall. Every stall of the
+table below comes from this wait. A read of a pending column therefore stalls
+rather than taking a forwarded value, because forwarding from the write engine,
+modelled in the generator, leaves the write stream as long as it is without
+it. ``scripts/gen_code.py``
 models these rules and prints the expected figures for decodes without early
 stop (``make code-check``), as the following table shows. The same figures
 are kept in ``eu_code_pkg`` (``MS_STALLS_n``, ``MS_HAZARDS_n``,
