@@ -23,23 +23,46 @@ module eu_out_gate
   localparam int ADDR_W = $clog2(NUM_JOBS);
 
   logic [NUM_JOBS-1:0] completed;
-  logic [NUM_JOBS-1:0] seen;
+  logic [NUM_JOBS-1:0] cleared;
   logic [NUM_JOBS-1:0] claimed;
+  logic [   PORTS-1:0] job_free;
+  logic [   PORTS-1:0] lower_same;
 
   // A clear takes effect ahead of claims in the same cycle
   always_comb begin
-    seen = completed;
+    cleared = '0;
     if (clr_valid) begin
-      seen[clr_job[ADDR_W-1:0]] = 1'b0;
+      cleared[clr_job[ADDR_W-1:0]] = 1'b1;
+    end
+  end
+
+  // The clear job arrives late, so it meets each claim in a compare next to
+  // the win term instead of going through the completed-bit lookup.
+  always_comb begin
+    for (int port = 0; port < PORTS; port++) begin
+      job_free[port] = !completed[claim_job[port][ADDR_W-1:0]] ||
+          (clr_valid && (clr_job[ADDR_W-1:0] == claim_job[port][ADDR_W-1:0]));
     end
   end
 
   // Lower ports win a same-cycle tie on one job
   always_comb begin
+    for (int port = 0; port < PORTS; port++) begin
+      lower_same[port] = 1'b0;
+      for (int lower = 0; lower < port; lower++) begin
+        if (claim_valid[lower] &&
+            (claim_job[lower][ADDR_W-1:0] == claim_job[port][ADDR_W-1:0])) begin
+          lower_same[port] = 1'b1;
+        end
+      end
+    end
+  end
+
+  assign claim_won = claim_valid & job_free & ~lower_same;
+
+  always_comb begin
     claimed = '0;
     for (int port = 0; port < PORTS; port++) begin
-      claim_won[port] = claim_valid[port] && !seen[claim_job[port][ADDR_W-1:0]] &&
-          !claimed[claim_job[port][ADDR_W-1:0]];
       if (claim_won[port]) begin
         claimed[claim_job[port][ADDR_W-1:0]] = 1'b1;
       end
@@ -50,7 +73,7 @@ module eu_out_gate
     if (!rst_n) begin
       completed <= '0;
     end else begin
-      completed <= seen | claimed;
+      completed <= (completed & ~cleared) | claimed;
     end
   end
 

@@ -12,7 +12,7 @@ module eu_precheck
           eu_verdict_if.src verdict
 );
 
-  localparam int SYN_LAT = 2;
+  localparam int SYN_LAT = 1;
   localparam int WEIGHT_PIPE = 3;
   localparam int HALF = BEAT_W / 2;
   localparam int BEAT_ZERO_W = $clog2(BEAT_W + 1);
@@ -45,6 +45,33 @@ module eu_precheck
   assign meta_beat  = (int'(beat.beat) == META_BEAT);
 
   // ---------------------------------------------------------------------------
+  // Registered beat (cycle 2)
+  // ---------------------------------------------------------------------------
+  // The beat arrives late in cycle 1, so the syndrome and the zero count start
+  // from this register. Both keep their cycle because the rotation and the
+  // count each take the whole of cycle 2.
+  logic                  stage_valid;
+  logic                  stage_first;
+  logic                  stage_last;
+  logic [BEAT_IDX_W-1:0] stage_beat;
+  logic [    BEAT_W-1:0] stage_data;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      stage_valid <= 1'b0;
+    end else begin
+      stage_valid <= beat.valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    stage_first <= first_beat;
+    stage_last  <= beat.last;
+    stage_beat  <= beat.beat;
+    stage_data  <= beat.data;
+  end
+
+  // ---------------------------------------------------------------------------
   // Syndrome
   // ---------------------------------------------------------------------------
   logic [BASE_ROWS-1:0][Z-1:0] syndrome;
@@ -55,11 +82,11 @@ module eu_precheck
   ) u_syn (
       .clk     (clk),
       .rst_n   (rst_n),
-      .valid   (beat.valid),
-      .first   (first_beat),
-      .last    (beat.last),
-      .beat    (beat.beat),
-      .data    (beat.data),
+      .valid   (stage_valid),
+      .first   (stage_first),
+      .last    (stage_last),
+      .beat    (stage_beat),
+      .data    (stage_data),
       .syndrome(syndrome),
       .done    (syn_done)
   );
@@ -72,9 +99,10 @@ module eu_precheck
   logic                   zero_valid;
   logic                   zero_first;
   logic [   ZCOUNT_W-1:0] zeros_total;
+  logic [   ZCOUNT_W-1:0] zeros_next;
 
-  assign zero_bits = (int'(beat.beat) == LAST_BEAT) ? {{HALF{1'b0}}, ~beat.data[HALF-1:0]}
-                                                           : ~beat.data;
+  assign zero_bits = (int'(stage_beat) == LAST_BEAT) ? {{HALF{1'b0}}, ~stage_data[HALF-1:0]}
+                                                           : ~stage_data;
 
   eu_popcount #(
       .WIDTH(BEAT_W),
@@ -90,16 +118,20 @@ module eu_precheck
       zero_valid <= 1'b0;
       zero_first <= 1'b0;
     end else begin
-      zero_valid <= beat.valid;
-      zero_first <= first_beat;
+      zero_valid <= stage_valid;
+      zero_first <= stage_first;
     end
   end
+
+  // The last beat's count reaches the verdict through zeros_next, one cycle
+  // ahead of the total register.
+  assign zeros_next = zero_first ? ZCOUNT_W'(beat_zeros) : zeros_total + ZCOUNT_W'(beat_zeros);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       zeros_total <= '0;
     end else if (zero_valid) begin
-      zeros_total <= zero_first ? ZCOUNT_W'(beat_zeros) : zeros_total + ZCOUNT_W'(beat_zeros);
+      zeros_total <= zeros_next;
     end
   end
 
@@ -233,7 +265,7 @@ module eu_precheck
   logic [     SLOT_W-1:0] slow_slot;
   logic                   slow_erased;
 
-  assign erased = (zeros_total <= cfg.erased_zeros);
+  assign erased = (zeros_next <= cfg.erased_zeros);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
