@@ -106,19 +106,23 @@ setup slack of the register-bounded paths, each from one run of
 | Unit | Cells | Macros | Worst slack | Worst path | Input-to-output paths |
 |------|-------|--------|-------------|------------|-----------------------|
 | eu_bf | 349,605 | 32 fakeregfile_128x64 | +598.4 ps | `rd_rvalid` to the write enable of a buffer macro, 3 cells | none |
-| eu_precheck | 224,110 | none | -459.6 ps | `beat.beat[0]` to `u_zero_count.out[7]`, 40 cells | none |
+| eu_precheck | 149,575 | none | +441.4 ps | `beat.data[53]` to `u_crc.stage_beat_contrib[12]`, 13 cells | none |
 | eu_ingress | 199,039 | 2,016 fakeram7_64x25 | -17,647.1 ps | `clean_rd.slot[0]` to `bank_q[0]` of hard bank 0, 51 cells | `clean_rd.slot` to `bulk_rd.gnt` (40 cells) and to `clean_rd.gnt` (38 cells) |
-| eu_out | 70,836 | 28 fakeregfile_128x64 | -545.4 ps | `gate_clr.job[7]` to `dup_backlog[2]`, 49 cells | `dec.hdr` and `dec.valid` to `status_req.ready` (4 cells), `dec.ok` to `dec.ready` (3 cells) |
+| eu_out | 70,614 | 28 fakeregfile_128x64 | +157.2 ps | `gate_clr.job[1]` to `mem[15][10]` of the clean queue, 23 cells | `dec.hdr` and `dec.valid` to `status_req.ready` (5 cells), `dec.ok` to `dec.ready` (3 cells) |
 | eu_regs | 10,096 | none | +342.0 ps | `paddr[3]` to `u_apb.mapped_q`, 15 cells | `psel`, `penable` and `pwrite` to `prdata` (3 to 4 cells), `psel` and `penable` to `pready` and `pslverr` (1 cell) |
 
-eu_precheck was synthesized before the unused row terms were dropped from
-`eu_syn_fold`, so its figure is high by about the difference between its fold
-(109,714 cells) and the fold of the eu_bf run (36,894 cells). The eu_enc
-and eu_seq runs stop at the flow's memory check, because a FIFO in each is a
-flop array over 4,096 bits outside the RAM wrappers (`u_stage` of eu_enc,
-8 x 529 bits, and `u_status_q` of eu_seq, 256 x 19 bits). The eu_rec run stops
-in synthesis, because the output `rsp_err` of `u_wait` is driven by an
-undefined constant.
+The beat of eu_precheck is registered before the syndrome rotation and the
+zero count, because it arrives late in the cycle. The clear input of the
+eu_out completion gate meets each claim in an equality compare instead of
+the completed-bit lookup, for the same reason. Neither change adds a cycle.
+The two input-to-output paths of eu_out remain, because removing them would
+change when decoder headers and status requests are accepted.
+
+The eu_enc and eu_seq runs stop at the flow's memory check, because a FIFO in
+each is a flop array over 4,096 bits outside the RAM wrappers (`u_stage` of
+eu_enc, 8 x 529 bits, and `u_status_q` of eu_seq, 256 x 19 bits). The eu_rec
+run stops in synthesis, because the output `rsp_err` of `u_wait` is driven by
+an undefined constant.
 
 ## Known Issues
 
