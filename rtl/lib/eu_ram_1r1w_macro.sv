@@ -16,36 +16,46 @@ module eu_ram_1r1w_macro #(
 );
 
   // ---------------------------------------------------------------------------
-  // Macro sizes (area from the fakeregfile liberty files, in 0.001 um2)
+  // Macro sizes
   // ---------------------------------------------------------------------------
+  // KIND_SITE is the LEF footprint grown by the 2 um placement halo on every
+  // side, in 0.001 um2
   localparam int KINDS = 3;
   localparam int KIND_DEPTH[KINDS] = '{32, 64, 128};
   localparam int KIND_WIDTH[KINDS] = '{46, 64, 64};
-  localparam longint KIND_AREA[KINDS] = '{82413, 229324, 275188};
+  localparam longint KIND_SITE[KINDS] = '{209664, 395520, 464736};
 
   function automatic int tiles(int size, int tile);
     return (size + tile - 1) / tile;
   endfunction
 
-  // Least macro area, where kinds within 1 % of each other count as equal
-  // and the one with fewer macros wins
+  function automatic int kind_count(int k);
+    return tiles(DEPTH, KIND_DEPTH[k]) * tiles(WIDTH, KIND_WIDTH[k]);
+  endfunction
+
+  function automatic longint kind_cost(int k);
+    return longint'(kind_count(k)) * KIND_SITE[k];
+  endfunction
+
+  // Kinds within 10 % of the least placed area count as equal, and among
+  // them the one with the fewest macros wins. Each extra row of macros adds
+  // a level to the read select.
   function automatic int pick_kind();
     int     best;
-    int     count;
-    int     best_count;
-    longint cost;
-    longint best_cost;
-    best       = 0;
-    best_count = 0;
-    best_cost  = 0;
+    longint least;
+    least = kind_cost(0);
+    for (int k = 1; k < KINDS; k++) begin
+      if (kind_cost(k) < least) begin
+        least = kind_cost(k);
+      end
+    end
+    best = -1;
     for (int k = 0; k < KINDS; k++) begin
-      count = tiles(DEPTH, KIND_DEPTH[k]) * tiles(WIDTH, KIND_WIDTH[k]);
-      cost  = longint'(count) * KIND_AREA[k];
-      if (k == 0 || cost * 100 < best_cost * 99 ||
-          (cost * 100 <= best_cost * 101 && count < best_count)) begin
-        best       = k;
-        best_count = count;
-        best_cost  = cost;
+      if (kind_cost(k) * 100 <= least * 110) begin
+        if (best < 0 || kind_count(k) < kind_count(best) ||
+            (kind_count(k) == kind_count(best) && kind_cost(k) < kind_cost(best))) begin
+          best = k;
+        end
       end
     end
     return best;
