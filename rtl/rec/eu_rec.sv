@@ -233,6 +233,7 @@ module eu_rec
   rec_op_e    [       1:0]            rsp_op;
   eu_record_t [       1:0]            rsp_record;
   logic       [       1:0]            rsp_err;
+  logic       [       1:0]            accept_ready;
 
   // ---------------------------------------------------------------------------
   // Ports and acceptance
@@ -247,8 +248,13 @@ module eu_rec
       .rst_n          (rst_n),
       .init_busy      (init_busy),
       .block_bits     (cfg.block_bits),
-      .seq_port       (seq_port),
-      .fw_port        (fw_port),
+      .req_valid      ({fw_port.req_valid, seq_port.req_valid}),
+      .req_ready      (accept_ready),
+      .req_op         ({fw_port.req_op, seq_port.req_op}),
+      .req_id         ({fw_port.req_id, seq_port.req_id}),
+      .req_die        ({fw_port.req_die, seq_port.req_die}),
+      .req_block      ({fw_port.req_block, seq_port.req_block}),
+      .req_record     ({fw_port.req_record, seq_port.req_record}),
       .walk_valid     (walk_valid),
       .walk_idle      (!walk_busy),
       .walk_set       (walk_set),
@@ -277,6 +283,9 @@ module eu_rec
       .chosen_set     (chosen_set),
       .chosen_record  (chosen_record)
   );
+
+  assign seq_port.req_ready  = accept_ready[0];
+  assign fw_port.req_ready   = accept_ready[1];
 
   assign seq_port.rsp_valid  = rsp_valid[0];
   assign seq_port.rsp_id     = rsp_id[0];

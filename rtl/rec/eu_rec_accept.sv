@@ -18,10 +18,15 @@ module eu_rec_accept
     input logic rst_n,
     input logic init_busy,
 
-    // Request side of the sequencer and firmware ports
-    input logic            [4:0] block_bits,
-          eu_rec_if.server       seq_port,
-          eu_rec_if.server       fw_port,
+    // Request side of the sequencer (0) and firmware (1) ports
+    input  logic       [     4:0]              block_bits,
+    input  logic       [     1:0]              req_valid,
+    output logic       [     1:0]              req_ready,
+    input  rec_op_e    [     1:0]              req_op,
+    input  logic       [     1:0][  JOB_W-1:0] req_id,
+    input  logic       [     1:0][  DIE_W-1:0] req_die,
+    input  logic       [     1:0][BLOCK_W-1:0] req_block,
+    input  eu_record_t [     1:0]              req_record,
 
     // Flush walker and fills
     input  logic             walk_valid,
@@ -120,27 +125,19 @@ module eu_rec_accept
   // Requests are taken straight from the ports, so that the handshake order
   // of both ports is the order in which operations take effect.
   always_comb begin
-    in_req[0].op     = seq_port.req_op;
-    in_req[0].id     = seq_port.req_id;
-    in_req[0].row    = table_row(seq_port.req_die, seq_port.req_block, block_bits);
-    in_req[0].set    = set_of(in_req[0].row);
-    in_req[0].record = seq_port.req_record;
-    in_req[1].op     = fw_port.req_op;
-    in_req[1].id     = fw_port.req_id;
-    in_req[1].row    = table_row(fw_port.req_die, fw_port.req_block, block_bits);
-    in_req[1].set    = set_of(in_req[1].row);
-    in_req[1].record = fw_port.req_record;
-
     for (int p = 0; p < 2; p++) begin
-      in_flush[p]  = (in_req[p].op == REC_FLUSH);
-      in_lookup[p] = (in_req[p].op == REC_LOOKUP) || (in_req[p].op == REC_FW_READ);
+      in_req[p].op     = req_op[p];
+      in_req[p].id     = req_id[p];
+      in_req[p].row    = table_row(req_die[p], req_block[p], block_bits);
+      in_req[p].set    = set_of(in_req[p].row);
+      in_req[p].record = req_record[p];
+      in_flush[p]      = (in_req[p].op == REC_FLUSH);
+      in_lookup[p]     = (in_req[p].op == REC_LOOKUP) || (in_req[p].op == REC_FW_READ);
     end
   end
 
-  assign in_valid[0]        = seq_port.req_valid;
-  assign in_valid[1]        = fw_port.req_valid;
-  assign seq_port.req_ready = in_ready[0];
-  assign fw_port.req_ready  = in_ready[1];
+  assign in_valid  = req_valid;
+  assign req_ready = in_ready;
 
   // ---------------------------------------------------------------------------
   // Set hazard and resource check

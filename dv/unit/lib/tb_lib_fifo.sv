@@ -7,6 +7,7 @@
 // -----------------------------------------------------------------------------
 module tb_lib_fifo_case #(
     parameter int          DEPTH  = 4,
+    parameter int          WIDTH  = 16,
     parameter bit          SKID   = 1'b0,
     parameter int unsigned SEED   = 1,
     parameter int          CYCLES = 4000
@@ -18,7 +19,6 @@ module tb_lib_fifo_case #(
     output int   failed
 );
 
-  localparam int WIDTH = 16;
   localparam int CAPACITY = SKID ? 2 : DEPTH;
   localparam int CNT_W = $clog2(DEPTH + 1);
 
@@ -77,7 +77,7 @@ module tb_lib_fifo_case #(
       passed++;
     end else begin
       failed++;
-      $display("FAIL depth %0d skid %0d t=%0t: %s", DEPTH, SKID, $time, what);
+      $display("FAIL depth %0d width %0d skid %0d t=%0t: %s", DEPTH, WIDTH, SKID, $time, what);
     end
   endtask
 
@@ -107,7 +107,9 @@ module tb_lib_fifo_case #(
       // Source holds valid and data until accepted
       if (!in_valid || in_ready) begin
         in_valid = (next_rand() % 100) < in_pct;
-        in_data  = WIDTH'(next_rand());
+        for (int b = 0; b < WIDTH; b += 24) begin
+          in_data = (in_data << 24) | WIDTH'(next_rand());
+        end
       end
       out_ready = (next_rand() % 100) < out_pct;
       #1;
@@ -147,7 +149,7 @@ endmodule
 // -----------------------------------------------------------------------------
 module tb_lib_fifo;
 
-  localparam int CASES = 6;
+  localparam int CASES = 9;
   localparam int WATCHDOG_PS = 200_000;
 
   logic             clk;
@@ -208,6 +210,42 @@ module tb_lib_fifo;
       .passed  (passed[4]),
       .failed  (failed[4])
   );
+
+  // RAM-backed forms, over 4,096 bits
+  tb_lib_fifo_case #(
+      .DEPTH(8),
+      .WIDTH(529),
+      .SEED (77)
+  ) u_fifo_8x529 (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .finished(finished[6]),
+      .passed  (passed[6]),
+      .failed  (failed[6])
+  );
+  tb_lib_fifo_case #(
+      .DEPTH(256),
+      .WIDTH(19),
+      .SEED (88)
+  ) u_fifo_256x19 (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .finished(finished[7]),
+      .passed  (passed[7]),
+      .failed  (failed[7])
+  );
+  tb_lib_fifo_case #(
+      .DEPTH(13),
+      .WIDTH(400),
+      .SEED (99)
+  ) u_fifo_13x400 (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .finished(finished[8]),
+      .passed  (passed[8]),
+      .failed  (failed[8])
+  );
+
   tb_lib_fifo_case #(
       .DEPTH(2),
       .SKID (1'b1),

@@ -3,7 +3,7 @@
 # =============================================================================
 
 LIB_FILES  = -f rtl/pkg/files.f -f rtl/lib/files.f -f rtl/lib/checkers.f
-LIB_TESTS  = lib_fifo lib_arb lib_crc lib_rotator lib_popcount lib_ram lib_ram_asap7 lib_syn
+LIB_TESTS  = lib_fifo lib_fifo_asap7 lib_arb lib_crc lib_rotator lib_popcount lib_ram lib_ram_asap7 lib_syn
 
 UNIT_TESTS += $(LIB_TESTS)
 
@@ -13,6 +13,7 @@ UNIT_TESTS += $(LIB_TESTS)
 # Test name, testbench top and extra flags
 # -----------------------------------------------------------------------------
 LIB_TB_lib_fifo       = tb_lib_fifo
+LIB_TB_lib_fifo_asap7 = tb_lib_fifo
 LIB_TB_lib_arb        = tb_lib_arb
 LIB_TB_lib_crc        = tb_lib_crc
 LIB_TB_lib_rotator    = tb_lib_rotator
@@ -21,7 +22,8 @@ LIB_TB_lib_ram        = tb_lib_ram
 LIB_TB_lib_ram_asap7  = tb_lib_ram
 LIB_TB_lib_syn        = tb_lib_syn
 
-LIB_EXTRA_lib_ram_asap7 = +define+EU_ASAP7_MACROS -f rtl/lib/asap7.f
+LIB_EXTRA_lib_fifo_asap7 = +define+EU_ASAP7_MACROS -f rtl/lib/asap7.f
+LIB_EXTRA_lib_ram_asap7  = +define+EU_ASAP7_MACROS -f rtl/lib/asap7.f
 
 $(addprefix test-,$(LIB_TESTS)): test-%:
 	mkdir -p $(BUILD)/test/$*
