@@ -103,22 +103,28 @@ The table below gives the cells after synthesis, the macros and the worst
 setup slack of the register-bounded paths, each from one run of
 `make synth UNIT=<unit>`.
 
-| Unit | Cells | Macros | Worst slack | Worst path | Input-to-output paths |
-|------|-------|--------|-------------|------------|-----------------------|
-| eu_bf | 349,605 | 32 fakeregfile_128x64 | +598.4 ps | `rd_rvalid` to the write enable of a buffer macro, 3 cells | none |
-| eu_precheck | 224,110 | none | -459.6 ps | `beat.beat[0]` to `u_zero_count.out[7]`, 40 cells | none |
-| eu_ingress | 199,039 | 2,016 fakeram7_64x25 | -17,647.1 ps | `clean_rd.slot[0]` to `bank_q[0]` of hard bank 0, 51 cells | `clean_rd.slot` to `bulk_rd.gnt` (40 cells) and to `clean_rd.gnt` (38 cells) |
-| eu_out | 70,836 | 28 fakeregfile_128x64 | -545.4 ps | `gate_clr.job[7]` to `dup_backlog[2]`, 49 cells | `dec.hdr` and `dec.valid` to `status_req.ready` (4 cells), `dec.ok` to `dec.ready` (3 cells) |
-| eu_regs | 10,096 | none | +342.0 ps | `paddr[3]` to `u_apb.mapped_q`, 15 cells | `psel`, `penable` and `pwrite` to `prdata` (3 to 4 cells), `psel` and `penable` to `pready` and `pslverr` (1 cell) |
+| Unit | Cells | Macros | Worst slack | Worst path | Input-to-output paths | Measured by |
+|------|-------|--------|-------------|------------|-----------------------|-------------|
+| eu_bf | 349,605 | 32 fakeregfile_128x64 | +598.4 ps | `rd_rvalid` to the write enable of a buffer macro, 3 cells | none | `make synth UNIT=eu_bf` |
+| eu_precheck | 224,110 | none | -459.6 ps | `beat.beat[0]` to `u_zero_count.out[7]`, 40 cells | none | `make synth UNIT=eu_precheck` |
+| eu_ingress | 123,092 | 56 fakeram7_256x256 | -1,364.0 ps | `rd_tuser[6]` to `u_pool/u_normal_freed.out[4]`, 69 cells | `clean_rd.slot` to `bulk_rd.gnt` (37 cells, -1,520.8 ps) and to `clean_rd.gnt` (35 cells, -1,419.5 ps) | `make synth UNIT=eu_ingress` |
+| eu_enc | 187,272 | 12 fakeregfile_32x46 | +14.9 ps | `enc_in_tvalid` to `u_stage.g_ram.u_ram/wr_ptr[1]`, 13 cells | none | `make synth UNIT=eu_enc` |
+| eu_out | 70,836 | 28 fakeregfile_128x64 | -545.4 ps | `gate_clr.job[7]` to `dup_backlog[2]`, 49 cells | `dec.hdr` and `dec.valid` to `status_req.ready` (4 cells), `dec.ok` to `dec.ready` (3 cells) | `make synth UNIT=eu_out` |
+| eu_regs | 10,096 | none | +342.0 ps | `paddr[3]` to `u_apb.mapped_q`, 15 cells | `psel`, `penable` and `pwrite` to `prdata` (3 to 4 cells), `psel` and `penable` to `pready` and `pslverr` (1 cell) | `make synth UNIT=eu_regs` |
 
 eu_precheck was synthesized before the unused row terms were dropped from
 `eu_syn_fold`, so its figure is high by about the difference between its fold
-(109,714 cells) and the fold of the eu_bf run (36,894 cells). The eu_enc
-and eu_seq runs stop at the flow's memory check, because a FIFO in each is a
-flop array over 4,096 bits outside the RAM wrappers (`u_stage` of eu_enc,
-8 x 529 bits, and `u_status_q` of eu_seq, 256 x 19 bits). The eu_rec run stops
-in synthesis, because the output `rsp_err` of `u_wait` is driven by an
-undefined constant.
+(109,714 cells) and the fold of the eu_bf run (36,894 cells).
+
+The RAM wrappers tile an array over 4,096 bits with the macro kind of least
+placed area, counted as the LEF footprint with the 2 um placement halo. Kinds
+within 10 % of that least area are taken as equal, and the one with the
+fewest macros is used. A hard slot-store bank of eu_ingress (1,216 x 512 bits)
+is therefore 10 fakeram7_256x256 macros and a soft bank is 4. A FIFO over
+4,096 bits is held in an `eu_ram_1r1w` behind a two-entry output register
+(`eu_fifo_ram`), with the handshake, count and first-word fall-through of the
+flop form. This applies to `u_stage` of eu_enc (8 x 529 bits) and
+`u_status_q` of eu_seq (256 x 19 bits).
 
 ## Known Issues
 
