@@ -107,9 +107,10 @@ setup slack of the register-bounded paths, each from one run of
 |------|-------|--------|-------------|------------|-----------------------|-------------|
 | eu_bf | 349,605 | 32 fakeregfile_128x64 | +598.4 ps | `rd_rvalid` to the write enable of a buffer macro, 3 cells | none | `make synth UNIT=eu_bf` |
 | eu_precheck | 224,110 | none | -459.6 ps | `beat.beat[0]` to `u_zero_count.out[7]`, 40 cells | none | `make synth UNIT=eu_precheck` |
-| eu_ingress | 123,092 | 56 fakeram7_256x256 | -1,364.0 ps | `rd_tuser[6]` to `u_pool/u_normal_freed.out[4]`, 69 cells | `clean_rd.slot` to `bulk_rd.gnt` (37 cells, -1,520.8 ps) and to `clean_rd.gnt` (35 cells, -1,419.5 ps) | `make synth UNIT=eu_ingress` |
+| eu_ingress | 123,092 | 56 fakeram7_256x256 | -1,364.0 ps | `rd_tuser[6]` to `u_pool/u_normal_freed.out[4]`, 69 cells | `clean_rd.slot` to `bulk_rd.gnt` (37 cells) and to `clean_rd.gnt` (35 cells) | `make synth UNIT=eu_ingress` |
 | eu_enc | 187,272 | 12 fakeregfile_32x46 | +14.9 ps | `enc_in_tvalid` to `u_stage.g_ram.u_ram/wr_ptr[1]`, 13 cells | none | `make synth UNIT=eu_enc` |
 | eu_out | 70,836 | 28 fakeregfile_128x64 | -545.4 ps | `gate_clr.job[7]` to `dup_backlog[2]`, 49 cells | `dec.hdr` and `dec.valid` to `status_req.ready` (4 cells), `dec.ok` to `dec.ready` (3 cells) | `make synth UNIT=eu_out` |
+| eu_seq | 98,030 | 10 fakeregfile_128x64 | -767.4 ps | `cfg[81]` to `u_dies/u_issue/rdata[9]`, 52 cells | `cfg` to `req_ready` (10 cells), `desc_ready` to `ctx.ended`, `ctx.info`, `ctx.job` and `ctx.valid` (4 to 6 cells) | `make synth UNIT=eu_seq` |
 | eu_regs | 10,096 | none | +342.0 ps | `paddr[3]` to `u_apb.mapped_q`, 15 cells | `psel`, `penable` and `pwrite` to `prdata` (3 to 4 cells), `psel` and `penable` to `pready` and `pslverr` (1 cell) | `make synth UNIT=eu_regs` |
 
 eu_precheck was synthesized before the unused row terms were dropped from
