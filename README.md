@@ -110,6 +110,7 @@ setup slack of the register-bounded paths, each from one run of
 | eu_ingress | 123,092 | 56 fakeram7_256x256 | -1,364.0 ps | `rd_tuser[6]` to `u_pool/u_normal_freed.out[4]`, 69 cells | `clean_rd.slot` to `bulk_rd.gnt` (37 cells) and to `clean_rd.gnt` (35 cells) | `make synth UNIT=eu_ingress` |
 | eu_enc | 187,272 | 12 fakeregfile_32x46 | +14.9 ps | `enc_in_tvalid` to `u_stage.g_ram.u_ram/wr_ptr[1]`, 13 cells | none | `make synth UNIT=eu_enc` |
 | eu_out | 70,836 | 28 fakeregfile_128x64 | -545.4 ps | `gate_clr.job[7]` to `dup_backlog[2]`, 49 cells | `dec.hdr` and `dec.valid` to `status_req.ready` (4 cells), `dec.ok` to `dec.ready` (3 cells) | `make synth UNIT=eu_out` |
+| eu_rec | 46,832 | 16 fakeregfile_128x64 | -750.2 ps | `cfg[1]` to `u_plru/rdata[0]`, 40 cells | `cfg` to `fw_port.req_ready` (23 cells) and `seq_port.req_ready` (20 cells), `m_axi_bid` and `m_axi_rid` to `evt` (16 and 18 cells), `m_axi_awready`, `m_axi_bresp`, `m_axi_bvalid`, `m_axi_rresp` and `m_axi_rvalid` to `evt` (2 to 5 cells) | `make synth UNIT=eu_rec` |
 | eu_seq | 98,030 | 10 fakeregfile_128x64 | -767.4 ps | `cfg[81]` to `u_dies/u_issue/rdata[9]`, 52 cells | `cfg` to `req_ready` (10 cells), `desc_ready` to `ctx.ended`, `ctx.info`, `ctx.job` and `ctx.valid` (4 to 6 cells) | `make synth UNIT=eu_seq` |
 | eu_regs | 10,096 | none | +342.0 ps | `paddr[3]` to `u_apb.mapped_q`, 15 cells | `psel`, `penable` and `pwrite` to `prdata` (3 to 4 cells), `psel` and `penable` to `pready` and `pslverr` (1 cell) | `make synth UNIT=eu_regs` |
 
