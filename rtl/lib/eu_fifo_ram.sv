@@ -37,16 +37,16 @@ module eu_fifo_ram #(
   logic [      1:0] booked;
   logic             read_slot;
   logic             write_slot;
-  logic [WIDTH-1:0] slot        [2];
+  logic [WIDTH-1:0] slot       [2];
 
   // ---------------------------------------------------------------------------
   // Handshake
   // ---------------------------------------------------------------------------
-  assign out_valid = (held != '0);
-  assign in_ready  = (count != FULL_CNT) || out_ready;
-  assign push      = in_valid && in_ready;
-  assign pop       = out_valid && out_ready;
-  assign out_data  = slot[0];
+  assign out_valid  = (held != '0);
+  assign in_ready   = (count != FULL_CNT) || out_ready;
+  assign push       = in_valid && in_ready;
+  assign pop        = out_valid && out_ready;
+  assign out_data   = slot[0];
 
   // ---------------------------------------------------------------------------
   // Routing between the RAM and the buffer

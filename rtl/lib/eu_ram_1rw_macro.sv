@@ -52,6 +52,10 @@ module eu_ram_1rw_macro #(
   // a level to the read select.
   function automatic int pick_kind();
     int     best;
+    int     count;
+    int     best_count;
+    longint cost;
+    longint best_cost;
     longint least;
     least = kind_cost(0);
     for (int k = 1; k < KINDS; k++) begin
@@ -59,13 +63,17 @@ module eu_ram_1rw_macro #(
         least = kind_cost(k);
       end
     end
-    best = -1;
+    best       = 0;
+    best_count = 0;
+    best_cost  = 0;
     for (int k = 0; k < KINDS; k++) begin
-      if (kind_cost(k) * 100 <= least * 110) begin
-        if (best < 0 || kind_count(k) < kind_count(best) ||
-            (kind_count(k) == kind_count(best) && kind_cost(k) < kind_cost(best))) begin
-          best = k;
-        end
+      count = kind_count(k);
+      cost  = kind_cost(k);
+      if (cost * 100 <= least * 110 && (best_count == 0 || count < best_count ||
+          (count == best_count && cost < best_cost))) begin
+        best       = k;
+        best_count = count;
+        best_cost  = cost;
       end
     end
     return best;

@@ -19,14 +19,14 @@ module eu_rec_accept
     input logic init_busy,
 
     // Request side of the sequencer (0) and firmware (1) ports
-    input  logic       [     4:0]              block_bits,
-    input  logic       [     1:0]              req_valid,
-    output logic       [     1:0]              req_ready,
-    input  rec_op_e    [     1:0]              req_op,
-    input  logic       [     1:0][  JOB_W-1:0] req_id,
-    input  logic       [     1:0][  DIE_W-1:0] req_die,
-    input  logic       [     1:0][BLOCK_W-1:0] req_block,
-    input  eu_record_t [     1:0]              req_record,
+    input  logic       [4:0]              block_bits,
+    input  logic       [1:0]              req_valid,
+    output logic       [1:0]              req_ready,
+    input  rec_op_e    [1:0]              req_op,
+    input  logic       [1:0][  JOB_W-1:0] req_id,
+    input  logic       [1:0][  DIE_W-1:0] req_die,
+    input  logic       [1:0][BLOCK_W-1:0] req_block,
+    input  eu_record_t [1:0]              req_record,
 
     // Flush walker and fills
     input  logic             walk_valid,
