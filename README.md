@@ -112,13 +112,26 @@ The table below gives the cells after synthesis, the macros and the worst
 setup slack of the register-bounded paths, each from one run of
 `make synth UNIT=<unit>`.
 
-| Unit | Cells | Macros | Worst slack | Worst path | Input-to-output paths |
-|------|-------|--------|-------------|------------|-----------------------|
-| eu_bf | 349,605 | 32 fakeregfile_128x64 | +598.4 ps | `rd_rvalid` to the write enable of a buffer macro, 3 cells | none |
-| eu_precheck | 149,575 | none | +441.4 ps | `beat.data[53]` to `u_crc.stage_beat_contrib[12]`, 13 cells | none |
-| eu_ingress | 199,039 | 2,016 fakeram7_64x25 | -17,647.1 ps | `clean_rd.slot[0]` to `bank_q[0]` of hard bank 0, 51 cells | `clean_rd.slot` to `bulk_rd.gnt` (40 cells) and to `clean_rd.gnt` (38 cells) |
-| eu_out | 70,614 | 28 fakeregfile_128x64 | +157.2 ps | `gate_clr.job[1]` to `mem[15][10]` of the clean queue, 23 cells | `dec.hdr` and `dec.valid` to `status_req.ready` (5 cells), `dec.ok` to `dec.ready` (3 cells) |
-| eu_regs | 10,096 | none | +342.0 ps | `paddr[3]` to `u_apb.mapped_q`, 15 cells | `psel`, `penable` and `pwrite` to `prdata` (3 to 4 cells), `psel` and `penable` to `pready` and `pslverr` (1 cell) |
+| Unit | Cells | Macros | Worst slack | Worst path | Input-to-output paths | Measured by |
+|------|-------|--------|-------------|------------|-----------------------|-------------|
+| eu_bf | 349,605 | 32 fakeregfile_128x64 | +598.4 ps | `rd_rvalid` to the write enable of a buffer macro, 3 cells | none | `make synth UNIT=eu_bf` |
+| eu_precheck | 149,575 | none | +441.4 ps | `beat.data[53]` to `u_crc.stage_beat_contrib[12]`, 13 cells | none | `make synth UNIT=eu_precheck` |
+| eu_ingress | 123,092 | 56 fakeram7_256x256 | -1,364.0 ps | `rd_tuser[6]` to `u_pool/u_normal_freed.out[4]`, 69 cells | `clean_rd.slot` to `bulk_rd.gnt` (37 cells) and to `clean_rd.gnt` (35 cells) | `make synth UNIT=eu_ingress` |
+| eu_enc | 187,272 | 12 fakeregfile_32x46 | +14.9 ps | `enc_in_tvalid` to `u_stage.g_ram.u_ram/wr_ptr[1]`, 13 cells | none | `make synth UNIT=eu_enc` |
+| eu_out | 70,614 | 28 fakeregfile_128x64 | +157.2 ps | `gate_clr.job[1]` to `mem[15][10]` of the clean queue, 23 cells | `dec.hdr` and `dec.valid` to `status_req.ready` (5 cells), `dec.ok` to `dec.ready` (3 cells) | `make synth UNIT=eu_out` |
+| eu_rec | 46,832 | 16 fakeregfile_128x64 | -750.2 ps | `cfg[1]` to `u_plru/rdata[0]`, 40 cells | `cfg` to `fw_port.req_ready` (23 cells) and `seq_port.req_ready` (20 cells), `m_axi_bid` and `m_axi_rid` to `evt` (16 and 18 cells), `m_axi_awready`, `m_axi_bresp`, `m_axi_bvalid`, `m_axi_rresp` and `m_axi_rvalid` to `evt` (2 to 5 cells) | `make synth UNIT=eu_rec` |
+| eu_seq | 98,030 | 10 fakeregfile_128x64 | -767.4 ps | `cfg[81]` to `u_dies/u_issue/rdata[9]`, 52 cells | `cfg` to `req_ready` (10 cells), `desc_ready` to `ctx.ended`, `ctx.info`, `ctx.job` and `ctx.valid` (4 to 6 cells) | `make synth UNIT=eu_seq` |
+| eu_regs | 10,096 | none | +342.0 ps | `paddr[3]` to `u_apb.mapped_q`, 15 cells | `psel`, `penable` and `pwrite` to `prdata` (3 to 4 cells), `psel` and `penable` to `pready` and `pslverr` (1 cell) | `make synth UNIT=eu_regs` |
+
+The RAM wrappers tile an array over 4,096 bits with the macro kind of least
+placed area, counted as the LEF footprint with the 2 um placement halo. Kinds
+within 10 % of that least area are taken as equal, and the one with the
+fewest macros is used. A hard slot-store bank of eu_ingress (1,216 x 512 bits)
+is therefore 10 fakeram7_256x256 macros and a soft bank is 4. A FIFO over
+4,096 bits is held in an `eu_ram_1r1w` behind a two-entry output register
+(`eu_fifo_ram`), with the handshake, count and first-word fall-through of the
+flop form. This applies to `u_stage` of eu_enc (8 x 529 bits) and
+`u_status_q` of eu_seq (256 x 19 bits).
 
 The beat of eu_precheck is registered before the syndrome rotation and the
 zero count, because it arrives late in the cycle. The clear input of the
@@ -126,12 +139,6 @@ eu_out completion gate meets each claim in an equality compare instead of
 the completed-bit lookup, for the same reason. Neither change adds a cycle.
 The two input-to-output paths of eu_out remain, because removing them would
 change when decoder headers and status requests are accepted.
-
-The eu_enc and eu_seq runs stop at the flow's memory check, because a FIFO in
-each is a flop array over 4,096 bits outside the RAM wrappers (`u_stage` of
-eu_enc, 8 x 529 bits, and `u_status_q` of eu_seq, 256 x 19 bits). The eu_rec
-run stops in synthesis, because the output `rsp_err` of `u_wait` is driven by
-an undefined constant.
 
 ## Known Issues
 
