@@ -624,7 +624,9 @@ class eu_test_record_guard extends eu_rec_test;
     lost = env.request(die, block, 14, 0);
     env.drain();
     expect_outcome(lost, eu_pkg::OUTCOME_UNCORRECTABLE, cfg.retry_count);
-    stat_delta(eu_regs_agent::STAT_MISCORRECTION, miscorrections, cfg.retry_count + 1,
+    // The Hard and Retry reads fail the guard once each, and the Soft rung twice
+    // (its eu_bf decode and its eu_ms decode)
+    stat_delta(eu_regs_agent::STAT_MISCORRECTION, miscorrections, cfg.retry_count + 3,
                "guard failure on every read");
     expect_record(die, block, written, "after guard failures only");
 
