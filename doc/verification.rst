@@ -341,7 +341,7 @@ Reset with jobs in every rung                                reset
 
 The known issues and features not yet built are listed in the following
 table. A test listed here runs in CI and is reported, but its failure does not
-fail the run.
+fail the run (``KNOWN_FAIL`` of the Makefile).
 
 .. list-table::
    :header-rows: 1
@@ -349,30 +349,17 @@ fail the run.
 
    * - Item
      - Reason
-   * - Soft rung (``eu_llr``, ``eu_ms``)
-     - Not built. A job that fails its last retry completes as uncorrectable,
-       and reads of blocks over the break-even threshold start at the stored
-       best offset without sensings.
    * - Rebuild (``eu_xor``)
-     - Not built. Stripe groups in requests are accepted and ignored.
+     - Not built. A job that fails its Soft rung completes as uncorrectable
+       with the min-sum path, and stripe groups in requests are accepted and
+       ignored. The rules of section 10.2 of the functional specification are
+       fixed, and the planned tests are odd and even member counts, a second
+       failing member, one and two erased members, a parent deadline with
+       members in flight followed at once by a second rebuild on the same
+       accumulator, and reset mid-rebuild.
    * - Patrol (``eu_patrol``)
      - Not built, so the record error count and detected flag are written only
-       by firmware.
-   * - ``top_*_deadline_blocked``, ``top_*_table_full``
-     - Known failing tests, listed in ``KNOWN_FAIL`` of the Makefile. When the
-       channel holds ``desc_ready`` low past a job's deadline, the job whose
-       descriptor is already offered on ``desc_*`` gets its deadline
-       completion only after the channel accepts that descriptor, because
-       ``eu_seq`` sends its end pulse and deadline status only after the issue
-       pulse. Every other job in the die queues completes on time. An attempt
-       to send the end pulse first completed the job on time but left job
-       entries in use after the channel resumed, so it was not kept.
-   * - Random initial state
-     - Not in CI. A run of the large build with ``--x-initial unique`` and
-       ``+verilator+rand+reset+2`` stops on the address-range assertion of an
-       ``eu_ingress`` soft-store bank shortly after start, in every test tried
-       (smoke, deadline, random, reset, protocol). The cause is not found yet,
-       so CI runs from zero initial state.
+       by firmware, and the patrol cap register has no requester to limit.
    * - Min-sum accuracy
      - The requirement is missed at both points of section 3.3, by a factor
        of 8 to 12 against the allowed 2, with d = 0.3, S = 8, W = 2 and
@@ -385,26 +372,32 @@ fail the run.
        met the exact cycle pair of the model counterexample. Case 3 uses a
        firmware write in place of a set offset, because only the register port
        can be timed to the cycle.
-   * - ``top_*_record_wb_error``
-     - Needs REC_ERR_ADDR (0x0620), which is being added to the register
-       file. The test fails on a register file that does not decode it.
-   * - Random initial state in ``eu_bf``
-     - The RAM checkers have no reset, so they sample the first clock edge,
-       before any synchronous reset has taken effect. ``eu_ingress`` (slot
-       store banks) and ``eu_out`` (result buffer) hold their RAM ports off
-       during reset for this reason. ``eu_bf`` does not yet. With the smoke
-       test on initial-state seeds 1 to 24, seeds 4, 15, 18, 19 and 21 fail
-       ``a_raddr_range`` or ``a_waddr_range`` of its buffer RAMs
-       (``g_buf[*].u_ram``, driven by ``ram_re``, ``ram_raddr``, ``ram_we``
-       and ``ram_waddr``) at that edge. Seeds 1 and 2, used in CI, pass.
-   * - Small-build bypass latency
-     - ``top_small_bypass_latency`` runs with 8 jobs in recovery, not 32,
-       because the small build's 10 normal slots would otherwise hold clean
-       reads back for want of a slot rather than test the bypass path.
-   * - Test run time
-     - The large build simulates about 785 cycles a second
-       (``top_large_throughput``, 16,146 cycles in 20.6 s on a shared 8-core
-       machine). The per-landing CI time has not been measured at this speed.
+   * - ``top_large_backpressure``, ``top_small_backpressure``
+     - Known failing. The test was written before the Soft rung joined the
+       ladder and expects its heavy jobs to end uncorrectable within a 60 us
+       deadline. They now also take the Soft rung, and 83 of 800 jobs (large)
+       end by their deadline instead, the latest 483 cycles after it with the
+       guard register at zero. The idle check then reads 2 job entries in use
+       (1 on the small build). Whether the entries are still draining when the
+       register is read or are held is not analysed yet.
+   * - ``top_small_upfront_soft``
+     - Known failing. The scoreboard agrees with the block on every
+       completion, but one page that the test expects ``eu_ms`` to correct
+       (tag 5) is not corrected by the reference model either on the small
+       build, whose die-model draws differ from the large build's, and goes
+       on to the Soft rung and uncorrectable. The test's choice of page has to
+       come from the model rather than from a fixed plan.
+   * - ``eu_ms`` hazard handling
+     - Reads of a column with a write pending stall and never take a
+       forwarded value (section 7.4 of the functional specification gives the
+       reason).
+   * - Random initial state
+     - Run on the large build only (``top_large_xinit_s1`` and ``_s2``), to
+       save CI time.
+   * - Timing of eu_ingress, eu_seq and eu_rec
+     - Negative setup slack before placement (README, Synthesis), and
+       input-to-output paths in eu_ingress, eu_out, eu_seq, eu_rec and
+       eu_regs. eu_ms and eu_llr results are in the README.
    * - Coverage, formal and mutation targets
      - Not built. They join CI once every unit runs at the top level.
    * - Layout (``make pnr``) and synthesis of the whole top

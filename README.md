@@ -67,8 +67,7 @@ The two shipped builds are `eu_top_large` (eight channels) and `eu_top_small`
 
 ## Use
 
-CI runs `bash .ci/run`, which runs `make lint`, `make test` and `make elab`
-(about 16 minutes on an 8-core machine).
+CI runs `bash .ci/run`, which runs `make lint`, `make test` and `make elab`.
 
 | Target      | Runs |
 |-------------|------|
@@ -76,22 +75,26 @@ CI runs `bash .ci/run`, which runs `make lint`, `make test` and `make elab`
 | `make test` | Code-table checks, unit tests and top-level tests; ends with `N passed, M failed` |
 | `make elab` | Yosys elaboration of both builds, failing on latches and netlist problems |
 | `make model`| Record-cache Murphi models (outside CI, needs the `rumur` package) |
+| `make accuracy` | Min-sum accuracy against a floating-point sum-product decoder, 2,000 codewords at each of two points (outside CI, NumPy) |
 | `make synth UNIT=eu_bf` | ASAP7 synthesis and slow-corner timing of one unit (outside CI) |
 
 The tools are the ones of the machine image: Verilator 5.052, slang, Yosys with
-`read_slang`, OpenSTA and the OpenROAD flow scripts with ASAP7. No registry
-package is used.
+`read_slang`, OpenSTA and the OpenROAD flow scripts with ASAP7. The accuracy
+scripts use NumPy (Debian package `python3-numpy`, installed by `.ci/run`).
 
 ## Measured Results
 
 | Figure | Value | Target | Measured by |
 |--------|-------|--------|-------------|
-| Clean bypass, worst first host beat after the last input beat (large and small) | 10 cycles | 12 | `make test-top_large_bypass_latency`, `make test-top_small_bypass_latency` |
-| Clean bypass, worst last host beat after the last input beat (large and small) | 74 cycles | 80 | `make test-top_large_bypass_latency`, `make test-top_small_bypass_latency` |
+| Clean bypass, worst first host beat after the last input beat, 32 jobs in recovery (large and small) | 10 cycles | 12 | `make test-top_large_bypass_latency`, `make test-top_small_bypass_latency` |
+| Clean bypass, worst last host beat after the last input beat, 32 jobs in recovery (large and small) | 74 cycles | 80 | `make test-top_large_bypass_latency`, `make test-top_small_bypass_latency` |
 | Large build, every codeword in error, 4.34 model iterations on average | 5.34 M codewords/s | 3.5 M | `make test-top_large_throughput` |
 | Small build, every codeword in error, 4.15 model iterations on average | 1.40 M codewords/s | 1 M | `make test-top_small_throughput` |
 | eu_bf cycles a codeword at 4.88 model iterations | 352.7 | 400 (small), 457 (large) | `make test-bf_array_single` |
 | Large build simulation speed, 16,146 cycles on a shared 8-core machine | 785 cycles/s | | `make test-top_large_throughput` |
+| eu_ms cycles a codeword at 5 and at 20 model iterations, one codeword at a time | 3,040 and 11,240 | | `make test-ms_unit` |
+| Host reads of blocks over the break-even threshold, 4 us a sensing (large and small) | 1.83 M codewords/s | 1.8 M (input bound) | `make test-top_large_soft_rate`, `make test-top_small_soft_rate` |
+| Min-sum frame error rate against floating sum-product, sigma 0.476 and 0.478, 2,000 codewords each | 0.276 against 0.0235, 0.489 against 0.0590 (ratios 11.7 and 8.3) | at most 2 x | `make accuracy` |
 
 ### Synthesis
 
@@ -142,9 +145,11 @@ change when decoder headers and status requests are accepted.
 
 ## Known Issues
 
-The soft rung (`eu_llr`, `eu_ms`), die-parity rebuild (`eu_xor`) and patrol
-(`eu_patrol`) are not built. A job that fails its last retry therefore
-completes as uncorrectable. A job whose descriptor is held on `desc_*` by a
-stalled channel gets its deadline completion late, so the tests
-`top_*_deadline_blocked` and `top_*_table_full` fail and are listed. The full
-list is in the verification plan (`doc/verification.rst`, section 5).
+Die-parity rebuild (`eu_xor`) and patrol (`eu_patrol`) are not built, so a
+job that fails its Soft rung completes as uncorrectable and the record's error
+count is written only by firmware. The min-sum accuracy target is missed by a
+factor of 8 to 12 against the allowed 2 (`make accuracy`). eu_ingress, eu_seq
+and eu_rec do not meet 400 MHz before placement, and no layout has been run.
+The tests `top_*_backpressure` and `top_small_upfront_soft` fail and are
+listed. The full list is in the verification plan (`doc/verification.rst`,
+section 5).
