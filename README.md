@@ -109,6 +109,7 @@ setup slack of the register-bounded paths, each from one run of
 | eu_precheck | 224,110 | none | -459.6 ps | `beat.beat[0]` to `u_zero_count.out[7]`, 40 cells | none |
 | eu_ingress | 199,039 | 2,016 fakeram7_64x25 | -17,647.1 ps | `clean_rd.slot[0]` to `bank_q[0]` of hard bank 0, 51 cells | `clean_rd.slot` to `bulk_rd.gnt` (40 cells) and to `clean_rd.gnt` (38 cells) |
 | eu_out | 70,836 | 28 fakeregfile_128x64 | -545.4 ps | `gate_clr.job[7]` to `dup_backlog[2]`, 49 cells | `dec.hdr` and `dec.valid` to `status_req.ready` (4 cells), `dec.ok` to `dec.ready` (3 cells) |
+| eu_llr | 72,051 | none | +500.8 ps | `llr[0].ready` to `u_code_fifo.mem[0]`, 14 cells | `llr[0].idle` and `llr[1].idle` to `dispatch.ready` (4 cells) |
 | eu_regs | 10,096 | none | +342.0 ps | `paddr[3]` to `u_apb.mapped_q`, 15 cells | `psel`, `penable` and `pwrite` to `prdata` (3 to 4 cells), `psel` and `penable` to `pready` and `pslverr` (1 cell) |
 
 eu_precheck was synthesized before the unused row terms were dropped from
@@ -119,6 +120,12 @@ flop array over 4,096 bits outside the RAM wrappers (`u_stage` of eu_enc,
 8 x 529 bits, and `u_status_q` of eu_seq, 256 x 19 bits). The eu_rec run stops
 in synthesis, because the output `rsp_err` of `u_wait` is driven by an
 undefined constant.
+
+The input-to-output path of eu_llr fails its group by 659.3 ps, because the
+idle flag of a decoder starts a stream, which pops the dispatch FIFO, and
+`eu_fifo` takes a push into a full FIFO in the cycle it is popped. Its
+register-bounded paths meet, and the code FIFO (2 x 1,536 bits) is kept in
+flops below the macro limit.
 
 ## Known Issues
 
