@@ -109,6 +109,7 @@ setup slack of the register-bounded paths, each from one run of
 | eu_precheck | 224,110 | none | -459.6 ps | `beat.beat[0]` to `u_zero_count.out[7]`, 40 cells | none |
 | eu_ingress | 199,039 | 2,016 fakeram7_64x25 | -17,647.1 ps | `clean_rd.slot[0]` to `bank_q[0]` of hard bank 0, 51 cells | `clean_rd.slot` to `bulk_rd.gnt` (40 cells) and to `clean_rd.gnt` (38 cells) |
 | eu_out | 70,836 | 28 fakeregfile_128x64 | -545.4 ps | `gate_clr.job[7]` to `dup_backlog[2]`, 49 cells | `dec.hdr` and `dec.valid` to `status_req.ready` (4 cells), `dec.ok` to `dec.ready` (3 cells) |
+| eu_ms | not finished | 128 fakeregfile_128x64 and 90 fakeregfile_32x46 in the elaborated netlist | not measured | not measured | not measured |
 | eu_llr | 72,051 | none | +500.8 ps | `llr[0].ready` to `u_code_fifo.mem[0]`, 14 cells | `llr[0].idle` and `llr[1].idle` to `dispatch.ready` (4 cells) |
 | eu_regs | 10,096 | none | +342.0 ps | `paddr[3]` to `u_apb.mapped_q`, 15 cells | `psel`, `penable` and `pwrite` to `prdata` (3 to 4 cells), `psel` and `penable` to `pready` and `pslverr` (1 cell) |
 
@@ -126,6 +127,27 @@ idle flag of a decoder starts a stream, which pops the dispatch FIFO, and
 `eu_fifo` takes a push into a full FIFO in the cycle it is popped. Its
 register-bounded paths meet, and the code FIFO (2 x 1,536 bits) is kept in
 flops below the macro limit.
+
+The eu_ms run was stopped after 24 minutes, still in the coarse check pass of
+Yosys, so the unit has no cell count or timing of its own. The RAM wrappers
+place its 763,904 RAM bits in the macros listed above. The run would also
+stop at the flow's memory check, because the hold registers of `eu_ms_write`
+(`hold`, 2 x 4,352 bits) are a flop array over 4,096 bits outside the
+wrappers. The engines were therefore synthesized on their own. Their RAM and
+engine-to-engine signals are unit ports in these runs and get the 1500 ps
+boundary budget, which is tighter than a register or a macro pin in context.
+
+The table below gives the engine runs of eu_ms.
+
+| Engine | Measured by | Cells | Worst slack | Worst path | Input-to-output paths |
+|--------|-------------|-------|-------------|------------|-----------------------|
+| eu_ms_read | `make synth UNIT=eu_ms_read` | 130,349 | +46.4 ps | `sign_raddr[0]` (the schedule index) through the schedule table, the scoreboard and the issue decision to `sign_re`, 25 cells | `offset` to `token_state` (13 cells) and to `state_wdata` (12 cells) |
+| eu_ms_syn | `make synth UNIT=eu_ms_syn` | 170,130 | +252.7 ps | `load_beat[5]` to a register of the `u_contrib` rotator, 20 cells | none |
+
+Every register-bounded path of the two engines meets, including the read
+issue and the single-stage syndrome rotators, so no register stage was added.
+The `offset` paths of eu_ms_read fail their group by up to 1,183.7 ps, but
+`offset` is a register of eu_ms, so they are register-bounded in context.
 
 ## Known Issues
 
