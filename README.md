@@ -148,6 +148,11 @@ Every register-bounded path of the two engines meets, including the read
 issue and the single-stage syndrome rotators, so no register stage was added.
 The `offset` paths of eu_ms_read fail their group by up to 1,183.7 ps, but
 `offset` is a register of eu_ms, so they are register-bounded in context.
+The eu_ms_write run (`make synth UNIT=eu_ms_write` with
+`SYNTH_MEMORY_MAX_BITS=8704` in the environment, so that `hold` passes the
+memory check) was stopped after 13 minutes in the same check pass. The write
+engine, including its first stage from the message RAM output through the
+8-bit add, is therefore not timed.
 
 ## Known Issues
 
