@@ -125,6 +125,8 @@ setup slack of the register-bounded paths, each from one run of
 | eu_rec | 46,832 | 16 fakeregfile_128x64 | -750.2 ps | `cfg[1]` to `u_plru/rdata[0]`, 40 cells | `cfg` to `fw_port.req_ready` (23 cells) and `seq_port.req_ready` (20 cells), `m_axi_bid` and `m_axi_rid` to `evt` (16 and 18 cells), `m_axi_awready`, `m_axi_bresp`, `m_axi_bvalid`, `m_axi_rresp` and `m_axi_rvalid` to `evt` (2 to 5 cells) | `make synth UNIT=eu_rec` |
 | eu_seq | 98,030 | 10 fakeregfile_128x64 | -767.4 ps | `cfg[81]` to `u_dies/u_issue/rdata[9]`, 52 cells | `cfg` to `req_ready` (10 cells), `desc_ready` to `ctx.ended`, `ctx.info`, `ctx.job` and `ctx.valid` (4 to 6 cells) | `make synth UNIT=eu_seq` |
 | eu_regs | 10,096 | none | +342.0 ps | `paddr[3]` to `u_apb.mapped_q`, 15 cells | `psel`, `penable` and `pwrite` to `prdata` (3 to 4 cells), `psel` and `penable` to `pready` and `pslverr` (1 cell) | `make synth UNIT=eu_regs` |
+| eu_ms | not finished | 128 fakeregfile_128x64 and 90 fakeregfile_32x46 in the elaborated netlist | not measured | not measured | not measured | `make synth UNIT=eu_ms` |
+| eu_llr | 72,051 | none | +500.8 ps | `llr[0].ready` to `u_code_fifo.mem[0]`, 14 cells | `llr[0].idle` and `llr[1].idle` to `dispatch.ready` (4 cells) | `make synth UNIT=eu_llr` |
 
 The RAM wrappers tile an array over 4,096 bits with the macro kind of least
 placed area, counted as the LEF footprint with the 2 um placement halo. Kinds
@@ -142,6 +144,38 @@ eu_out completion gate meets each claim in an equality compare instead of
 the completed-bit lookup, for the same reason. Neither change adds a cycle.
 The two input-to-output paths of eu_out remain, because removing them would
 change when decoder headers and status requests are accepted.
+
+The input-to-output path of eu_llr fails its group by 659.3 ps, because the
+idle flag of a decoder starts a stream, which pops the dispatch FIFO, and
+`eu_fifo` takes a push into a full FIFO in the cycle it is popped. Its
+register-bounded paths meet, and the code FIFO (2 x 1,536 bits) is kept in
+flops below the macro limit.
+
+The eu_ms run was stopped after 24 minutes, still in the coarse check pass of
+Yosys, so the unit has no cell count or timing of its own. The RAM wrappers
+place its 763,904 RAM bits in the macros listed above. The run would also
+stop at the flow's memory check, because the hold registers of `eu_ms_write`
+(`hold`, 2 x 4,352 bits) are a flop array over 4,096 bits outside the
+wrappers. The engines were therefore synthesized on their own. Their RAM and
+engine-to-engine signals are unit ports in these runs and get the 1500 ps
+boundary budget, which is tighter than a register or a macro pin in context.
+
+The table below gives the engine runs of eu_ms.
+
+| Engine | Measured by | Cells | Worst slack | Worst path | Input-to-output paths |
+|--------|-------------|-------|-------------|------------|-----------------------|
+| eu_ms_read | `make synth UNIT=eu_ms_read` | 130,349 | +46.4 ps | `sign_raddr[0]` (the schedule index) through the schedule table, the scoreboard and the issue decision to `sign_re`, 25 cells | `offset` to `token_state` (13 cells) and to `state_wdata` (12 cells) |
+| eu_ms_syn | `make synth UNIT=eu_ms_syn` | 170,130 | +252.7 ps | `load_beat[5]` to a register of the `u_contrib` rotator, 20 cells | none |
+
+Every register-bounded path of the two engines meets, including the read
+issue and the single-stage syndrome rotators, so no register stage was added.
+The `offset` paths of eu_ms_read fail their group by up to 1,183.7 ps, but
+`offset` is a register of eu_ms, so they are register-bounded in context.
+The eu_ms_write run (`make synth UNIT=eu_ms_write` with
+`SYNTH_MEMORY_MAX_BITS=8704` in the environment, so that `hold` passes the
+memory check) was stopped after 13 minutes in the same check pass. The write
+engine, including its first stage from the message RAM output through the
+8-bit add, is therefore not timed.
 
 ## Known Issues
 
