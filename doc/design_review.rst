@@ -75,8 +75,10 @@ R16 from a review of the landed control logic.
      - Slots are bound at transfer time through per-pool transfer credits.
      - The idle check that ends every top-level test (slot credits back to
        the pool sizes), the credit assertions of ``eu_ingress``, and
-       ``top_*_soft_rate`` (more reads with sensings than soft slots, with
-       reads on other dies issuing meanwhile)
+       ``top_*_soft_rate`` (300 reads with sensings spread over every die
+       against 8 soft slots, 120 against 2 on the small build, at the
+       input-bound rate). Host reads on other dies issuing beside them are
+       not checked by a test of their own
    * - R7
      - With a zero initial value the CRC was linear, so a codeword plus a
        valid codeword, and an all-zero read, passed both CRCs.

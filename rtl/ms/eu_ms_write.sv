@@ -34,7 +34,6 @@ module eu_ms_write
 
   localparam logic [SIDX_W-1:0] LAST_SLOT = SIDX_W'(SCHED_LEN - 1);
   localparam logic [LAYER_W-1:0] LAST_LAYER = LAYER_W'(BASE_ROWS - 1);
-  localparam int HOLDS = 2;
 
   typedef struct packed {
     logic               valid;
@@ -51,7 +50,9 @@ module eu_ms_write
   // ---------------------------------------------------------------------------
   // Declarations
   // ---------------------------------------------------------------------------
-  hold_vec_t                               hold         [HOLDS];
+  hold_vec_t                               hold_even;
+  hold_vec_t                               hold_odd;
+  hold_vec_t                               hold_sel;
   logic                                    hold_wr;
   logic                                    hold_rd;
   logic      [           1:0]              tokens;
@@ -84,11 +85,18 @@ module eu_ms_write
   // ---------------------------------------------------------------------------
   // Hold registers for the check state of finished layers
   // ---------------------------------------------------------------------------
+  // Two plain registers rather than an array, so that synthesis keeps them
+  // as flops instead of inferring an 8,704-bit memory
   always_ff @(posedge clk) begin
-    if (token) begin
-      hold[hold_wr] <= token_state;
+    if (token && !hold_wr) begin
+      hold_even <= token_state;
+    end
+    if (token && hold_wr) begin
+      hold_odd <= token_state;
     end
   end
+
+  assign hold_sel = w1.hold ? hold_odd : hold_even;
 
   always_ff @(posedge clk) begin
     if (!rst_n || abort || start) begin
@@ -178,7 +186,7 @@ module eu_ms_write
       logic                        negative;
       msg_t                        msg;
       check_hold_t                 state;
-      state     = hold[w1.hold][m];
+      state     = hold_sel[m];
       msg       = msg_rdata.msg[m];
       mag       = (w1.pos == state.index) ? state.mag2 : state.mag1;
       negative  = state.parity ^ msg[MSG_W-1];
