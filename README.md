@@ -153,10 +153,10 @@ flops below the macro limit.
 
 The eu_ms run was stopped after 24 minutes, still in the coarse check pass of
 Yosys, so the unit has no cell count or timing of its own. The RAM wrappers
-place its 763,904 RAM bits in the macros listed above. The run would also
-stop at the flow's memory check, because the hold registers of `eu_ms_write`
-(`hold`, 2 x 4,352 bits) are a flop array over 4,096 bits outside the
-wrappers. The engines were therefore synthesized on their own. Their RAM and
+place its 763,904 RAM bits in the macros listed above. The hold registers of
+`eu_ms_write` (2 x 4,352 bits) were an array that the flow's memory check
+would have refused, and are now two plain registers, but no run has been made
+since that change. The engines were therefore synthesized on their own. Their RAM and
 engine-to-engine signals are unit ports in these runs and get the 1500 ps
 boundary budget, which is tighter than a register or a macro pin in context.
 
