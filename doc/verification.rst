@@ -378,8 +378,11 @@ fail the run (``KNOWN_FAIL`` of the Makefile).
        deadline. They now also take the Soft rung, and 83 of 800 jobs (large)
        end by their deadline instead, the latest 483 cycles after it with the
        guard register at zero. The idle check then reads 2 job entries in use
-       (1 on the small build). Whether the entries are still draining when the
-       register is read or are held is not analysed yet.
+       (1 on the small build). A probe run that kept polling JOBS saw them
+       freed about 10,500 cycles later, which matches an ``eu_ms`` decode of
+       an ended job running to its 20-iteration limit before its result is
+       dropped, so the entries drain as section 8 of the functional
+       specification allows, later than the idle check waits.
    * - ``top_small_upfront_soft``
      - Known failing. The scoreboard agrees with the block on every
        completion, but one page that the test expects ``eu_ms`` to correct

@@ -99,7 +99,7 @@ module eu_bf_array
   // ---------------------------------------------------------------------------
   // Bulk port, owned for a whole plane
   // ---------------------------------------------------------------------------
-  eu_bf_share #(
+  eu_owner_lock #(
       .N(NUM_BF)
   ) u_bulk_share (
       .clk        (clk),
@@ -151,7 +151,7 @@ module eu_bf_array
   // ---------------------------------------------------------------------------
   // Result link, owned for a whole result
   // ---------------------------------------------------------------------------
-  eu_bf_share #(
+  eu_owner_lock #(
       .N(NUM_BF)
   ) u_res_share (
       .clk        (clk),

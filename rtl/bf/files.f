@@ -1,4 +1,3 @@
-rtl/bf/eu_bf_share.sv
 rtl/bf/eu_bf_core.sv
 rtl/bf/eu_bf.sv
 rtl/bf/eu_bf_array.sv
