@@ -110,15 +110,17 @@ module eu_fifo_ram #(
   // ---------------------------------------------------------------------------
   // Storage
   // ---------------------------------------------------------------------------
+  // The RAM ports are held off during reset, because before the first reset
+  // edge the control state is unknown and could present any address.
   eu_ram_1r1w #(
       .DEPTH(DEPTH),
       .WIDTH(WIDTH)
   ) u_ram (
       .clk  (clk),
-      .re   (ram_re),
+      .re   (rst_n && ram_re),
       .raddr(rd_ptr),
       .rdata(ram_rdata),
-      .we   (ram_we),
+      .we   (rst_n && ram_we),
       .waddr(wr_ptr),
       .wdata(in_data)
   );

@@ -233,16 +233,18 @@ module eu_ms
     post_wdata[1] = load_accept ? load_odd : wr_post_wdata;
   end
 
+  // The RAM ports are held off during reset, because before the first reset
+  // edge the control state is unknown and could present any address.
   for (genvar b = 0; b < 2; b++) begin : g_post
     eu_ram_1r1w #(
         .DEPTH(CW_BEATS),
         .WIDTH(POST_VEC_W)
     ) u_post (
         .clk  (clk),
-        .re   (post_re[b]),
+        .re   (rst_n && post_re[b]),
         .raddr(post_raddr[b]),
         .rdata(post_rdata[b]),
-        .we   (post_we[b]),
+        .we   (rst_n && post_we[b]),
         .waddr(post_waddr[b]),
         .wdata(post_wdata[b])
     );
@@ -262,10 +264,10 @@ module eu_ms
       .WIDTH(BEAT_W)
   ) u_chan (
       .clk  (clk),
-      .re   (drain_re),
+      .re   (rst_n && drain_re),
       .raddr(POST_ADDR_W'(drain_beat)),
       .rdata(chan_rdata),
-      .we   (load_accept),
+      .we   (rst_n && load_accept),
       .waddr(POST_ADDR_W'(llr.beat)),
       .wdata(load_hard)
   );
@@ -278,10 +280,10 @@ module eu_ms
       .WIDTH(Z)
   ) u_sign (
       .clk  (clk),
-      .re   (rd_sign_re),
+      .re   (rst_n && rd_sign_re),
       .raddr(rd_sign_raddr),
       .rdata(rd_sign_rdata),
-      .we   (wr_sign_we),
+      .we   (rst_n && wr_sign_we),
       .waddr(wr_sign_waddr),
       .wdata(wr_sign_wdata)
   );
@@ -291,10 +293,10 @@ module eu_ms
       .WIDTH(STATE_W)
   ) u_state (
       .clk  (clk),
-      .re   (rd_state_re),
+      .re   (rst_n && rd_state_re),
       .raddr(rd_state_raddr),
       .rdata(rd_state_rdata),
-      .we   (rd_state_we),
+      .we   (rst_n && rd_state_we),
       .waddr(rd_state_waddr),
       .wdata(rd_state_wdata)
   );
@@ -304,10 +306,10 @@ module eu_ms
       .WIDTH(MSG_WORD_W)
   ) u_msg (
       .clk  (clk),
-      .re   (wr_msg_re),
+      .re   (rst_n && wr_msg_re),
       .raddr(wr_msg_raddr),
       .rdata(wr_msg_rdata),
-      .we   (rd_msg_we),
+      .we   (rst_n && rd_msg_we),
       .waddr(rd_msg_waddr),
       .wdata(rd_msg_wdata)
   );

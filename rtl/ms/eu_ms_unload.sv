@@ -98,15 +98,17 @@ module eu_ms_unload
     end
   end
 
+  // The RAM ports are held off during reset, because before the first reset
+  // edge the control state is unknown and could present any address.
   eu_ram_1r1w #(
       .DEPTH(HOST_BEATS),
       .WIDTH(BEAT_W)
   ) u_result (
       .clk  (clk),
-      .re   (res_re),
+      .re   (rst_n && res_re),
       .raddr(res_raddr),
       .rdata(res_rdata),
-      .we   (res_we),
+      .we   (rst_n && res_we),
       .waddr(res_waddr),
       .wdata(res_wdata)
   );
