@@ -67,7 +67,8 @@ The two shipped builds are `eu_top_large` (eight channels) and `eu_top_small`
 
 ## Use
 
-CI runs `bash .ci/run`, which runs `make lint`, `make test` and `make elab`.
+CI runs `bash .ci/run`, which runs `make lint`, `make test` and `make elab`
+(about 17 minutes on an 8-core machine shared with other builds).
 
 | Target      | Runs |
 |-------------|------|
