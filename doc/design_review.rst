@@ -148,8 +148,9 @@ R16 from a review of the landed control logic.
        completion has been waiting, the oldest other completion is sent whole
        first.
      - ``out_smoke`` (90 % host acceptance, the longest wait of an other
-       completion bounded) and ``top_*_backpressure``, with the wait-bound
-       assertion of the ``eu_out`` checker in every run
+       completion bounded) and the wait-bound assertion of the ``eu_out``
+       checker in every run. ``top_*_backpressure`` is written but fails for
+       another reason (verification plan, known issues)
    * - R14
      - One soft credit taken at the first transfer held a soft slot while the
        die sensed twice more, capping reads over the threshold near 160 k a
