@@ -72,9 +72,16 @@ Offset Name              Access Reset      Description
 0x0714 DIE_IDLE_HI       RO     input      Idle dies 32 to 63
 0x0718 DIE_CREDITS_OUT   RO     input      Die credits outstanding
 0x0800 STAT_CTRL         WO     0x00000000 Statistics control
-0x0840 STAT_n            RO     0x00000000 Statistics counters, n = 0 to 20 at 0x0840 + 4n
+0x0840 STAT_n            RO     0x00000000 Statistics counters, n = 0 to 27 at 0x0840 + 4n
+0x0900 PATROL_CTRL       RW     0x00000000 Patrol pass control and list length
+0x0904 PATROL_PAGES      RW     0x00000100 Pages of a patrolled block
+0x0908 PATROL_STATUS     RO     0x00000000 Patrol pass status
+0x0A00 STRIPE_Gg_LO      RW     0x00000000 Member dies 0 to 31 of group g, g = 0 to 15 at 0x0A00 + 16g
+0x0A04 STRIPE_Gg_HI      RW     0x00000000 Member dies 32 to 63 of group g at 0x0A04 + 16g
+0x0A08 STRIPE_Gg_PARITY  RW     0x00000000 Parity die of group g at 0x0A08 + 16g
 0x1000 LLR_Tt_LO         RW     0x1C041C0C LLR table t, codes 0 to 3, t = 0 to 63 at 0x1000 + 8t
 0x1004 LLR_Tt_HI         RW     0x14041C04 LLR table t, codes 4 to 7, t = 0 to 63 at 0x1004 + 8t
+0x1800 PATROL_LIST_i     RW     0x00000000 Patrol list entry i, i = 0 to 63 at 0x1800 + 4i
 ====== ================= ====== ========== ===================================================
 
 4.2 Identity and Build
@@ -121,6 +128,7 @@ Bit Field          Set by
 7   RECORD_ERROR   A record fetch or write-back error response
 8   ENC_LENGTH     An encoder input of the wrong length
 9   FW_DONE        The end of a firmware record command (section 4.8)
+10  PATROL_DONE    The end of a patrol pass (section 4.11)
 === ============== ==================================================================
 
 4.4 Ladder
@@ -359,4 +367,51 @@ Offset n   Name                  Event
 0x0888 18  STAT_RECORD_ERROR     Record error response (as IRQ_STATUS.RECORD_ERROR)
 0x088C 19  STAT_ENC_DONE         Codeword encoded
 0x0890 20  STAT_ENC_LENGTH_ERROR Encoder length error (as IRQ_STATUS.ENC_LENGTH)
+0x0894 21  STAT_REBUILD_START    Accumulator taken by a rebuild
+0x0898 22  STAT_REBUILT          Rebuilt codeword sent to the guard
+0x089C 23  STAT_REBUILD_FAIL     Rebuild ended without a rebuilt codeword
+0x08A0 24  STAT_MEMBER           Member job requested
+0x08A4 25  STAT_PATROL_READ      Patrol job requested
+0x08A8 26  STAT_PATROL_BLOCK     Patrol result written for a block
+0x08AC 27  STAT_PATROL_PASS      Patrol pass ended
 ====== === ===================== ======================================================
+
+4.11 Patrol and Stripe Groups
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The patrol registers hold the list of blocks that patrol reads and control its
+passes (functional specification, section 10.1). A write of one to START
+begins a pass at list entry 0 when PATROL_STATUS.BUSY is clear and is ignored
+otherwise. A write of one to STOP ends a running pass: no further patrol read is
+requested, reads in flight finish, and blocks not yet covered get no record
+write. Both read as zero. A PATROL_PAGES value of zero is taken as one. The
+list and the page count are sampled when a cursor takes an entry. The fields
+are listed in the following table.
+
+================ ======= ===== ====== ================================================
+Register         Field   Bits  Access Description
+================ ======= ===== ====== ================================================
+PATROL_CTRL      START   0     W      Write one to begin a pass
+PATROL_CTRL      STOP    1     W      Write one to end the running pass
+PATROL_CTRL      LENGTH  14:8  RW     List entries in use, 0 to 64
+PATROL_PAGES     PAGES   12:0  RW     Pages of every listed block, 1 to 4,096
+PATROL_STATUS    BUSY    0     RO     A pass runs
+PATROL_STATUS    NEXT    14:8  RO     Next list entry to be taken
+PATROL_STATUS    PASSES  31:16 RO     Passes ended since reset, wrapping
+PATROL_LIST_i    BLOCK   15:0  RW     Block of entry i
+PATROL_LIST_i    DIE     21:16 RW     Die of entry i
+================ ======= ===== ====== ================================================
+
+The stripe-group registers give the member dies of each of the 16 stripe
+groups (functional specification, section 10.2). Bit d of STRIPE_Gg_LO is die
+d and bit d of STRIPE_Gg_HI is die 32 + d. A group has at most 32 members, and
+a rebuild samples its group when it takes an accumulator. The fields are
+listed in the following table.
+
+================ ======= ===== ====== ================================================
+Register         Field   Bits  Access Description
+================ ======= ===== ====== ================================================
+STRIPE_Gg_LO     MEMBERS 31:0  RW     Dies 0 to 31 that are members of group g
+STRIPE_Gg_HI     MEMBERS 31:0  RW     Dies 32 to 63 that are members of group g
+STRIPE_Gg_PARITY DIE     5:0   RW     Die of group g that holds parity
+================ ======= ===== ====== ================================================

@@ -125,9 +125,9 @@ For messages a and b of equal length, CRC(a XOR b) = CRC(a) XOR CRC(b) XOR K,
 where K is the CRC of the all-zero message of that length. The XOR of two valid
 codewords therefore fails both CRCs by exactly K, so an error pattern equal to
 a valid codeword is caught even though its syndrome is zero, and so is a read
-of all zeros. A rebuilt codeword that is the XOR of an odd number of valid
-members has both CRC fields off by K, so the rebuild XORs K into both fields
-(section 10).
+of all zeros. The XOR of an even number of valid codewords has both CRC
+fields off by K, and the XOR of an odd number has them right, so a rebuild
+that XORs an even number of members XORs K into both fields (section 10.2).
 
 2.4 Host and encoder formats
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -191,9 +191,10 @@ Rebuild    Every other stripe member, a job each        eu_xor                 U
 
 The offset of a read at Retry i is entry i - 1 of the retry table row of the
 request's page type. The offset of lowest syndrome weight is tracked over the
-Hard and Retry reads of the job (the first lowest wins a tie). The Rebuild
-rung is not built yet, so a job that fails its Soft rung completes as
-uncorrectable with the min-sum path (section 12).
+Hard and Retry reads of the job (the first lowest wins a tie). A job that
+fails its Soft rung goes on to Rebuild only when its request named a stripe
+group, and otherwise completes as uncorrectable with the min-sum path
+(section 10.2).
 
 The outcome of a read is the verdict of ``eu_precheck`` (clean, erased or
 needs decoding) or a failed read from ``eu_ingress``. The outcome of a decode
@@ -204,7 +205,8 @@ that read (entry 0 meaning offset 0). A guard failure, a decoder failure or a
 failed read releases the slot and issues the next rung. An erased verdict
 completes the job as erased with the bypass path. An uncorrectable or deadline
 completion carries the path of the job's current rung (bit-flipping for the
-Hard and Retry rungs, min-sum for the Soft rung).
+Hard and Retry rungs, min-sum for the Soft rung, rebuild for the Rebuild
+rung). Member and patrol jobs never send a completion to the host (section 10).
 
 3.2.1 Reads with sensings
 '''''''''''''''''''''''''
@@ -593,49 +595,121 @@ and block of the record, so firmware can rewrite a lost record.
 10 Patrol and Rebuild
 ---------------------
 
-Patrol (``eu_patrol``) and die-parity rebuild (``eu_xor``) are not built yet.
-The rules below fix their behaviour so that the reference model and the tests
-can be written against them.
+Patrol (``eu_patrol``) reads every codeword of the blocks on a firmware list
+while their dies have nothing else to do, and counts the pages with errors.
+Die-parity rebuild (``eu_xor``) recovers a codeword that fails its Soft rung
+from the other members of its stripe.
 
 10.1 Patrol
 ~~~~~~~~~~~
 
-Patrol walks a firmware list of fully programmed blocks in list order and
-skips a block whose detected flag is set. It reads only on dies whose queue is
-empty and that have no host, retry or member read outstanding, at most one
-patrol read a die, and each patrol read is one hard sensing at offset 0 from
-the normal pool. Patrol jobs are checked by ``eu_precheck`` only and never
-decoded. A page counts once when any of its codewords is not clean, and when
-the block has been covered its page error count and detected flag are written
-to the record together. Host reads never change the count. A host read that
-arrives while a patrol read is in flight on its die is issued at once and
-waits behind that one sensing only.
+The patrol list holds up to 64 entries of a die and a block (PATROL_LIST_i),
+and PATROL_CTRL.LENGTH gives the number in use. A write of one to
+PATROL_CTRL.START begins a pass at entry 0 when no pass runs, and a write of
+one to PATROL_CTRL.STOP ends the pass, after which no patrol read is issued.
+The build has a number of cursors (8 large, 2 small). A free cursor takes the
+next list entry in list order and reads the codewords of its block one at a
+time, page 0 codeword 0 first, codewords 0 to 3 of each page and PATROL_PAGES
+pages. The pass ends when every entry has been taken and every cursor is free.
+PATROL_STATUS.PASSES then counts up and IRQ_STATUS.PATROL_DONE is set.
+
+A cursor requests a read only when its die is idle (die queue empty and no
+descriptor outstanding, as DIE_IDLE shows) and no other patrol job of that die
+is in flight. ``eu_seq`` admits a patrol request while the patrol jobs number
+fewer than PATROL_CAP and the host and patrol jobs together fewer than
+NUM_JOBS - 4 x NUM_ACC, so the member entries stay reserved. A patrol job looks
+its record up like every job. When the detected flag is set, no read is made
+and the cursor gives up the block without a record write. Otherwise the read is
+one hard sensing at offset 0 from the normal pool with ``desc_patrol`` set,
+never with sensings, whatever the error count of the block. Its deadline is the
+time of admission plus DEADLINE_DEFAULT.
+
+Patrol jobs are checked by ``eu_precheck`` only. The slot is released at the
+verdict, nothing is sent to the host and ``eu_seq`` updates no record. The
+result of each patrol job is one of the following.
+
+========== ======================================================== ======================
+Result     Cause                                                    Cursor
+========== ======================================================== ======================
+Clean      Clean verdict                                            Next codeword
+Errors     Verdict needs decoding or erased, or the read failed     Page marked, next codeword
+Skip       Detected flag set in the record                          Block given up
+Lost       The patrol job ended by its deadline                     Same codeword again
+========== ======================================================== ======================
+
+A page with at least one codeword of result Errors counts once. After the last
+codeword of the last page the cursor writes the count (held at 4,095) and the
+detected flag together to the record (operation write patrol result), and the
+cursor is free. Host reads never change the count. A host read that arrives
+while a patrol read is in flight on its die is queued and issued at once, so
+it waits in the die behind that one sensing only, and the cursor waits until
+the die is idle again before it resumes at its next codeword.
 
 10.2 Rebuild
 ~~~~~~~~~~~~
 
-A job that fails its Soft rung and named a stripe group takes a free
-accumulator, or waits for one with its deadline running. Every other member of
-the stripe (same block, page and codeword index on the member dies of the
-group) is read as a member job of its own, which runs the normal ladder up to
-the Soft rung and never rebuilds. The released systematic beats of each member
-are XORed into the accumulator, the first write to a beat storing instead.
-When every member has arrived, K is XORed into both CRC fields if the number
-of members XORed is odd (section 2.3.1), and the result passes the guard of
-``eu_out`` before it leaves with the rebuild path.
+The stripe-group table holds 16 groups (STRIPE_Gg), each a set of member dies
+given as a 64-bit mask and the die that holds parity. The members of a stripe
+share the block, page and codeword index. The parity member is the normal
+encoding of the XOR of the user data and metadata of the data members, so the
+XOR of the systematic columns of every member but one gives the missing one.
+The parity field is kept for firmware, because the rebuild XORs every member
+but the failed one whichever die holds parity.
+
+A host job that fails its Soft rung moves to the Rebuild rung when its request
+named a stripe group (``req_stripe_en``), and otherwise completes as
+uncorrectable with the min-sum path. ``eu_xor`` takes rebuild requests in
+arrival order and gives each a free accumulator (2 large, 1 small). A request
+waits for one with its deadline running, and a request whose job has ended is
+dropped when it reaches the head. The stripe size N is the number of dies in
+the group mask. When the failed die is not in the mask, or no other member is,
+the job completes as uncorrectable with the rebuild path at once.
+
+Every other member of the stripe is read as a member job, in increasing die
+order and with at most 4 member jobs of an accumulator in flight. A member job
+has the parent's block, page, codeword index, page type and deadline, and runs
+the normal ladder through the Soft rung, but never rebuilds. Its Hard and
+Retry reads come from the rebuild pool and its reads with sensings from the
+soft pool, and a member read of a block at or over the threshold starts with
+sensings as a host read does. A member success updates the record's best
+offset as a host success does. A member job ends in one of these results.
+
+========= ======================================================================
+Result    Cause and data
+========= ======================================================================
+Clean     Clean verdict. ``eu_xor`` reads beats 0 to 64 of the hard plane from
+          the slot over the bulk port and releases the slot.
+Released  Decoded and guarded. ``eu_out`` sends the 65 systematic beats (beat
+          64 lanes 0 to 255, zero above) to ``eu_xor`` instead of the host.
+Failed    Ladder failed, erased verdict, or the member job ended.
+========= ======================================================================
+
+An accumulator is 65 beats of 512 bits. Each member's 65 beats enter it at one
+beat a cycle, the first member's beats are stored and later ones are XORed in.
+Data enters only while its parent owns the accumulator and the rebuild has not
+aborted, and is discarded otherwise. When every member has arrived, K (0x4178)
+is XORed into both CRC fields of beat 64 if the number of members XORed is
+even, which is when the stripe size N is odd (section 2.3.1). The rebuilt
+codeword is sent to ``eu_out`` like a decoder result with the rebuild path, 0
+iterations and 0 corrected bits, and the guard checks it. A release completes
+the job as corrected with the rebuild path. A guard failure completes it as
+uncorrectable with the rebuild path.
 
 The following rules keep a rebuild from producing wrong data that passes both
 CRCs.
 
 * A member that fails its ladder, or completes as erased, is a failed member.
-  It aborts the rebuild, and the job completes as uncorrectable once the
-  members in flight have drained. An erased member never counts as an
-  arrival.
+  It aborts the rebuild and no further member is read. An erased member never
+  counts as an arrival.
 * Every member job carries its parent's job number, and its data enters the
   accumulator only while that parent owns it.
-* When a parent ends (deadline or abort), its members in flight are marked
-  ended and discarded wherever they are, and the accumulator is returned only
-  when every one of them has drained.
+* When a parent ends (deadline) or its rebuild aborts, ``eu_seq`` marks the
+  parent's members ended when the deadline sweep next visits them, so within
+  one sweep pass, and each is discarded wherever it waits. The accumulator is
+  returned only when every member job has reported its result and the beats of
+  every released member have arrived. An aborted rebuild then completes its job
+  as uncorrectable with the rebuild path, and the entry of an ended parent is
+  freed.
 
 11 Deadlines and Errors
 -----------------------

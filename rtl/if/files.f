@@ -12,3 +12,7 @@ rtl/if/eu_slot_rd_if.sv
 rtl/if/eu_slot_rel_if.sv
 rtl/if/eu_status_req_if.sv
 rtl/if/eu_verdict_if.sv
+rtl/if/eu_rebuild_if.sv
+rtl/if/eu_member_if.sv
+rtl/if/eu_member_beat_if.sv
+rtl/if/eu_patrol_if.sv

@@ -40,6 +40,9 @@ package eu_pkg;
   localparam int          CRC_B_LSB     = 240;
   localparam int          CRC_A_BEATS   = 32;
 
+  // CRC of 16,496 zero bits, the offset of the XOR of an even number of codewords
+  localparam logic [15:0] CRC_K         = 16'h4178;
+
   // ---------------------------------------------------------------------------
   // Bit-flipping decoder constants
   // ---------------------------------------------------------------------------
@@ -65,6 +68,18 @@ package eu_pkg;
   localparam int MSG_W          = MSG_MAG_W + 1;
   localparam int POST_W         = 8;
   localparam int MS_MAX_ITER    = 20;
+
+  // ---------------------------------------------------------------------------
+  // Rebuild and patrol constants
+  // ---------------------------------------------------------------------------
+  localparam int MAX_ACC        = 2;
+  localparam int ACC_W          = 1;
+  localparam int ACC_MEMBERS    = 4;
+  localparam int STRIPE_MAX     = 32;
+  localparam int MAX_CURSORS    = 8;
+  localparam int CURSOR_W       = 3;
+  localparam int PATROL_LIST    = 64;
+  localparam int LIST_IDX_W     = 6;
 
   // ---------------------------------------------------------------------------
   // Field widths (fixed for both builds)
@@ -176,6 +191,29 @@ package eu_pkg;
     NOTE_DEC_FAIL   = 2'd3
   } note_result_e;
 
+  // Rebuild progress from eu_xor to eu_seq
+  typedef enum logic [1:0] {
+    REBUILD_ABORT    = 2'd0,
+    REBUILD_STREAMED = 2'd1,
+    REBUILD_FAILED   = 2'd2,
+    REBUILD_DROPPED  = 2'd3
+  } rebuild_evt_e;
+
+  // Final result of a member job, reported when its entry is freed
+  typedef enum logic [1:0] {
+    MEMBER_FAILED   = 2'd0,
+    MEMBER_RELEASED = 2'd1,
+    MEMBER_CLEAN    = 2'd2
+  } member_result_e;
+
+  // Final result of a patrol job, reported when its entry is freed
+  typedef enum logic [1:0] {
+    PATROL_CLEAN  = 2'd0,
+    PATROL_ERRORS = 2'd1,
+    PATROL_SKIP   = 2'd2,
+    PATROL_LOST   = 2'd3
+  } patrol_result_e;
+
   // ---------------------------------------------------------------------------
   // Port payloads
   // ---------------------------------------------------------------------------
@@ -226,6 +264,13 @@ package eu_pkg;
     logic [TAG_W-1:0]   tag;
     logic [RETRY_W-1:0] retries;
   } eu_ctx_t;
+
+  // Host tag field of a member job context: the parent and its accumulator
+  typedef struct packed {
+    logic [TAG_W-JOB_W-ACC_W-1:0] zero;
+    logic [ACC_W-1:0]             acc;
+    logic [JOB_W-1:0]             parent;
+  } eu_member_tag_t;
 
   // Block record as held in DRAM and in the cache
   localparam int LLR_FIELD_W = 4;
@@ -287,6 +332,27 @@ package eu_pkg;
     logic [4:0]            block_bits;
   } eu_rec_cfg_t;
 
+  // Stripe group: member dies (bit d is die d) and the die holding parity
+  typedef struct packed {
+    logic [MAX_DIES-1:0] members;
+    logic [DIE_W-1:0]    parity;
+  } eu_stripe_t;
+  typedef eu_stripe_t [NUM_GROUPS-1:0] eu_stripe_cfg_t;
+
+  typedef struct packed {
+    logic [DIE_W-1:0]   die;
+    logic [BLOCK_W-1:0] block;
+  } eu_patrol_entry_t;
+
+  // start is a one-cycle pulse, stop a one-cycle pulse, length 0 to 64 entries
+  typedef struct packed {
+    logic                                   start;
+    logic                                   stop;
+    logic [LIST_IDX_W:0]                    length;
+    logic [PAGE_W:0]                        pages;
+    eu_patrol_entry_t [PATROL_LIST-1:0]     list;
+  } eu_patrol_cfg_t;
+
   // ---------------------------------------------------------------------------
   // Events and status to eu_regs (one-cycle pulses and levels)
   // ---------------------------------------------------------------------------
@@ -328,6 +394,29 @@ package eu_pkg;
     logic done;
     logic length_error;
   } eu_enc_evt_t;
+
+  typedef struct packed {
+    logic started;
+    logic rebuilt;
+    logic failed;
+    logic member;
+  } eu_xor_evt_t;
+
+  typedef struct packed {
+    logic read;
+    logic block_done;
+    logic pass_done;
+  } eu_patrol_evt_t;
+
+  typedef struct packed {
+    logic [1:0] acc_busy;
+  } eu_xor_stat_t;
+
+  typedef struct packed {
+    logic                busy;
+    logic [LIST_IDX_W:0] next;
+    logic [15:0]         passes;
+  } eu_patrol_stat_t;
 
   typedef struct packed {
     logic [6:0] free_normal;

@@ -15,7 +15,8 @@ module eu_top
   parameter int REC_ENTRIES   = 2048,
   parameter int REC_MSHRS     = 16,
   parameter int NUM_DIES      = 64,
-  parameter int NUM_SECTIONS  = 4
+  parameter int NUM_SECTIONS  = 4,
+  parameter int NUM_CURSORS   = 8
 ) (
   input  logic                    clk,
   input  logic                    rst_n,
@@ -148,23 +149,31 @@ module eu_top
   eu_arrival_if    arrival ();
   eu_slot_rd_if    clean_rd ();
   eu_slot_rd_if    bulk_rd ();
-  eu_slot_rd_if    bulk_client [2] ();
+  eu_slot_rd_if    bulk_client [3] ();
   eu_slot_rel_if   seq_rel ();
   eu_slot_rel_if   out_rel ();
   eu_dispatch_if   bf_dispatch ();
   eu_ms_dispatch_if ms_dispatch ();
   eu_dec_res_if    dec_res ();
-  eu_dec_res_if    dec_src [NUM_MS+1] ();
+  eu_dec_res_if    dec_src [NUM_MS+2] ();
   eu_llr_if        llr_link [NUM_MS] ();
   eu_note_if       note ();
   eu_status_req_if status_req ();
   eu_gate_clr_if   gate_clr ();
   eu_rec_if        seq_rec ();
   eu_rec_if        fw_rec ();
+  eu_rec_if        regs_rec ();
+  eu_rec_if        patrol_rec ();
+  eu_rebuild_if    rebuild ();
+  eu_member_if     member ();
+  eu_member_beat_if member_beat ();
+  eu_patrol_if     patrol ();
 
   eu_bf_cfg_t       bf_cfg;
   eu_ms_cfg_t       ms_cfg;
   eu_llr_tables_t   llr_tables;
+  eu_stripe_cfg_t   stripe_cfg;
+  eu_patrol_cfg_t   patrol_cfg;
   eu_pre_cfg_t      pre_cfg;
   eu_seq_cfg_t      seq_cfg;
   eu_rec_cfg_t      rec_cfg;
@@ -173,10 +182,14 @@ module eu_top
   eu_seq_evt_t      seq_evt;
   eu_rec_evt_t      rec_evt;
   eu_enc_evt_t      enc_evt;
+  eu_xor_evt_t      xor_evt;
+  eu_patrol_evt_t   patrol_evt;
   eu_ingress_stat_t ingress_stat;
   eu_seq_stat_t     seq_stat;
   eu_out_stat_t     out_stat;
   eu_rec_stat_t     rec_stat;
+  eu_xor_stat_t     xor_stat;
+  eu_patrol_stat_t  patrol_stat;
   logic [DEADLINE_W-1:0] time_us;
 
   eu_req_t     req;
@@ -247,9 +260,10 @@ module eu_top
     .verdict(verdict_link)
   );
 
-  // Bulk port: client 0 is the bit-flipping array, client 1 is eu_llr
+  // Bulk port: client 0 is the bit-flipping array, client 1 is eu_llr,
+  // client 2 is eu_xor reading clean stripe members
   eu_bulk_share #(
-    .N(2)
+    .N(3)
   ) u_bulk_share (
     .clk   (clk),
     .rst_n (rst_n),
@@ -292,9 +306,29 @@ module eu_top
     );
   end
 
-  // Result link: source 0 is the bit-flipping array, source 1 + i is eu_ms i
+  // ---------------------------------------------------------------------------
+  // Rebuild
+  // ---------------------------------------------------------------------------
+  eu_xor #(
+    .NUM_JOBS(NUM_JOBS),
+    .NUM_ACC (NUM_ACC)
+  ) u_xor (
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .stripes    (stripe_cfg),
+    .rebuild    (rebuild),
+    .member     (member),
+    .member_beat(member_beat),
+    .bulk_rd    (bulk_client[2]),
+    .res        (dec_src[NUM_MS+1]),
+    .evt        (xor_evt),
+    .stat       (xor_stat)
+  );
+
+  // Result link: source 0 is the bit-flipping array, source 1 + i is eu_ms i,
+  // and the last source is eu_xor
   eu_res_merge #(
-    .N(NUM_MS + 1)
+    .N(NUM_MS + 2)
   ) u_res_merge (
     .clk  (clk),
     .rst_n(rst_n),
@@ -316,6 +350,7 @@ module eu_top
     .status_req (status_req),
     .gate_clr   (gate_clr),
     .note       (note),
+    .member     (member_beat),
     .host_tvalid(host_tvalid),
     .host_tready(host_tready),
     .host_tdata (host_tdata),
@@ -356,8 +391,33 @@ module eu_top
     .status_req      (status_req),
     .gate_clr        (gate_clr),
     .rec             (seq_rec),
+    .rebuild         (rebuild),
+    .member          (member),
+    .patrol          (patrol),
     .evt             (seq_evt),
     .stat            (seq_stat)
+  );
+
+  eu_patrol #(
+    .NUM_CURSORS(NUM_CURSORS),
+    .NUM_DIES   (NUM_DIES)
+  ) u_patrol (
+    .clk  (clk),
+    .rst_n(rst_n),
+    .cfg  (patrol_cfg),
+    .seq  (patrol),
+    .rec  (patrol_rec),
+    .evt  (patrol_evt),
+    .stat (patrol_stat)
+  );
+
+  // Firmware record commands share the second record port with patrol results
+  eu_rec_arb u_rec_arb (
+    .clk   (clk),
+    .rst_n (rst_n),
+    .first (regs_rec),
+    .second(patrol_rec),
+    .server(fw_rec)
   );
 
   eu_rec #(
@@ -412,7 +472,8 @@ module eu_top
     .NUM_ACC      (NUM_ACC),
     .REC_ENTRIES  (REC_ENTRIES),
     .NUM_DIES     (NUM_DIES),
-    .NUM_SECTIONS (NUM_SECTIONS)
+    .NUM_SECTIONS (NUM_SECTIONS),
+    .NUM_CURSORS  (NUM_CURSORS)
   ) u_regs (
     .clk         (clk),
     .rst_n       (rst_n),
@@ -430,20 +491,26 @@ module eu_top
     .bf_cfg      (bf_cfg),
     .ms_cfg      (ms_cfg),
     .llr_tables  (llr_tables),
+    .stripe_cfg  (stripe_cfg),
+    .patrol_cfg  (patrol_cfg),
     .pre_cfg     (pre_cfg),
     .seq_cfg     (seq_cfg),
     .rec_cfg     (rec_cfg),
     .time_us     (time_us),
-    .fw_rec      (fw_rec),
+    .fw_rec      (regs_rec),
     .ingress_evt (ingress_evt),
     .out_evt     (out_evt),
     .seq_evt     (seq_evt),
     .rec_evt     (rec_evt),
     .enc_evt     (enc_evt),
+    .xor_evt     (xor_evt),
+    .patrol_evt  (patrol_evt),
     .ingress_stat(ingress_stat),
     .seq_stat    (seq_stat),
     .out_stat    (out_stat),
-    .rec_stat    (rec_stat)
+    .rec_stat    (rec_stat),
+    .xor_stat    (xor_stat),
+    .patrol_stat (patrol_stat)
   );
 
   // ---------------------------------------------------------------------------

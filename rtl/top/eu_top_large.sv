@@ -138,7 +138,8 @@ module eu_top_large
     .REC_ENTRIES  (2048),
     .REC_MSHRS    (16),
     .NUM_DIES     (64),
-    .NUM_SECTIONS (4)
+    .NUM_SECTIONS (4),
+    .NUM_CURSORS  (8)
   ) u_top (
     .clk             (clk),
     .rst_n           (rst_n),

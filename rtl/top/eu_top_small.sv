@@ -138,7 +138,8 @@ module eu_top_small
     .REC_ENTRIES  (512),
     .REC_MSHRS    (16),
     .NUM_DIES     (32),
-    .NUM_SECTIONS (2)
+    .NUM_SECTIONS (2),
+    .NUM_CURSORS  (2)
   ) u_top (
     .clk             (clk),
     .rst_n           (rst_n),

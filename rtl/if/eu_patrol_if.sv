@@ -1,0 +1,33 @@
+// =============================================================================
+// eu_patrol_if.sv : patrol requests, patrol results and idle dies
+// =============================================================================
+
+interface eu_patrol_if;
+  import eu_pkg::*;
+
+  // Patrol requests from eu_patrol
+  logic                req_valid;
+  logic                req_ready;
+  logic [CURSOR_W-1:0] req_cursor;
+  logic [DIE_W-1:0]    req_die;
+  logic [BLOCK_W-1:0]  req_block;
+  logic [PAGE_W-1:0]   req_page;
+  logic [CWI_W-1:0]    req_cw;
+
+  // One result pulse a patrol job, when eu_seq frees its entry
+  logic                rpt_valid;
+  logic [CURSOR_W-1:0] rpt_cursor;
+  patrol_result_e      rpt_result;
+
+  // Dies with an empty queue and no descriptor outstanding
+  logic [MAX_DIES-1:0] die_idle;
+
+  modport seq(
+      input req_valid, req_cursor, req_die, req_block, req_page, req_cw,
+      output req_ready, rpt_valid, rpt_cursor, rpt_result, die_idle
+  );
+  modport patrol(
+      output req_valid, req_cursor, req_die, req_block, req_page, req_cw,
+      input req_ready, rpt_valid, rpt_cursor, rpt_result, die_idle
+  );
+endinterface
