@@ -71,6 +71,7 @@ Offset Name              Access Reset      Description
 0x0710 DIE_IDLE_LO       RO     input      Idle dies 0 to 31
 0x0714 DIE_IDLE_HI       RO     input      Idle dies 32 to 63
 0x0718 DIE_CREDITS_OUT   RO     input      Die credits outstanding
+0x071C REBUILD_STATE     RO     input      Stripe accumulators in use
 0x0800 STAT_CTRL         WO     0x00000000 Statistics control
 0x0840 STAT_n            RO     0x00000000 Statistics counters, n = 0 to 27 at 0x0840 + 4n
 0x0900 PATROL_CTRL       RW     0x00000000 Patrol pass control and list length
@@ -325,6 +326,7 @@ REC_STATE       FLUSH_BUSY    9     Record flush in progress
 DIE_IDLE_LO     IDLE          31:0  Dies 0 to 31 idle
 DIE_IDLE_HI     IDLE          31:0  Dies 32 to 63 idle
 DIE_CREDITS_OUT CREDITS       8:0   Die credits held by the channel sequencer
+REBUILD_STATE   ACC_BUSY      1:0   Stripe accumulators held by a rebuild
 =============== ============= ===== =============================================
 
 4.10 Statistics
