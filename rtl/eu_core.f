@@ -6,6 +6,7 @@
 -f rtl/bf/files.f
 -f rtl/llr/files.f
 -f rtl/ms/files.f
+-f rtl/xor/files.f
 -f rtl/out/files.f
 -f rtl/enc/files.f
 -f rtl/seq/files.f
