@@ -4,6 +4,7 @@
 -f rtl/bf/checkers.f
 -f rtl/llr/checkers.f
 -f rtl/ms/checkers.f
+-f rtl/xor/checkers.f
 -f rtl/out/checkers.f
 -f rtl/enc/checkers.f
 -f rtl/seq/checkers.f

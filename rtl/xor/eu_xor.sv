@@ -97,6 +97,7 @@ module eu_xor
   logic                                                 acc_ended        [NUM_ACC];
   rebuild_evt_e                                         acc_final        [NUM_ACC];
 
+  logic         [            NUM_ACC-1:0]               acc_idle;
   logic         [            NUM_ACC-1:0]               acc_run;
   logic         [            NUM_ACC-1:0]               acc_keep;
   logic         [            NUM_ACC-1:0]               acc_clear;
@@ -192,7 +193,7 @@ module eu_xor
     free_any = 1'b0;
     free_idx = '0;
     for (int a = NUM_ACC - 1; a >= 0; a--) begin
-      if (acc_state[a] == ACC_IDLE) begin
+      if (acc_idle[a]) begin
         free_any = 1'b1;
         free_idx = ACC_IDX_W'(unsigned'(a));
       end
@@ -233,15 +234,18 @@ module eu_xor
     assign drained_clean = drain_valid && drain_clean && (int'(drain_acc) == a);
     assign streamed = stream_done && (int'(stream_done_acc) == a);
 
+    assign acc_idle[a] = (acc_state[a] == ACC_IDLE);
     assign acc_run[a] = (acc_state[a] == ACC_RUN);
     assign acc_keep[a] = acc_run[a] && !acc_aborted[a] && !acc_ended[a];
     assign acc_clear[a] = taken;
     assign acc_owner[a] = acc_req[a].job;
 
     // Clean reads that wait count against the in-flight limit, so the clean
-    // queue and the rebuild pool stay bounded.
+    // queue and the rebuild pool stay bounded. A failure report holds off a
+    // request in its own cycle.
     assign acc_wants[a] = acc_keep[a] && (acc_remaining[a] != '0) &&
-        ((acc_flight[a] + acc_clean_owed[a]) < FLIGHT_W'(ACC_MEMBERS));
+        ((acc_flight[a] + acc_clean_owed[a]) < FLIGHT_W'(ACC_MEMBERS)) &&
+        !(reported && member.rpt_result == MEMBER_FAILED);
 
     assign acc_drained[a] = (acc_flight[a] == '0) && (acc_clean_owed[a] == '0) &&
         (acc_released[a] == acc_sections[a]) && !acc_abort_owed[a] &&
@@ -516,7 +520,7 @@ module eu_xor
   always_comb begin
     busy_count = '0;
     for (int a = 0; a < NUM_ACC; a++) begin
-      busy_count = busy_count + BUSY_W'(acc_state[a] != ACC_IDLE);
+      busy_count = busy_count + BUSY_W'(!acc_idle[a]);
     end
   end
 

@@ -1,0 +1,1 @@
+rtl/xor/eu_xor_chk.sv
