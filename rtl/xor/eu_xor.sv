@@ -338,13 +338,14 @@ module eu_xor
         end
         acc_flight[a] <= acc_flight[a] + FLIGHT_W'(loaded) - FLIGHT_W'(reported);
 
+        // The abort is owed once, by the first failed member
         if (reported && member.rpt_result == MEMBER_FAILED) begin
           acc_aborted[a] <= 1'b1;
-          if (!acc_aborted[a]) begin
-            acc_abort_owed[a] <= 1'b1;
-          end
-        end else if (evt_gnt[a]) begin
+        end
+        if (evt_gnt[a]) begin
           acc_abort_owed[a] <= 1'b0;
+        end else if (reported && member.rpt_result == MEMBER_FAILED && !acc_aborted[a]) begin
+          acc_abort_owed[a] <= 1'b1;
         end
 
         if (reported && member.rpt_result == MEMBER_RELEASED) begin

@@ -105,6 +105,7 @@ module eu_xor_data
   logic                                                   stage_a_written;
   logic                                                   stage_b_written;
   logic                                                   rmw_read;
+  logic                                                   collision;
   logic       [               BEAT_W-1:0]                 old_data;
   logic       [               BEAT_W-1:0]                 new_data;
   logic                                                   last_write;
@@ -284,7 +285,9 @@ module eu_xor_data
 
   // The first member of a beat is stored, later ones are XORed in
   assign stage_a_written = written[stage_a.acc][stage_a.beat];
-  assign rmw_read        = stage_a.valid && stage_a.keep && stage_a_written;
+  assign collision = stage_b.valid && stage_b.keep && stage_b.acc == stage_a.acc &&
+      stage_b.beat == stage_a.beat;
+  assign rmw_read = stage_a.valid && stage_a.keep && stage_a_written && !collision;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -301,8 +304,8 @@ module eu_xor_data
     end
   end
 
-  // A write in the cycle of the read is not seen by the RAM, so the beat
-  // written last is forwarded.
+  // A beat written in the cycle of its read is not read from the RAM, because
+  // the RAM leaves that case undefined. It is forwarded from the write.
   always_comb begin
     if (last_write && last_acc == stage_b.acc && last_beat == stage_b.beat) begin
       old_data = last_data;
