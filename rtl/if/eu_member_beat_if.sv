@@ -7,7 +7,10 @@ interface eu_member_beat_if;
 
   logic              valid;
   logic              ready;
+  // The member job number is for the checkers
+  /* verilator lint_off UNUSEDSIGNAL */
   logic [JOB_W-1:0]  job;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic [JOB_W-1:0]  parent;
   logic [ACC_W-1:0]  acc;
   logic [BEAT_W-1:0] data;

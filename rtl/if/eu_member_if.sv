@@ -19,7 +19,10 @@ interface eu_member_if;
 
   // One result pulse a member job, when eu_seq frees its entry
   logic                  rpt_valid;
+  // The member job number is for the checkers
+  /* verilator lint_off UNUSEDSIGNAL */
   logic [JOB_W-1:0]      rpt_job;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic [JOB_W-1:0]      rpt_parent;
   logic [ACC_W-1:0]      rpt_acc;
   member_result_e        rpt_result;

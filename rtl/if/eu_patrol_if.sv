@@ -16,7 +16,10 @@ interface eu_patrol_if;
 
   // One result pulse a patrol job, when eu_seq frees its entry
   logic                rpt_valid;
+  // The small build uses the low cursor bit only
+  /* verilator lint_off UNUSEDSIGNAL */
   logic [CURSOR_W-1:0] rpt_cursor;
+  /* verilator lint_on UNUSEDSIGNAL */
   patrol_result_e      rpt_result;
 
   // Dies with an empty queue and no descriptor outstanding
