@@ -373,7 +373,7 @@ Offset n   Name                  Event
 0x0898 22  STAT_REBUILT          Rebuilt codeword sent to the guard
 0x089C 23  STAT_REBUILD_FAIL     Rebuild ended without a rebuilt codeword
 0x08A0 24  STAT_MEMBER           Member job requested
-0x08A4 25  STAT_PATROL_READ      Patrol job requested
+0x08A4 25  STAT_PATROL_READ      Patrol job admitted, a skipped block's lookup included
 0x08A8 26  STAT_PATROL_BLOCK     Patrol result written for a block
 0x08AC 27  STAT_PATROL_PASS      Patrol pass ended
 ====== === ===================== ======================================================
@@ -398,7 +398,7 @@ PATROL_CTRL      STOP    1     W      Write one to end the running pass
 PATROL_CTRL      LENGTH  14:8  RW     List entries in use, 0 to 64
 PATROL_PAGES     PAGES   12:0  RW     Pages of every listed block, 1 to 4,096
 PATROL_STATUS    BUSY    0     RO     A pass runs
-PATROL_STATUS    NEXT    14:8  RO     Next list entry to be taken
+PATROL_STATUS    NEXT    14:8  RO     Next list entry to be taken, LENGTH after a pass
 PATROL_STATUS    PASSES  31:16 RO     Passes ended since reset, wrapping
 PATROL_LIST_i    BLOCK   15:0  RW     Block of entry i
 PATROL_LIST_i    DIE     21:16 RW     Die of entry i

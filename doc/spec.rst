@@ -638,9 +638,10 @@ Lost       The patrol job ended by its deadline                     Same codewor
 ========== ======================================================== ======================
 
 A page with at least one codeword of result Errors counts once. After the last
-codeword of the last page the cursor writes the count (held at 4,095) and the
-detected flag together to the record (operation write patrol result), and the
-cursor is free. Host reads never change the count. A host read that arrives
+codeword of the last page the cursor writes the count (held at 4,095) and a
+set detected flag together to the record (operation write patrol result), and
+the cursor is free. A later pass therefore skips the block until firmware
+resets its record. Host reads never change the count. A host read that arrives
 while a patrol read is in flight on its die is queued and issued at once, so
 it waits in the die behind that one sensing only, and the cursor waits until
 the die is idle again before it resumes at its next codeword.
