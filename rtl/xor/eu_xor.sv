@@ -509,13 +509,18 @@ module eu_xor
   // ---------------------------------------------------------------------------
   // Events and status
   // ---------------------------------------------------------------------------
-  always_comb begin
-    evt = '0;
-    evt.started = head_take || (head_event && !head_ended && evt_gnt[EVT_SOURCES-1]);
-    evt.member = req_fire;
-    evt.rebuilt = evt_push && evt_offer[evt_gnt_idx].kind == REBUILD_STREAMED;
-    evt.failed  = evt_push && (evt_offer[evt_gnt_idx].kind == REBUILD_FAILED ||
-        evt_offer[evt_gnt_idx].kind == REBUILD_DROPPED);
+  // Pulses leave a cycle late, to keep the request ports and the group table
+  // off the counter inputs
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      evt <= '0;
+    end else begin
+      evt.started <= head_take || (head_event && !head_ended && evt_gnt[EVT_SOURCES-1]);
+      evt.member <= req_fire;
+      evt.rebuilt <= evt_push && evt_offer[evt_gnt_idx].kind == REBUILD_STREAMED;
+      evt.failed  <= evt_push && (evt_offer[evt_gnt_idx].kind == REBUILD_FAILED ||
+          evt_offer[evt_gnt_idx].kind == REBUILD_DROPPED);
+    end
   end
 
   always_comb begin

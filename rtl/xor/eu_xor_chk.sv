@@ -149,6 +149,17 @@ module eu_xor_chk
       bulk_req |-> bulk_plane == PLANE_HARD && bulk_beat == next_read &&
       bulk_last == (bulk_beat == LAST_OUT_BEAT) && bulk_rel == bulk_last);
 
+  a_bulk_latency :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      bulk_req && bulk_gnt |-> ##SLOT_RD_LAT bulk_rvalid);
+
+  a_bulk_no_extra :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(bulk_req && bulk_gnt) |-> ##SLOT_RD_LAT !bulk_rvalid);
+
+  a_beat_not_with_bulk :
+  assert property (@(posedge clk) disable iff (!rst_n) beat_valid && beat_ready |-> !bulk_rvalid);
+
   a_bulk_data_requested :
   assert property (@(posedge clk) disable iff (!rst_n)
       bulk_rvalid |-> reads_out != '0 || (bulk_req && bulk_gnt));

@@ -95,6 +95,7 @@ module eu_xor_data
   // verilator lint_on UNUSEDSIGNAL
 
   logic                                                   member_fire;
+  logic       [          SLOT_RD_LAT-1:0]                 granted;
   logic       [           BEAT_IDX_W-1:0]                 member_index;
   logic       [            ACC_IDX_W-1:0]                 member_acc;
   logic                                                   member_counted;
@@ -206,8 +207,18 @@ module eu_xor_data
   // ---------------------------------------------------------------------------
   // Released members: sections from eu_out, one after another
   // ---------------------------------------------------------------------------
-  // Slot data cannot wait, so a returning bulk read takes the cycle.
-  assign member_beat.ready = !bulk_rd.rvalid;
+  // Slot data cannot wait, so a returning bulk read takes the cycle. Its
+  // arrival is known from the grant SLOT_RD_LAT cycles before, which keeps
+  // rvalid off the ready output.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      granted <= '0;
+    end else begin
+      granted <= SLOT_RD_LAT'({granted, read_fire});
+    end
+  end
+
+  assign member_beat.ready = !granted[SLOT_RD_LAT-1];
   assign member_fire = member_beat.valid && member_beat.ready;
   assign member_acc = ACC_IDX_W'(member_beat.acc);
   assign member_counted    = (int'(member_beat.acc) < NUM_ACC) && acc_run[member_acc] &&
