@@ -8,24 +8,25 @@ module eu_out
     parameter int NUM_JOBS     = 256,
     parameter int NUM_SECTIONS = 4
 ) (
-    input  logic                             clk,
-    input  logic                             rst_n,
-           eu_verdict_if.dst                 verdict,
-           eu_ctx_if.dst                     ctx,
-           eu_slot_rd_if.reader              clean_rd,
-           eu_slot_rel_if.src                rel,
-           eu_dec_res_if.dst                 dec,
-           eu_status_req_if.dst              status_req,
-           eu_gate_clr_if.dst                gate_clr,
-           eu_note_if.src                    note,
-    output logic                             host_tvalid,
-    input  logic                             host_tready,
-    output logic                [BEAT_W-1:0] host_tdata,
-    output logic                [ TAG_W-1:0] host_tid,
-    output eu_status_t                       host_tuser,
-    output logic                             host_tlast,
-    output eu_out_evt_t                      evt,
-    output eu_out_stat_t                     stat
+    input  logic                              clk,
+    input  logic                              rst_n,
+           eu_verdict_if.dst                  verdict,
+           eu_ctx_if.dst                      ctx,
+           eu_slot_rd_if.reader               clean_rd,
+           eu_slot_rel_if.src                 rel,
+           eu_dec_res_if.dst                  dec,
+           eu_status_req_if.dst               status_req,
+           eu_gate_clr_if.dst                 gate_clr,
+           eu_note_if.src                     note,
+           eu_member_beat_if.src              member,
+    output logic                              host_tvalid,
+    input  logic                              host_tready,
+    output logic                 [BEAT_W-1:0] host_tdata,
+    output logic                 [ TAG_W-1:0] host_tid,
+    output eu_status_t                        host_tuser,
+    output logic                              host_tlast,
+    output eu_out_evt_t                       evt,
+    output eu_out_stat_t                      stat
 );
 
   // Clean notices are never held back, so their queue covers a long stall of
@@ -68,10 +69,7 @@ module eu_out
   // ---------------------------------------------------------------------------
   logic  [            1:0]              ctx_rd_valid;
   logic  [            1:0][  JOB_W-1:0] ctx_rd_job;
-  // verilator lint_off UNUSEDSIGNAL
-  // Decoder and status readers need no destination
   dest_e [            1:0]              ctx_rd_dest;
-  // verilator lint_on UNUSEDSIGNAL
   logic  [            1:0][  TAG_W-1:0] ctx_rd_tag;
   logic  [            1:0][RETRY_W-1:0] ctx_rd_retries;
   logic  [CLAIM_PORTS-1:0]              claim_valid;
@@ -166,52 +164,66 @@ module eu_out
   logic         [     JOB_W-1:0] dec_note_job;
   note_result_e                  dec_note_result;
   logic         [    ITER_W-1:0] dec_note_iterations;
+  logic                          dec_hdr_held;
   logic                          release_valid;
+  logic                          release_member;
+  logic         [     JOB_W-1:0] release_job;
   logic         [     SEC_W-1:0] release_section;
   logic         [     TAG_W-1:0] release_tag;
   eu_status_t                    release_status;
-  logic                          free_valid;
-  logic         [     SEC_W-1:0] free_section;
+  logic                          host_free_valid;
+  logic         [     SEC_W-1:0] host_free_section;
+  logic                          member_free_valid;
+  logic         [     SEC_W-1:0] member_free_section;
   logic                          buf_we;
   logic         [BUF_ADDR_W-1:0] buf_waddr;
   logic         [    BEAT_W-1:0] buf_wdata;
   logic                          buf_re;
   logic         [BUF_ADDR_W-1:0] buf_raddr;
   logic         [    BEAT_W-1:0] buf_rdata;
+  logic                          host_buf_req;
+  logic                          host_buf_gnt;
+  logic         [BUF_ADDR_W-1:0] host_buf_raddr;
   logic                          dec_miscorrection;
   logic                          dec_failed;
 
   eu_out_dec #(
       .NUM_SECTIONS(NUM_SECTIONS)
   ) u_dec (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .dec            (dec),
-      .note_room      (note_room),
-      .note_reserved  (dec_note_reserved),
-      .ctx_rd_valid   (dec_ctx_valid),
-      .ctx_rd_job     (dec_ctx_job),
-      .ctx_tag        (ctx_rd_tag[1]),
-      .ctx_retries    (ctx_rd_retries[1]),
-      .claim_valid    (claim_valid[CLAIM_DEC]),
-      .claim_job      (claim_job[CLAIM_DEC]),
-      .claim_won      (claim_won[CLAIM_DEC]),
-      .note_valid     (dec_note_valid),
-      .note_job       (dec_note_job),
-      .note_result    (dec_note_result),
-      .note_iterations(dec_note_iterations),
-      .release_valid  (release_valid),
-      .release_section(release_section),
-      .release_tag    (release_tag),
-      .release_status (release_status),
-      .free_valid     (free_valid),
-      .free_section   (free_section),
-      .buf_we         (buf_we),
-      .buf_waddr      (buf_waddr),
-      .buf_wdata      (buf_wdata),
-      .miscorrection  (dec_miscorrection),
-      .dec_fail       (dec_failed),
-      .sections_free  (stat.sections_free)
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .dec                (dec),
+      .note_room          (note_room),
+      .note_reserved      (dec_note_reserved),
+      .ctx_rd_valid       (dec_ctx_valid),
+      .ctx_rd_job         (dec_ctx_job),
+      .ctx_tag            (ctx_rd_tag[1]),
+      .ctx_retries        (ctx_rd_retries[1]),
+      .ctx_dest           (ctx_rd_dest[1]),
+      .claim_valid        (claim_valid[CLAIM_DEC]),
+      .claim_job          (claim_job[CLAIM_DEC]),
+      .claim_won          (claim_won[CLAIM_DEC]),
+      .note_valid         (dec_note_valid),
+      .note_job           (dec_note_job),
+      .note_result        (dec_note_result),
+      .note_iterations    (dec_note_iterations),
+      .hdr_held           (dec_hdr_held),
+      .release_valid      (release_valid),
+      .release_member     (release_member),
+      .release_job        (release_job),
+      .release_section    (release_section),
+      .release_tag        (release_tag),
+      .release_status     (release_status),
+      .host_free_valid    (host_free_valid),
+      .host_free_section  (host_free_section),
+      .member_free_valid  (member_free_valid),
+      .member_free_section(member_free_section),
+      .buf_we             (buf_we),
+      .buf_waddr          (buf_waddr),
+      .buf_wdata          (buf_wdata),
+      .miscorrection      (dec_miscorrection),
+      .dec_fail           (dec_failed),
+      .sections_free      (stat.sections_free)
   );
 
   // Both ports are held off during reset, because before the first reset edge
@@ -252,11 +264,11 @@ module eu_out
   assign note_room = (int'(note_count) + int'(dec_note_reserved) + int'(status_pending)) <
       NOTE_DEPTH;
 
-  // A decode notice takes the notice queue first, and a decoder header takes
-  // the shared context port first.
+  // A decode notice takes the notice queue first, and a held decoder header
+  // takes the notice room and the shared context port first.
   assign status_claim = status_pending && !dec_note_valid;
   assign status_req.ready = (!status_pending || status_claim) && note_room &&
-      ((int'(status_count) + int'(status_pending)) < STATUS_DEPTH) && !(dec.valid && dec.hdr);
+      ((int'(status_count) + int'(status_pending)) < STATUS_DEPTH) && !dec_hdr_held;
   assign status_accept = status_req.valid && status_req.ready;
 
   assign ctx_rd_valid[1] = dec_ctx_valid || status_accept;
@@ -316,7 +328,7 @@ module eu_out
   ) u_fill (
       .clk           (clk),
       .rst_n         (rst_n),
-      .section_valid (release_valid),
+      .section_valid (release_valid && !release_member),
       .section_id    (release_section),
       .section_tag   (release_tag),
       .section_status(release_status),
@@ -324,17 +336,41 @@ module eu_out
       .status_tag    (status_tag),
       .status_status (status_word),
       .status_count  (status_count),
-      .buf_re        (buf_re),
-      .buf_raddr     (buf_raddr),
+      .buf_req       (host_buf_req),
+      .buf_gnt       (host_buf_gnt),
+      .buf_raddr     (host_buf_raddr),
       .buf_rdata     (buf_rdata),
-      .free_valid    (free_valid),
-      .free_section  (free_section),
+      .free_valid    (host_free_valid),
+      .free_section  (host_free_section),
       .beat_valid    (fill_beat_valid),
       .beat_ready    (fill_beat_ready),
       .beat_data     (fill_beat_data),
       .beat_tag      (fill_beat_tag),
       .beat_status   (fill_beat_status),
       .beat_last     (fill_beat_last)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Released member sections
+  // ---------------------------------------------------------------------------
+  eu_out_member #(
+      .NUM_SECTIONS(NUM_SECTIONS)
+  ) u_member (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .section_valid(release_valid && release_member),
+      .section_id   (release_section),
+      .section_job  (release_job),
+      .section_tag  (release_tag),
+      .host_req     (host_buf_req),
+      .host_raddr   (host_buf_raddr),
+      .host_gnt     (host_buf_gnt),
+      .buf_re       (buf_re),
+      .buf_raddr    (buf_raddr),
+      .buf_rdata    (buf_rdata),
+      .free_valid   (member_free_valid),
+      .free_section (member_free_section),
+      .member       (member)
   );
 
   // ---------------------------------------------------------------------------

@@ -14,6 +14,7 @@ module eu_out_chk
     input logic                                             ctx_write,
     input logic       [               JOB_W-1:0]            ctx_job,
     input dest_e                                            ctx_dest,
+    input logic       [               TAG_W-1:0]            ctx_tag,
     input logic                                             verdict_clean,
     input logic       [               JOB_W-1:0]            verdict_job,
     // Gate
@@ -38,6 +39,7 @@ module eu_out_chk
     input logic                                             dec_last,
     input logic       [              BEAT_W-1:0]            dec_data,
     input logic                                             dec_in_data,
+    input logic                                             dec_hdr_ok_held,
     input logic       [          BEAT_IDX_W-1:0]            dec_beat,
     input logic       [$clog2(NUM_SECTIONS)-1:0]            dec_section,
     // Section accounting
@@ -48,6 +50,9 @@ module eu_out_chk
     input logic                                             fill_load,
     input logic       [$clog2(NUM_SECTIONS)-1:0]            fill_section,
     input logic                                             release_valid,
+    input logic                                             release_member,
+    input logic       [               JOB_W-1:0]            release_job,
+    input logic       [$clog2(NUM_SECTIONS)-1:0]            release_section,
     input logic                                             section_in_ready,
     input logic                                             status_in_ready,
     input logic                                             status_push,
@@ -63,6 +68,16 @@ module eu_out_chk
     input logic                                             clean_queue_ready,
     input logic                                             fill_push,
     input logic                                             fill_buf_ready,
+    // Member reader and the shared read port
+    input logic                                             member_load,
+    input logic       [$clog2(NUM_SECTIONS)-1:0]            member_load_section,
+    input logic                                             member_queue_ready,
+    input logic                                             member_push,
+    input logic                                             member_buf_ready,
+    input logic       [$clog2(NUM_SECTIONS)-1:0]            member_head_section,
+    input logic                                             host_read_req,
+    input logic                                             host_read_gnt,
+    input logic                                             member_read_gnt,
     input logic       [                     2:0]            dup_backlog,
     // Output arbiter
     input logic                                             clean_fire,
@@ -77,7 +92,15 @@ module eu_out_chk
     input logic       [              BEAT_W-1:0]            host_tdata,
     input logic       [               TAG_W-1:0]            host_tid,
     input eu_status_t                                       host_tuser,
-    input logic                                             host_tlast
+    input logic                                             host_tlast,
+    // Member stream
+    input logic                                             member_valid,
+    input logic                                             member_ready,
+    input logic       [               JOB_W-1:0]            member_job,
+    input logic       [               JOB_W-1:0]            member_parent,
+    input logic       [               ACC_W-1:0]            member_acc,
+    input logic       [              BEAT_W-1:0]            member_data,
+    input logic                                             member_last
 );
 
   localparam int ADDR_W = $clog2(NUM_JOBS);
@@ -117,20 +140,28 @@ module eu_out_chk
   // ---------------------------------------------------------------------------
   // Section conservation
   // ---------------------------------------------------------------------------
-  int held;
-  int queued_sections;
+  int   held;
+  int   queued_sections;
+  int   member_sections;
+  logic member_free;
 
-  // Sections waiting between release and their host read
+  assign member_free = member_valid && member_ready && member_last;
+
+  // Host sections between release and their read, member sections between
+  // release and their last beat taken
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       queued_sections <= 0;
+      member_sections <= 0;
     end else begin
-      queued_sections <= queued_sections + int'(release_valid) - int'(fill_load);
+      queued_sections <= queued_sections + int'(release_valid && !release_member) - int'(fill_load);
+      member_sections <= member_sections + int'(release_valid && release_member) -
+          int'(member_free);
     end
   end
 
   always_comb begin
-    held = int'(dec_in_data) + queued_sections + int'(fill_active);
+    held = int'(dec_in_data) + queued_sections + int'(fill_active) + member_sections;
     for (int stage = 0; stage < 2; stage++) begin
       held += int'(finish_valid[stage] && finish_check[stage]);
     end
@@ -143,7 +174,12 @@ module eu_out_chk
   assert property (@(posedge clk) disable iff (!rst_n) held == NUM_SECTIONS);
 
   a_section_queue_room :
-  assert property (@(posedge clk) disable iff (!rst_n) release_valid |-> section_in_ready);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      release_valid && !release_member |-> section_in_ready);
+
+  a_member_queue_room :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      release_valid && release_member |-> member_queue_ready);
 
   a_status_queue_room :
   assert property (@(posedge clk) disable iff (!rst_n) status_push |-> status_in_ready);
@@ -193,11 +229,16 @@ module eu_out_chk
   a_guarded_release :
   assert property (@(posedge clk) disable iff (!rst_n) fill_load |-> section_good[fill_section]);
 
+  a_guarded_member :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      member_load |-> section_good[member_load_section]);
+
   // ---------------------------------------------------------------------------
   // Decoder result shape
   // ---------------------------------------------------------------------------
   a_dec_header_order :
-  assert property (@(posedge clk) disable iff (!rst_n) dec_valid |-> dec_hdr == !dec_in_data);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      dec_valid |-> dec_hdr == !(dec_in_data || dec_hdr_ok_held));
 
   a_dec_last_beat :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -235,8 +276,9 @@ module eu_out_chk
   a_clean_note :
   assert property (@(posedge clk) disable iff (!rst_n) clean_note_valid == expect_clean_note);
 
+  // One header held, two outcomes in the finish stages
   a_dec_note_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) dec_open >= 0 && dec_open <= 2);
+  assert property (@(posedge clk) disable iff (!rst_n) dec_open >= 0 && dec_open <= 3);
 
   a_status_note_bound :
   assert property (@(posedge clk) disable iff (!rst_n) status_open >= 0 && status_open <= 1);
@@ -309,6 +351,103 @@ module eu_out_chk
   assert property (@(posedge clk) disable iff (!rst_n) other_owed |-> !clean_fire);
 
   // ---------------------------------------------------------------------------
+  // Destination of released sections
+  // ---------------------------------------------------------------------------
+  logic  [    NUM_JOBS-1:0][TAG_W-1:0] tag_seen;
+  dest_e [NUM_SECTIONS-1:0]            section_dest;
+  logic  [NUM_SECTIONS-1:0][JOB_W-1:0] section_job;
+  logic  [NUM_SECTIONS-1:0][TAG_W-1:0] section_tag;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      tag_seen     <= '0;
+      section_dest <= '0;
+      section_job  <= '0;
+      section_tag  <= '0;
+    end else begin
+      if (ctx_write) begin
+        tag_seen[ctx_job[ADDR_W-1:0]] <= ctx_tag;
+      end
+      if (release_valid) begin
+        section_dest[release_section] <= dest_seen[release_job[ADDR_W-1:0]];
+        section_job[release_section]  <= release_job;
+        section_tag[release_section]  <= tag_seen[release_job[ADDR_W-1:0]];
+      end
+    end
+  end
+
+  a_host_section_dest :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fill_load |-> section_dest[fill_section] == DEST_HOST);
+
+  a_member_section_dest :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      member_load |-> section_dest[member_load_section] == DEST_MEMBER);
+
+  // ---------------------------------------------------------------------------
+  // Shared read port
+  // ---------------------------------------------------------------------------
+  a_one_reader :
+  assert property (@(posedge clk) disable iff (!rst_n) !(host_read_gnt && member_read_gnt));
+
+  a_host_read_wait :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      host_read_req && !host_read_gnt |=> !host_read_req || host_read_gnt);
+
+  a_member_buf_room :
+  assert property (@(posedge clk) disable iff (!rst_n) member_push |-> member_buf_ready);
+
+  // ---------------------------------------------------------------------------
+  // Member stream
+  // ---------------------------------------------------------------------------
+  logic           [BEAT_IDX_W-1:0] member_beats;
+  int                              member_open;
+  // verilator lint_off UNUSEDSIGNAL
+  eu_member_tag_t                  head_tag;
+  // verilator lint_on UNUSEDSIGNAL
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      member_beats <= '0;
+      member_open  <= 0;
+    end else begin
+      if (member_valid && member_ready) begin
+        member_beats <= member_last ? '0 : member_beats + 1'b1;
+      end
+      member_open <= member_open + int'(release_valid && release_member) - int'(member_free);
+    end
+  end
+
+  a_member_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      member_valid && !member_ready |=> member_valid && $stable(
+      {member_job, member_parent, member_acc, member_data, member_last}
+  ));
+
+  a_member_last_beat :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      member_valid |-> member_last == (int'(member_beats) == META_BEAT));
+
+  a_member_released :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      member_valid |-> member_open > 0 && member_open <= NUM_SECTIONS);
+
+  a_member_dest :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      member_valid |-> section_dest[member_head_section] == DEST_MEMBER &&
+      member_job == section_job[member_head_section]);
+
+  assign head_tag = eu_member_tag_t'(section_tag[member_head_section]);
+
+  a_member_tag :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      member_valid |-> member_parent == head_tag.parent && member_acc == head_tag.acc);
+
+  a_member_upper_zero :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      member_valid && member_last |-> member_data[BEAT_W-1:Z] == '0);
+
+  // ---------------------------------------------------------------------------
   // Host stream
   // ---------------------------------------------------------------------------
   a_host_stable :
@@ -336,6 +475,7 @@ bind eu_out eu_out_chk #(
     .ctx_write          (ctx.valid),
     .ctx_job            (ctx.job),
     .ctx_dest           (ctx.info.dest),
+    .ctx_tag            (ctx.info.tag),
     .verdict_clean      (verdict_clean),
     .verdict_job        (verdict.job),
     .claim_valid        (claim_valid),
@@ -357,6 +497,7 @@ bind eu_out eu_out_chk #(
     .dec_last           (dec.last),
     .dec_data           (dec.data),
     .dec_in_data        (u_dec.in_data),
+    .dec_hdr_ok_held    (u_dec.hdr_held && u_dec.hdr.ok),
     .dec_beat           (u_dec.wr_beat),
     .dec_section        (u_dec.cur.section),
     .free_mask          (u_dec.free_mask),
@@ -366,6 +507,9 @@ bind eu_out eu_out_chk #(
     .fill_load          (u_fill.section_load),
     .fill_section       (u_fill.section_head.section),
     .release_valid      (release_valid),
+    .release_member     (release_member),
+    .release_job        (release_job),
+    .release_section    (release_section),
     .section_in_ready   (u_fill.section_in_ready),
     .status_in_ready    (u_fill.status_in_ready),
     .status_push        (status_won),
@@ -380,6 +524,15 @@ bind eu_out eu_out_chk #(
     .clean_queue_ready  (u_clean.queue_in_ready),
     .fill_push          (u_fill.issued.valid),
     .fill_buf_ready     (u_fill.buf_in_ready),
+    .member_load        (u_member.section_pop),
+    .member_load_section(u_member.section_head.section),
+    .member_queue_ready (u_member.section_in_ready),
+    .member_push        (u_member.issued_valid),
+    .member_buf_ready   (u_member.buf_in_ready),
+    .member_head_section(u_member.buf_head.owner.section),
+    .host_read_req      (host_buf_req),
+    .host_read_gnt      (host_buf_gnt),
+    .member_read_gnt    (u_member.read_gnt),
     .dup_backlog        (dup_backlog),
     .clean_fire         (clean_fire),
     .clean_beat_last    (clean_beat_last),
@@ -392,5 +545,12 @@ bind eu_out eu_out_chk #(
     .host_tdata         (host_tdata),
     .host_tid           (host_tid),
     .host_tuser         (host_tuser),
-    .host_tlast         (host_tlast)
+    .host_tlast         (host_tlast),
+    .member_valid       (member.valid),
+    .member_ready       (member.ready),
+    .member_job         (member.job),
+    .member_parent      (member.parent),
+    .member_acc         (member.acc),
+    .member_data        (member.data),
+    .member_last        (member.last)
 );

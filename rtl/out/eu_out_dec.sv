@@ -7,42 +7,49 @@ module eu_out_dec
 #(
     parameter int NUM_SECTIONS = 4
 ) (
-    input  logic                                                   clk,
-    input  logic                                                   rst_n,
-           eu_dec_res_if.dst                                       dec,
+    input logic clk,
+    input logic rst_n,
+    eu_dec_res_if.dst dec,
     // Room in the notice queue for one more result
-    input  logic                                                   note_room,
-    output logic             [                                1:0] note_reserved,
+    input logic note_room,
+    output logic [1:0] note_reserved,
     // Context of the result's job, one cycle after the read
-    output logic                                                   ctx_rd_valid,
-    output logic             [                          JOB_W-1:0] ctx_rd_job,
-    input  logic             [                          TAG_W-1:0] ctx_tag,
-    input  logic             [                        RETRY_W-1:0] ctx_retries,
+    output logic ctx_rd_valid,
+    output logic [JOB_W-1:0] ctx_rd_job,
+    input logic [TAG_W-1:0] ctx_tag,
+    input logic [RETRY_W-1:0] ctx_retries,
+    input dest_e ctx_dest,
     // Gate claim
-    output logic                                                   claim_valid,
-    output logic             [                          JOB_W-1:0] claim_job,
-    input  logic                                                   claim_won,
+    output logic claim_valid,
+    output logic [JOB_W-1:0] claim_job,
+    input logic claim_won,
     // Decode notice
-    output logic                                                   note_valid,
-    output logic             [                          JOB_W-1:0] note_job,
-    output note_result_e                                           note_result,
-    output logic             [                         ITER_W-1:0] note_iterations,
-    // Released section for the host
-    output logic                                                   release_valid,
-    output logic             [           $clog2(NUM_SECTIONS)-1:0] release_section,
-    output logic             [                          TAG_W-1:0] release_tag,
-    output eu_status_t                                             release_status,
-    // Section freed after its host read
-    input  logic                                                   free_valid,
-    input  logic             [           $clog2(NUM_SECTIONS)-1:0] free_section,
+    output logic note_valid,
+    output logic [JOB_W-1:0] note_job,
+    output note_result_e note_result,
+    output logic [ITER_W-1:0] note_iterations,
+    // Header waiting for notice room or a section
+    output logic hdr_held,
+    // Released section for the host or for eu_xor
+    output logic release_valid,
+    output logic release_member,
+    output logic [JOB_W-1:0] release_job,
+    output logic [$clog2(NUM_SECTIONS)-1:0] release_section,
+    output logic [TAG_W-1:0] release_tag,
+    output eu_status_t release_status,
+    // Sections freed by the host and member readers
+    input logic host_free_valid,
+    input logic [$clog2(NUM_SECTIONS)-1:0] host_free_section,
+    input logic member_free_valid,
+    input logic [$clog2(NUM_SECTIONS)-1:0] member_free_section,
     // Result buffer write port
-    output logic                                                   buf_we,
-    output logic             [$clog2(NUM_SECTIONS*HOST_BEATS)-1:0] buf_waddr,
-    output logic             [                         BEAT_W-1:0] buf_wdata,
+    output logic buf_we,
+    output logic [$clog2(NUM_SECTIONS*HOST_BEATS)-1:0] buf_waddr,
+    output logic [BEAT_W-1:0] buf_wdata,
     // Events and free sections
-    output logic                                                   miscorrection,
-    output logic                                                   dec_fail,
-    output logic             [                                2:0] sections_free
+    output logic miscorrection,
+    output logic dec_fail,
+    output logic [2:0] sections_free
 );
 
   localparam int SEC_W = $clog2(NUM_SECTIONS);
@@ -58,7 +65,16 @@ module eu_out_dec
     logic [CORR_W-1:0]  corrected;
     logic [TAG_W-1:0]   tag;
     logic [RETRY_W-1:0] retries;
+    logic               member;
   } finish_t;
+
+  typedef struct packed {
+    logic [JOB_W-1:0]  job;
+    logic              ok;
+    path_e             path;
+    logic [ITER_W-1:0] iterations;
+    logic [CORR_W-1:0] corrected;
+  } header_t;
 
   // ---------------------------------------------------------------------------
   // Section allocation
@@ -82,24 +98,57 @@ module eu_out_dec
   end
 
   // ---------------------------------------------------------------------------
-  // Header and data beats
+  // Header register
+  // ---------------------------------------------------------------------------
+  // A header is taken into a register before the notice room and the free
+  // sections are looked at, so that dec.ready depends on no input. The first
+  // data beat of a good result therefore waits one cycle.
+  header_t hdr;
+  logic    hdr_fire;
+  logic    resolve;
+
+  assign resolve = hdr_held && note_room && (!hdr.ok || (free_mask != '0));
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      hdr_held <= 1'b0;
+    end else if (hdr_fire) begin
+      hdr_held <= 1'b1;
+    end else if (resolve) begin
+      hdr_held <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (hdr_fire) begin
+      hdr <= '{
+          job: dec.job,
+          ok: dec.ok,
+          path: dec.path,
+          iterations: dec.iterations,
+          corrected: dec.corrected
+      };
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Data beats
   // ---------------------------------------------------------------------------
   logic                     in_data;
   logic    [BEAT_IDX_W-1:0] wr_beat;
-  logic                     hdr_fire;
   logic                     data_fire;
   logic                     alloc;
   finish_t                  cur;
   logic                     cur_fresh;
   finish_t                  cur_done;
 
-  assign dec.ready    = in_data || (note_room && (!dec.ok || (free_mask != '0)));
+  assign dec.ready    = in_data || !hdr_held || (resolve && !hdr.ok);
   assign hdr_fire     = dec.valid && dec.ready && dec.hdr;
   assign data_fire    = dec.valid && dec.ready && !dec.hdr;
-  assign alloc        = hdr_fire && dec.ok;
+  assign alloc        = resolve && hdr.ok;
 
   assign ctx_rd_valid = alloc;
-  assign ctx_rd_job   = dec.job;
+  assign ctx_rd_job   = hdr.job;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -109,15 +158,15 @@ module eu_out_dec
       cur       <= '0;
     end else begin
       cur_fresh <= alloc;
-      if (hdr_fire) begin
-        in_data        <= dec.ok;
+      if (alloc) begin
+        in_data        <= 1'b1;
         wr_beat        <= '0;
-        cur.check      <= dec.ok;
+        cur.check      <= 1'b1;
         cur.section    <= alloc_section;
-        cur.job        <= dec.job;
-        cur.path       <= dec.path;
-        cur.iterations <= dec.iterations;
-        cur.corrected  <= dec.corrected;
+        cur.job        <= hdr.job;
+        cur.path       <= hdr.path;
+        cur.iterations <= hdr.iterations;
+        cur.corrected  <= hdr.corrected;
       end else if (data_fire) begin
         wr_beat <= wr_beat + 1'b1;
         if (dec.last) begin
@@ -127,6 +176,7 @@ module eu_out_dec
       if (cur_fresh) begin
         cur.tag     <= ctx_tag;
         cur.retries <= ctx_retries;
+        cur.member  <= (ctx_dest == DEST_MEMBER);
       end
     end
   end
@@ -136,6 +186,7 @@ module eu_out_dec
     if (cur_fresh) begin
       cur_done.tag     = ctx_tag;
       cur_done.retries = ctx_retries;
+      cur_done.member  = (ctx_dest == DEST_MEMBER);
     end
   end
 
@@ -161,7 +212,7 @@ module eu_out_dec
   );
 
   // ---------------------------------------------------------------------------
-  // Outcome two cycles after the last beat or a failure header
+  // Outcome two cycles after the last beat or a failure header leaves
   // ---------------------------------------------------------------------------
   logic    [1:0] finish_valid;
   finish_t [1:0] finish;
@@ -171,10 +222,10 @@ module eu_out_dec
 
   always_comb begin
     header_fail            = '0;
-    header_fail.job        = dec.job;
-    header_fail.path       = dec.path;
-    header_fail.iterations = dec.iterations;
-    header_fail.corrected  = dec.corrected;
+    header_fail.job        = hdr.job;
+    header_fail.path       = hdr.path;
+    header_fail.iterations = hdr.iterations;
+    header_fail.corrected  = hdr.corrected;
   end
 
   always_ff @(posedge clk) begin
@@ -182,8 +233,8 @@ module eu_out_dec
       finish_valid <= '0;
       finish       <= '0;
     end else begin
-      finish_valid[0] <= (hdr_fire && !dec.ok) || (data_fire && dec.last);
-      finish[0]       <= hdr_fire ? header_fail : cur_done;
+      finish_valid[0] <= (resolve && !hdr.ok) || (data_fire && dec.last);
+      finish[0]       <= (resolve && !hdr.ok) ? header_fail : cur_done;
       finish_valid[1] <= finish_valid[0];
       finish[1]       <= finish[0];
     end
@@ -212,6 +263,8 @@ module eu_out_dec
   end
 
   assign release_valid   = claim_valid && claim_won;
+  assign release_member  = finish[1].member;
+  assign release_job     = finish[1].job;
   assign release_section = finish[1].section;
   assign release_tag     = finish[1].tag;
 
@@ -236,8 +289,11 @@ module eu_out_dec
     if (settle && finish[1].check && !(guard_pass && claim_won)) begin
       release_mask[finish[1].section] = 1'b1;
     end
-    if (free_valid) begin
-      return_mask[free_section] = 1'b1;
+    if (host_free_valid) begin
+      return_mask[host_free_section] = 1'b1;
+    end
+    if (member_free_valid) begin
+      return_mask[member_free_section] = 1'b1;
     end
   end
 
@@ -257,7 +313,7 @@ module eu_out_dec
       sections_free <= 3'(NUM_SECTIONS);
     end else begin
       free_mask     <= (free_mask & ~(alloc ? alloc_mask : '0)) | release_mask | return_mask;
-      note_reserved <= note_reserved + 2'(hdr_fire) - 2'(settle);
+      note_reserved <= note_reserved + 2'(resolve) - 2'(settle);
       sections_free <= free_count;
     end
   end

@@ -21,8 +21,9 @@ module eu_out_fill
     input  logic       [                          TAG_W-1:0] status_tag,
     input  eu_status_t                                       status_status,
     output logic       [         $clog2(STATUS_DEPTH+1)-1:0] status_count,
-    // Result buffer read port
-    output logic                                             buf_re,
+    // Result buffer read port, shared with the member reader
+    output logic                                             buf_req,
+    input  logic                                             buf_gnt,
     output logic       [$clog2(NUM_SECTIONS*HOST_BEATS)-1:0] buf_raddr,
     input  logic       [                         BEAT_W-1:0] buf_rdata,
     // Section free after its last read
@@ -136,14 +137,14 @@ module eu_out_fill
   issue_t                    issued;
 
   assign credit = ((int'(issued.valid) + int'(buf_count)) < BUF_DEPTH) && buf_in_ready;
-  assign read_issue = read_active && credit;
+  assign buf_req = read_active && credit;
+  assign read_issue = buf_req && buf_gnt;
   assign section_load = !read_active && section_head_valid && !(prefer_status && status_head_valid);
   assign status_issue = !read_active && status_head_valid && credit &&
       !(section_head_valid && !prefer_status);
   assign section_pop = section_load;
   assign status_pop = status_issue;
 
-  assign buf_re = read_issue;
   assign buf_raddr = ADDR_W'(read_cur.section) * SECTION_BEATS + ADDR_W'(read_beat);
   assign free_valid = read_issue && (read_beat == META_IDX);
   assign free_section = read_cur.section;

@@ -4,4 +4,5 @@ rtl/out/eu_out_crc.sv
 rtl/out/eu_out_clean.sv
 rtl/out/eu_out_dec.sv
 rtl/out/eu_out_fill.sv
+rtl/out/eu_out_member.sv
 rtl/out/eu_out.sv
