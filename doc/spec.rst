@@ -548,6 +548,14 @@ miscorrection: the section is dropped, the counter is raised, and the job moves
 to its next rung. Exactly one decode outcome (released, guard failure or
 decoder failure) is reported to ``eu_seq`` for each decode.
 
+A released section of a member job is sent to ``eu_xor`` on the member port
+instead of the host output. Beat 64 carries column 128 in lanes 0 to 255 and
+zero above, and the section is freed when ``eu_xor`` takes its last beat. The
+host and member readers share the read port of the result buffer and take
+turns beat by beat while both read. A member section therefore delays a host
+section by at most its own 65 reads, and a stalled member port holds only its
+own section.
+
 A job that has ended (completed, or marked ended by its deadline) may still be
 referenced by a die queue, the decoder FIFO, a decoder, a pending record
 lookup or outstanding planes. Each of these discards an ended job when it

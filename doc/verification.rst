@@ -87,7 +87,9 @@ ingress_smoke       Slot store, credits, failed and drained planes, precheck ver
 enc_smoke           Encoder against a serial encoder, wrong lengths, full rate
 out_smoke           Completion gate, clean path, guard, status beats, and decoded and
                     status completions against clean traffic at a 90 % host (4
-                    sections)
+                    sections). Member results on the member port, also while it
+                    stalls, end pulses of member and patrol jobs, and rebuilt
+                    codewords with the rebuild path
 out_smoke_small     The same with 2 sections
 regs_large          Register reset values, access types, counters, interrupts and
                     the record error address
@@ -399,8 +401,7 @@ fail the run (``KNOWN_FAIL`` of the Makefile).
        save CI time.
    * - Timing of eu_ingress, eu_seq and eu_rec
      - Negative setup slack before placement (README, Synthesis), and
-       input-to-output paths in eu_ingress, eu_out, eu_seq, eu_rec and
-       eu_regs. eu_ms and eu_llr results are in the README.
+       input-to-output paths in eu_ingress, eu_seq, eu_rec and eu_regs. eu_ms and eu_llr results are in the README.
    * - Coverage, formal and mutation targets
      - Not built. They join CI once every unit runs at the top level.
    * - Layout (``make pnr``) and synthesis of the whole top

@@ -240,9 +240,10 @@ module eu_out_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       dec_valid |-> dec_hdr == !(dec_in_data || dec_hdr_ok_held));
 
+  // The beat count is only meaningful once the held header has its section
   a_dec_last_beat :
   assert property (@(posedge clk) disable iff (!rst_n)
-      dec_valid && !dec_hdr |-> dec_last == (int'(dec_beat) == META_BEAT));
+      dec_valid && !dec_hdr && dec_in_data |-> dec_last == (int'(dec_beat) == META_BEAT));
 
   a_dec_fail_single :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -21,6 +21,13 @@ module tb_out
     logic              last;
   } host_beat_t;
 
+  typedef struct {
+    logic [BEAT_W-1:0] data;
+    logic [JOB_W-1:0]  parent;
+    logic [ACC_W-1:0]  acc;
+    logic              last;
+  } member_beat_t;
+
   typedef struct packed {
     logic [JOB_W-1:0]  job;
     note_src_e         src;
@@ -47,6 +54,7 @@ module tb_out
   eu_status_req_if status_req ();
   eu_gate_clr_if gate_clr ();
   eu_note_if note ();
+  eu_member_beat_if member ();
 
   eu_out #(
       .NUM_JOBS    (NUM_JOBS),
@@ -62,6 +70,7 @@ module tb_out
       .status_req (status_req),
       .gate_clr   (gate_clr),
       .note       (note),
+      .member     (member),
       .host_tvalid(host_tvalid),
       .host_tready(host_tready),
       .host_tdata (host_tdata),
@@ -78,34 +87,40 @@ module tb_out
   // ---------------------------------------------------------------------------
   // Scoreboard state
   // ---------------------------------------------------------------------------
-  host_beat_t               expect_beats              [int]        [$];
-  int                       expect_notes              [note_key_t];
-  logic       [  TAG_W-1:0] job_tag                   [  NUM_JOBS];
-  logic       [RETRY_W-1:0] job_retries               [  NUM_JOBS];
-  int                       passed = 0;
-  int                       failed = 0;
-  int                       errors = 0;
-  int                       cycle = 0;
-  int                       gnt_pct = 100;
-  int                       ready_pct = 100;
-  int                       slot_rels = 0;
-  int                       out_rels = 0;
-  int                       expect_slot_rels = 0;
-  int                       expect_out_rels = 0;
-  int                       miscorrections = 0;
-  int                       dec_fails = 0;
-  int                       dups = 0;
-  int                       completions = 0;
-  int                       expect_miscorrections = 0;
-  int                       expect_dec_fails = 0;
-  int                       expect_dups = 0;
-  int                       expect_completions = 0;
-  int                       notes_seen = 0;
-  int                       first_beat_cycle = -1;
-  int                       last_beat_cycle = -1;
-  int                       watch_tag = -1;
-  int                       done_cycle                [int];
-  logic                     gnt_roll;
+  host_beat_t                 expect_beats              [int]        [$];
+  int                         expect_notes              [note_key_t];
+  logic         [  TAG_W-1:0] job_tag                   [  NUM_JOBS];
+  logic         [RETRY_W-1:0] job_retries               [  NUM_JOBS];
+  dest_e                      job_dest                  [  NUM_JOBS];
+  member_beat_t               expect_member             [int]        [$];
+  int                         member_pct = 100;
+  int                         member_beats = 0;
+  int                         member_packets = 0;
+  int                         expect_member_packets = 0;
+  int                         passed = 0;
+  int                         failed = 0;
+  int                         errors = 0;
+  int                         cycle = 0;
+  int                         gnt_pct = 100;
+  int                         ready_pct = 100;
+  int                         slot_rels = 0;
+  int                         out_rels = 0;
+  int                         expect_slot_rels = 0;
+  int                         expect_out_rels = 0;
+  int                         miscorrections = 0;
+  int                         dec_fails = 0;
+  int                         dups = 0;
+  int                         completions = 0;
+  int                         expect_miscorrections = 0;
+  int                         expect_dec_fails = 0;
+  int                         expect_dups = 0;
+  int                         expect_completions = 0;
+  int                         notes_seen = 0;
+  int                         first_beat_cycle = -1;
+  int                         last_beat_cycle = -1;
+  int                         watch_tag = -1;
+  int                         done_cycle                [int];
+  logic                       gnt_roll;
 
   function automatic logic [BEAT_W-1:0] slot_pattern(int slot, int beat);
     logic [BEAT_W-1:0] data;
@@ -162,6 +177,18 @@ module tb_out
     status.iterations = ITER_W'(iterations);
     status.corrected  = CORR_W'(corrected);
     return status;
+  endfunction
+
+  // Longest time from a send to the last host beat of its job
+  function automatic int longest_wait(int sent_cycle[int]);
+    int worst = 0;
+    foreach (sent_cycle[job]) begin
+      int waited;
+      waited = done_cycle.exists(int'(job_tag[job])) ?
+          done_cycle[int'(job_tag[job])] - sent_cycle[job] : cycle;
+      worst = (waited > worst) ? waited : worst;
+    end
+    return worst;
   endfunction
 
   task automatic check(input bit ok, input string what);
@@ -223,9 +250,34 @@ module tb_out
     forever begin
       @(negedge clk);
       cycle++;
-      host_tready = ($urandom_range(99) < ready_pct);
-      note.ready  = ($urandom_range(99) < ready_pct);
+      host_tready  = ($urandom_range(99) < ready_pct);
+      note.ready   = ($urandom_range(99) < ready_pct);
+      member.ready = ($urandom_range(99) < member_pct);
       #1;
+      if (rst_n && member.valid && member.ready) begin
+        member_beats++;
+        if (!expect_member.exists(
+                int'(member.job)
+            ) || expect_member[int'(member.job)].size() == 0) begin
+          $display("cycle %0d: unexpected member beat for job %0d", cycle, member.job);
+          errors++;
+        end else begin
+          if (member.data !== expect_member[int'(member.job)][0].data ||
+              member.parent !== expect_member[int'(member.job)][0].parent ||
+              member.acc !== expect_member[int'(member.job)][0].acc ||
+              member.last !== expect_member[int'(member.job)][0].last) begin
+            if (errors < 10) begin
+              $display("cycle %0d: member beat mismatch for job %0d (parent %0d acc %0d last %0b)",
+                       cycle, member.job, member.parent, member.acc, member.last);
+            end
+            errors++;
+          end
+          void'(expect_member[int'(member.job)].pop_front());
+        end
+        if (member.last) begin
+          member_packets++;
+        end
+      end
       if (rst_n && host_tvalid && host_tready) begin
         if (int'(host_tid) == watch_tag) begin
           if (first_beat_cycle < 0) begin
@@ -278,12 +330,19 @@ module tb_out
   // ---------------------------------------------------------------------------
   // Drivers
   // ---------------------------------------------------------------------------
-  task automatic write_ctx(input int job, input dest_e dest);
-    job_tag[job]     = TAG_W'($urandom());
-    job_retries[job] = RETRY_W'($urandom_range(8));
+  // A member job carries its parent and accumulator in the low tag bits
+  task automatic write_ctx(input int job, input dest_e dest, input bit ended = 1'b0);
+    if (!ended) begin
+      job_tag[job]     = TAG_W'($urandom());
+      job_retries[job] = RETRY_W'($urandom_range(8));
+      if (dest == DEST_MEMBER) begin
+        job_tag[job] = TAG_W'($urandom_range((1 << (JOB_W + ACC_W)) - 1));
+      end
+    end
+    job_dest[job] = dest;
     @(negedge clk);
     ctx.valid        = 1'b1;
-    ctx.ended        = 1'b0;
+    ctx.ended        = ended;
     ctx.job          = JOB_W'(job);
     ctx.info         = '0;
     ctx.info.dest    = dest;
@@ -329,8 +388,9 @@ module tb_out
     end
   endtask
 
-  task automatic dec_beat(input bit hdr, input int job, input bit ok, input int iterations,
-                          input int corrected, input logic [BEAT_W-1:0] data, input bit last);
+  task automatic dec_beat(input bit hdr, input int job, input bit ok, input path_e path,
+                          input int iterations, input int corrected, input logic [BEAT_W-1:0] data,
+                          input bit last);
     while ($urandom_range(
         99
     ) < 20) begin
@@ -341,7 +401,7 @@ module tb_out
     dec.hdr        = hdr;
     dec.job        = JOB_W'(job);
     dec.ok         = ok;
-    dec.path       = PATH_BF;
+    dec.path       = path;
     dec.iterations = ITER_W'(iterations);
     dec.corrected  = CORR_W'(corrected);
     dec.data       = data;
@@ -356,8 +416,10 @@ module tb_out
     dec.valid = 1'b0;
   endtask
 
-  // kind 0: good result, 1: CRC mismatch, 2: decoder failure
-  task automatic send_result(input int job, input int kind, input bit win);
+  // kind 0: good result, 1: CRC mismatch, 2: decoder failure. A rebuilt
+  // codeword has no iterations or corrected bits.
+  task automatic send_result(input int job, input int kind, input bit win,
+                             input path_e path = PATH_BF);
     logic       [BEAT_W-1:0] sys        [HOST_BEATS];
     logic       [      15:0] crc_a;
     logic       [      15:0] crc_b;
@@ -367,10 +429,10 @@ module tb_out
     int                      corrected;
     int                      flip_beat;
     int                      flip_lane;
-    iterations = $urandom_range(1, 40);
-    corrected  = $urandom_range(1, 500);
+    iterations = (path == PATH_REBUILD) ? 0 : $urandom_range(1, 40);
+    corrected  = (path == PATH_REBUILD) ? 0 : $urandom_range(1, 500);
     if (kind == 2) begin
-      dec_beat(1'b1, job, 1'b0, iterations, corrected, '0, 1'b1);
+      dec_beat(1'b1, job, 1'b0, path, iterations, corrected, '0, 1'b1);
       expect_note(job, NOTE_DECODE, NOTE_DEC_FAIL, iterations, corrected);
       expect_dec_fails++;
       return;
@@ -378,7 +440,8 @@ module tb_out
     for (int b = 0; b < HOST_BEATS; b++) begin
       sys[b] = random_beat();
     end
-    sys[64][BEAT_W-1:HALF] = '0;
+    // Column 129 in the upper half of beat 64 is outside both CRCs
+    sys[64][BEAT_W-1:HALF] = random_beat();
     crc_a = CRC_INIT;
     crc_b = CRC_INIT;
     for (int b = 0; b < 32; b++) begin
@@ -392,9 +455,9 @@ module tb_out
       flip_lane = $urandom_range(223);
       sys[flip_beat][flip_lane] = !sys[flip_beat][flip_lane];
     end
-    dec_beat(1'b1, job, 1'b1, iterations, corrected, '0, 1'b0);
+    dec_beat(1'b1, job, 1'b1, path, iterations, corrected, '0, 1'b0);
     for (int b = 0; b < HOST_BEATS; b++) begin
-      dec_beat(1'b0, job, 1'b1, iterations, corrected, sys[b], b == META_BEAT);
+      dec_beat(1'b0, job, 1'b1, path, iterations, corrected, sys[b], b == META_BEAT);
     end
     if (kind == 1) begin
       expect_note(job, NOTE_DECODE, NOTE_GUARD_FAIL, iterations, corrected);
@@ -402,12 +465,26 @@ module tb_out
     end else if (!win) begin
       expect_note(job, NOTE_DECODE, NOTE_LOST, iterations, corrected);
       expect_dups++;
+    end else if (job_dest[job] == DEST_MEMBER) begin
+      for (int b = 0; b < HOST_BEATS; b++) begin
+        member_beat_t member_beat;
+        member_beat.data   = sys[b];
+        member_beat.parent = job_tag[job][JOB_W-1:0];
+        member_beat.acc    = job_tag[job][JOB_W+:ACC_W];
+        member_beat.last   = (b == META_BEAT);
+        if (member_beat.last) begin
+          member_beat.data[BEAT_W-1:HALF] = '0;
+        end
+        expect_member[job].push_back(member_beat);
+      end
+      expect_member_packets++;
+      expect_note(job, NOTE_DECODE, NOTE_DONE, iterations, corrected);
     end else begin
       for (int b = 0; b < HOST_BEATS; b++) begin
         beat.data = sys[b];
         beat.last = (b == META_BEAT);
         beat.user = beat.last ?
-            status_of(OUTCOME_CORRECTED, PATH_BF, job_retries[job], iterations, corrected) : '0;
+            status_of(OUTCOME_CORRECTED, path, job_retries[job], iterations, corrected) : '0;
         if (beat.last) begin
           beat.data[BEAT_W-1:META_W] = '0;
         end
@@ -470,6 +547,9 @@ module tb_out
       end
       foreach (expect_notes[key]) begin
         open += expect_notes[key];
+      end
+      foreach (expect_member[job]) begin
+        open += expect_member[job].size();
       end
       @(posedge clk);
       waited++;
@@ -540,7 +620,9 @@ module tb_out
     gnt_pct   = 80;
     ready_pct = 70;
     for (int job = 10; job < 250; job++) begin
-      write_ctx(job, (job < 70 && job % 5 == 0) ? DEST_MEMBER : DEST_HOST);
+      write_ctx(job,
+                ((job < 70 && job % 5 == 0) || (job >= 100 && job < 160 && job % 7 == 3)) ?
+                DEST_MEMBER : DEST_HOST);
     end
     fork
       for (int job = 10; job < 70; job++) begin
@@ -632,13 +714,7 @@ module tb_out
         end
       join
       drain(20000);
-      worst = 0;
-      foreach (sent_cycle[job]) begin
-        int waited;
-        waited = done_cycle.exists(int'(job_tag[job])) ?
-            done_cycle[int'(job_tag[job])] - sent_cycle[job] : cycle;
-        worst = (waited > worst) ? waited : worst;
-      end
+      worst = longest_wait(sent_cycle);
       $display("host backpressure: longest decoded or status completion wait %0d cycles", worst);
       check(worst <= OTHER_WAIT_MAX, $sformatf(
             "decoded and status completions leave within %0d cycles under clean traffic (%0d)",
@@ -647,7 +723,68 @@ module tb_out
             ));
     end
 
+    // A stalled member port holds its own section only
+    begin
+      int sent_cycle[int];
+      int worst;
+      gnt_pct    = 100;
+      ready_pct  = 100;
+      member_pct = 0;
+      write_ctx(160, DEST_MEMBER);
+      for (int job = 161; job < 165; job++) begin
+        write_ctx(job, DEST_HOST);
+      end
+      send_result(160, 0, 1'b1);
+      for (int job = 161; job < 165; job++) begin
+        send_result(job, 0, 1'b1);
+        sent_cycle[job] = cycle;
+      end
+      repeat (400) @(posedge clk);
+      worst = longest_wait(sent_cycle);
+      check(worst <= OTHER_WAIT_MAX, $sformatf(
+            "host results leave within %0d cycles while the member port stalls (%0d)",
+            OTHER_WAIT_MAX,
+            worst
+            ));
+      check(member_beats == expect_member_packets * HOST_BEATS - HOST_BEATS,
+            "no member beat taken while the member port stalls");
+      member_pct = 60;
+      drain(20000);
+      member_pct = 100;
+    end
+
+    // End pulses of member and patrol jobs, then their verdicts and results
+    write_ctx(170, DEST_MEMBER);
+    write_ctx(171, DEST_PATROL);
+    write_ctx(170, DEST_MEMBER, 1'b1);
+    write_ctx(171, DEST_PATROL, 1'b1);
+    send_clean(170, 3, 1'b0, 1'b0);
+    send_clean(171, 4, 1'b0, 1'b0);
+    repeat (20) @(posedge clk);
+    send_result(170, 0, 1'b1);
+    drain(20000);
+
+    // Rebuilt codewords through the guard to the host, with a member section
+    // read sharing the buffer port with a slow host read
+    ready_pct  = 50;
+    member_pct = 50;
+    write_ctx(180, DEST_HOST);
+    write_ctx(181, DEST_HOST);
+    write_ctx(182, DEST_MEMBER);
+    write_ctx(183, DEST_HOST);
+    send_result(180, 0, 1'b1, PATH_REBUILD);
+    send_result(182, 0, 1'b1);
+    send_result(183, 0, 1'b1);
+    send_result(181, 1, 1'b1, PATH_REBUILD);
+    drain(20000);
+    ready_pct  = 100;
+    member_pct = 100;
+
     check(errors == 0, $sformatf("host beats and notices match (%0d errors)", errors));
+    check(member_packets == expect_member_packets, $sformatf(
+          "member releases %0d of %0d", member_packets, expect_member_packets));
+    check(member_beats == HOST_BEATS * expect_member_packets, $sformatf(
+          "member beats %0d of %0d", member_beats, HOST_BEATS * expect_member_packets));
     check(completions == expect_completions, $sformatf(
           "completions %0d of %0d", completions, expect_completions));
     check(slot_rels == expect_slot_rels, $sformatf(

@@ -122,7 +122,7 @@ setup slack of the register-bounded paths, each from one run of
 | eu_precheck | 149,575 | none | +441.4 ps | `beat.data[53]` to `u_crc.stage_beat_contrib[12]`, 13 cells | none | `make synth UNIT=eu_precheck` |
 | eu_ingress | 123,092 | 56 fakeram7_256x256 | -1,364.0 ps | `rd_tuser[6]` to `u_pool/u_normal_freed.out[4]`, 69 cells | `clean_rd.slot` to `bulk_rd.gnt` (37 cells) and to `clean_rd.gnt` (35 cells) | `make synth UNIT=eu_ingress` |
 | eu_enc | 187,272 | 12 fakeregfile_32x46 | +14.9 ps | `enc_in_tvalid` to `u_stage.g_ram.u_ram/wr_ptr[1]`, 13 cells | none | `make synth UNIT=eu_enc` |
-| eu_out | 70,614 | 28 fakeregfile_128x64 | +157.2 ps | `gate_clr.job[1]` to `mem[15][10]` of the clean queue, 23 cells | `dec.hdr` and `dec.valid` to `status_req.ready` (5 cells), `dec.ok` to `dec.ready` (3 cells) | `make synth UNIT=eu_out` |
+| eu_out | 81,949 | 28 fakeregfile_128x64 | +127.9 ps | `gate_clr.valid` to `mem[15][10]` of the clean queue, 23 cells | none | `make synth UNIT=eu_out` |
 | eu_rec | 46,832 | 16 fakeregfile_128x64 | -750.2 ps | `cfg[1]` to `u_plru/rdata[0]`, 40 cells | `cfg` to `fw_port.req_ready` (23 cells) and `seq_port.req_ready` (20 cells), `m_axi_bid` and `m_axi_rid` to `evt` (16 and 18 cells), `m_axi_awready`, `m_axi_bresp`, `m_axi_bvalid`, `m_axi_rresp` and `m_axi_rvalid` to `evt` (2 to 5 cells) | `make synth UNIT=eu_rec` |
 | eu_seq | 98,030 | 10 fakeregfile_128x64 | -767.4 ps | `cfg[81]` to `u_dies/u_issue/rdata[9]`, 52 cells | `cfg` to `req_ready` (10 cells), `desc_ready` to `ctx.ended`, `ctx.info`, `ctx.job` and `ctx.valid` (4 to 6 cells) | `make synth UNIT=eu_seq` |
 | eu_regs | 10,096 | none | +342.0 ps | `paddr[3]` to `u_apb.mapped_q`, 15 cells | `psel`, `penable` and `pwrite` to `prdata` (3 to 4 cells), `psel` and `penable` to `pready` and `pslverr` (1 cell) | `make synth UNIT=eu_regs` |
@@ -143,8 +143,10 @@ The beat of eu_precheck is registered before the syndrome rotation and the
 zero count, because it arrives late in the cycle. The clear input of the
 eu_out completion gate meets each claim in an equality compare instead of
 the completed-bit lookup, for the same reason. Neither change adds a cycle.
-The two input-to-output paths of eu_out remain, because removing them would
-change when decoder headers and status requests are accepted.
+eu_out takes each decoder header into a register before it looks at the
+notice room and the free sections, so `dec.ready` and `status_req.ready`
+depend on registers only. The first data beat of a decoded result waits one
+cycle more, and the clean path is unchanged.
 
 The input-to-output path of eu_llr fails its group by 659.3 ps, because the
 idle flag of a decoder starts a stream, which pops the dispatch FIFO, and
