@@ -403,6 +403,7 @@ module eu_out_chk
   // ---------------------------------------------------------------------------
   logic           [BEAT_IDX_W-1:0] member_beats;
   int                              member_open;
+  // The zero field of the tag is not checked
   // verilator lint_off UNUSEDSIGNAL
   eu_member_tag_t                  head_tag;
   // verilator lint_on UNUSEDSIGNAL

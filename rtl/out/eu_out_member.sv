@@ -51,6 +51,7 @@ module eu_out_member
   // ---------------------------------------------------------------------------
   // Release queue
   // ---------------------------------------------------------------------------
+  // The zero field of the tag is not read
   // verilator lint_off UNUSEDSIGNAL
   eu_member_tag_t member_tag;
   // verilator lint_on UNUSEDSIGNAL
