@@ -9,3 +9,4 @@
 -f rtl/seq/checkers.f
 -f rtl/rec/checkers.f
 -f rtl/regs/checkers.f
+-f rtl/patrol/checkers.f

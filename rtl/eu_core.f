@@ -11,4 +11,5 @@
 -f rtl/seq/files.f
 -f rtl/rec/files.f
 -f rtl/regs/files.f
+-f rtl/patrol/files.f
 rtl/top/eu_top.sv

@@ -9,3 +9,4 @@ rtl/lib/eu_syn_acc_chk.sv
 rtl/lib/eu_owner_lock_chk.sv
 rtl/lib/eu_bulk_share_chk.sv
 rtl/lib/eu_res_merge_chk.sv
+rtl/lib/eu_rec_arb_chk.sv

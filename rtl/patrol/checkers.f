@@ -1,0 +1,1 @@
+rtl/patrol/eu_patrol_chk.sv
