@@ -1,0 +1,23 @@
+# =============================================================================
+# unit.mk : eu_patrol and eu_rec_arb unit tests
+# =============================================================================
+
+PATROL_FILES = -f rtl/pkg/files.f -f rtl/lib/files.f -f rtl/if/files.f -f rtl/patrol/files.f \
+               -f rtl/lib/checkers.f -f rtl/patrol/checkers.f
+PATROL_TESTS = patrol_unit patrol_unit_small
+
+UNIT_TESTS += $(PATROL_TESTS)
+
+.PHONY: $(addprefix test-,$(PATROL_TESTS))
+
+# -----------------------------------------------------------------------------
+# Cursors, dies and seed of each build
+# -----------------------------------------------------------------------------
+PATROL_PARAMS_patrol_unit       = -GNUM_CURSORS=8 -GNUM_DIES=64 -GSEED=1
+PATROL_PARAMS_patrol_unit_small = -GNUM_CURSORS=2 -GNUM_DIES=32 -GSEED=2
+
+$(addprefix test-,$(PATROL_TESTS)): test-%:
+	mkdir -p $(BUILD)/test/$*
+	$(VERILATOR) $(VFLAGS) --top-module tb_patrol -Mdir $(BUILD)/test/$* $(PATROL_PARAMS_$*) \
+	  $(PATROL_FILES) dv/unit/patrol/tb_patrol.sv
+	$(BUILD)/test/$*/Vtb_patrol
