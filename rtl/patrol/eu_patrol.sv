@@ -51,51 +51,52 @@ module eu_patrol
   // ---------------------------------------------------------------------------
   // Signals
   // ---------------------------------------------------------------------------
-  cursor_t          [NUM_CURSORS-1:0] cursor;
+  cursor_t          [NUM_CURSORS-1:0]                  cursor;
 
-  logic                               busy;
-  logic                               running;
-  logic             [      LEN_W-1:0] next;
-  logic             [           15:0] passes;
-  logic             [      LEN_W-1:0] length;
-  logic                               entries_left;
-  logic                               all_free;
-  logic                               pass_end;
+  logic                                                busy;
+  logic                                                running;
+  logic             [      LEN_W-1:0]                  next;
+  logic             [           15:0]                  passes;
+  logic             [      LEN_W-1:0]                  length;
+  logic                                                entries_left;
+  logic                                                all_free;
+  logic                                                pass_end;
 
-  logic                               take;
-  logic             [      SEL_W-1:0] take_idx;
-  eu_patrol_entry_t                   take_entry;
-  logic             [     PAGE_W-1:0] take_last_page;
+  logic                                                take;
+  logic             [      SEL_W-1:0]                  take_idx;
+  eu_patrol_entry_t                                    take_entry;
+  logic             [     PAGE_W-1:0]                  take_last_page;
 
-  logic                               rpt_valid;
-  logic             [      SEL_W-1:0] rpt_idx;
-  patrol_result_e                     rpt_result;
+  logic                                                rpt_valid;
+  logic             [      SEL_W-1:0]                  rpt_idx;
+  patrol_result_e                                      rpt_result;
 
-  logic             [   MAX_DIES-1:0] die_claim;
-  logic             [   MAX_DIES-1:0] claim_set;
-  logic             [   MAX_DIES-1:0] claim_clear;
+  logic             [   MAX_DIES-1:0]                  die_claim;
+  logic             [   MAX_DIES-1:0]                  claim_set;
+  logic             [   MAX_DIES-1:0]                  claim_clear;
 
-  logic             [NUM_CURSORS-1:0] eligible;
+  logic             [NUM_CURSORS-1:0]                  eligible;
+  logic             [NUM_CURSORS-1:0]                  eligible_gnt;
+  logic             [   MAX_DIES-1:0][NUM_CURSORS-1:0] on_die;
   // verilator lint_off UNUSEDSIGNAL
-  logic             [NUM_CURSORS-1:0] eligible_gnt;
-  logic             [NUM_CURSORS-1:0] writer_gnt;
-  logic                               rsp_unused;
+  logic             [NUM_CURSORS-1:0]                  writer_gnt;
+  logic                                                rsp_unused;
   // verilator lint_on UNUSEDSIGNAL
-  logic             [      SEL_W-1:0] eligible_idx;
-  logic                               eligible_any;
-  logic                               req_held;
-  logic             [      SEL_W-1:0] req_idx;
-  logic                               req_fire;
-  logic                               req_drop;
-  logic                               load;
+  logic             [      SEL_W-1:0]                  eligible_idx;
+  logic                                                eligible_any;
+  logic                                                req_held;
+  logic             [      SEL_W-1:0]                  req_idx;
+  logic                                                req_fire;
+  logic                                                req_drop;
+  logic                                                load;
 
-  logic             [NUM_CURSORS-1:0] writers;
-  logic             [      SEL_W-1:0] writer_idx;
-  logic                               writer_any;
-  logic                               rec_held;
-  logic             [   ERRCNT_W-1:0] rec_count;
-  logic                               rec_fire;
-  logic                               rec_load;
+  logic             [NUM_CURSORS-1:0]                  writers;
+  logic             [      SEL_W-1:0]                  writer_idx;
+  logic                                                writer_any;
+  logic                                                rec_held;
+  logic             [   ERRCNT_W-1:0]                  rec_count;
+  logic                                                rec_fire;
+  logic                                                rec_load;
 
   // ---------------------------------------------------------------------------
   // Pass control
@@ -238,11 +239,20 @@ module eu_patrol
   // ---------------------------------------------------------------------------
   // Die claims
   // ---------------------------------------------------------------------------
+  // The claim of a new request is formed from the one-hot grant, to keep the
+  // die decode off the path from die_idle
   always_comb begin
-    claim_set   = '0;
+    for (int d = 0; d < MAX_DIES; d++) begin
+      for (int c = 0; c < NUM_CURSORS; c++) begin
+        on_die[d][c] = (int'(cursor[c].die) == d);
+      end
+    end
+  end
+
+  always_comb begin
     claim_clear = '0;
-    if (load) begin
-      claim_set[cursor[eligible_idx].die] = 1'b1;
+    for (int d = 0; d < MAX_DIES; d++) begin
+      claim_set[d] = load && ((eligible_gnt & on_die[d]) != '0);
     end
     if (req_drop) begin
       claim_clear[cursor[req_idx].die] = 1'b1;

@@ -6,9 +6,9 @@ PATROL_FILES = -f rtl/pkg/files.f -f rtl/lib/files.f -f rtl/if/files.f -f rtl/pa
                -f rtl/lib/checkers.f -f rtl/patrol/checkers.f
 PATROL_TESTS = patrol_unit patrol_unit_small
 
-UNIT_TESTS += $(PATROL_TESTS)
+UNIT_TESTS += $(PATROL_TESTS) rec_arb_unit
 
-.PHONY: $(addprefix test-,$(PATROL_TESTS))
+.PHONY: $(addprefix test-,$(PATROL_TESTS)) test-rec_arb_unit
 
 # -----------------------------------------------------------------------------
 # Cursors, dies and seed of each build
@@ -21,3 +21,9 @@ $(addprefix test-,$(PATROL_TESTS)): test-%:
 	$(VERILATOR) $(VFLAGS) --top-module tb_patrol -Mdir $(BUILD)/test/$* $(PATROL_PARAMS_$*) \
 	  $(PATROL_FILES) dv/unit/patrol/tb_patrol.sv
 	$(BUILD)/test/$*/Vtb_patrol
+
+test-rec_arb_unit:
+	mkdir -p $(BUILD)/test/rec_arb_unit
+	$(VERILATOR) $(VFLAGS) --top-module tb_rec_arb -Mdir $(BUILD)/test/rec_arb_unit \
+	  $(PATROL_FILES) dv/unit/patrol/tb_rec_arb.sv
+	$(BUILD)/test/rec_arb_unit/Vtb_rec_arb

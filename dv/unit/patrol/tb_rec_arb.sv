@@ -1,0 +1,278 @@
+// =============================================================================
+// tb_rec_arb.sv : eu_rec_arb with two random clients
+// =============================================================================
+
+module tb_rec_arb #(
+    parameter int unsigned SEED = 3
+);
+  import eu_pkg::*;
+
+  localparam int CYCLES = 40_000;
+  localparam int DRAIN_CYCLES = 500;
+  localparam int PRINT_MAX = 20;
+  localparam int OWED_MAX = 6;
+  localparam int ROUTE_BIT = JOB_W - 1;
+
+  typedef struct {
+    logic [JOB_W-1:0] id;
+    rec_op_e          op;
+    eu_record_t       record;
+    longint           due;
+  } answer_t;
+
+  // ---------------------------------------------------------------------------
+  // Bench signals
+  // ---------------------------------------------------------------------------
+  logic        clk;
+  logic        rst_n;
+  longint      cycle;
+  int          passed;
+  int          failed;
+  int          printed;
+  int unsigned rng;
+  int          request_pct[2];
+  int          ready_pct;
+  bit          ending;
+
+  eu_rec_if client[2] ();
+  eu_rec_if server ();
+
+  eu_rec_arb u_dut (
+      .clk   (clk),
+      .rst_n (rst_n),
+      .first (client[0]),
+      .second(client[1]),
+      .server(server)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Helpers
+  // ---------------------------------------------------------------------------
+  function automatic int unsigned next_rand();
+    rng = rng * 32'd1664525 + 32'd1013904223;
+    return rng >> 8;
+  endfunction
+
+  function automatic int rand_below(int limit);
+    return int'(next_rand() % 32'(limit));
+  endfunction
+
+  function automatic bit chance(int percent);
+    return rand_below(100) < percent;
+  endfunction
+
+  task automatic check(input bit ok, input string what);
+    if (ok) begin
+      passed++;
+    end else begin
+      failed++;
+      if (printed < PRINT_MAX) begin
+        $display("FAIL cycle %0d: %s", cycle, what);
+        printed++;
+      end
+    end
+  endtask
+
+  function automatic bit answered(rec_op_e op);
+    return (op == REC_LOOKUP) || (op == REC_FW_READ) || (op == REC_FLUSH);
+  endfunction
+
+  function automatic eu_record_t image(rec_op_e op, logic [DIE_W-1:0] die,
+                                       logic [BLOCK_W-1:0] block);
+    return (op == REC_FLUSH) ? '0 : eu_record_t'(32'h9e37_79b9 * {10'd0, die, block});
+  endfunction
+
+  initial begin
+    clk = 1'b0;
+    forever #5 clk = !clk;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Client state, indexed by client
+  // ---------------------------------------------------------------------------
+  logic       [1:0]              req_valid;
+  rec_op_e    [1:0]              req_op;
+  logic       [1:0][  JOB_W-1:0] req_id;
+  logic       [1:0][  DIE_W-1:0] req_die;
+  logic       [1:0][BLOCK_W-1:0] req_block;
+  eu_record_t [1:0]              req_record;
+  logic       [1:0]              req_ready;
+  logic       [1:0]              rsp_valid;
+  logic       [1:0][  JOB_W-1:0] rsp_id;
+  rec_op_e    [1:0]              rsp_op;
+  eu_record_t [1:0]              rsp_record;
+  logic       [1:0]              rsp_err;
+
+  answer_t                       owed        [2] [$];
+  answer_t                       answers     [$];
+  int                            fires       [2];
+  int                            both_cycles;
+
+  for (genvar c = 0; c < 2; c++) begin : g_client
+    assign client[c].req_valid  = req_valid[c];
+    assign client[c].req_op     = req_op[c];
+    assign client[c].req_id     = req_id[c];
+    assign client[c].req_die    = req_die[c];
+    assign client[c].req_block  = req_block[c];
+    assign client[c].req_record = req_record[c];
+    assign req_ready[c]         = client[c].req_ready;
+    assign rsp_valid[c]         = client[c].rsp_valid;
+    assign rsp_id[c]            = client[c].rsp_id;
+    assign rsp_op[c]            = client[c].rsp_op;
+    assign rsp_record[c]        = client[c].rsp_record;
+    assign rsp_err[c]           = client[c].rsp_err;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Clients and server
+  // ---------------------------------------------------------------------------
+  initial begin
+    forever begin
+      @(posedge clk);
+      cycle <= cycle + 1;
+      if (!rst_n) begin
+        req_valid         <= '0;
+        server.req_ready  <= 1'b0;
+        server.rsp_valid  <= 1'b0;
+        server.rsp_id     <= '0;
+        server.rsp_op     <= REC_LOOKUP;
+        server.rsp_record <= '0;
+        server.rsp_err    <= 1'b0;
+      end else begin
+        both_cycles += int'(req_valid == 2'b11);
+
+        // What the server takes must be the request of the client that was served
+        if (server.req_valid && server.req_ready) begin
+          int c;
+          c = int'(server.req_id[ROUTE_BIT]);
+          check(req_valid[c] && req_ready[c] && !req_ready[1-c], "server took no client request");
+          check(
+              (server.req_op == req_op[c]) && (server.req_die == req_die[c]) &&
+                (server.req_block == req_block[c]) && (server.req_record == req_record[c]) &&
+                (server.req_id[ROUTE_BIT-1:0] == req_id[c][ROUTE_BIT-1:0]),
+              $sformatf("server request differs from client %0d", c));
+          if (answered(server.req_op)) begin
+            answers.push_back('{id: server.req_id, op: server.req_op,
+                              record: image(server.req_op, server.req_die, server.req_block),
+                              due: cycle + 2 + longint'(rand_below(30))});
+          end
+        end else begin
+          check((req_valid & req_ready) == 2'b00, "client handshake without a server handshake");
+        end
+        server.req_ready <= chance(ready_pct);
+
+        // Answers in any order
+        server.rsp_valid <= 1'b0;
+        if (answers.size() != 0) begin
+          int pick;
+          pick = rand_below(answers.size());
+          if (answers[pick].due <= cycle) begin
+            server.rsp_valid  <= 1'b1;
+            server.rsp_id     <= answers[pick].id;
+            server.rsp_op     <= answers[pick].op;
+            server.rsp_record <= answers[pick].record;
+            server.rsp_err    <= answers[pick].id[1];
+            answers.delete(pick);
+          end
+        end
+
+        for (int c = 0; c < 2; c++) begin
+          // Answers to this client
+          if (rsp_valid[c]) begin
+            int found;
+            found = -1;
+            foreach (owed[c][i]) begin
+              if ((found < 0) && (owed[c][i].id == rsp_id[c]) && (owed[c][i].op == rsp_op[c])) begin
+                found = i;
+              end
+            end
+            check(found >= 0, $sformatf(
+                  "client %0d answer id %0d op %0d not owed", c, rsp_id[c], rsp_op[c]));
+            if (found >= 0) begin
+              check(
+                  (rsp_record[c] == owed[c][found].record) && (rsp_err[c] == owed[c][found].id[1]),
+                  $sformatf("client %0d answer contents", c));
+              owed[c].delete(found);
+            end
+          end
+
+          // Requests held until taken
+          if (req_valid[c] && req_ready[c]) begin
+            fires[c]++;
+            if (answered(req_op[c])) begin
+              owed[c].push_back('{id: req_id[c], op: req_op[c],
+                                record: image(req_op[c], req_die[c], req_block[c]), due: 0});
+            end
+            req_valid[c] <= 1'b0;
+          end
+          if ((!req_valid[c] || req_ready[c]) && !ending && (owed[c].size() < OWED_MAX) && chance(
+                  request_pct[c]
+              )) begin
+            logic [JOB_W-1:0] id;
+            bit               clash;
+            id    = JOB_W'(rand_below(128));
+            clash = 1'b0;
+            foreach (owed[c][i]) begin
+              clash |= (owed[c][i].id == id);
+            end
+            if (!clash) begin
+              req_valid[c]  <= 1'b1;
+              req_op[c]     <= rec_op_e'(rand_below(7));
+              req_id[c]     <= id;
+              req_die[c]    <= DIE_W'(next_rand());
+              req_block[c]  <= BLOCK_W'(next_rand());
+              req_record[c] <= eu_record_t'(next_rand());
+            end
+          end
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Phases
+  // ---------------------------------------------------------------------------
+  initial begin
+    rng         = SEED;
+    passed      = 0;
+    failed      = 0;
+    printed     = 0;
+    cycle       = 0;
+    fires       = '{0, 0};
+    both_cycles = 0;
+    ending      = 1'b0;
+    request_pct = '{30, 30};
+    ready_pct   = 50;
+    rst_n       = 1'b0;
+    repeat (5) @(posedge clk);
+    rst_n <= 1'b1;
+
+    // Light, then both clients always asking, then one-sided
+    repeat (CYCLES / 4) @(posedge clk);
+    request_pct = '{100, 100};
+    ready_pct   = 70;
+    repeat (CYCLES / 4) @(posedge clk);
+    request_pct = '{90, 10};
+    ready_pct   = 30;
+    repeat (CYCLES / 4) @(posedge clk);
+    request_pct = '{10, 90};
+    repeat (CYCLES / 4) @(posedge clk);
+
+    // Drain
+    ending = 1'b1;
+    ready_pct = 100;
+    repeat (DRAIN_CYCLES) @(posedge clk);
+    check(owed[0].size() == 0 && owed[1].size() == 0, $sformatf(
+          "answers missing: %0d first, %0d second", owed[0].size(), owed[1].size()));
+    check(req_valid == 2'b00, "request still waiting");
+    check((fires[0] > 1000) && (fires[1] > 1000), "a client was hardly served");
+    $display("requests %0d first, %0d second, %0d cycles with both asking", fires[0], fires[1],
+             both_cycles);
+    $display("%0d passed, %0d failed", passed, failed);
+    if (failed != 0) begin
+      $fatal(1, "tb_rec_arb failed");
+    end
+    $finish;
+  end
+
+endmodule
