@@ -129,6 +129,7 @@ module eu_patrol
       end else if (pass_end) begin
         busy    <= 1'b0;
         running <= 1'b0;
+        next    <= length;
         passes  <= passes + 1'b1;
       end else if (cfg.stop) begin
         running <= 1'b0;
@@ -343,9 +344,9 @@ module eu_patrol
         marked_now = cursor[c].marked || (rpt_result == PATROL_ERRORS);
         page_end   = (cursor[c].cw == LAST_CW);
 
-        // Take
+        // Take, passing over an entry whose die is not in this build
         if (take && (take_idx == SEL_W'(unsigned'(c)))) begin
-          cursor[c].state     <= CURSOR_READY;
+          cursor[c].state     <= (int'(take_entry.die) < NUM_DIES) ? CURSOR_READY : CURSOR_FREE;
           cursor[c].die       <= take_entry.die;
           cursor[c].block     <= take_entry.block;
           cursor[c].last_page <= take_last_page;

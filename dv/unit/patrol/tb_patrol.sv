@@ -261,7 +261,9 @@ module tb_patrol #(
         last_next = int'(stat.next);
         was_busy  = stat.busy;
         while (stat.busy && pass_open && !stopped && (taken < int'(stat.next))) begin
-          pool.push_back(taken);
+          if (list_die[taken] < NUM_DIES) begin
+            pool.push_back(taken);
+          end
           taken++;
         end
 
@@ -620,8 +622,8 @@ module tb_patrol #(
           "%s: %0d read events for %0d reads", name, evt_reads, reads_seen));
     check(evt_writes == writes_seen, $sformatf(
           "%s: %0d write events for %0d writes", name, evt_writes, writes_seen));
-    check(stopped || (int'(stat.next) == length), $sformatf(
-          "%s: next %0d, length %0d", name, stat.next, length));
+    check(int'(stat.next) == length, $sformatf("%s: next %0d, length %0d", name, stat.next, length
+          ));
     $display("%s: %0d reads, %0d writes, %0d cycles", name, reads_seen - start_reads,
              writes_seen - start_writes, waited);
     pass_open = 1'b0;
@@ -702,6 +704,9 @@ module tb_patrol #(
     // An empty list ends at once
     run_pass("empty list", 0, NUM_DIES, 1);
 
+    // Entries on dies of the large build only
+    run_pass("absent dies", 30, MAX_DIES, 2);
+
     // Busy dies and a slow sequencer
     idle_pct  = 25;
     ready_pct = 20;
@@ -744,9 +749,9 @@ module tb_patrol #(
       pulse_start();
       repeat (400) @(posedge clk);
       pulse_stop();
+      check(int'(stat.next) < PATROL_LIST, "stop: every entry was taken before the stop");
       finish_pass("stop", passes_before, start_reads, start_writes);
       check(fires_after_stop == 0, $sformatf("stop: %0d reads after the stop", fires_after_stop));
-      check(int'(stat.next) < PATROL_LIST, "stop: every entry was taken before the stop");
     end
 
     // Count held at 4,095 on a block of 4,096 pages in error
