@@ -646,6 +646,57 @@ while a patrol read is in flight on its die is queued and issued at once, so
 it waits in the die behind that one sensing only, and the cursor waits until
 the die is idle again before it resumes at its next codeword.
 
+10.1.1 Cursors and ports
+''''''''''''''''''''''''
+
+Each cursor of ``eu_patrol`` is in one of the states of the following table.
+The lowest free cursor takes the next entry, at most one entry a cycle, and
+samples the die, the block and PATROL_PAGES at that moment.
+
+====== ================================================================
+State  Meaning
+====== ================================================================
+Free   No block, or the record write of its finished block is queued
+Ready  Its next codeword is due and waits for the die and the port
+Held   Its request is in the request register
+Wait   Its read is in flight, until the result arrives
+====== ================================================================
+
+A die is claimed when a request for it enters the request register and is
+released when the result of that read arrives, so a second cursor on the same
+die never has a read in flight with the first. Among the Ready cursors whose
+die is idle and unclaimed, one is chosen round-robin each cycle. The request
+register drives ``req_valid`` only while DIE_IDLE shows its die idle and the
+pass is not stopping. A request whose die turns busy before ``eu_seq`` takes it
+is withdrawn in that cycle and its cursor returns to Ready, so ``eu_seq`` never
+sees a patrol request for a busy die. This is the only case in which
+``req_valid`` falls without a handshake, and the request fields never change
+while ``req_valid`` is held. Results are registered before they reach the
+cursors.
+
+A finished block queues one write patrol result operation on the second
+client port of ``eu_rec_arb``, with ``req_id`` zero. ``eu_rec`` answers only
+lookups, firmware reads and flushes, so patrol receives no response. The
+arbiter serves its two clients round-robin and holds a request on the server
+port until it is taken, so a waiting client is passed over at most once. It
+sets the top bit of ``req_id`` to the client number on the way in and clears
+it on the way out, so responses return in any order to the right client.
+Both clients must keep that bit at zero, which the register block does.
+
+The following rules cover firmware settings outside the normal range.
+
+* A STOP while a pass runs withdraws the pending request and frees every
+  cursor without a read in flight. Reads in flight finish, a read that ends a
+  block still leads to its record write, and any other cursor is freed at its
+  result. The pass then ends as a normal pass does, with PASSES counting up
+  and PATROL_DONE set.
+* A START and a STOP in the same cycle while no pass runs begin a pass.
+* A LENGTH over 64 is taken as 64, and PATROL_PAGES over 4,096 as 4,096.
+* An entry whose die is not in the build (die 32 or above in the small build)
+  is taken and passed over without a read or a record write.
+* PATROL_STATUS.NEXT is loaded with LENGTH when a pass ends, a stopped pass
+  included.
+
 10.2 Rebuild
 ~~~~~~~~~~~~
 

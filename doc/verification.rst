@@ -95,6 +95,15 @@ regs_small          The same for the small build
 regs_header         The C header against the register document
 accuracy_check      ``eu_ref_ms`` against an integer NumPy port of the min-sum decoder
                     on 12 codewords, and the floating decoder of section 3.3
+patrol_unit         ``eu_patrol`` and ``eu_rec_arb`` (8 cursors, 64 dies) against
+                    cursor models in the bench, with a sequencer model of random
+                    delays, results and idle dies, and a record port that answers
+                    firmware reads out of order. Checks request order, one read a
+                    die, page counts, record writes, stop, restart, zero pages,
+                    dies outside the build and the count held at 4,095
+patrol_unit_small   The same with 2 cursors and 32 dies
+rec_arb_unit        ``eu_rec_arb`` with two random clients and out-of-order answers,
+                    checking the taken request, routing and one answer a request
 =================== =================================================================
 
 3.2 Top-level tests

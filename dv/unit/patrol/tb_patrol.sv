@@ -734,6 +734,31 @@ module tb_patrol #(
       finish_pass("restart", passes_before, start_reads, start_writes);
     end
 
+    // A start with a stop in the same cycle begins a pass
+    begin
+      int passes_before;
+      int start_reads;
+      int start_writes;
+      passes_before = int'(stat.passes);
+      start_reads   = reads_seen;
+      start_writes  = writes_seen;
+      fill_list(8, NUM_DIES);
+      pages = 1;
+      cfg.pages <= 13'd1;
+      @(posedge clk);
+      cfg.start <= 1'b1;
+      cfg.stop  <= 1'b1;
+      pass_open = 1'b1;
+      stopped   = 1'b0;
+      taken     = 0;
+      last_next = 0;
+      @(posedge clk);
+      cfg.start <= 1'b0;
+      cfg.stop  <= 1'b0;
+      repeat (2) @(posedge clk);
+      finish_pass("start and stop", passes_before, start_reads, start_writes);
+    end
+
     // A stop ends the pass after the reads in flight
     begin
       int passes_before;
