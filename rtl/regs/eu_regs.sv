@@ -15,7 +15,11 @@ module eu_regs
     parameter int NUM_ACC       = 2,
     parameter int REC_ENTRIES   = 2048,
     parameter int NUM_DIES      = 64,
-    parameter int NUM_SECTIONS  = 4
+    parameter int NUM_SECTIONS  = 4,
+    // The cursor count is not reported by any register.
+    // verilator lint_off UNUSEDPARAM
+    parameter int NUM_CURSORS   = 8
+    // verilator lint_on UNUSEDPARAM
 ) (
     input logic clk,
     input logic rst_n,
@@ -40,6 +44,8 @@ module eu_regs
     output eu_bf_cfg_t                      bf_cfg,
     output eu_ms_cfg_t                      ms_cfg,
     output eu_llr_tables_t                  llr_tables,
+    output eu_stripe_cfg_t                  stripe_cfg,
+    output eu_patrol_cfg_t                  patrol_cfg,
     output eu_pre_cfg_t                     pre_cfg,
     output eu_seq_cfg_t                     seq_cfg,
     output eu_rec_cfg_t                     rec_cfg,
@@ -54,10 +60,14 @@ module eu_regs
     input eu_seq_evt_t      seq_evt,
     input eu_rec_evt_t      rec_evt,
     input eu_enc_evt_t      enc_evt,
+    input eu_xor_evt_t      xor_evt,
+    input eu_patrol_evt_t   patrol_evt,
     input eu_ingress_stat_t ingress_stat,
     input eu_seq_stat_t     seq_stat,
     input eu_out_stat_t     out_stat,
-    input eu_rec_stat_t     rec_stat
+    input eu_rec_stat_t     rec_stat,
+    input eu_xor_stat_t     xor_stat,
+    input eu_patrol_stat_t  patrol_stat
 );
 
   eu_regs_bus_t                  bus;
@@ -70,12 +80,16 @@ module eu_regs
   logic                          rec_hit;
   logic                          stat_hit;
   logic                          soft_hit;
+  logic                          stripe_hit;
+  logic                          patrol_hit;
   logic         [APB_DATA_W-1:0] info_rdata;
   logic         [APB_DATA_W-1:0] irq_rdata;
   logic         [APB_DATA_W-1:0] cfg_rdata;
   logic         [APB_DATA_W-1:0] rec_rdata;
   logic         [APB_DATA_W-1:0] stat_rdata;
   logic         [APB_DATA_W-1:0] soft_rdata;
+  logic         [APB_DATA_W-1:0] stripe_rdata;
+  logic         [APB_DATA_W-1:0] patrol_rdata;
 
   logic         [  NUM_IRQS-1:0] irq_events;
   logic         [  NUM_IRQS-1:0] irq_status;
@@ -104,8 +118,10 @@ module eu_regs
   );
 
   // Every group returns zero outside its own words
-  assign mapped = info_hit || irq_hit || cfg_hit || soft_hit || rec_hit || stat_hit;
-  assign rdata  = info_rdata | irq_rdata | cfg_rdata | soft_rdata | rec_rdata | stat_rdata;
+  assign mapped = info_hit || irq_hit || cfg_hit || soft_hit || rec_hit || stat_hit ||
+      stripe_hit || patrol_hit;
+  assign rdata = info_rdata | irq_rdata | cfg_rdata | soft_rdata | rec_rdata | stat_rdata |
+      stripe_rdata | patrol_rdata;
 
   // ---------------------------------------------------------------------------
   // Identity, build and status levels
@@ -130,7 +146,8 @@ module eu_regs
       .ingress_stat(ingress_stat),
       .seq_stat    (seq_stat),
       .out_stat    (out_stat),
-      .rec_stat    (rec_stat)
+      .rec_stat    (rec_stat),
+      .xor_stat    (xor_stat)
   );
 
   // ---------------------------------------------------------------------------
@@ -146,6 +163,7 @@ module eu_regs
   assign irq_events[IRQ_RECORD_ERROR]   = rec_evt.record_error;
   assign irq_events[IRQ_ENC_LENGTH]     = enc_evt.length_error;
   assign irq_events[IRQ_FW_DONE]        = fw_done;
+  assign irq_events[IRQ_PATROL_DONE]    = patrol_evt.pass_done;
 
   eu_regs_irq u_irq (
       .clk   (clk),
@@ -196,6 +214,28 @@ module eu_regs
   );
 
   // ---------------------------------------------------------------------------
+  // Stripe groups and patrol
+  // ---------------------------------------------------------------------------
+  eu_regs_stripe u_stripe (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .bus       (bus),
+      .hit       (stripe_hit),
+      .rdata     (stripe_rdata),
+      .stripe_cfg(stripe_cfg)
+  );
+
+  eu_regs_patrol u_patrol (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .bus        (bus),
+      .hit        (patrol_hit),
+      .rdata      (patrol_rdata),
+      .patrol_cfg (patrol_cfg),
+      .patrol_stat(patrol_stat)
+  );
+
+  // ---------------------------------------------------------------------------
   // Record table
   // ---------------------------------------------------------------------------
   eu_regs_rec u_rec (
@@ -237,6 +277,13 @@ module eu_regs
   assign count_events[STAT_RECORD_ERROR]   = rec_evt.record_error;
   assign count_events[STAT_ENC_DONE]       = enc_evt.done;
   assign count_events[STAT_ENC_LENGTH]     = enc_evt.length_error;
+  assign count_events[STAT_REBUILD_START]  = xor_evt.started;
+  assign count_events[STAT_REBUILT]        = xor_evt.rebuilt;
+  assign count_events[STAT_REBUILD_FAIL]   = xor_evt.failed;
+  assign count_events[STAT_MEMBER]         = xor_evt.member;
+  assign count_events[STAT_PATROL_READ]    = patrol_evt.read;
+  assign count_events[STAT_PATROL_BLOCK]   = patrol_evt.block_done;
+  assign count_events[STAT_PATROL_PASS]    = patrol_evt.pass_done;
 
   eu_regs_stat u_stat (
       .clk   (clk),

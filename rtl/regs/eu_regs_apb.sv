@@ -32,6 +32,8 @@ module eu_regs_apb
   logic setup;
   logic access;
   logic mapped_q;
+  logic access_q;
+  logic read_q;
 
   assign setup      = psel && !penable;
   assign access     = psel && penable;
@@ -53,8 +55,21 @@ module eu_regs_apb
   end
 
   // Access phase response
-  assign pready  = access;
-  assign pslverr = access && !mapped_q;
-  assign prdata  = (access && !pwrite) ? rdata : '0;
+  // The response is driven from flops set by the setup phase, because APB
+  // makes the cycle after a setup phase its access phase. No APB input then
+  // reaches PREADY, PSLVERR or PRDATA in the same cycle.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      access_q <= 1'b0;
+      read_q   <= 1'b0;
+    end else begin
+      access_q <= setup;
+      read_q   <= setup && !pwrite;
+    end
+  end
+
+  assign pready  = access_q;
+  assign pslverr = access_q && !mapped_q;
+  assign prdata  = read_q ? rdata : '0;
 
 endmodule

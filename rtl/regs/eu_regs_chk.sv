@@ -15,6 +15,7 @@ module eu_regs_chk
     input logic       [           2:0] pprot,
     input logic                        pready,
     input logic                        pslverr,
+    input logic       [APB_DATA_W-1:0] prdata,
     input logic                        irq,
     input logic       [  NUM_IRQS-1:0] irq_status,
     input logic       [  NUM_IRQS-1:0] irq_enable,
@@ -27,7 +28,11 @@ module eu_regs_chk
     input eu_record_t                  req_record,
     input logic                        rsp_valid,
     input logic       [     JOB_W-1:0] rsp_id,
-    input rec_op_e                     rsp_op
+    input rec_op_e                     rsp_op,
+    input logic                        patrol_start,
+    input logic                        patrol_stop,
+    input logic       [  LIST_IDX_W:0] patrol_length,
+    input logic       [      PAGE_W:0] patrol_pages
 );
 
   logic    pending;
@@ -55,11 +60,34 @@ module eu_regs_chk
       {paddr, penable, pwrite, pprot}
   ));
 
+  // The response flops rely on every setup phase being followed by its access
+  a_setup_then_access :
+  assert property (@(posedge clk) disable iff (!rst_n) psel && !penable |=> psel && penable && $stable(
+      {paddr, pwrite}
+  ));
+
   a_ready_in_access :
   assert property (@(posedge clk) disable iff (!rst_n) pready == (psel && penable));
 
   a_error_with_ready :
   assert property (@(posedge clk) disable iff (!rst_n) pslverr |-> pready);
+
+  a_rdata_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) !(pready && !pwrite) |-> prdata == '0);
+
+  // Patrol pulses last one cycle, and the patrol fields stay in range
+  a_start_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n) patrol_start |=> !patrol_start);
+
+  a_stop_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n) patrol_stop |=> !patrol_stop);
+
+  a_length_range :
+  assert property (@(posedge clk) disable iff (!rst_n) patrol_length <= (LIST_IDX_W + 1)'(PATROL_LIST));
+
+  a_pages_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      patrol_pages != '0 && patrol_pages <= (PAGE_W + 1)'(1 << PAGE_W));
 
   // Interrupt level
   a_irq_level :
@@ -106,26 +134,31 @@ module eu_regs_chk
 endmodule
 
 bind eu_regs eu_regs_chk u_eu_regs_chk (
-    .clk       (clk),
-    .rst_n     (rst_n),
-    .paddr     (paddr),
-    .psel      (psel),
-    .penable   (penable),
-    .pwrite    (pwrite),
-    .pprot     (pprot),
-    .pready    (pready),
-    .pslverr   (pslverr),
-    .irq       (irq),
-    .irq_status(irq_status),
-    .irq_enable(irq_enable),
-    .time_us   (time_us),
-    .req_valid (fw_rec.req_valid),
-    .req_ready (fw_rec.req_ready),
-    .req_op    (fw_rec.req_op),
-    .req_die   (fw_rec.req_die),
-    .req_block (fw_rec.req_block),
-    .req_record(fw_rec.req_record),
-    .rsp_valid (fw_rec.rsp_valid),
-    .rsp_id    (fw_rec.rsp_id),
-    .rsp_op    (fw_rec.rsp_op)
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .paddr        (paddr),
+    .psel         (psel),
+    .penable      (penable),
+    .pwrite       (pwrite),
+    .pprot        (pprot),
+    .pready       (pready),
+    .pslverr      (pslverr),
+    .prdata       (prdata),
+    .irq          (irq),
+    .irq_status   (irq_status),
+    .irq_enable   (irq_enable),
+    .time_us      (time_us),
+    .req_valid    (fw_rec.req_valid),
+    .req_ready    (fw_rec.req_ready),
+    .req_op       (fw_rec.req_op),
+    .req_die      (fw_rec.req_die),
+    .req_block    (fw_rec.req_block),
+    .req_record   (fw_rec.req_record),
+    .rsp_valid    (fw_rec.rsp_valid),
+    .rsp_id       (fw_rec.rsp_id),
+    .rsp_op       (fw_rec.rsp_op),
+    .patrol_start (patrol_cfg.start),
+    .patrol_stop  (patrol_cfg.stop),
+    .patrol_length(patrol_cfg.length),
+    .patrol_pages (patrol_cfg.pages)
 );

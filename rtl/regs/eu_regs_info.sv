@@ -28,7 +28,8 @@ module eu_regs_info
     input  eu_ingress_stat_t                  ingress_stat,
     input  eu_seq_stat_t                      seq_stat,
     input  eu_out_stat_t                      out_stat,
-    input  eu_rec_stat_t                      rec_stat
+    input  eu_rec_stat_t                      rec_stat,
+    input  eu_xor_stat_t                      xor_stat
 );
 
   localparam int HALF_DIES = MAX_DIES / 2;
@@ -72,6 +73,7 @@ module eu_regs_info
       DIE_IDLE_LO_OFFSET:   value = seq_stat.die_idle[HALF_DIES-1:0];
       DIE_IDLE_HI_OFFSET:   value = seq_stat.die_idle[MAX_DIES-1:HALF_DIES];
       CREDITS_OUT_OFFSET:   value[8:0] = seq_stat.die_credits_out;
+      REBUILD_STATE_OFFSET: value[1:0] = xor_stat.acc_busy;
       default:              hit = 1'b0;
     endcase
   end

@@ -75,22 +75,35 @@ package eu_regs_pkg;
   localparam logic [APB_ADDR_W-1:0] DIE_IDLE_LO_OFFSET = 16'h0710;
   localparam logic [APB_ADDR_W-1:0] DIE_IDLE_HI_OFFSET = 16'h0714;
   localparam logic [APB_ADDR_W-1:0] CREDITS_OUT_OFFSET = 16'h0718;
+  localparam logic [APB_ADDR_W-1:0] REBUILD_STATE_OFFSET = 16'h071C;
 
   // Statistics
   localparam logic [APB_ADDR_W-1:0] STAT_CTRL_OFFSET = 16'h0800;
   localparam logic [APB_ADDR_W-1:0] STAT_COUNT_OFFSET = 16'h0840;
+
+  // Patrol
+  localparam logic [APB_ADDR_W-1:0] PATROL_CTRL_OFFSET = 16'h0900;
+  localparam logic [APB_ADDR_W-1:0] PATROL_PAGES_OFFSET = 16'h0904;
+  localparam logic [APB_ADDR_W-1:0] PATROL_STATUS_OFFSET = 16'h0908;
+  localparam logic [APB_ADDR_W-1:0] PATROL_LIST_OFFSET = 16'h1800;
+
+  // Stripe groups
+  localparam logic [APB_ADDR_W-1:0] STRIPE_OFFSET = 16'h0A00;
 
   // ---------------------------------------------------------------------------
   // Table sizes
   // ---------------------------------------------------------------------------
   localparam int RETRY_WORDS = NUM_PTYPES * MAX_RETRIES / 4;
   localparam int NUM_BOUNDS = BF_LEVELS - 1;
-  localparam int NUM_IRQS = 10;
-  localparam int NUM_COUNTS = 21;
+  localparam int NUM_IRQS = 11;
+  localparam int NUM_COUNTS = 28;
   localparam int COUNT_W = 32;
   localparam int LLR_WORDS = 2 * LLR_TABLES;
   localparam int LLR_WORD_IDX_W = $clog2(LLR_WORDS);
   localparam int LLR_SPAN_LSB = LLR_WORD_IDX_W + 2;
+  localparam int LIST_SPAN_LSB = LIST_IDX_W + 2;
+  localparam int STRIPE_WORD_W = 2;
+  localparam int STRIPE_SPAN_LSB = GROUP_W + STRIPE_WORD_W + 2;
 
   typedef logic [NUM_BOUNDS-1:0][WEIGHT_W-1:0] bound_table_t;
   typedef logic [BF_LEVELS-1:0][BF_DEGREES-1:0][THRESH_W-1:0] thresh_table_t;
@@ -110,6 +123,7 @@ package eu_regs_pkg;
   localparam int IRQ_RECORD_ERROR = 7;
   localparam int IRQ_ENC_LENGTH = 8;
   localparam int IRQ_FW_DONE = 9;
+  localparam int IRQ_PATROL_DONE = 10;
 
   // ---------------------------------------------------------------------------
   // Statistics counters, in address order
@@ -135,6 +149,13 @@ package eu_regs_pkg;
   localparam int STAT_RECORD_ERROR = 18;
   localparam int STAT_ENC_DONE = 19;
   localparam int STAT_ENC_LENGTH = 20;
+  localparam int STAT_REBUILD_START = 21;
+  localparam int STAT_REBUILT = 22;
+  localparam int STAT_REBUILD_FAIL = 23;
+  localparam int STAT_MEMBER = 24;
+  localparam int STAT_PATROL_READ = 25;
+  localparam int STAT_PATROL_BLOCK = 26;
+  localparam int STAT_PATROL_PASS = 27;
 
   // ---------------------------------------------------------------------------
   // Field positions
@@ -154,6 +175,17 @@ package eu_regs_pkg;
   localparam int REC_BUSY_BIT = 8;
   localparam int REC_FLUSH_BIT = 9;
   localparam int BASE_LO_W = 32;
+  localparam int PATROL_START_BIT = 0;
+  localparam int PATROL_STOP_BIT = 1;
+  localparam int PATROL_LENGTH_LSB = 8;
+  localparam int PATROL_NEXT_LSB = 8;
+  localparam int PATROL_PASSES_LSB = 16;
+  localparam int PATROL_DIE_LSB = 16;
+
+  // Words of a stripe group
+  localparam logic [STRIPE_WORD_W-1:0] STRIPE_LO_WORD = 2'd0;
+  localparam logic [STRIPE_WORD_W-1:0] STRIPE_HI_WORD = 2'd1;
+  localparam logic [STRIPE_WORD_W-1:0] STRIPE_PARITY_WORD = 2'd2;
 
   // Firmware record command codes
   typedef enum logic [1:0] {
@@ -184,6 +216,7 @@ package eu_regs_pkg;
   localparam logic [15:0] PRESCALE_RESET = 16'd400;
   localparam logic [DEADLINE_W-1:0] DEADLINE_RESET = 32'd100_000;
   localparam logic [4:0] BLOCK_BITS_RESET = 5'd12;
+  localparam logic [PAGE_W:0] PATROL_PAGES_RESET = 13'd256;
 
   // Entry e of every page type resets to -4 (e + 1)
   localparam logic [APB_DATA_W-1:0] RETRY_LO_RESET = 32'hF0F4_F8FC;
