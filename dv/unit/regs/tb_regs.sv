@@ -21,6 +21,7 @@ module tb_regs #(
   localparam int REC_ENTRIES = SMALL ? 512 : 2048;
   localparam int NUM_DIES = SMALL ? 32 : 64;
   localparam int NUM_SECTIONS = SMALL ? 2 : 4;
+  localparam int NUM_CURSORS = SMALL ? 2 : 8;
 
   // ---------------------------------------------------------------------------
   // Offsets from the register map
@@ -64,21 +65,31 @@ module tb_regs #(
   localparam logic [15:0] DIE_IDLE_LO = 16'h0710;
   localparam logic [15:0] DIE_IDLE_HI = 16'h0714;
   localparam logic [15:0] DIE_CREDITS_OUT = 16'h0718;
+  localparam logic [15:0] REBUILD_STATE = 16'h071C;
   localparam logic [15:0] STAT_CTRL = 16'h0800;
   localparam logic [15:0] STAT_BASE = 16'h0840;
+  localparam logic [15:0] PATROL_CTRL = 16'h0900;
+  localparam logic [15:0] PATROL_PAGES = 16'h0904;
+  localparam logic [15:0] PATROL_STATUS = 16'h0908;
+  localparam logic [15:0] STRIPE_G0_LO = 16'h0A00;
+  localparam logic [15:0] PATROL_LIST0 = 16'h1800;
 
-  localparam int NUM_STATS = 21;
-  localparam int NUM_IRQ_BITS = 10;
+  localparam int NUM_STATS = 28;
+  localparam int NUM_IRQ_BITS = 11;
   localparam int FW_DONE_BIT = 9;
+  localparam int PATROL_DONE_BIT = 10;
   localparam int NUM_TABLES = 64;
+  localparam int STRIPE_GROUPS = 16;
+  localparam int NUM_ENTRIES = 64;
+  localparam logic [31:0] IRQ_ALL = 32'h0000_07FF;
 
   // Reset LLRs of codes 0 to 7
   localparam int LLR_RESET[8] = '{12, -4, 4, -4, 4, -4, 4, -12};
   localparam int STAT_RECORD_ERROR = 18;
   localparam int IRQ_RECORD_ERROR = 7;
 
-  // IRQ_STATUS bit b is set by statistics event IRQ_SOURCE[b]
-  localparam int IRQ_SOURCE[9] = '{0, 1, 2, 7, 8, 12, 13, 18, 20};
+  // IRQ_STATUS bit b is set by statistics event IRQ_SOURCE[b], FW_DONE by the record port
+  localparam int IRQ_SOURCE[NUM_IRQ_BITS] = '{0, 1, 2, 7, 8, 12, 13, 18, 20, -1, 27};
 
   typedef enum int {
     ACC_RW,
@@ -115,6 +126,8 @@ module tb_regs #(
   eu_bf_cfg_t              bf_cfg;
   eu_ms_cfg_t              ms_cfg;
   eu_llr_tables_t          llr_tables;
+  eu_stripe_cfg_t          stripe_cfg;
+  eu_patrol_cfg_t          patrol_cfg;
   eu_pre_cfg_t             pre_cfg;
   eu_seq_cfg_t             seq_cfg;
   eu_rec_cfg_t             rec_cfg;
@@ -124,10 +137,14 @@ module tb_regs #(
   eu_seq_evt_t             seq_evt;
   eu_rec_evt_t             rec_evt;
   eu_enc_evt_t             enc_evt;
+  eu_xor_evt_t             xor_evt;
+  eu_patrol_evt_t          patrol_evt;
   eu_ingress_stat_t        ingress_stat;
   eu_seq_stat_t            seq_stat;
   eu_out_stat_t            out_stat;
   eu_rec_stat_t            rec_stat;
+  eu_xor_stat_t            xor_stat;
+  eu_patrol_stat_t         patrol_stat;
 
   eu_rec_if fw_rec ();
 
@@ -153,6 +170,11 @@ module tb_regs #(
   int                        irq_samples;
   logic   [NUM_IRQ_BITS-1:0] setup_status;
   time                       apb_free_time;
+  bit                        expect_start;
+  bit                        expect_stop;
+  int                        pulse_mismatch;
+  int                        start_pulses;
+  int                        stop_pulses;
 
   // ---------------------------------------------------------------------------
   // Device under test
@@ -167,7 +189,8 @@ module tb_regs #(
       .NUM_ACC      (NUM_ACC),
       .REC_ENTRIES  (REC_ENTRIES),
       .NUM_DIES     (NUM_DIES),
-      .NUM_SECTIONS (NUM_SECTIONS)
+      .NUM_SECTIONS (NUM_SECTIONS),
+      .NUM_CURSORS  (NUM_CURSORS)
   ) u_dut (
       .clk         (clk),
       .rst_n       (rst_n),
@@ -185,6 +208,8 @@ module tb_regs #(
       .bf_cfg      (bf_cfg),
       .ms_cfg      (ms_cfg),
       .llr_tables  (llr_tables),
+      .stripe_cfg  (stripe_cfg),
+      .patrol_cfg  (patrol_cfg),
       .pre_cfg     (pre_cfg),
       .seq_cfg     (seq_cfg),
       .rec_cfg     (rec_cfg),
@@ -195,10 +220,14 @@ module tb_regs #(
       .seq_evt     (seq_evt),
       .rec_evt     (rec_evt),
       .enc_evt     (enc_evt),
+      .xor_evt     (xor_evt),
+      .patrol_evt  (patrol_evt),
       .ingress_stat(ingress_stat),
       .seq_stat    (seq_stat),
       .out_stat    (out_stat),
-      .rec_stat    (rec_stat)
+      .rec_stat    (rec_stat),
+      .xor_stat    (xor_stat),
+      .patrol_stat (patrol_stat)
   );
 
   // Event fields in counter order
@@ -226,6 +255,13 @@ module tb_regs #(
   assign rec_evt.error_block        = error_block;
   assign enc_evt.done               = ev[19];
   assign enc_evt.length_error       = ev[20];
+  assign xor_evt.started            = ev[21];
+  assign xor_evt.rebuilt            = ev[22];
+  assign xor_evt.failed             = ev[23];
+  assign xor_evt.member             = ev[24];
+  assign patrol_evt.read            = ev[25];
+  assign patrol_evt.block_done      = ev[26];
+  assign patrol_evt.pass_done       = ev[27];
 
   // ---------------------------------------------------------------------------
   // Clock, cycle count and checks
@@ -281,8 +317,8 @@ module tb_regs #(
     add("BUILD_JOBS", BUILD_JOBS, ACC_RO, jobs, '0);
     add("BUILD_SLOTS", BUILD_SLOTS, ACC_RO, slots, '0);
     add("BUILD_RECORDS", BUILD_RECORDS, ACC_RO, SMALL ? 32'd512 : 32'd2048, '0);
-    add("IRQ_STATUS", IRQ_STATUS, ACC_W1C, 32'h0, 32'h0000_03FF);
-    add("IRQ_ENABLE", IRQ_ENABLE, ACC_RW, 32'h0, 32'h0000_03FF);
+    add("IRQ_STATUS", IRQ_STATUS, ACC_W1C, 32'h0, IRQ_ALL);
+    add("IRQ_ENABLE", IRQ_ENABLE, ACC_RW, 32'h0, IRQ_ALL);
     add("RETRY_COUNT", RETRY_COUNT, ACC_RW, 32'h8, 32'h0000_000F);
     add("SOFT_DELTA", SOFT_DELTA, ACC_RW, 32'h4, 32'h0000_00FF);
     add("BREAK_EVEN", BREAK_EVEN, ACC_RW, 32'h0, 32'h0000_0FFF);
@@ -301,7 +337,8 @@ module tb_regs #(
     add("BF_THRESH3", 16'h031C, ACC_RW, 32'h0002_0304, 32'h0007_0707);
     add("MS_LIMITS", MS_LIMITS, ACC_RW, 32'h0114, 32'h0000_1F3F);
     for (int t = 0; t < NUM_TABLES; t++) begin
-      add($sformatf("LLR_T%0d_LO", t), LLR_T0_LO + 16'(8 * t), ACC_RW, 32'h1C04_1C0C, 32'h1F1F_1F1F);
+      add($sformatf("LLR_T%0d_LO", t), LLR_T0_LO + 16'(8 * t), ACC_RW, 32'h1C04_1C0C,
+          32'h1F1F_1F1F);
       add($sformatf("LLR_T%0d_HI", t), LLR_T0_LO + 16'(8 * t + 4), ACC_RW, 32'h1404_1C04,
           32'h1F1F_1F1F);
     end
@@ -327,9 +364,22 @@ module tb_regs #(
     add("DIE_IDLE_LO", DIE_IDLE_LO, ACC_RO, 32'h0, '0);
     add("DIE_IDLE_HI", DIE_IDLE_HI, ACC_RO, 32'h0, '0);
     add("DIE_CREDITS_OUT", DIE_CREDITS_OUT, ACC_RO, 32'h0, '0);
+    add("REBUILD_STATE", REBUILD_STATE, ACC_RO, 32'h0, '0);
     add("STAT_CTRL", STAT_CTRL, ACC_WO, 32'h0, '0);
     for (int n = 0; n < NUM_STATS; n++) begin
       add($sformatf("STAT_%0d", n), STAT_BASE + 16'(4 * n), ACC_RO, 32'h0, '0);
+    end
+    add("PATROL_CTRL", PATROL_CTRL, ACC_RW, 32'h0, 32'h0000_7F00);
+    add("PATROL_PAGES", PATROL_PAGES, ACC_RW, 32'h0000_0100, 32'h0000_1FFF);
+    add("PATROL_STATUS", PATROL_STATUS, ACC_RO, 32'h0, '0);
+    for (int g = 0; g < STRIPE_GROUPS; g++) begin
+      add($sformatf("STRIPE_G%0d_LO", g), STRIPE_G0_LO + 16'(16 * g), ACC_RW, 32'h0, '1);
+      add($sformatf("STRIPE_G%0d_HI", g), STRIPE_G0_LO + 16'(16 * g + 4), ACC_RW, 32'h0, '1);
+      add($sformatf("STRIPE_G%0d_PARITY", g), STRIPE_G0_LO + 16'(16 * g + 8), ACC_RW, 32'h0,
+          32'h0000_003F);
+    end
+    for (int i = 0; i < NUM_ENTRIES; i++) begin
+      add($sformatf("PATROL_LIST_%0d", i), PATROL_LIST0 + 16'(4 * i), ACC_RW, 32'h0, 32'h003F_FFFF);
     end
   endtask
 
@@ -384,6 +434,12 @@ module tb_regs #(
             if (offset == RETRY_COUNT && merged > 32'd8) begin
               merged = 32'd8;
             end
+            if (offset == PATROL_CTRL && merged[14:8] > 7'd64) begin
+              merged = 32'h0000_4000;
+            end
+            if (offset == PATROL_PAGES && merged > 32'd4096) begin
+              merged = 32'd4096;
+            end
             shadow[offset] = merged;
           end
           if (offset == IRQ_STATUS) begin
@@ -398,8 +454,8 @@ module tb_regs #(
         end
       end
 
-      for (int b = 0; b < 9; b++) begin
-        if (ev[IRQ_SOURCE[b]]) begin
+      for (int b = 0; b < NUM_IRQ_BITS; b++) begin
+        if (IRQ_SOURCE[b] >= 0 && ev[IRQ_SOURCE[b]]) begin
           model_status[b] = 1'b1;
         end
       end
@@ -427,6 +483,28 @@ module tb_regs #(
         if (irq_mismatch < 5) begin
           $display("FAIL cycle %0d: irq %b, status %h enable %h", cycle, irq, model_status,
                    shadow[IRQ_ENABLE]);
+        end
+      end
+    end
+  end
+
+  // START and STOP pulse in the cycle after the access phase of a write of one
+  always @(posedge clk) begin
+    bit write_ctrl;
+    write_ctrl   = rst_n && psel && penable && pwrite && ({paddr[15:2], 2'b00} == PATROL_CTRL);
+    expect_start = write_ctrl && pstrb[0] && pwdata[0];
+    expect_stop  = write_ctrl && pstrb[0] && pwdata[1];
+  end
+
+  always @(negedge clk) begin
+    if (rst_n) begin
+      start_pulses += int'(patrol_cfg.start === 1'b1);
+      stop_pulses += int'(patrol_cfg.stop === 1'b1);
+      if (patrol_cfg.start !== expect_start || patrol_cfg.stop !== expect_stop) begin
+        pulse_mismatch++;
+        if (pulse_mismatch < 5) begin
+          $display("FAIL cycle %0d: start %b stop %b, expected %b %b", cycle, patrol_cfg.start,
+                   patrol_cfg.stop, expect_start, expect_stop);
         end
       end
     end
@@ -642,6 +720,18 @@ module tb_regs #(
     ok &= seq_cfg.deadline_guard == shadow[DEADLINE_GUARD];
     ok &= rec_cfg.table_base == {shadow[REC_BASE_HI][7:0], shadow[REC_BASE_LO]};
     ok &= rec_cfg.block_bits == shadow[REC_BLOCK_BITS][4:0];
+    for (int g = 0; g < STRIPE_GROUPS; g++) begin
+      ok &= stripe_cfg[g].members[31:0] == shadow[STRIPE_G0_LO+16'(16*g)];
+      ok &= stripe_cfg[g].members[63:32] == shadow[STRIPE_G0_LO+16'(16*g+4)];
+      ok &= stripe_cfg[g].parity == shadow[STRIPE_G0_LO+16'(16*g+8)][5:0];
+    end
+    ok &= patrol_cfg.length == shadow[PATROL_CTRL][14:8];
+    word = shadow[PATROL_PAGES];
+    ok &= patrol_cfg.pages == ((word == 0) ? 13'd1 : word[12:0]);
+    for (int i = 0; i < NUM_ENTRIES; i++) begin
+      word = shadow[PATROL_LIST0+16'(4*i)];
+      ok &= patrol_cfg.list[i].block == word[15:0] && patrol_cfg.list[i].die == word[21:16];
+    end
     check(ok, $sformatf("configuration outputs match the register words (%s)", what));
   endtask
 
@@ -671,7 +761,8 @@ module tb_regs #(
     check(ms_cfg.max_iter == 6'd20 && ms_cfg.offset == 5'd1, "ms_cfg reset");
     for (int t = 0; t < NUM_TABLES; t++) begin
       for (int c = 0; c < 8; c++) begin
-        check(llr_tables[t][c] == 5'(LLR_RESET[c]), $sformatf("LLR code %0d of table %0d reset", c, t));
+        check(llr_tables[t][c] == 5'(LLR_RESET[c]), $sformatf(
+              "LLR code %0d of table %0d reset", c, t));
       end
     end
     check(pre_cfg.erased_zeros == 16'd512, "pre_cfg erased zeros reset");
@@ -690,6 +781,11 @@ module tb_regs #(
           seq_cfg.deadline_guard == 0,
         "seq_cfg deadline reset");
     check(rec_cfg.table_base == 0 && rec_cfg.block_bits == 5'd12, "rec_cfg reset");
+    check(stripe_cfg == '0, "stripe_cfg reset");
+    check(
+        !patrol_cfg.start && !patrol_cfg.stop && patrol_cfg.length == 0 &&
+          patrol_cfg.pages == 13'd256 && patrol_cfg.list == '0,
+        "patrol_cfg reset");
     check(irq == 1'b0, "irq low after reset");
     check(!fw_rec.req_valid, "no record request after reset");
     check_config("reset");
@@ -770,14 +866,22 @@ module tb_regs #(
         16'h050C,
         16'h060C,
         16'h0624,
-        16'h071C,
+        16'h0720,
         16'h0804,
         16'h083C,
-        16'h0894,
-        16'h0900,
+        16'h08B0,
+        16'h08FC,
+        16'h090C,
+        16'h09FC,
+        16'h0A0C,
+        16'h0A1C,
+        16'h0AFC,
+        16'h0B00,
         16'h0FFC,
         16'h1200,
         16'h13FC,
+        16'h17FC,
+        16'h1900,
         16'h8000,
         16'hFFFC
     };
@@ -808,6 +912,8 @@ module tb_regs #(
       seq_stat     = eu_seq_stat_t'({$urandom, $urandom, $urandom});
       out_stat     = eu_out_stat_t'($urandom);
       rec_stat     = eu_rec_stat_t'($urandom);
+      xor_stat     = eu_xor_stat_t'($urandom);
+      patrol_stat  = eu_patrol_stat_t'($urandom);
       @(posedge clk);
       expected = {
         9'd0,
@@ -825,6 +931,9 @@ module tb_regs #(
       expect_read(DIE_IDLE_LO, seq_stat.die_idle[31:0], "DIE_IDLE_LO");
       expect_read(DIE_IDLE_HI, seq_stat.die_idle[63:32], "DIE_IDLE_HI");
       expect_read(DIE_CREDITS_OUT, {23'd0, seq_stat.die_credits_out}, "DIE_CREDITS_OUT");
+      expect_read(REBUILD_STATE, {30'd0, xor_stat.acc_busy}, "REBUILD_STATE");
+      expect_read(PATROL_STATUS, {patrol_stat.passes, 1'b0, patrol_stat.next, 7'd0, patrol_stat.busy
+                  }, "PATROL_STATUS");
     end
   endtask
 
@@ -847,7 +956,7 @@ module tb_regs #(
     events_on = 1'b1;
     for (int k = 0; k < 20; k++) begin
       apb_write(SOFT_DELTA, $urandom);
-      apb_write(IRQ_STATUS, 32'h0000_03FF);
+      apb_write(IRQ_STATUS, IRQ_ALL);
     end
     events_on = 1'b0;
     idle(2);
@@ -895,16 +1004,18 @@ module tb_regs #(
     force u_dut.u_stat.g_count[3].u_counter.count = 32'hFFFF_FFFD;
     force u_dut.u_stat.g_count[7].u_counter.count = 32'hFFFF_FFFD;
     force u_dut.u_stat.g_count[20].u_counter.count = 32'hFFFF_FFFD;
+    force u_dut.u_stat.g_count[27].u_counter.count = 32'hFFFF_FFFD;
     @(negedge clk);
     release u_dut.u_stat.g_count[0].u_counter.count;
     release u_dut.u_stat.g_count[3].u_counter.count;
     release u_dut.u_stat.g_count[7].u_counter.count;
     release u_dut.u_stat.g_count[20].u_counter.count;
+    release u_dut.u_stat.g_count[27].u_counter.count;
     @(posedge clk);
     @(posedge clk);
     $asserton;
     for (int n = 0; n < NUM_STATS; n++) begin
-      if (!(n inside {0, 3, 7, 20})) begin
+      if (!(n inside {0, 3, 7, 20, 27})) begin
         model_count[n] = 0;
       end
     end
@@ -918,19 +1029,23 @@ module tb_regs #(
     expect_read(STAT_BASE, 32'hFFFF_FFFF, "STAT_0 holds at the top");
     expect_read(STAT_BASE + 16'd12, 32'hFFFF_FFFF, "STAT_3 holds at the top");
     expect_read(STAT_BASE + 16'd80, 32'hFFFF_FFFF, "STAT_20 holds at the top");
+    expect_read(STAT_BASE + 16'd108, 32'hFFFF_FFFF, "STAT_27 holds at the top");
     apb_write(STAT_CTRL, 32'h1);
     read_counters("cleared after saturation");
   endtask
 
   task automatic test_irq();
     logic [31:0] data;
-    apb_write(IRQ_STATUS, 32'h3FF);
+    apb_write(IRQ_STATUS, IRQ_ALL);
     apb_write(IRQ_ENABLE, 32'h0);
     expect_read(IRQ_STATUS, 32'h0, "IRQ_STATUS clear");
     check(!irq, "irq low with status clear");
 
     // Each source sets its own bit
-    for (int b = 0; b < 9; b++) begin
+    for (int b = 0; b < NUM_IRQ_BITS; b++) begin
+      if (IRQ_SOURCE[b] < 0) begin
+        continue;
+      end
       pulse(5'(IRQ_SOURCE[b]));
       expect_read(IRQ_STATUS, 32'(1) << b, $sformatf("IRQ_STATUS bit %0d from its event", b));
       check(!irq, $sformatf("irq stays low with bit %0d disabled", b));
@@ -944,13 +1059,13 @@ module tb_regs #(
     end
 
     // A W1C in the cycle of a new event keeps the bit
-    apb_write(IRQ_ENABLE, 32'h3FF);
+    apb_write(IRQ_ENABLE, IRQ_ALL);
     pulse(5'(IRQ_SOURCE[3]));
     psel    = 1'b1;
     penable = 1'b0;
     pwrite  = 1'b1;
     paddr   = IRQ_STATUS;
-    pwdata  = 32'h3FF;
+    pwdata  = IRQ_ALL;
     pstrb   = 4'hF;
     @(negedge clk);
     penable                  = 1'b1;
@@ -964,9 +1079,9 @@ module tb_regs #(
 
     // Strobes limit the clear to the selected bytes
     pulse(5'(IRQ_SOURCE[8]));
-    apb_write(IRQ_STATUS, 32'h3FF, 4'b0001);
+    apb_write(IRQ_STATUS, IRQ_ALL, 4'b0001);
     expect_read(IRQ_STATUS, 32'h100, "W1C of byte 0 leaves ENC_LENGTH");
-    apb_write(IRQ_STATUS, 32'h3FF, 4'b0010);
+    apb_write(IRQ_STATUS, IRQ_ALL, 4'b0010);
     expect_read(IRQ_STATUS, 32'h0, "W1C of byte 1 clears ENC_LENGTH");
 
     // Random events with random enables
@@ -982,7 +1097,7 @@ module tb_regs #(
     events_on = 1'b0;
     idle(2);
     expect_read(IRQ_STATUS, 32'(model_status), "IRQ_STATUS after random events");
-    apb_write(IRQ_STATUS, 32'h3FF);
+    apb_write(IRQ_STATUS, IRQ_ALL);
     apb_write(IRQ_ENABLE, 32'h0);
   endtask
 
@@ -1084,7 +1199,7 @@ module tb_regs #(
     end
     expect_read(REC_WDATA, 32'h5555_5555, "REC_WDATA written while busy");
     apb_write(REC_WDATA, 32'h0);
-    apb_write(IRQ_STATUS, 32'h3FF);
+    apb_write(IRQ_STATUS, IRQ_ALL);
   endtask
 
   task automatic measure_ticks(input logic [15:0] prescale);
@@ -1153,13 +1268,13 @@ module tb_regs #(
 
     // Write-back error, then a fetch error
     apb_read(STAT_BASE + 16'(4 * STAT_RECORD_ERROR), count_before);
-    apb_write(IRQ_STATUS, 32'h0000_03FF);
+    apb_write(IRQ_STATUS, IRQ_ALL);
     set_error(1'b1, 6'h2A, 16'hBEEF);
     pulse(5'(STAT_RECORD_ERROR));
     expect_read(REC_ERR_ADDR, 32'hBEEF_2A01, "REC_ERR_ADDR after a write-back error");
     expect_read(IRQ_STATUS, 32'h1 << IRQ_RECORD_ERROR,
                 "IRQ_STATUS.RECORD_ERROR on a write-back error");
-    apb_write(IRQ_STATUS, 32'h0000_03FF);
+    apb_write(IRQ_STATUS, IRQ_ALL);
     set_error(1'b0, 6'h05, 16'h1234);
     pulse(5'(STAT_RECORD_ERROR));
     expect_read(REC_ERR_ADDR, 32'h1234_0500, "REC_ERR_ADDR after a fetch error");
@@ -1182,7 +1297,126 @@ module tb_regs #(
     idle(2);
     expect_read(REC_ERR_ADDR, error_expected, "REC_ERR_ADDR after random errors");
     check(error_expected != 32'h1234_0500, "random errors replaced the captured block");
-    apb_write(IRQ_STATUS, 32'h0000_03FF);
+    apb_write(IRQ_STATUS, IRQ_ALL);
+  endtask
+
+  task automatic test_patrol();
+    int starts;
+    int stops;
+
+    // LENGTH and PAGES limits
+    apb_write(PATROL_CTRL, 32'h0000_4000);
+    expect_read(PATROL_CTRL, 32'h0000_4000, "PATROL_CTRL LENGTH of 64");
+    apb_write(PATROL_CTRL, 32'h0000_4100);
+    expect_read(PATROL_CTRL, 32'h0000_4000, "PATROL_CTRL LENGTH of 65 stored as 64");
+    apb_write(PATROL_CTRL, 32'hFFFF_FF00);
+    expect_read(PATROL_CTRL, 32'h0000_4000, "PATROL_CTRL LENGTH of 127 stored as 64");
+    check(patrol_cfg.length == 7'd64, "patrol_cfg.length of 64");
+    apb_write(PATROL_CTRL, 32'h0000_0500);
+    check(patrol_cfg.length == 7'd5, "patrol_cfg.length follows in the cycle after the write");
+    apb_write(PATROL_PAGES, 32'd4096);
+    expect_read(PATROL_PAGES, 32'd4096, "PATROL_PAGES of 4,096");
+    check(patrol_cfg.pages == 13'd4096, "patrol_cfg.pages of 4,096");
+    apb_write(PATROL_PAGES, 32'd4097);
+    expect_read(PATROL_PAGES, 32'd4096, "PATROL_PAGES of 4,097 stored as 4,096");
+    apb_write(PATROL_PAGES, 32'hFFFF_FFFF);
+    expect_read(PATROL_PAGES, 32'd4096, "PATROL_PAGES of 8,191 stored as 4,096");
+    apb_write(PATROL_PAGES, 32'd0);
+    expect_read(PATROL_PAGES, 32'd0, "PATROL_PAGES of 0 reads as written");
+    check(patrol_cfg.pages == 13'd1, "PATROL_PAGES of 0 reaches eu_patrol as 1");
+    apb_write(PATROL_PAGES, 32'd7);
+    check(patrol_cfg.pages == 13'd7, "patrol_cfg.pages of 7");
+
+    // START and STOP pulses, LENGTH kept by a write of byte 0 only
+    starts = start_pulses;
+    stops  = stop_pulses;
+    apb_write(PATROL_CTRL, 32'h0000_0001, 4'b0001);
+    check(patrol_cfg.start && !patrol_cfg.stop, "START pulse in the cycle after the write");
+    @(negedge clk);
+    check(!patrol_cfg.start, "START lasts one cycle");
+    expect_read(PATROL_CTRL, 32'h0000_0500, "START reads as zero and LENGTH is kept");
+    apb_write(PATROL_CTRL, 32'h0000_0002, 4'b0001);
+    check(patrol_cfg.stop && !patrol_cfg.start, "STOP pulse in the cycle after the write");
+    @(negedge clk);
+    check(!patrol_cfg.stop, "STOP lasts one cycle");
+    expect_read(PATROL_CTRL, 32'h0000_0500, "STOP reads as zero and LENGTH is kept");
+    apb_write(PATROL_CTRL, 32'h0000_0C03);
+    check(patrol_cfg.start && patrol_cfg.stop && patrol_cfg.length == 7'd12,
+          "START, STOP and LENGTH from one write");
+    apb_write(PATROL_CTRL, 32'h0000_0803, 4'b0010);
+    check(!patrol_cfg.start && !patrol_cfg.stop && patrol_cfg.length == 7'd8,
+          "no pulse without byte 0");
+    apb_write(PATROL_CTRL, 32'h0000_08FC);
+    check(!patrol_cfg.start && !patrol_cfg.stop, "no pulse from bits 7 to 2");
+    expect_read(PATROL_CTRL, 32'h0000_0800, "PATROL_CTRL after a write of bits 7 to 2");
+    check(!patrol_cfg.start && !patrol_cfg.stop, "no pulse from a read");
+
+    // START while a pass runs is passed on
+    patrol_stat = '{busy: 1'b1, next: 7'd3, passes: 16'd9};
+    apb_write(PATROL_CTRL, 32'h0000_0801);
+    check(patrol_cfg.start, "START while PATROL_STATUS.BUSY is passed on");
+    expect_read(PATROL_STATUS, 32'h0009_0301, "PATROL_STATUS while a pass runs");
+    patrol_stat = '0;
+    check(start_pulses == starts + 3 && stop_pulses == stops + 2, $sformatf(
+          "START and STOP pulses counted %0d and %0d", start_pulses - starts, stop_pulses - stops));
+
+    // Random control writes, pulses checked in every cycle by the monitor
+    for (int k = 0; k < 40; k++) begin
+      apb_write(PATROL_CTRL, $urandom, 4'($urandom_range(15)));
+      expect_read(PATROL_CTRL, shadow[PATROL_CTRL], "PATROL_CTRL after a random write");
+    end
+
+    // List entries reach their own slots
+    apb_write(PATROL_LIST0 + 16'(4 * 63), 32'hFFFF_FFFF);
+    expect_read(PATROL_LIST0 + 16'(4 * 63), 32'h003F_FFFF, "PATROL_LIST_63 reserved bits");
+    check(patrol_cfg.list[63].die == 6'h3F && patrol_cfg.list[63].block == 16'hFFFF,
+          "PATROL_LIST_63 reaches list entry 63");
+    apb_write(PATROL_LIST0, 32'h0015_BEEF);
+    apb_write(PATROL_LIST0, 32'h002A_0000, 4'b0100);
+    check(patrol_cfg.list[0].die == 6'h2A && patrol_cfg.list[0].block == 16'hBEEF,
+          "a strobed write of byte 2 changes only the die of entry 0");
+    check_config("patrol");
+  endtask
+
+  task automatic test_stripe();
+    logic [15:0] base;
+    for (int g = 0; g < STRIPE_GROUPS; g++) begin
+      base = STRIPE_G0_LO + 16'(16 * g);
+      apb_write(base, 32'(1) << g);
+      apb_write(base + 16'd4, 32'h8000_0000 >> g);
+      apb_write(base + 16'd8, 32'(g + 40));
+    end
+    for (int g = 0; g < STRIPE_GROUPS; g++) begin
+      check(
+          stripe_cfg[g].members == {32'h8000_0000 >> g, 32'(1) << g} &&
+            stripe_cfg[g].parity == 6'(g + 40),
+          $sformatf("stripe group %0d", g));
+    end
+    apb_write(STRIPE_G0_LO + 16'h00F8, 32'hFFFF_FFC5);
+    expect_read(STRIPE_G0_LO + 16'h00F8, 32'h0000_0005, "STRIPE_G15_PARITY reserved bits");
+    check(stripe_cfg[15].parity == 6'h05, "STRIPE_G15_PARITY reaches group 15");
+    apb_write(STRIPE_G0_LO + 16'h0034, 32'h00AB_0000, 4'b0100);
+    check(stripe_cfg[3].members[55:48] == 8'hAB && stripe_cfg[3].members[47:32] == 16'h0,
+          "a strobed write of byte 2 of STRIPE_G3_HI reaches dies 48 to 55");
+    check_config("stripe groups");
+  endtask
+
+  // Each new event reaches its own counter, and only pass_done sets an interrupt
+  task automatic test_rebuild_events();
+    apb_write(IRQ_STATUS, IRQ_ALL);
+    for (int n = 21; n < NUM_STATS; n++) begin
+      apb_write(STAT_CTRL, 32'h1);
+      pulse(5'(n));
+      idle(1);
+      for (int m = 0; m < NUM_STATS; m++) begin
+        expect_read(STAT_BASE + 16'(4 * m), (m == n) ? 32'd1 : 32'd0, $sformatf(
+                    "STAT_%0d after one event %0d", m, n));
+      end
+      expect_read(IRQ_STATUS, (n == 27) ? 32'(1) << PATROL_DONE_BIT : 32'h0, $sformatf(
+                  "IRQ_STATUS after one event %0d", n));
+      apb_write(IRQ_STATUS, IRQ_ALL);
+    end
+    apb_write(STAT_CTRL, 32'h1);
   endtask
 
   // ---------------------------------------------------------------------------
@@ -1190,31 +1424,36 @@ module tb_regs #(
   // ---------------------------------------------------------------------------
   initial begin
     void'($urandom(SEED));
-    passed        = 0;
-    failed        = 0;
-    cycle         = 0;
-    irq_mismatch  = 0;
-    irq_samples   = 0;
-    events_on     = 1'b0;
-    event_pct     = 0;
-    ev_manual     = '0;
-    error_write   = 1'b0;
-    error_die     = '0;
-    error_block   = '0;
-    apb_free_time = 0;
-    ready_pct     = 50;
-    error_next    = 1'b0;
-    psel          = 1'b0;
-    penable       = 1'b0;
-    pwrite        = 1'b0;
-    paddr         = '0;
-    pwdata        = '0;
-    pstrb         = '0;
-    pprot         = '0;
-    ingress_stat  = '0;
-    seq_stat      = '0;
-    out_stat      = '0;
-    rec_stat      = '0;
+    passed         = 0;
+    failed         = 0;
+    cycle          = 0;
+    irq_mismatch   = 0;
+    irq_samples    = 0;
+    events_on      = 1'b0;
+    event_pct      = 0;
+    ev_manual      = '0;
+    error_write    = 1'b0;
+    error_die      = '0;
+    error_block    = '0;
+    apb_free_time  = 0;
+    ready_pct      = 50;
+    error_next     = 1'b0;
+    psel           = 1'b0;
+    penable        = 1'b0;
+    pwrite         = 1'b0;
+    paddr          = '0;
+    pwdata         = '0;
+    pstrb          = '0;
+    pprot          = '0;
+    ingress_stat   = '0;
+    seq_stat       = '0;
+    out_stat       = '0;
+    rec_stat       = '0;
+    xor_stat       = '0;
+    patrol_stat    = '0;
+    pulse_mismatch = 0;
+    start_pulses   = 0;
+    stop_pulses    = 0;
     build_map();
 
     rst_n = 1'b0;
@@ -1232,11 +1471,20 @@ module tb_regs #(
     test_fw();
     test_time();
     test_record_error();
+    test_patrol();
+    test_stripe();
+    test_rebuild_events();
 
     check(irq_mismatch == 0 && irq_samples > 1000, $sformatf(
           "irq matched the enabled status bits in %0d of %0d cycles",
           irq_samples - irq_mismatch,
           irq_samples
+          ));
+    check(pulse_mismatch == 0 && start_pulses > 10 && stop_pulses > 10, $sformatf(
+          "START and STOP matched the PATROL_CTRL writes (%0d mismatches, %0d and %0d pulses)",
+          pulse_mismatch,
+          start_pulses,
+          stop_pulses
           ));
 
     $display("%0d passed, %0d failed", passed, failed);
