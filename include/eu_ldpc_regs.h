@@ -64,6 +64,8 @@
 #define EU_IRQ_ENC_LENGTH_MASK            0x00000100u
 #define EU_IRQ_FW_DONE_SHIFT              9u
 #define EU_IRQ_FW_DONE_MASK               0x00000200u
+#define EU_IRQ_PATROL_DONE_SHIFT          10u
+#define EU_IRQ_PATROL_DONE_MASK           0x00000400u
 
 /* -----------------------------------------------------------------------------
  * Ladder
@@ -262,6 +264,10 @@
 #define EU_DIE_CREDITS_OUT_CREDITS_SHIFT  0u
 #define EU_DIE_CREDITS_OUT_CREDITS_MASK   0x000001FFu
 
+#define EU_REBUILD_STATE_OFFSET           0x071Cu
+#define EU_REBUILD_STATE_ACC_BUSY_SHIFT   0u
+#define EU_REBUILD_STATE_ACC_BUSY_MASK    0x00000003u
+
 /* -----------------------------------------------------------------------------
  * Statistics
  * ----------------------------------------------------------------------------- */
@@ -270,7 +276,7 @@
 #define EU_STAT_CTRL_CLEAR_MASK           0x00000001u
 
 #define EU_STAT_OFFSET(n)                 (0x0840u + 4u * (n))
-#define EU_STAT_COUNT                     21u
+#define EU_STAT_COUNT                     28u
 #define EU_STAT_PROTOCOL_ERROR            0u
 #define EU_STAT_READ_FAIL                 1u
 #define EU_STAT_LATE_PLANE                2u
@@ -292,5 +298,58 @@
 #define EU_STAT_RECORD_ERROR              18u
 #define EU_STAT_ENC_DONE                  19u
 #define EU_STAT_ENC_LENGTH_ERROR          20u
+#define EU_STAT_REBUILD_START             21u
+#define EU_STAT_REBUILT                   22u
+#define EU_STAT_REBUILD_FAIL              23u
+#define EU_STAT_MEMBER                    24u
+#define EU_STAT_PATROL_READ               25u
+#define EU_STAT_PATROL_BLOCK              26u
+#define EU_STAT_PATROL_PASS               27u
+
+/* -----------------------------------------------------------------------------
+ * Patrol
+ * ----------------------------------------------------------------------------- */
+#define EU_PATROL_CTRL_OFFSET             0x0900u
+#define EU_PATROL_CTRL_START_SHIFT        0u
+#define EU_PATROL_CTRL_START_MASK         0x00000001u
+#define EU_PATROL_CTRL_STOP_SHIFT         1u
+#define EU_PATROL_CTRL_STOP_MASK          0x00000002u
+#define EU_PATROL_CTRL_LENGTH_SHIFT       8u
+#define EU_PATROL_CTRL_LENGTH_MASK        0x00007F00u
+
+#define EU_PATROL_PAGES_OFFSET            0x0904u
+#define EU_PATROL_PAGES_PAGES_SHIFT       0u
+#define EU_PATROL_PAGES_PAGES_MASK        0x00001FFFu
+
+#define EU_PATROL_STATUS_OFFSET           0x0908u
+#define EU_PATROL_STATUS_BUSY_SHIFT       0u
+#define EU_PATROL_STATUS_BUSY_MASK        0x00000001u
+#define EU_PATROL_STATUS_NEXT_SHIFT       8u
+#define EU_PATROL_STATUS_NEXT_MASK        0x00007F00u
+#define EU_PATROL_STATUS_PASSES_SHIFT     16u
+#define EU_PATROL_STATUS_PASSES_MASK      0xFFFF0000u
+
+/* List entry i = 0 to 63 */
+#define EU_PATROL_LIST_OFFSET(i)          (0x1800u + 4u * (i))
+#define EU_PATROL_LIST_BLOCK_SHIFT        0u
+#define EU_PATROL_LIST_BLOCK_MASK         0x0000FFFFu
+#define EU_PATROL_LIST_DIE_SHIFT          16u
+#define EU_PATROL_LIST_DIE_MASK           0x003F0000u
+#define EU_PATROL_LIST_ENTRIES            64u
+
+/* -----------------------------------------------------------------------------
+ * Stripe groups
+ * ----------------------------------------------------------------------------- */
+/* Group g = 0 to 15, bit d of LO is die d and bit d of HI is die 32 + d */
+#define EU_STRIPE_G_LO_OFFSET(g)          (0x0A00u + 16u * (g))
+#define EU_STRIPE_G_HI_OFFSET(g)          (0x0A04u + 16u * (g))
+#define EU_STRIPE_G_PARITY_OFFSET(g)      (0x0A08u + 16u * (g))
+#define EU_STRIPE_G_LO_MEMBERS_SHIFT      0u
+#define EU_STRIPE_G_LO_MEMBERS_MASK       0xFFFFFFFFu
+#define EU_STRIPE_G_HI_MEMBERS_SHIFT      0u
+#define EU_STRIPE_G_HI_MEMBERS_MASK       0xFFFFFFFFu
+#define EU_STRIPE_G_PARITY_DIE_SHIFT      0u
+#define EU_STRIPE_G_PARITY_DIE_MASK       0x0000003Fu
+#define EU_STRIPE_GROUPS                  16u
 
 #endif /* EU_LDPC_REGS_H */

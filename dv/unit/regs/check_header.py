@@ -56,6 +56,18 @@ def mask(high, low):
     return ((1 << (high - low + 1)) - 1) << low
 
 
+# Register arrays named with a lower-case index letter (STRIPE_Gg_LO, PATROL_LIST_i)
+# give their macros without the letter: EU_STRIPE_G_LO_OFFSET(g), EU_PATROL_LIST_BLOCK
+ARRAY_COUNTS = {"STRIPE_G": "EU_STRIPE_GROUPS", "PATROL_LIST": "EU_PATROL_LIST_ENTRIES"}
+
+
+def array_name(name):
+    match = re.fullmatch(r"([A-Z0-9_]+?)_?([a-z])((?:_[A-Z0-9]+)*)", name)
+    if not match:
+        return None
+    return match[1], match[2], match[1] + match[3]
+
+
 # -----------------------------------------------------------------------------
 # Expected macro values
 # -----------------------------------------------------------------------------
@@ -63,6 +75,7 @@ def expectations(text):
     checks = []
     offsets = {}
     entry_half = {}
+    array_last = {}
 
     def field(prefix, bits):
         high, low = bit_range(bits)
@@ -96,6 +109,23 @@ def expectations(text):
                     checks.append((f"EU_BF_{table[1]}_OFFSET({table[2]})", offset))
                 elif name == "STAT_n":
                     checks.append(("EU_STAT_OFFSET(0)", offset))
+                elif array_name(name):
+                    # "g = 0 to 15 at 0x0A00 + 16g" on the first register of an array,
+                    # "at 0x0A04 + 16g" on the others
+                    prefix, letter, base = array_name(name)
+                    span = re.search(rf"{letter} = 0 to (\d+) at 0x[0-9A-Fa-f]+ \+ (\d+){letter}",
+                                     row["Description"])
+                    if span:
+                        array_last[prefix] = int(span[1])
+                        if prefix in ARRAY_COUNTS:
+                            checks.append((ARRAY_COUNTS[prefix], int(span[1]) + 1))
+                    else:
+                        span = re.search(rf"at 0x[0-9A-Fa-f]+ \+ (\d+){letter}",
+                                         row["Description"])
+                    stride = int(span[2] if span.lastindex == 2 else span[1])
+                    last = array_last[prefix]
+                    checks.append((f"EU_{base}_OFFSET(0)", offset))
+                    checks.append((f"EU_{base}_OFFSET({last})", offset + stride * last))
                 else:
                     checks.append((f"EU_{name}_OFFSET", offset))
                 if name == "ID":
@@ -127,6 +157,8 @@ def expectations(text):
                     field(f"EU_BF_BOUND_{name}", row["Bits"])
                 elif register == "BF_THRESHl":
                     field(f"EU_BF_THRESH_{name}", row["Bits"])
+                elif array_name(register):
+                    field(f"EU_{array_name(register)[2]}_{name}", row["Bits"])
                 else:
                     field(f"EU_{register}_{name}", row["Bits"])
 
