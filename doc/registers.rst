@@ -386,9 +386,15 @@ passes (functional specification, section 10.1). A write of one to START
 begins a pass at list entry 0 when PATROL_STATUS.BUSY is clear and is ignored
 otherwise. A write of one to STOP ends a running pass: no further patrol read is
 requested, reads in flight finish, and blocks not yet covered get no record
-write. Both read as zero. A PATROL_PAGES value of zero is taken as one. The
-list and the page count are sampled when a cursor takes an entry. The fields
-are listed in the following table.
+write. Both read as zero. Each write of one reaches eu_patrol as a pulse of
+one cycle, in the cycle after the access phase, and START while a pass runs is
+dropped there. START and STOP take effect only when byte 0 is written, so a
+write of byte 1 alone changes LENGTH without a pulse.
+
+A LENGTH above 64 is stored as 64, and a PAGES value above 4,096 is stored as
+4,096. A PATROL_PAGES value of zero reads back as zero and is given to patrol
+as one. The list and the page count are sampled when a cursor takes an entry.
+The fields are listed in the following table.
 
 ================ ======= ===== ====== ================================================
 Register         Field   Bits  Access Description
@@ -407,8 +413,9 @@ PATROL_LIST_i    DIE     21:16 RW     Die of entry i
 The stripe-group registers give the member dies of each of the 16 stripe
 groups (functional specification, section 10.2). Bit d of STRIPE_Gg_LO is die
 d and bit d of STRIPE_Gg_HI is die 32 + d. A group has at most 32 members, and
-a rebuild samples its group when it takes an accumulator. The fields are
-listed in the following table.
+a rebuild samples its group when it takes an accumulator. The fourth word of a
+group (0x0A0C + 16g) is not mapped. The fields are listed in the following
+table.
 
 ================ ======= ===== ====== ================================================
 Register         Field   Bits  Access Description
