@@ -102,6 +102,7 @@ package eu_regs_pkg;
   localparam int LLR_WORD_IDX_W = $clog2(LLR_WORDS);
   localparam int LLR_SPAN_LSB = LLR_WORD_IDX_W + 2;
   localparam int LIST_SPAN_LSB = LIST_IDX_W + 2;
+  localparam int STAT_PAGE_LSB = 8;
   localparam int STRIPE_WORD_W = 2;
   localparam int STRIPE_SPAN_LSB = GROUP_W + STRIPE_WORD_W + 2;
 

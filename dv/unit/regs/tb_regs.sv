@@ -962,6 +962,13 @@ module tb_regs #(
     idle(2);
     read_counters("after events under traffic");
 
+    // No counter shows through in another register
+    foreach (regs[i]) begin
+      if (regs[i].access == ACC_RW && regs[i].offset != REC_CMD) begin
+        expect_read(regs[i].offset, shadow[regs[i].offset], {regs[i].name, " with counters set"});
+      end
+    end
+
     // A clear with bit 0 low does nothing, with bit 0 high clears every counter
     apb_write(STAT_CTRL, 32'hFFFF_FFFE);
     read_counters("after STAT_CTRL write of zero");
