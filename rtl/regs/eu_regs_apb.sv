@@ -55,9 +55,8 @@ module eu_regs_apb
   end
 
   // Access phase response
-  // The response is driven from flops set by the setup phase, because APB
-  // makes the cycle after a setup phase its access phase. No APB input then
-  // reaches PREADY, PSLVERR or PRDATA in the same cycle.
+  // The response comes from flops loaded in the setup phase, which APB always
+  // follows with the access phase, so no APB input reaches it combinationally.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       access_q <= 1'b0;

@@ -73,7 +73,7 @@ module eu_regs_patrol
 
   assign next = merge(image, bus.wdata, bus.wstrb);
 
-  // Values above the list length and the page count of a block are held there
+  // A value above its limit is stored as the limit
   assign length_next = (next[PATROL_LENGTH_LSB+:LENGTH_W] > LENGTH_MAX) ? LENGTH_MAX :
                                                                           next[PATROL_LENGTH_LSB+:LENGTH_W];
   assign pages_next = (next[PAGES_W-1:0] > PAGES_MAX) ? PAGES_MAX : next[PAGES_W-1:0];
