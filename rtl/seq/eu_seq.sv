@@ -12,8 +12,7 @@ module eu_seq
 ) (
     input logic                         clk,
     input logic                         rst_n,
-    // The tick prescaler belongs to eu_regs, and the patrol cap has no
-    // patrol request to limit in this build
+    // The tick prescaler belongs to eu_regs
     /* verilator lint_off UNUSEDSIGNAL */
     input eu_seq_cfg_t                  cfg,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -22,10 +21,7 @@ module eu_seq
     // Requests
     input  logic    req_valid,
     output logic    req_ready,
-    // Stripe fields are for the rebuild rung
-    /* verilator lint_off UNUSEDSIGNAL */
     input  eu_req_t req,
-    /* verilator lint_on UNUSEDSIGNAL */
 
     // Descriptors and die credits
     output logic                 desc_valid,
@@ -35,16 +31,19 @@ module eu_seq
     input  logic     [DIE_W-1:0] die_credit_die,
 
     // Unit links
-    eu_ctx_if.src        ctx,
-    eu_verdict_if.dst    verdict,
-    eu_arrival_if.dst    arrival,
-    eu_slot_rel_if.src   rel,
-    eu_dispatch_if.src   bf_dispatch,
+    eu_ctx_if.src         ctx,
+    eu_verdict_if.dst     verdict,
+    eu_arrival_if.dst     arrival,
+    eu_slot_rel_if.src    rel,
+    eu_dispatch_if.src    bf_dispatch,
     eu_ms_dispatch_if.src ms_dispatch,
-    eu_note_if.dst       note,
-    eu_status_req_if.src status_req,
-    eu_gate_clr_if.src   gate_clr,
-    eu_rec_if.client     rec,
+    eu_note_if.dst        note,
+    eu_status_req_if.src  status_req,
+    eu_gate_clr_if.src    gate_clr,
+    eu_rec_if.client      rec,
+    eu_rebuild_if.seq     rebuild,
+    eu_member_if.seq      member,
+    eu_patrol_if.seq      patrol,
 
     // Events and status
     output eu_seq_evt_t  evt,
@@ -53,18 +52,16 @@ module eu_seq
 
   localparam int JOB_IDX_W = $clog2(NUM_JOBS);
   localparam int COUNT_W = JOB_W + 1;
-  localparam int HOST_MAX = NUM_JOBS - 4 * NUM_ACC;
   localparam int LOOKUP_W = $clog2(LOOKUP_CAP + 1);
 
-  localparam logic [COUNT_W-1:0] HOST_MAX_C = COUNT_W'(HOST_MAX);
-  localparam logic [COUNT_W-1:0] JOBS_C = COUNT_W'(NUM_JOBS);
   localparam logic [JOB_W-1:0] LAST_JOB = JOB_W'(NUM_JOBS - 1);
   localparam logic [LOOKUP_W-1:0] LOOKUP_CAP_C = LOOKUP_W'(LOOKUP_CAP);
 
   // ---------------------------------------------------------------------------
   // Declarations
   // ---------------------------------------------------------------------------
-  // Queue counts and input-side readies are observed only by eu_seq_chk.
+  // Queue counts, input-side readies and the unused fields of queue heads and
+  // tags are observed only by eu_seq_chk.
   /* verilator lint_off UNUSEDSIGNAL */
   logic                                          rsp_in_ready;
   logic                                          verdict_in_ready;
@@ -72,9 +69,9 @@ module eu_seq
   logic                                          disp_in_ready;
   logic                                          ms_in_ready;
   logic                                          status_in_ready;
-  logic                                          free_in_ready;
   logic                                          end_in_ready;
   logic                                          rec_in_ready;
+  logic                                          rebuild_in_ready;
   logic            [   $clog2(LOOKUP_CAP+1)-1:0] rsp_count;
   logic            [$clog2(VERDICT_DEPTH+1)-1:0] verdict_count;
   logic            [$clog2(ARRIVAL_DEPTH+1)-1:0] arrival_count;
@@ -82,6 +79,16 @@ module eu_seq
   logic            [     $clog2(MS_DEPTH+1)-1:0] ms_count;
   logic            [     $clog2(NUM_JOBS+1)-1:0] status_count;
   logic            [     $clog2(NUM_JOBS+1)-1:0] free_count;
+  logic            [     $clog2(NUM_JOBS+1)-1:0] rebuild_count;
+  logic            [                COUNT_W-1:0] fresh;
+  logic            [                COUNT_W-1:0] host_jobs;
+  logic            [                COUNT_W-1:0] patrol_jobs;
+  logic            [                COUNT_W-1:0] member_jobs;
+  logic                                          disp_pop;
+  logic                                          ms_pop;
+  dispatch_entry_t                               disp_head;
+  ms_entry_t                                     ms_head;
+  eu_member_tag_t                                freed_tag;
   /* verilator lint_on UNUSEDSIGNAL */
   logic            [    $clog2(END_DEPTH+1)-1:0] end_count;
   logic            [    $clog2(REC_DEPTH+1)-1:0] rec_count;
@@ -100,18 +107,15 @@ module eu_seq
 
   logic            [               NUM_JOBS-1:0] active_jobs;
   logic            [               NUM_JOBS-1:0] ended_jobs;
-  logic            [                COUNT_W-1:0] fresh;
-  logic                                          fresh_left;
-  logic            [                  JOB_W-1:0] free_head;
-  logic                                          free_valid;
-  logic            [                  JOB_W-1:0] alloc_job;
-  logic            [                COUNT_W-1:0] host_jobs;
-  logic            [                COUNT_W-1:0] host_cap;
+  logic            [               NUM_JOBS-1:0] stopped_jobs;
+  logic            [                COUNT_W-1:0] used_jobs;
   logic            [               LOOKUP_W-1:0] lookups;
   logic            [                COUNT_W-1:0] recovering;
   logic                                          rec_space;
   logic                                          end_space;
-  logic                                          admit_ok;
+  logic                                          admit_room;
+  logic                                          admit_slot;
+  admit_t                                        admit;
 
   logic            [                  JOB_W-1:0] sweep_ptr;
   logic                                          sweep_want;
@@ -120,36 +124,19 @@ module eu_seq
   logic                                          sweep_force;
   logic            [             DEADLINE_W-1:0] guard_time;
   logic            [             DEADLINE_W-1:0] default_deadline;
-  logic            [             DEADLINE_W-1:0] deadline_rdata;
+  sweep_info_t                                   sweep_rdata;
   logic            [             DEADLINE_W-1:0] deadline_left;
+  logic            [              JOB_IDX_W-1:0] parent_idx;
 
-  dispatch_entry_t                               skid_in;
-  logic                                          skid_in_valid;
-  logic                                          skid_in_ready;
-  dispatch_entry_t                               skid_head;
-  logic                                          skid_valid;
-  logic                                          skid_ready;
-  logic                                          drop_req;
-  logic                                          disp_load;
-  logic                                          disp_valid;
-  dispatch_entry_t                               disp_reg;
-
+  logic                                          disp_drop;
   ms_entry_t                                     ms_in;
-  ms_entry_t                                     ms_skid_in;
-  logic                                          ms_skid_in_valid;
-  logic                                          ms_skid_in_ready;
-  ms_entry_t                                     ms_skid_head;
-  logic                                          ms_skid_valid;
-  logic                                          ms_skid_ready;
-  logic                                          ms_drop_req;
-  logic                                          ms_load;
-  logic                                          ms_valid;
-  ms_entry_t                                     ms_reg;
+  logic                                          ms_drop;
 
   end_entry_t                                    end_head;
   logic            [                  JOB_W-1:0] reend_job;
   logic            [                  TAG_W-1:0] reend_tag;
   logic            [                RETRY_W-1:0] reend_retries;
+  dest_e                                         reend_dest;
   logic                                          reend_valid;
   logic                                          reend_send;
   logic                                          end_free;
@@ -160,6 +147,7 @@ module eu_seq
   logic                                          desc_take;
   rec_entry_t                                    rec_head;
   status_entry_t                                 status_head;
+  logic                                          freed;
 
   logic                                          pulse_busy;
   logic                                          head_busy;
@@ -170,6 +158,7 @@ module eu_seq
   logic                                          take_drop;
   logic                                          take_ms_drop;
   logic                                          take_note;
+  logic                                          take_rebuild;
   logic                                          take_req;
   logic                                          take_sweep;
   logic                                          a_valid;
@@ -185,6 +174,7 @@ module eu_seq
   job_state_t                                    b_nxt;
   step_action_t                                  b_act;
   logic                                          b_expired;
+  logic                                          b_parent_gone;
 
   logic                                          c_valid;
   logic            [                  JOB_W-1:0] c_job;
@@ -200,17 +190,21 @@ module eu_seq
       .WIDTH($bits(rsp_entry_t)),
       .DEPTH(LOOKUP_CAP)
   ) u_rsp_q (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (rec.rsp_valid && rec.rsp_op == REC_LOOKUP),
-      .in_ready (rsp_in_ready),
-      .in_data  ({
-        rec.rsp_id, rec.rsp_record.best_retry, rec.rsp_record.error_pages, rec.rsp_record.llr_field
+      .clk(clk),
+      .rst_n(rst_n),
+      .in_valid(rec.rsp_valid && rec.rsp_op == REC_LOOKUP),
+      .in_ready(rsp_in_ready),
+      .in_data({
+        rec.rsp_id,
+        rec.rsp_record.detected,
+        rec.rsp_record.best_retry,
+        rec.rsp_record.error_pages,
+        rec.rsp_record.llr_field
       }),
       .out_valid(rsp_valid),
       .out_ready(take_rsp),
-      .out_data (rsp_head),
-      .count    (rsp_count)
+      .out_data(rsp_head),
+      .count(rsp_count)
   );
 
   eu_fifo #(
@@ -244,15 +238,55 @@ module eu_seq
   );
 
   // ---------------------------------------------------------------------------
-  // Admission limits
+  // Admission
   // ---------------------------------------------------------------------------
-  assign host_cap = (cfg.host_limit < HOST_MAX_C) ? cfg.host_limit : HOST_MAX_C;
-  assign fresh_left = (fresh < JOBS_C);
-  assign alloc_job = fresh_left ? fresh[JOB_W-1:0] : free_head;
-  assign rec_space = (int'(rec_count) <= REC_DEPTH - 3);
-  assign end_space = (int'(end_count) <= END_DEPTH - 3);
-  assign admit_ok   = (host_jobs < host_cap) && (fresh_left || free_valid) &&
-                      (lookups < LOOKUP_CAP_C) && rec_space;
+  assign rec_space  = (int'(rec_count) <= REC_SHARED - 3);
+  assign end_space  = (int'(end_count) <= END_DEPTH - 3);
+  assign admit_room = (lookups < LOOKUP_CAP_C) && rec_space;
+
+  eu_seq_admit #(
+      .NUM_JOBS(NUM_JOBS),
+      .NUM_ACC (NUM_ACC)
+  ) u_admit (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .host_limit      (cfg.host_limit),
+      .patrol_cap      (cfg.patrol_cap),
+      .default_deadline(default_deadline),
+      .req_valid       (req_valid),
+      .req_ready       (req_ready),
+      .req             (req),
+      .member_valid    (member.req_valid),
+      .member_ready    (member.req_ready),
+      .member_parent   (member.req_parent),
+      .member_acc      (member.req_acc),
+      .member_die      (member.req_die),
+      .member_block    (member.req_block),
+      .member_page     (member.req_page),
+      .member_cw       (member.req_cw),
+      .member_ptype    (member.req_ptype),
+      .member_deadline (member.req_deadline),
+      .patrol_valid    (patrol.req_valid),
+      .patrol_ready    (patrol.req_ready),
+      .patrol_cursor   (patrol.req_cursor),
+      .patrol_die      (patrol.req_die),
+      .patrol_block    (patrol.req_block),
+      .patrol_page     (patrol.req_page),
+      .patrol_cw       (patrol.req_cw),
+      .slot_free       (admit_slot),
+      .room            (admit_room),
+      .take            (take_req),
+      .admit           (admit),
+      .free_valid      (freed),
+      .free_job        (c_job),
+      .free_dest       (c_state.kind),
+      .used_jobs       (used_jobs),
+      .host_jobs       (host_jobs),
+      .patrol_jobs     (patrol_jobs),
+      .member_jobs     (member_jobs),
+      .fresh           (fresh),
+      .free_count      (free_count)
+  );
 
   assign sweep_want = active_jobs[sweep_ptr[JOB_IDX_W-1:0]] && !ended_jobs[sweep_ptr[JOB_IDX_W-1:0]];
 
@@ -266,22 +300,23 @@ module eu_seq
   assign sweep_force = (sweep_hold == 2'(SWEEP_HOLD)) && sweep_want && end_space;
 
   assign pulse_busy = verdict_valid || arrival_valid || rsp_valid;
-  assign head_busy = pulse_busy || head_valid || drop_req || ms_drop_req;
+  assign head_busy = pulse_busy || head_valid || disp_drop || ms_drop;
 
   assign take_verdict = !sweep_force && verdict_valid;
   assign take_arrival = !sweep_force && !verdict_valid && arrival_valid;
   assign take_rsp = !sweep_force && !verdict_valid && !arrival_valid && rsp_valid;
   assign take_head = !sweep_force && !pulse_busy && head_valid;
-  assign take_drop = !sweep_force && !pulse_busy && !head_valid && drop_req;
-  assign take_ms_drop = !sweep_force && !pulse_busy && !head_valid && !drop_req && ms_drop_req;
+  assign take_drop = !sweep_force && !pulse_busy && !head_valid && disp_drop;
+  assign take_ms_drop = !sweep_force && !pulse_busy && !head_valid && !disp_drop && ms_drop;
   assign note.ready = !sweep_force && !head_busy && rec_space;
   assign take_note = note.valid && note.ready;
-  assign req_ready = !sweep_force && !head_busy && !note.valid && admit_ok;
-  assign take_req = req_valid && req_ready;
+  assign rebuild.evt_ready = !sweep_force && !head_busy && !note.valid;
+  assign take_rebuild = rebuild.evt_valid && rebuild.evt_ready;
+  assign admit_slot = !sweep_force && !head_busy && !note.valid && !rebuild.evt_valid;
   assign take_sweep = sweep_force ||
-      (!head_busy && !note.valid && !take_req && sweep_want && end_space);
+      (!head_busy && !note.valid && !rebuild.evt_valid && !take_req && sweep_want && end_space);
   assign a_valid = take_verdict || take_arrival || take_rsp || take_head || take_drop ||
-      take_ms_drop || take_note || take_req || take_sweep;
+      take_ms_drop || take_note || take_rebuild || take_req || take_sweep;
 
   always_comb begin
     a_ev = '0;
@@ -298,6 +333,7 @@ module eu_seq
     end else if (take_rsp) begin
       a_ev.kind        = EV_RSP;
       a_ev.job         = rsp_head.job;
+      a_ev.detected    = rsp_head.detected;
       a_ev.best_retry  = rsp_head.best_retry;
       a_ev.error_pages = rsp_head.error_pages;
       a_ev.llr_field   = rsp_head.llr_field;
@@ -306,25 +342,31 @@ module eu_seq
       a_ev.job  = head_job;
     end else if (take_drop) begin
       a_ev.kind = EV_DROP;
-      a_ev.job  = skid_head.job;
-      a_ev.slot = skid_head.slot;
+      a_ev.job  = disp_head.job;
+      a_ev.slot = disp_head.slot;
     end else if (take_ms_drop) begin
       a_ev.kind = EV_MS_DROP;
-      a_ev.job  = ms_skid_head.job;
-      a_ev.slot = ms_skid_head.slot;
+      a_ev.job  = ms_head.job;
+      a_ev.slot = ms_head.slot;
     end else if (take_note) begin
       a_ev.kind       = EV_NOTE;
       a_ev.job        = note.job;
       a_ev.src        = note.source;
       a_ev.result     = note.result;
       a_ev.iterations = note.iterations;
+    end else if (take_rebuild) begin
+      a_ev.kind    = EV_REBUILD;
+      a_ev.job     = rebuild.evt_job;
+      a_ev.rebuild = rebuild.evt_kind;
     end else if (take_req) begin
-      a_ev.kind  = EV_REQ;
-      a_ev.job   = alloc_job;
-      a_ev.die   = req.die;
-      a_ev.block = req.block;
-      a_ev.ptype = req.ptype;
-      a_ev.tag   = req.tag;
+      a_ev.kind   = EV_REQ;
+      a_ev.dest   = admit.dest;
+      a_ev.job    = admit.job;
+      a_ev.die    = admit.die;
+      a_ev.block  = admit.block;
+      a_ev.ptype  = admit.ptype;
+      a_ev.tag    = admit.tag;
+      a_ev.stripe = admit.stripe;
     end else begin
       a_ev.kind = EV_SWEEP;
       a_ev.job  = sweep_ptr;
@@ -334,7 +376,7 @@ module eu_seq
   assign a_job = a_ev.job[JOB_IDX_W-1:0];
 
   // ---------------------------------------------------------------------------
-  // Job table, deadlines and free list
+  // Job table and sweep fields
   // ---------------------------------------------------------------------------
   // The read is dropped when the write stage holds the same job, whose new
   // state is then taken from the forwarding register instead.
@@ -353,30 +395,15 @@ module eu_seq
 
   eu_ram_1r1w #(
       .DEPTH(NUM_JOBS),
-      .WIDTH(DEADLINE_W)
-  ) u_deadlines (
+      .WIDTH($bits(sweep_info_t))
+  ) u_sweep_info (
       .clk  (clk),
       .re   (take_sweep),
       .raddr(sweep_ptr[JOB_IDX_W-1:0]),
-      .rdata(deadline_rdata),
+      .rdata(sweep_rdata),
       .we   (take_req),
-      .waddr(alloc_job[JOB_IDX_W-1:0]),
-      .wdata((req.deadline != '0) ? req.deadline : default_deadline)
-  );
-
-  eu_fifo #(
-      .WIDTH(JOB_W),
-      .DEPTH(NUM_JOBS)
-  ) u_free_q (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (c_valid && c_act.free),
-      .in_ready (free_in_ready),
-      .in_data  (c_job),
-      .out_valid(free_valid),
-      .out_ready(take_req && !fresh_left),
-      .out_data (free_head),
-      .count    (free_count)
+      .waddr(admit.job[JOB_IDX_W-1:0]),
+      .wdata({admit.parent, admit.deadline})
   );
 
   assign default_deadline = time_us + cfg.deadline_default;
@@ -423,8 +450,10 @@ module eu_seq
   // Step stage
   // ---------------------------------------------------------------------------
   assign b_old         = b_hit_c ? c_state : (b_hit_d ? d_state : job_rdata);
-  assign deadline_left = deadline_rdata - guard_time;
+  assign deadline_left = sweep_rdata.deadline - guard_time;
   assign b_expired     = deadline_left[DEADLINE_W-1];
+  assign parent_idx    = sweep_rdata.parent[JOB_IDX_W-1:0];
+  assign b_parent_gone = ended_jobs[parent_idx] || stopped_jobs[parent_idx];
 
   eu_seq_step u_step (
       .retry_count (cfg.retry_count),
@@ -433,6 +462,7 @@ module eu_seq
       .ev          (b_ev),
       .old         (b_old),
       .expired     (b_expired),
+      .parent_gone (b_parent_gone),
       .nxt         (b_nxt),
       .act         (b_act)
   );
@@ -440,28 +470,26 @@ module eu_seq
   // ---------------------------------------------------------------------------
   // Write stage state and counters
   // ---------------------------------------------------------------------------
+  assign freed = c_valid && c_act.free;
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      active_jobs <= '0;
-      ended_jobs  <= '0;
-      fresh       <= '0;
-      host_jobs   <= '0;
-      lookups     <= '0;
-      recovering  <= '0;
-      sweep_ptr   <= '0;
-      sweep_hold  <= '0;
+      active_jobs  <= '0;
+      ended_jobs   <= '0;
+      stopped_jobs <= '0;
+      lookups      <= '0;
+      recovering   <= '0;
+      sweep_ptr    <= '0;
+      sweep_hold   <= '0;
     end else begin
       if (c_valid) begin
         active_jobs[c_job[JOB_IDX_W-1:0]] <= c_state.active;
         ended_jobs[c_job[JOB_IDX_W-1:0]]  <= c_state.ended;
       end
-      if (take_req && fresh_left) begin
-        fresh <= fresh + 1'b1;
-      end
-      if (take_req && !(c_valid && c_act.free)) begin
-        host_jobs <= host_jobs + 1'b1;
-      end else if (!take_req && c_valid && c_act.free) begin
-        host_jobs <= host_jobs - 1'b1;
+      if (c_valid && c_act.stop_set) begin
+        stopped_jobs[c_job[JOB_IDX_W-1:0]] <= 1'b1;
+      end else if (c_valid && c_act.stop_clear) begin
+        stopped_jobs[c_job[JOB_IDX_W-1:0]] <= 1'b0;
       end
       if (take_req) begin
         lookups <= lookups + 1'b1;
@@ -490,8 +518,8 @@ module eu_seq
       .die_credits     (cfg.die_credits),
       .soft_delta      (cfg.soft_delta),
       .static_we       (take_req),
-      .static_job      (alloc_job),
-      .static_data     ({req.tag, req.die, req.block, req.page, req.cw}),
+      .static_job      (admit.job),
+      .static_data     ({admit.dest, admit.tag, admit.die, admit.block, admit.page, admit.cw}),
       .ended_jobs      (ended_jobs),
       .link_valid      (c_valid && c_act.link),
       .link_die        (c_state.die),
@@ -511,6 +539,8 @@ module eu_seq
       .credits_out     (stat.die_credits_out)
   );
 
+  assign patrol.die_idle = stat.die_idle;
+
   // Context pulses: the issue takes the cycle of its handshake and the end
   // pulse of a deadline goes out as soon as the port is free, even while the
   // job still holds the descriptor register. The deadline status is queued
@@ -518,10 +548,10 @@ module eu_seq
   // The issue pulse of a descriptor taken after its job ended clears the
   // ended flag in eu_ingress again, so a second end pulse follows it, in the
   // next cycle because descriptor handshakes are at least four cycles apart.
-  assign desc_take  = desc_valid && desc_ready;
+  assign desc_take = desc_valid && desc_ready;
   assign reend_send = reend_valid && !desc_take;
-  assign end_free   = !desc_take && !reend_valid && !(c_valid && c_act.status_push);
-  assign end_send   = end_valid && end_free;
+  assign end_free = !desc_take && !reend_valid && !(c_valid && c_act.status_push);
+  assign end_send = end_valid && end_free;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -538,6 +568,7 @@ module eu_seq
       reend_job     <= desc.job;
       reend_tag     <= desc_ctx.tag;
       reend_retries <= desc_ctx.retries;
+      reend_dest    <= desc_ctx.dest;
     end
   end
 
@@ -551,14 +582,14 @@ module eu_seq
       ctx.job          = reend_job;
       ctx.info         = '0;
       ctx.info.pool    = POOL_NORMAL;
-      ctx.info.dest    = DEST_HOST;
+      ctx.info.dest    = reend_dest;
       ctx.info.tag     = reend_tag;
       ctx.info.retries = reend_retries;
     end else begin
       ctx.job          = end_head.job;
       ctx.info         = '0;
       ctx.info.pool    = POOL_NORMAL;
-      ctx.info.dest    = DEST_HOST;
+      ctx.info.dest    = end_head.dest;
       ctx.info.tag     = end_head.tag;
       ctx.info.retries = end_head.retries;
     end
@@ -572,7 +603,7 @@ module eu_seq
       .rst_n    (rst_n),
       .in_valid (c_valid && c_act.end_push),
       .in_ready (end_in_ready),
-      .in_data  ({c_job, c_state.tag, c_state.retries, c_act.path}),
+      .in_data  ({c_job, c_state.tag, c_state.retries, c_act.path, c_state.kind}),
       .out_valid(end_valid),
       .out_ready(end_send),
       .out_data (end_head),
@@ -582,120 +613,54 @@ module eu_seq
   // ---------------------------------------------------------------------------
   // Decoder dispatch
   // ---------------------------------------------------------------------------
-  eu_fifo #(
-      .WIDTH($bits(dispatch_entry_t)),
-      .DEPTH(NUM_JOBS)
-  ) u_disp_q (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (c_valid && c_act.dispatch_push),
-      .in_ready (disp_in_ready),
-      .in_data  ({c_job, c_slot, c_act.keep}),
-      .out_valid(skid_in_valid),
-      .out_ready(skid_in_ready),
-      .out_data (skid_in),
-      .count    (disp_count)
+  eu_seq_disp #(
+      .NUM_JOBS(NUM_JOBS),
+      .WIDTH   ($bits(dispatch_entry_t)),
+      .DEPTH   (NUM_JOBS)
+  ) u_disp (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .in_valid  (c_valid && c_act.dispatch_push),
+      .in_ready  (disp_in_ready),
+      .in_data   ({c_job, c_slot, c_act.keep}),
+      .count     (disp_count),
+      .ended_jobs(ended_jobs),
+      .head_data (disp_head),
+      .head_pop  (disp_pop),
+      .drop_req  (disp_drop),
+      .drop_take (take_drop),
+      .out_valid (bf_dispatch.valid),
+      .out_ready (bf_dispatch.ready),
+      .out_data  ({bf_dispatch.job, bf_dispatch.slot, bf_dispatch.keep})
   );
 
-  eu_skid #(
-      .WIDTH($bits(dispatch_entry_t))
-  ) u_disp_skid (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (skid_in_valid),
-      .in_ready (skid_in_ready),
-      .in_data  (skid_in),
-      .out_valid(skid_valid),
-      .out_ready(skid_ready),
-      .out_data (skid_head)
-  );
-
-  assign drop_req   = skid_valid && ended_jobs[skid_head.job[JOB_IDX_W-1:0]];
-  assign disp_load  = skid_valid && !drop_req && (!disp_valid || bf_dispatch.ready);
-  assign skid_ready = disp_load || take_drop;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      disp_valid <= 1'b0;
-    end else if (disp_load) begin
-      disp_valid <= 1'b1;
-    end else if (bf_dispatch.ready) begin
-      disp_valid <= 1'b0;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (disp_load) begin
-      disp_reg <= skid_head;
-    end
-  end
-
-  assign bf_dispatch.valid = disp_valid;
-  assign bf_dispatch.job   = disp_reg.job;
-  assign bf_dispatch.slot  = disp_reg.slot;
-  assign bf_dispatch.keep  = disp_reg.keep;
-
-  // ---------------------------------------------------------------------------
-  // Soft decode dispatch
-  // ---------------------------------------------------------------------------
   assign ms_in = '{job: c_job, slot: c_state.slot, llr_sel: {c_state.ptype, c_state.llr_field}};
 
-  eu_fifo #(
-      .WIDTH($bits(ms_entry_t)),
-      .DEPTH(MS_DEPTH)
-  ) u_ms_q (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (c_valid && c_act.ms_push),
-      .in_ready (ms_in_ready),
-      .in_data  (ms_in),
-      .out_valid(ms_skid_in_valid),
-      .out_ready(ms_skid_in_ready),
-      .out_data (ms_skid_in),
-      .count    (ms_count)
+  eu_seq_disp #(
+      .NUM_JOBS(NUM_JOBS),
+      .WIDTH   ($bits(ms_entry_t)),
+      .DEPTH   (MS_DEPTH)
+  ) u_ms (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .in_valid  (c_valid && c_act.ms_push),
+      .in_ready  (ms_in_ready),
+      .in_data   (ms_in),
+      .count     (ms_count),
+      .ended_jobs(ended_jobs),
+      .head_data (ms_head),
+      .head_pop  (ms_pop),
+      .drop_req  (ms_drop),
+      .drop_take (take_ms_drop),
+      .out_valid (ms_dispatch.valid),
+      .out_ready (ms_dispatch.ready),
+      .out_data  ({ms_dispatch.job, ms_dispatch.slot, ms_dispatch.llr_sel})
   );
-
-  eu_skid #(
-      .WIDTH($bits(ms_entry_t))
-  ) u_ms_skid (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (ms_skid_in_valid),
-      .in_ready (ms_skid_in_ready),
-      .in_data  (ms_skid_in),
-      .out_valid(ms_skid_valid),
-      .out_ready(ms_skid_ready),
-      .out_data (ms_skid_head)
-  );
-
-  assign ms_drop_req   = ms_skid_valid && ended_jobs[ms_skid_head.job[JOB_IDX_W-1:0]];
-  assign ms_load       = ms_skid_valid && !ms_drop_req && (!ms_valid || ms_dispatch.ready);
-  assign ms_skid_ready = ms_load || take_ms_drop;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      ms_valid <= 1'b0;
-    end else if (ms_load) begin
-      ms_valid <= 1'b1;
-    end else if (ms_dispatch.ready) begin
-      ms_valid <= 1'b0;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (ms_load) begin
-      ms_reg <= ms_skid_head;
-    end
-  end
-
-  assign ms_dispatch.valid   = ms_valid;
-  assign ms_dispatch.job     = ms_reg.job;
-  assign ms_dispatch.slot    = ms_reg.slot;
-  assign ms_dispatch.llr_sel = ms_reg.llr_sel;
 
   // ---------------------------------------------------------------------------
   // Status requests
   // ---------------------------------------------------------------------------
+  // Member and patrol jobs end without a status.
   eu_fifo #(
       .WIDTH($bits(status_entry_t)),
       .DEPTH(NUM_JOBS)
@@ -711,22 +676,22 @@ module eu_seq
       .count    (status_count)
   );
 
-  assign status_push = (c_valid && c_act.status_push) || end_send;
+  assign status_push = (c_valid && c_act.status_push) || (end_send && end_head.dest == DEST_HOST);
 
   always_comb begin
-    if (end_send) begin
-      status_in = '{
-          job: end_head.job,
-          outcome: OUTCOME_DEADLINE,
-          path: end_head.path,
-          iterations: '0
-      };
-    end else begin
+    if (c_valid && c_act.status_push) begin
       status_in = '{
           job: c_job,
           outcome: c_act.outcome,
           path: c_act.path,
           iterations: c_act.iterations
+      };
+    end else begin
+      status_in = '{
+          job: end_head.job,
+          outcome: OUTCOME_DEADLINE,
+          path: end_head.path,
+          iterations: '0
       };
     end
   end
@@ -764,15 +729,64 @@ module eu_seq
   end
 
   // ---------------------------------------------------------------------------
+  // Rebuild requests
+  // ---------------------------------------------------------------------------
+  eu_seq_rebuild #(
+      .NUM_JOBS(NUM_JOBS)
+  ) u_rebuild (
+      .clk(clk),
+      .rst_n(rst_n),
+      .info_we(take_req && admit.dest == DEST_HOST),
+      .info_job(admit.job),
+      .info({
+        admit.die, admit.block, admit.page, admit.cw, admit.ptype, admit.group, admit.deadline
+      }),
+      .push_valid(c_valid && c_act.rebuild_push),
+      .push_job(c_job),
+      .push_ready(rebuild_in_ready),
+      .pending(rebuild_count),
+      .req_valid(rebuild.req_valid),
+      .req_ready(rebuild.req_ready),
+      .req_job(rebuild.req_job),
+      .req_info({
+        rebuild.req_die,
+        rebuild.req_block,
+        rebuild.req_page,
+        rebuild.req_cw,
+        rebuild.req_ptype,
+        rebuild.req_group,
+        rebuild.req_deadline
+      })
+  );
+
+  assign rebuild.ended        = MAX_JOBS'(ended_jobs);
+
+  // ---------------------------------------------------------------------------
+  // Member and patrol results
+  // ---------------------------------------------------------------------------
+  assign freed_tag            = eu_member_tag_t'(c_state.tag);
+
+  assign member.rpt_valid     = freed && c_state.kind == DEST_MEMBER;
+  assign member.rpt_job       = c_job;
+  assign member.rpt_parent    = freed_tag.parent;
+  assign member.rpt_acc       = freed_tag.acc;
+  assign member.rpt_result    = member_result_e'(c_state.result);
+  assign member.rpt_slot      = c_state.slot;
+
+  assign patrol.rpt_valid     = freed && c_state.kind == DEST_PATROL;
+  assign patrol.rpt_cursor    = c_state.tag[CURSOR_W-1:0];
+  assign patrol.rpt_result    = patrol_result_e'(c_state.result);
+
+  // ---------------------------------------------------------------------------
   // Releases, gate clears, events and status
   // ---------------------------------------------------------------------------
   assign rel.valid            = c_valid && c_act.release_slot;
   assign rel.slot             = c_act.release_index;
-  assign gate_clr.valid       = c_valid && c_act.free;
+  assign gate_clr.valid       = freed;
   assign gate_clr.job         = c_job;
 
   assign evt                  = c_valid ? c_act.evt : '0;
-  assign stat.jobs_used       = host_jobs;
+  assign stat.jobs_used       = used_jobs;
   assign stat.jobs_recovering = recovering;
 
 endmodule

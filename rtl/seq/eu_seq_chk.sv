@@ -7,7 +7,8 @@ module eu_seq_chk
   import eu_seq_pkg::*;
 #(
     parameter int NUM_JOBS = 256,
-    parameter int NUM_DIES = 64
+    parameter int NUM_DIES = 64,
+    parameter int NUM_ACC  = 2
 ) (
     // Whole structs are observed and only some of their fields are checked
     /* verilator lint_off UNUSEDSIGNAL */
@@ -16,58 +17,76 @@ module eu_seq_chk
     input logic [2:0] die_credits,
 
     // Ports
-    input logic                       req_valid,
-    input logic                       req_ready,
-    input logic                       desc_valid,
-    input logic                       desc_ready,
-    input eu_desc_t                   desc,
-    input logic                       ctx_valid,
-    input logic                       ctx_ended,
-    input logic          [ JOB_W-1:0] ctx_job,
-    input eu_ctx_t                    ctx_ctx,
-    input logic                       die_credit_valid,
-    input logic          [ DIE_W-1:0] die_credit_die,
-    input logic                       disp_valid,
-    input logic                       disp_ready,
-    input logic          [ JOB_W-1:0] disp_job,
-    input logic          [SLOT_W-1:0] disp_slot,
-    input logic                       disp_keep,
-    input logic                       ms_valid,
-    input logic                       ms_ready,
-    input logic          [ JOB_W-1:0] ms_job,
-    input logic          [SLOT_W-1:0] ms_slot,
-    input logic       [LLR_SEL_W-1:0] ms_llr_sel,
-    input logic                       rel_valid,
-    input logic                       status_valid,
-    input logic                       status_ready,
-    input status_entry_t              status_head,
-    input logic                       rec_valid,
-    input logic                       rec_ready,
-    input rec_entry_t                 rec_head,
-    input logic                       gate_clr_valid,
-    input logic          [ JOB_W-1:0] gate_clr_job,
-    input logic                       note_valid,
-    input logic                       note_ready,
-    input logic          [ JOB_W-1:0] note_job,
-    input note_src_e                  note_source,
-    input note_result_e               note_result,
+    input logic                          req_valid,
+    input logic                          req_ready,
+    input logic                          member_valid,
+    input logic                          member_ready,
+    input logic          [    ACC_W-1:0] member_acc,
+    input logic                          patrol_valid,
+    input logic                          patrol_ready,
+    input logic                          member_rpt_valid,
+    input logic          [    JOB_W-1:0] member_rpt_job,
+    input logic          [    ACC_W-1:0] member_rpt_acc,
+    input logic                          patrol_rpt_valid,
+    input logic                          rebuild_valid,
+    input logic                          rebuild_ready,
+    input logic          [    JOB_W-1:0] rebuild_job,
+    input logic                          rebuild_evt_valid,
+    input logic                          rebuild_evt_ready,
+    input logic                          desc_valid,
+    input logic                          desc_ready,
+    input eu_desc_t                      desc,
+    input logic                          ctx_valid,
+    input logic                          ctx_ended,
+    input logic          [    JOB_W-1:0] ctx_job,
+    input eu_ctx_t                       ctx_ctx,
+    input logic                          die_credit_valid,
+    input logic          [    DIE_W-1:0] die_credit_die,
+    input logic                          disp_valid,
+    input logic                          disp_ready,
+    input logic          [    JOB_W-1:0] disp_job,
+    input logic          [   SLOT_W-1:0] disp_slot,
+    input logic                          disp_keep,
+    input logic                          ms_valid,
+    input logic                          ms_ready,
+    input logic          [    JOB_W-1:0] ms_job,
+    input logic          [   SLOT_W-1:0] ms_slot,
+    input logic          [LLR_SEL_W-1:0] ms_llr_sel,
+    input logic                          rel_valid,
+    input logic                          status_valid,
+    input logic                          status_ready,
+    input status_entry_t                 status_head,
+    input logic                          rec_valid,
+    input logic                          rec_ready,
+    input rec_entry_t                    rec_head,
+    input logic                          gate_clr_valid,
+    input logic          [    JOB_W-1:0] gate_clr_job,
+    input logic                          note_valid,
+    input logic                          note_ready,
+    input logic          [    JOB_W-1:0] note_job,
+    input note_src_e                     note_source,
+    input note_result_e                  note_result,
 
     // Queue pushes
     input logic                status_push,
     input status_entry_t       status_in,
-    input logic          [8:0] push_valid,
-    input logic          [8:0] push_ready,
+    input logic          [9:0] push_valid,
+    input logic          [9:0] push_ready,
 
     // Job table
     input logic         [          NUM_JOBS-1:0] active_jobs,
     input logic         [               JOB_W:0] fresh,
     input logic         [$clog2(NUM_JOBS+1)-1:0] free_count,
+    input logic         [               JOB_W:0] used_jobs,
     input logic         [               JOB_W:0] host_jobs,
+    input logic         [               JOB_W:0] patrol_jobs,
+    input logic         [               JOB_W:0] member_jobs,
     input logic                                  b_valid,
     input seq_event_t                            b_ev,
     input job_state_t                            b_old,
     input logic                                  c_valid,
     input logic         [             JOB_W-1:0] c_job,
+    input job_state_t                            c_state,
     input step_action_t                          c_act,
     input logic                                  skid_pop,
     input logic         [             JOB_W-1:0] skid_job,
@@ -95,38 +114,46 @@ module eu_seq_chk
   localparam int JOB_IDX_W = $clog2(NUM_JOBS);
   localparam int DIE_IDX_W = $clog2(NUM_DIES);
   localparam int LEN_W = JOB_IDX_W + 1;
+  localparam int MEMBER_MAX = ACC_MEMBERS * NUM_ACC;
+  localparam int SHARED_MAX = NUM_JOBS - MEMBER_MAX;
+  localparam int ACC_COUNT_W = $clog2(MEMBER_MAX + 1);
 
-  logic [ NUM_JOBS-1:0] allocated;
-  logic [ NUM_JOBS-1:0] status_seen;
-  logic [ NUM_JOBS-1:0] done_seen;
-  logic [ NUM_JOBS-1:0] ended_seen;
-  logic [ NUM_JOBS-1:0] in_queue;
-  logic [ NUM_JOBS-1:0] in_dispatch;
-  logic [ NUM_JOBS-1:0] in_ms;
-  logic [ NUM_JOBS-1:0] read_sensings;
-  logic [ NUM_JOBS-1:0] hard_pending;
-  logic [ NUM_JOBS-1:0] planes_pending;
-  logic [ NUM_JOBS-1:0] planes_good;
-  logic [ NUM_JOBS-1:0] decode_pending;
-  logic [ NUM_JOBS-1:0] released;
-  logic [          2:0] sweep_gap;
-  logic [     JOB_W-1:0] last_ptr;
-  logic                 hard_event;
-  logic                 planes_event;
-  logic                 decode_event;
-  logic [JOB_IDX_W-1:0] b_idx;
-  logic [    LEN_W-1:0] queue_len    [NUM_DIES];
-  logic [      JOB_W:0] accepted;
-  logic [      JOB_W:0] active_count;
-  logic [      JOB_W:0] in_flight;
-  logic [          9:0] credit_sum;
-  logic                 done_note;
-  logic [JOB_IDX_W-1:0] c_idx;
-  logic [JOB_IDX_W-1:0] gate_idx;
-  logic [JOB_IDX_W-1:0] note_idx;
-  logic [JOB_IDX_W-1:0] status_idx;
-  logic [DIE_IDX_W-1:0] link_idx;
-  logic [DIE_IDX_W-1:0] return_idx;
+  logic  [   NUM_JOBS-1:0] allocated;
+  logic  [   NUM_JOBS-1:0] status_seen;
+  logic  [   NUM_JOBS-1:0] done_seen;
+  logic  [   NUM_JOBS-1:0] ended_seen;
+  logic  [   NUM_JOBS-1:0] in_queue;
+  logic  [   NUM_JOBS-1:0] in_dispatch;
+  logic  [   NUM_JOBS-1:0] in_ms;
+  logic  [   NUM_JOBS-1:0] read_sensings;
+  logic  [   NUM_JOBS-1:0] hard_pending;
+  logic  [   NUM_JOBS-1:0] planes_pending;
+  logic  [   NUM_JOBS-1:0] planes_good;
+  logic  [   NUM_JOBS-1:0] decode_pending;
+  logic  [   NUM_JOBS-1:0] released;
+  dest_e                   kind_seen      [NUM_JOBS];
+  logic  [   NUM_JOBS-1:0] reported;
+  logic  [ACC_COUNT_W-1:0] acc_members    [ MAX_ACC];
+  logic                    c_req;
+  logic                    take_any;
+  logic  [            2:0] sweep_gap;
+  logic  [      JOB_W-1:0] last_ptr;
+  logic                    hard_event;
+  logic                    planes_event;
+  logic                    decode_event;
+  logic  [  JOB_IDX_W-1:0] b_idx;
+  logic  [      LEN_W-1:0] queue_len      [NUM_DIES];
+  logic  [        JOB_W:0] accepted;
+  logic  [        JOB_W:0] active_count;
+  logic  [        JOB_W:0] in_flight;
+  logic  [            9:0] credit_sum;
+  logic                    done_note;
+  logic  [  JOB_IDX_W-1:0] c_idx;
+  logic  [  JOB_IDX_W-1:0] gate_idx;
+  logic  [  JOB_IDX_W-1:0] note_idx;
+  logic  [  JOB_IDX_W-1:0] status_idx;
+  logic  [  DIE_IDX_W-1:0] link_idx;
+  logic  [  DIE_IDX_W-1:0] return_idx;
 
   assign c_idx = c_job[JOB_IDX_W-1:0];
   assign gate_idx = gate_clr_job[JOB_IDX_W-1:0];
@@ -137,6 +164,8 @@ module eu_seq_chk
   assign done_note  = note_valid && note_ready && note_source != NOTE_STATUS &&
                       note_result == NOTE_DONE;
   assign b_idx = b_ev.job[JOB_IDX_W-1:0];
+  assign take_any = (req_valid && req_ready) || (member_valid && member_ready) ||
+      (patrol_valid && patrol_ready);
 
   // Results as the step stage takes them. A drained plane is the hard plane's
   // result while that is still due, which eu_ingress guarantees by order.
@@ -153,13 +182,13 @@ module eu_seq_chk
   // ---------------------------------------------------------------------------
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      allocated   <= '0;
-      status_seen <= '0;
-      done_seen   <= '0;
-      ended_seen  <= '0;
-      in_queue    <= '0;
-      in_dispatch <= '0;
-      in_ms       <= '0;
+      allocated      <= '0;
+      status_seen    <= '0;
+      done_seen      <= '0;
+      ended_seen     <= '0;
+      in_queue       <= '0;
+      in_dispatch    <= '0;
+      in_ms          <= '0;
       read_sensings  <= '0;
       hard_pending   <= '0;
       planes_pending <= '0;
@@ -169,13 +198,35 @@ module eu_seq_chk
       last_ptr       <= '0;
       sweep_gap      <= '0;
       accepted       <= '0;
+      reported       <= '0;
+      c_req          <= 1'b0;
+      for (int a = 0; a < MAX_ACC; a++) begin
+        acc_members[a] <= '0;
+      end
+      for (int j = 0; j < NUM_JOBS; j++) begin
+        kind_seen[j] <= DEST_HOST;
+      end
       for (int d = 0; d < NUM_DIES; d++) begin
         queue_len[d] <= '0;
       end
     end else begin
-      accepted <= accepted + (JOB_W + 1)'(req_valid && req_ready) - (JOB_W + 1)'(gate_clr_valid);
-      if (c_valid && c_act.evt.accepted) begin
-        allocated[c_idx] <= 1'b1;
+      accepted <= accepted + (JOB_W + 1)'(take_any) - (JOB_W + 1)'(gate_clr_valid);
+      c_req <= b_valid && b_ev.kind == EV_REQ;
+      if (b_valid && b_ev.kind == EV_REQ) begin
+        allocated[b_idx] <= 1'b1;
+        kind_seen[b_idx] <= b_ev.dest;
+        reported[b_idx]  <= 1'b0;
+      end
+      if (member_rpt_valid) begin
+        reported[member_rpt_job[JOB_IDX_W-1:0]] <= 1'b1;
+      end
+      if (patrol_rpt_valid) begin
+        reported[c_idx] <= 1'b1;
+      end
+      for (int a = 0; a < MAX_ACC; a++) begin
+        acc_members[a] <= acc_members[a] +
+            ACC_COUNT_W'(member_valid && member_ready && member_acc == ACC_W'(a)) -
+            ACC_COUNT_W'(member_rpt_valid && member_rpt_acc == ACC_W'(a));
       end
       if (status_push) begin
         status_seen[status_idx] <= 1'b1;
@@ -267,25 +318,35 @@ module eu_seq_chk
     end
   end
 
-  assign in_flight = (JOB_W + 1)'(b_valid && b_ev.kind == EV_REQ) +
-                     (JOB_W + 1)'(c_valid && c_act.evt.accepted);
+  assign in_flight = (JOB_W + 1)'(b_valid && b_ev.kind == EV_REQ) + (JOB_W + 1)'(c_req);
 
   // ---------------------------------------------------------------------------
   // Entry conservation
   // ---------------------------------------------------------------------------
   a_entries :
   assert property (@(posedge clk) disable iff (!rst_n)
-      int'(free_count) + NUM_JOBS - int'(fresh) + int'(host_jobs) == NUM_JOBS);
+      int'(free_count) + NUM_JOBS - int'(fresh) + int'(used_jobs) == NUM_JOBS);
 
   a_entries_accepted :
-  assert property (@(posedge clk) disable iff (!rst_n) accepted == host_jobs);
+  assert property (@(posedge clk) disable iff (!rst_n) accepted == used_jobs);
 
   a_entries_active :
-  assert property (@(posedge clk) disable iff (!rst_n) active_count + in_flight == host_jobs);
+  assert property (@(posedge clk) disable iff (!rst_n) active_count + in_flight == used_jobs);
+
+  a_entries_kinds :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      host_jobs + patrol_jobs + member_jobs == used_jobs);
+
+  a_entries_members :
+  assert property (@(posedge clk) disable iff (!rst_n) int'(member_jobs) <= MEMBER_MAX);
+
+  a_entries_shared :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      int'(host_jobs) + int'(patrol_jobs) <= SHARED_MAX);
 
   a_alloc_free :
   assert property (@(posedge clk) disable iff (!rst_n)
-      c_valid && c_act.evt.accepted |-> !allocated[c_idx]);
+      b_valid && b_ev.kind == EV_REQ |-> !allocated[b_idx]);
 
   a_clear_allocated :
   assert property (@(posedge clk) disable iff (!rst_n) gate_clr_valid |-> allocated[gate_idx]);
@@ -301,7 +362,73 @@ module eu_seq_chk
 
   a_freed_completed :
   assert property (@(posedge clk) disable iff (!rst_n)
-      gate_clr_valid |-> status_seen[gate_idx] || done_seen[gate_idx]);
+      gate_clr_valid && kind_seen[gate_idx] == DEST_HOST |->
+      status_seen[gate_idx] || done_seen[gate_idx]);
+
+  // ---------------------------------------------------------------------------
+  // Member and patrol jobs
+  // ---------------------------------------------------------------------------
+  a_status_host :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      status_push |-> kind_seen[status_idx] == DEST_HOST);
+
+  a_report_member :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      gate_clr_valid |-> member_rpt_valid == (kind_seen[gate_idx] == DEST_MEMBER) &&
+      patrol_rpt_valid == (kind_seen[gate_idx] == DEST_PATROL));
+
+  a_report_once :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      member_rpt_valid || patrol_rpt_valid |-> gate_clr_valid && !reported[gate_idx] &&
+      member_rpt_job == gate_clr_job);
+
+  a_acc_members :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      member_valid && member_ready |-> int'(acc_members[member_acc]) < ACC_MEMBERS);
+
+  // Design review R4: patrol reads are one hard sensing at offset 0
+  a_patrol_read :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      desc_valid && desc.patrol |->
+      !desc.sensings && desc.offset == '0 && desc.pool == POOL_NORMAL);
+
+  a_patrol_desc :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      desc_valid |-> desc.patrol == (kind_seen[desc.job[JOB_IDX_W-1:0]] == DEST_PATROL));
+
+  a_read_pool :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      desc_valid |-> desc.sensings ? desc.pool == POOL_SOFT :
+      desc.pool == ((kind_seen[desc.job[JOB_IDX_W-1:0]] == DEST_MEMBER) ? POOL_REBUILD :
+      POOL_NORMAL));
+
+  a_patrol_no_decode :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      c_valid && (c_act.dispatch_push || c_act.ms_push || c_act.rebuild_push) |->
+      kind_seen[c_idx] != DEST_PATROL);
+
+  // ---------------------------------------------------------------------------
+  // Rebuild
+  // ---------------------------------------------------------------------------
+  a_rebuild_host :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      c_valid && c_act.rebuild_push |-> kind_seen[c_idx] == DEST_HOST);
+
+  a_rebuild_expected :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      b_valid && b_ev.kind == EV_REBUILD |->
+      b_old.active && b_old.rung == RUNG_REBUILD && b_old.rebuild_hold);
+
+  a_rebuild_freed :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      gate_clr_valid && kind_seen[gate_idx] == DEST_HOST |->
+      !c_state.rebuild_hold && !c_state.rebuild_wait);
+
+  a_rebuild_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rebuild_valid && !rebuild_ready |=> rebuild_valid && $stable(
+      rebuild_job
+  ));
 
   a_freed_once :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -394,7 +521,8 @@ module eu_seq_chk
   a_note_expected :
   assert property (@(posedge clk) disable iff (!rst_n)
       b_valid && b_ev.kind == EV_NOTE |->
-      (b_ev.src == NOTE_BYPASS && b_old.bypass) || (b_ev.src == NOTE_DECODE && b_old.decoding) ||
+      (b_ev.src == NOTE_BYPASS && b_old.bypass) ||
+      (b_ev.src == NOTE_DECODE && (b_old.decoding || b_old.rebuild_wait)) ||
       (b_ev.src == NOTE_STATUS && b_old.status));
 
   // ---------------------------------------------------------------------------
@@ -424,8 +552,7 @@ module eu_seq_chk
       !decode_pending[c_idx] && !(c_act.dispatch_push && c_act.ms_push));
 
   a_decode_expected :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      decode_event |-> decode_pending[b_idx]);
+  assert property (@(posedge clk) disable iff (!rst_n) decode_event |-> decode_pending[b_idx]);
 
   // The next read of a job is linked only once every outcome of its step is in
   a_step_complete :
@@ -449,7 +576,9 @@ module eu_seq_chk
   a_reend_after_issue :
   assert property (@(posedge clk) disable iff (!rst_n)
       desc_valid && desc_ready && ended_jobs[desc.job[JOB_IDX_W-1:0]] |=>
-      ctx_valid && ctx_ended && ctx_job == $past(desc.job));
+      ctx_valid && ctx_ended && ctx_job == $past(
+      desc.job
+  ));
 
   a_reend_alone :
   assert property (@(posedge clk) disable iff (!rst_n) reend_valid |-> !(desc_valid && desc_ready));
@@ -508,13 +637,28 @@ endmodule
 
 bind eu_seq eu_seq_chk #(
     .NUM_JOBS(NUM_JOBS),
-    .NUM_DIES(NUM_DIES)
+    .NUM_DIES(NUM_DIES),
+    .NUM_ACC (NUM_ACC)
 ) u_eu_seq_chk (
     .clk(clk),
     .rst_n(rst_n),
     .die_credits(cfg.die_credits),
     .req_valid(req_valid),
     .req_ready(req_ready),
+    .member_valid(member.req_valid),
+    .member_ready(member.req_ready),
+    .member_acc(member.req_acc),
+    .patrol_valid(patrol.req_valid),
+    .patrol_ready(patrol.req_ready),
+    .member_rpt_valid(member.rpt_valid),
+    .member_rpt_job(member.rpt_job),
+    .member_rpt_acc(member.rpt_acc),
+    .patrol_rpt_valid(patrol.rpt_valid),
+    .rebuild_valid(rebuild.req_valid),
+    .rebuild_ready(rebuild.req_ready),
+    .rebuild_job(rebuild.req_job),
+    .rebuild_evt_valid(rebuild.evt_valid),
+    .rebuild_evt_ready(rebuild.evt_ready),
     .desc_valid(desc_valid),
     .desc_ready(desc_ready),
     .desc(desc),
@@ -551,6 +695,7 @@ bind eu_seq eu_seq_chk #(
     .status_push(status_push),
     .status_in(status_in),
     .push_valid({
+      c_valid && c_act.rebuild_push,
       c_valid && c_act.ms_push,
       rec.rsp_valid && rec.rsp_op == REC_LOOKUP,
       verdict.valid,
@@ -562,11 +707,12 @@ bind eu_seq eu_seq_chk #(
       c_valid && c_act.rec_push
     }),
     .push_ready({
+      rebuild_in_ready,
       ms_in_ready,
       rsp_in_ready,
       verdict_in_ready,
       arrival_in_ready,
-      free_in_ready,
+      u_admit.free_in_ready,
       end_in_ready,
       status_in_ready,
       disp_in_ready,
@@ -575,17 +721,21 @@ bind eu_seq eu_seq_chk #(
     .active_jobs(active_jobs),
     .fresh(fresh),
     .free_count(free_count),
+    .used_jobs(used_jobs),
     .host_jobs(host_jobs),
+    .patrol_jobs(patrol_jobs),
+    .member_jobs(member_jobs),
     .b_valid(b_valid),
     .b_ev(b_ev),
     .b_old(b_old),
     .c_valid(c_valid),
     .c_job(c_job),
+    .c_state(c_state),
     .c_act(c_act),
-    .skid_pop(skid_valid && skid_ready),
-    .skid_job(skid_head.job),
-    .ms_skid_pop(ms_skid_valid && ms_skid_ready),
-    .ms_skid_job(ms_skid_head.job),
+    .skid_pop(disp_pop),
+    .skid_job(disp_head.job),
+    .ms_skid_pop(ms_pop),
+    .ms_skid_job(ms_head.job),
     .sweep_ptr(sweep_ptr),
     .end_space(end_space),
     .reend_valid(reend_valid),

@@ -287,10 +287,10 @@ module eu_seq_dies
       desc.sensings     <= read_info.sensings;
       desc.soft_delta   <= soft_delta;
       desc.pool         <= read_info.pool;
-      desc.patrol       <= 1'b0;
+      desc.patrol       <= (fields.dest == DEST_PATROL);
       desc_ctx.pool     <= read_info.pool;
       desc_ctx.sensings <= read_info.sensings;
-      desc_ctx.dest     <= DEST_HOST;
+      desc_ctx.dest     <= fields.dest;
       desc_ctx.tag      <= fields.tag;
       desc_ctx.retries  <= read_info.retries;
     end

@@ -9,7 +9,11 @@ package eu_seq_pkg;
   localparam int LOOKUP_CAP = 16;
   localparam int VERDICT_DEPTH = 4;
   localparam int ARRIVAL_DEPTH = 16;
-  localparam int REC_DEPTH = 4;
+  // A clean member verdict sets the best offset without waiting for room, and
+  // at most ACC_MEMBERS x MAX_ACC members are in flight, so their updates
+  // have entries of their own
+  localparam int REC_SHARED = 4;
+  localparam int REC_DEPTH = REC_SHARED + ACC_MEMBERS * MAX_ACC;
   localparam int END_DEPTH = 8;
 
   // Every soft dispatch entry holds a soft pool slot, and no build has more than 8
@@ -29,64 +33,74 @@ package eu_seq_pkg;
     EV_DROP    = 4'd6,
     EV_NOTE    = 4'd7,
     EV_SWEEP   = 4'd8,
-    EV_MS_DROP = 4'd9
+    EV_MS_DROP = 4'd9,
+    EV_REBUILD = 4'd10
   } event_kind_e;
 
   typedef struct packed {
-    event_kind_e         kind;
-    logic [JOB_W-1:0]    job;
-    logic [SLOT_W-1:0]   slot;
-    verdict_e            verdict;
-    logic [WEIGHT_W-1:0] weight;
-    arrival_e            arrival;
-    logic [TAG_W-1:0]    tag;
-    logic [RETRY_W-1:0]  best_retry;
-    logic [ERRCNT_W-1:0] error_pages;
+    event_kind_e            kind;
+    dest_e                  dest;
+    logic [JOB_W-1:0]       job;
+    logic [SLOT_W-1:0]      slot;
+    verdict_e               verdict;
+    logic [WEIGHT_W-1:0]    weight;
+    arrival_e               arrival;
+    logic [TAG_W-1:0]       tag;
+    logic [RETRY_W-1:0]     best_retry;
+    logic [ERRCNT_W-1:0]    error_pages;
     logic [LLR_FIELD_W-1:0] llr_field;
-    note_src_e           src;
-    note_result_e        result;
-    logic [ITER_W-1:0]   iterations;
-    logic [DIE_W-1:0]    die;
-    logic [BLOCK_W-1:0]  block;
-    logic [PTYPE_W-1:0]  ptype;
+    note_src_e              src;
+    note_result_e           result;
+    logic [ITER_W-1:0]      iterations;
+    logic [DIE_W-1:0]       die;
+    logic [BLOCK_W-1:0]     block;
+    logic [PTYPE_W-1:0]     ptype;
+    logic                   stripe;
+    logic                   detected;
+    rebuild_evt_e           rebuild;
   } seq_event_t;
 
   // Job table entry
   typedef struct packed {
-    logic                active;
-    logic                ended;
-    logic                done;
-    logic                lookup;
-    logic                queued;
-    logic                hard_out;
-    logic                decoding;
-    logic                bypass;
-    logic                status;
-    logic                recovering;
-    logic                patrol;
-    logic                sensings;
-    logic                planes_out;
-    logic                planes_ok;
-    logic                step_failed;
-    logic                held;
-    logic                soft_decode;
-    rung_e               rung;
-    logic [RETRY_W-1:0]  retries;
-    logic [RETRY_W-1:0]  read_index;
-    logic [RETRY_W-1:0]  rec_best;
-    logic [RETRY_W-1:0]  low_index;
-    logic [WEIGHT_W-1:0] low_weight;
-    logic [ITER_W-1:0]   last_iterations;
-    logic [SLOT_W-1:0]   slot;
+    logic                   active;
+    logic                   ended;
+    logic                   done;
+    logic                   lookup;
+    logic                   queued;
+    logic                   hard_out;
+    logic                   decoding;
+    logic                   bypass;
+    logic                   status;
+    logic                   recovering;
+    dest_e                  kind;
+    logic                   stripe;
+    logic                   rebuild_hold;
+    logic                   rebuild_wait;
+    logic [1:0]             result;
+    logic                   sensings;
+    logic                   planes_out;
+    logic                   planes_ok;
+    logic                   step_failed;
+    logic                   held;
+    logic                   soft_decode;
+    rung_e                  rung;
+    logic [RETRY_W-1:0]     retries;
+    logic [RETRY_W-1:0]     read_index;
+    logic [RETRY_W-1:0]     rec_best;
+    logic [RETRY_W-1:0]     low_index;
+    logic [WEIGHT_W-1:0]    low_weight;
+    logic [ITER_W-1:0]      last_iterations;
+    logic [SLOT_W-1:0]      slot;
     logic [LLR_FIELD_W-1:0] llr_field;
-    logic [TAG_W-1:0]    tag;
-    logic [DIE_W-1:0]    die;
-    logic [BLOCK_W-1:0]  block;
-    logic [PTYPE_W-1:0]  ptype;
+    logic [TAG_W-1:0]       tag;
+    logic [DIE_W-1:0]       die;
+    logic [BLOCK_W-1:0]     block;
+    logic [PTYPE_W-1:0]     ptype;
   } job_state_t;
 
   // Request fields kept for the descriptor
   typedef struct packed {
+    dest_e              dest;
     logic [TAG_W-1:0]   tag;
     logic [DIE_W-1:0]   die;
     logic [BLOCK_W-1:0] block;
@@ -122,6 +136,9 @@ package eu_seq_pkg;
     logic               free;
     logic               recover_start;
     logic               recover_end;
+    logic               rebuild_push;
+    logic               stop_set;
+    logic               stop_clear;
     eu_seq_evt_t        evt;
   } step_action_t;
 
@@ -139,9 +156,10 @@ package eu_seq_pkg;
   } arrival_entry_t;
 
   typedef struct packed {
-    logic [JOB_W-1:0]    job;
-    logic [RETRY_W-1:0]  best_retry;
-    logic [ERRCNT_W-1:0] error_pages;
+    logic [JOB_W-1:0]       job;
+    logic                   detected;
+    logic [RETRY_W-1:0]     best_retry;
+    logic [ERRCNT_W-1:0]    error_pages;
     logic [LLR_FIELD_W-1:0] llr_field;
   } rsp_entry_t;
 
@@ -170,6 +188,7 @@ package eu_seq_pkg;
     logic [TAG_W-1:0]   tag;
     logic [RETRY_W-1:0] retries;
     path_e              path;
+    dest_e              dest;
   } end_entry_t;
 
   typedef struct packed {
@@ -178,5 +197,38 @@ package eu_seq_pkg;
     path_e             path;
     logic [ITER_W-1:0] iterations;
   } status_entry_t;
+
+  // Request admitted to the job table, from any of the three sources
+  typedef struct packed {
+    dest_e                 dest;
+    logic [JOB_W-1:0]      job;
+    logic [TAG_W-1:0]      tag;
+    logic [DIE_W-1:0]      die;
+    logic [BLOCK_W-1:0]    block;
+    logic [PAGE_W-1:0]     page;
+    logic [CWI_W-1:0]      cw;
+    logic [PTYPE_W-1:0]    ptype;
+    logic                  stripe;
+    logic [GROUP_W-1:0]    group;
+    logic [DEADLINE_W-1:0] deadline;
+    logic [JOB_W-1:0]      parent;
+  } admit_t;
+
+  // Fields the deadline sweep reads for each job
+  typedef struct packed {
+    logic [JOB_W-1:0]      parent;
+    logic [DEADLINE_W-1:0] deadline;
+  } sweep_info_t;
+
+  // Host request fields of a rebuild request
+  typedef struct packed {
+    logic [DIE_W-1:0]      die;
+    logic [BLOCK_W-1:0]    block;
+    logic [PAGE_W-1:0]     page;
+    logic [CWI_W-1:0]      cw;
+    logic [PTYPE_W-1:0]    ptype;
+    logic [GROUP_W-1:0]    group;
+    logic [DEADLINE_W-1:0] deadline;
+  } rebuild_info_t;
 
 endpackage

@@ -15,29 +15,42 @@ module eu_seq_step
     /* verilator lint_on UNUSEDSIGNAL */
     input  job_state_t                                                   old,
     input  logic                                                         expired,
+    input  logic                                                         parent_gone,
     output job_state_t                                                   nxt,
     output step_action_t                                                 act
 );
 
   localparam logic [RETRY_W-1:0] RETRY_MAX = RETRY_W'(MAX_RETRIES);
 
-  logic [RETRY_W-1:0] retry_limit;
-  logic               over;
-  logic               upfront;
-  logic [RETRY_W-1:0] hard_index;
-  logic               decode_ok;
-  logic               climb;
-  logic               complete;
-  logic               busy;
+  logic  [RETRY_W-1:0] retry_limit;
+  logic                over;
+  logic                upfront;
+  logic  [RETRY_W-1:0] hard_index;
+  logic                decode_ok;
+  logic                host;
+  logic                member;
+  logic                patrol;
+  logic                lapsed;
+  logic                climb;
+  logic                complete;
+  logic                success;
+  logic                busy;
+  pool_e               hard_pool;
 
   assign retry_limit = (retry_count > RETRY_MAX) ? RETRY_MAX : retry_count;
 
-  // First read from the record
-  assign over = (break_even != '0) && (ev.error_pages >= break_even);
-  assign upfront = over && !old.patrol;
-  assign hard_index = (over && ev.best_retry <= RETRY_MAX) ? ev.best_retry : '0;
+  assign host        = (old.kind == DEST_HOST);
+  assign member      = (old.kind == DEST_MEMBER);
+  assign patrol      = (old.kind == DEST_PATROL);
+  assign hard_pool   = member ? POOL_REBUILD : POOL_NORMAL;
+  assign lapsed      = expired || (member && parent_gone);
 
-  assign decode_ok = (ev.result == NOTE_DONE) || (ev.result == NOTE_LOST);
+  // First read from the record
+  assign over        = (break_even != '0) && (ev.error_pages >= break_even);
+  assign upfront     = over && !patrol;
+  assign hard_index  = (upfront && ev.best_retry <= RETRY_MAX) ? ev.best_retry : '0;
+
+  assign decode_ok   = (ev.result == NOTE_DONE) || (ev.result == NOTE_LOST);
 
   function automatic logic [OFFSET_W-1:0] offset_of(input logic [PTYPE_W-1:0] ptype,
                                                     input logic [RETRY_W-1:0] index);
@@ -60,6 +73,7 @@ module eu_seq_step
     act      = '0;
     climb    = 1'b0;
     complete = 1'b0;
+    success  = 1'b0;
 
     case (ev.kind)
       // -----------------------------------------------------------------------
@@ -75,9 +89,11 @@ module eu_seq_step
         nxt.die          = ev.die;
         nxt.block        = ev.block;
         nxt.ptype        = ev.ptype;
+        nxt.kind         = ev.dest;
+        nxt.stripe       = ev.stripe;
         act.rec_push     = 1'b1;
         act.rec_op       = REC_LOOKUP;
-        act.evt.accepted = 1'b1;
+        act.evt.accepted = (ev.dest == DEST_HOST);
       end
 
       // -----------------------------------------------------------------------
@@ -87,14 +103,17 @@ module eu_seq_step
         nxt.lookup    = 1'b0;
         nxt.rec_best  = ev.best_retry;
         nxt.llr_field = ev.llr_field;
-        if (!old.ended) begin
+        if (!old.ended && patrol && ev.detected) begin
+          nxt.done   = 1'b1;
+          nxt.result = PATROL_SKIP;
+        end else if (!old.ended) begin
           nxt.read_index     = hard_index;
           nxt.sensings       = upfront;
           nxt.queued         = 1'b1;
           act.link           = 1'b1;
           act.issue.offset   = offset_of(old.ptype, hard_index);
           act.issue.retries  = '0;
-          act.issue.pool     = upfront ? POOL_SOFT : POOL_NORMAL;
+          act.issue.pool     = upfront ? POOL_SOFT : hard_pool;
           act.issue.sensings = upfront;
         end
       end
@@ -102,6 +121,8 @@ module eu_seq_step
       // -----------------------------------------------------------------------
       // Hard plane results
       // -----------------------------------------------------------------------
+      // eu_out completes only host jobs at a clean verdict. The slot of a clean
+      // member stays bound for eu_xor, which reads it and releases it.
       EV_VERDICT: begin
         nxt.hard_out = 1'b0;
         nxt.slot     = ev.slot;
@@ -109,34 +130,50 @@ module eu_seq_step
           nxt.low_weight = ev.weight;
           nxt.low_index  = old.read_index;
         end
-        case (ev.verdict)
-          VERDICT_CLEAN: begin
-            nxt.bypass = 1'b1;
+        if (patrol) begin
+          act.release_slot = 1'b1;
+          if (!old.ended) begin
+            nxt.done   = 1'b1;
+            nxt.result = (ev.verdict == VERDICT_CLEAN) ? PATROL_CLEAN : PATROL_ERRORS;
           end
-          VERDICT_DECODE: begin
-            if (old.ended) begin
+        end else begin
+          case (ev.verdict)
+            VERDICT_CLEAN: begin
+              if (host) begin
+                nxt.bypass = 1'b1;
+              end else if (old.ended) begin
+                act.release_slot = 1'b1;
+              end else begin
+                nxt.result = MEMBER_CLEAN;
+                complete   = 1'b1;
+                success    = 1'b1;
+              end
+            end
+            VERDICT_DECODE: begin
+              if (old.ended) begin
+                act.release_slot = 1'b1;
+              end else begin
+                nxt.decoding      = 1'b1;
+                nxt.recovering    = 1'b1;
+                act.dispatch_push = 1'b1;
+                act.keep          = old.sensings;
+              end
+            end
+            VERDICT_ERASED: begin
               act.release_slot = 1'b1;
-            end else begin
-              nxt.decoding      = 1'b1;
-              nxt.recovering    = 1'b1;
-              act.dispatch_push = 1'b1;
-              act.keep          = old.sensings;
+              if (!old.ended) begin
+                nxt.done        = 1'b1;
+                nxt.status      = host;
+                act.status_push = host;
+                act.outcome     = OUTCOME_ERASED;
+                act.path        = PATH_BYPASS;
+                act.evt.erased  = host;
+              end
             end
-          end
-          VERDICT_ERASED: begin
-            act.release_slot = 1'b1;
-            if (!old.ended) begin
-              nxt.done        = 1'b1;
-              nxt.status      = 1'b1;
-              act.status_push = 1'b1;
-              act.outcome     = OUTCOME_ERASED;
-              act.path        = PATH_BYPASS;
-              act.evt.erased  = 1'b1;
+            default: begin
             end
-          end
-          default: begin
-          end
-        endcase
+          endcase
+        end
       end
 
       // A drained hard plane always comes before the drained sensings of its read
@@ -185,22 +222,42 @@ module eu_seq_step
       // Notices from eu_out
       // -----------------------------------------------------------------------
       // eu_bf keeps the slot of a read with sensings, so that slot is owed
-      // until eu_ms takes it or the step ends.
+      // until eu_ms takes it or the step ends. A released member stays
+      // released even after it ended, because its beats went to eu_xor.
       EV_NOTE: begin
         case (ev.src)
           NOTE_BYPASS: begin
             nxt.bypass = 1'b0;
             complete   = 1'b1;
+            success    = (ev.result == NOTE_DONE);
           end
           NOTE_DECODE: begin
-            nxt.decoding        = 1'b0;
-            nxt.last_iterations = ev.iterations;
-            complete            = decode_ok;
-            if (!decode_ok) begin
-              nxt.step_failed = 1'b1;
-              nxt.held        = old.sensings && !old.soft_decode;
-            end else if (old.sensings && !old.soft_decode) begin
-              act.release_slot = 1'b1;
+            if (old.rung == RUNG_REBUILD) begin
+              nxt.rebuild_wait = 1'b0;
+              if (ev.result != NOTE_LOST) begin
+                nxt.done = 1'b1;
+              end
+              if (!old.ended && (ev.result == NOTE_GUARD_FAIL || ev.result == NOTE_DEC_FAIL)) begin
+                nxt.status            = 1'b1;
+                act.status_push       = 1'b1;
+                act.outcome           = OUTCOME_UNCORRECTABLE;
+                act.path              = PATH_REBUILD;
+                act.evt.uncorrectable = 1'b1;
+              end
+            end else begin
+              nxt.decoding        = 1'b0;
+              nxt.last_iterations = ev.iterations;
+              complete            = decode_ok;
+              success             = (ev.result == NOTE_DONE);
+              if (member && ev.result == NOTE_DONE) begin
+                nxt.result = MEMBER_RELEASED;
+              end
+              if (!decode_ok) begin
+                nxt.step_failed = 1'b1;
+                nxt.held        = old.sensings && !old.soft_decode;
+              end else if (old.sensings && !old.soft_decode) begin
+                act.release_slot = 1'b1;
+              end
             end
           end
           NOTE_STATUS: begin
@@ -212,15 +269,52 @@ module eu_seq_step
       end
 
       // -----------------------------------------------------------------------
+      // Rebuild progress from eu_xor
+      // -----------------------------------------------------------------------
+      EV_REBUILD: begin
+        case (ev.rebuild)
+          REBUILD_ABORT: begin
+            act.stop_set = 1'b1;
+          end
+          REBUILD_STREAMED: begin
+            nxt.rebuild_hold = 1'b0;
+          end
+          REBUILD_FAILED: begin
+            nxt.rebuild_hold = 1'b0;
+            nxt.rebuild_wait = 1'b0;
+            act.stop_clear   = 1'b1;
+            if (!old.ended && !old.done) begin
+              nxt.done              = 1'b1;
+              nxt.status            = 1'b1;
+              act.status_push       = 1'b1;
+              act.outcome           = OUTCOME_UNCORRECTABLE;
+              act.path              = PATH_REBUILD;
+              act.evt.uncorrectable = 1'b1;
+            end
+          end
+          default: begin
+            nxt.rebuild_hold = 1'b0;
+            nxt.rebuild_wait = 1'b0;
+            act.stop_clear   = 1'b1;
+          end
+        endcase
+      end
+
+      // -----------------------------------------------------------------------
       // Deadline
       // -----------------------------------------------------------------------
+      // Members also end when their parent ends or its rebuild aborts. Only
+      // host jobs wait for a deadline status.
       EV_SWEEP: begin
-        if (old.active && !old.done && !old.ended && expired) begin
+        if (old.active && !old.done && !old.ended && lapsed) begin
           nxt.ended        = 1'b1;
-          nxt.status       = 1'b1;
+          nxt.status       = host;
           act.path         = path_of(old.rung);
           act.end_push     = 1'b1;
-          act.evt.deadline = 1'b1;
+          act.evt.deadline = host;
+          if (patrol) begin
+            nxt.result = PATROL_LOST;
+          end
         end
       end
 
@@ -231,7 +325,7 @@ module eu_seq_step
     // Completion and best offset update
     if (complete) begin
       nxt.done = 1'b1;
-      if (ev.result == NOTE_DONE && old.read_index != old.rec_best) begin
+      if (success && old.read_index != old.rec_best) begin
         act.rec_push = 1'b1;
         act.rec_op   = REC_SET_OFFSET;
         act.rec_best = old.read_index;
@@ -256,8 +350,11 @@ module eu_seq_step
       nxt.held = 1'b0;
     end
 
-    // Next rung
-    if (climb) begin
+    // Next rung. A patrol job has one read, and a failed read counts as errors.
+    if (climb && patrol) begin
+      nxt.done   = 1'b1;
+      nxt.result = PATROL_ERRORS;
+    end else if (climb) begin
       nxt.recovering  = 1'b1;
       nxt.sensings    = 1'b0;
       nxt.planes_ok   = 1'b0;
@@ -270,7 +367,7 @@ module eu_seq_step
         act.link          = 1'b1;
         act.issue.offset  = retry_offset[old.ptype][old.retries[2:0]];
         act.issue.retries = old.retries + 1'b1;
-        act.issue.pool    = POOL_NORMAL;
+        act.issue.pool    = hard_pool;
         act.evt.retry     = 1'b1;
       end else if (old.rung != RUNG_SOFT) begin
         nxt.rung           = RUNG_SOFT;
@@ -282,8 +379,12 @@ module eu_seq_step
         act.issue.retries  = old.retries;
         act.issue.pool     = POOL_SOFT;
         act.issue.sensings = 1'b1;
-      end else begin
-        // Rebuild rung not built, so a failed Soft rung is uncorrectable
+      end else if (host && old.stripe) begin
+        nxt.rung         = RUNG_REBUILD;
+        nxt.rebuild_hold = 1'b1;
+        nxt.rebuild_wait = 1'b1;
+        act.rebuild_push = 1'b1;
+      end else if (host) begin
         nxt.done              = 1'b1;
         nxt.status            = 1'b1;
         act.status_push       = 1'b1;
@@ -291,6 +392,8 @@ module eu_seq_step
         act.path              = path_of(old.rung);
         act.iterations        = nxt.last_iterations;
         act.evt.uncorrectable = 1'b1;
+      end else begin
+        nxt.done = 1'b1;
       end
     end
 
@@ -299,7 +402,7 @@ module eu_seq_step
 
     // Free once nothing references the job
     busy = nxt.lookup || nxt.queued || nxt.hard_out || nxt.planes_out || nxt.decoding ||
-        nxt.bypass || nxt.status || nxt.held;
+        nxt.bypass || nxt.status || nxt.held || nxt.rebuild_hold || nxt.rebuild_wait;
     if (nxt.active && (nxt.done || nxt.ended) && !busy) begin
       act.free        = 1'b1;
       act.recover_end = nxt.recovering;
