@@ -89,6 +89,9 @@ module eu_seq
   dispatch_entry_t                               disp_head;
   ms_entry_t                                     ms_head;
   eu_member_tag_t                                freed_tag;
+  logic                                          reend_valid;
+  status_entry_t                                 status_in;
+  logic                                          status_push;
   /* verilator lint_on UNUSEDSIGNAL */
   logic            [    $clog2(END_DEPTH+1)-1:0] end_count;
   logic            [    $clog2(REC_DEPTH+1)-1:0] rec_count;
@@ -132,19 +135,6 @@ module eu_seq
   ms_entry_t                                     ms_in;
   logic                                          ms_drop;
 
-  end_entry_t                                    end_head;
-  logic            [                  JOB_W-1:0] reend_job;
-  logic            [                  TAG_W-1:0] reend_tag;
-  logic            [                RETRY_W-1:0] reend_retries;
-  dest_e                                         reend_dest;
-  logic                                          reend_valid;
-  logic                                          reend_send;
-  logic                                          end_free;
-  status_entry_t                                 status_in;
-  logic                                          status_push;
-  logic                                          end_valid;
-  logic                                          end_send;
-  logic                                          desc_take;
   rec_entry_t                                    rec_head;
   status_entry_t                                 status_head;
   logic                                          freed;
@@ -541,74 +531,42 @@ module eu_seq
 
   assign patrol.die_idle = stat.die_idle;
 
-  // Context pulses: the issue takes the cycle of its handshake and the end
-  // pulse of a deadline goes out as soon as the port is free, even while the
-  // job still holds the descriptor register. The deadline status is queued
-  // only with the end pulse, so that eu_out holds the tag when it claims.
-  // The issue pulse of a descriptor taken after its job ended clears the
-  // ended flag in eu_ingress again, so a second end pulse follows it, in the
-  // next cycle because descriptor handshakes are at least four cycles apart.
-  assign desc_take = desc_valid && desc_ready;
-  assign reend_send = reend_valid && !desc_take;
-  assign end_free = !desc_take && !reend_valid && !(c_valid && c_act.status_push);
-  assign end_send = end_valid && end_free;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      reend_valid <= 1'b0;
-    end else if (desc_take) begin
-      reend_valid <= ended_jobs[desc.job[JOB_IDX_W-1:0]];
-    end else if (reend_send) begin
-      reend_valid <= 1'b0;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (desc_take) begin
-      reend_job     <= desc.job;
-      reend_tag     <= desc_ctx.tag;
-      reend_retries <= desc_ctx.retries;
-      reend_dest    <= desc_ctx.dest;
-    end
-  end
-
-  always_comb begin
-    ctx.valid = desc_take || reend_send || end_send;
-    ctx.ended = !desc_take;
-    ctx.info  = desc_ctx;
-    if (desc_take) begin
-      ctx.job = desc.job;
-    end else if (reend_send) begin
-      ctx.job          = reend_job;
-      ctx.info         = '0;
-      ctx.info.pool    = POOL_NORMAL;
-      ctx.info.dest    = reend_dest;
-      ctx.info.tag     = reend_tag;
-      ctx.info.retries = reend_retries;
-    end else begin
-      ctx.job          = end_head.job;
-      ctx.info         = '0;
-      ctx.info.pool    = POOL_NORMAL;
-      ctx.info.dest    = end_head.dest;
-      ctx.info.tag     = end_head.tag;
-      ctx.info.retries = end_head.retries;
-    end
-  end
-
-  eu_fifo #(
-      .WIDTH($bits(end_entry_t)),
-      .DEPTH(END_DEPTH)
-  ) u_end_q (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (c_valid && c_act.end_push),
-      .in_ready (end_in_ready),
-      .in_data  ({c_job, c_state.tag, c_state.retries, c_act.path, c_state.kind}),
-      .out_valid(end_valid),
-      .out_ready(end_send),
-      .out_data (end_head),
-      .count    (end_count)
+  // ---------------------------------------------------------------------------
+  // Context pulses and status requests
+  // ---------------------------------------------------------------------------
+  eu_seq_end #(
+      .NUM_JOBS(NUM_JOBS)
+  ) u_end (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .desc_take      (desc_valid && desc_ready),
+      .desc_job       (desc.job),
+      .desc_ctx       (desc_ctx),
+      .ended_jobs     (ended_jobs),
+      .end_push       (c_valid && c_act.end_push),
+      .end_in         ({c_job, c_state.tag, c_state.retries, c_act.path, c_state.kind}),
+      .end_in_ready   (end_in_ready),
+      .end_count      (end_count),
+      .step_push      (c_valid && c_act.status_push),
+      .step_status    ({c_job, c_act.outcome, c_act.path, c_act.iterations}),
+      .ctx_valid      (ctx.valid),
+      .ctx_ended      (ctx.ended),
+      .ctx_job        (ctx.job),
+      .ctx_info       (ctx.info),
+      .status_valid   (status_req.valid),
+      .status_ready   (status_req.ready),
+      .status_head    (status_head),
+      .status_push    (status_push),
+      .status_in      (status_in),
+      .status_in_ready(status_in_ready),
+      .status_count   (status_count),
+      .reend_valid    (reend_valid)
   );
+
+  assign status_req.job        = status_head.job;
+  assign status_req.outcome    = status_head.outcome;
+  assign status_req.path       = status_head.path;
+  assign status_req.iterations = status_head.iterations;
 
   // ---------------------------------------------------------------------------
   // Decoder dispatch
@@ -656,50 +614,6 @@ module eu_seq
       .out_ready (ms_dispatch.ready),
       .out_data  ({ms_dispatch.job, ms_dispatch.slot, ms_dispatch.llr_sel})
   );
-
-  // ---------------------------------------------------------------------------
-  // Status requests
-  // ---------------------------------------------------------------------------
-  // Member and patrol jobs end without a status.
-  eu_fifo #(
-      .WIDTH($bits(status_entry_t)),
-      .DEPTH(NUM_JOBS)
-  ) u_status_q (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (status_push),
-      .in_ready (status_in_ready),
-      .in_data  (status_in),
-      .out_valid(status_req.valid),
-      .out_ready(status_req.ready),
-      .out_data (status_head),
-      .count    (status_count)
-  );
-
-  assign status_push = (c_valid && c_act.status_push) || (end_send && end_head.dest == DEST_HOST);
-
-  always_comb begin
-    if (c_valid && c_act.status_push) begin
-      status_in = '{
-          job: c_job,
-          outcome: c_act.outcome,
-          path: c_act.path,
-          iterations: c_act.iterations
-      };
-    end else begin
-      status_in = '{
-          job: end_head.job,
-          outcome: OUTCOME_DEADLINE,
-          path: end_head.path,
-          iterations: '0
-      };
-    end
-  end
-
-  assign status_req.job        = status_head.job;
-  assign status_req.outcome    = status_head.outcome;
-  assign status_req.path       = status_head.path;
-  assign status_req.iterations = status_head.iterations;
 
   // ---------------------------------------------------------------------------
   // Record requests
