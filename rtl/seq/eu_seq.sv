@@ -12,10 +12,7 @@ module eu_seq
 ) (
     input logic                         clk,
     input logic                         rst_n,
-    // The tick prescaler belongs to eu_regs
-    /* verilator lint_off UNUSEDSIGNAL */
     input eu_seq_cfg_t                  cfg,
-    /* verilator lint_on UNUSEDSIGNAL */
     input logic        [DEADLINE_W-1:0] time_us,
 
     // Requests
@@ -92,6 +89,10 @@ module eu_seq
   logic                                          reend_valid;
   status_entry_t                                 status_in;
   logic                                          status_push;
+  /* verilator lint_on UNUSEDSIGNAL */
+  // The tick prescaler belongs to eu_regs
+  /* verilator lint_off UNUSEDSIGNAL */
+  eu_seq_cfg_t                                   cfg_q;
   /* verilator lint_on UNUSEDSIGNAL */
   logic            [    $clog2(END_DEPTH+1)-1:0] end_count;
   logic            [    $clog2(REC_DEPTH+1)-1:0] rec_count;
@@ -174,6 +175,15 @@ module eu_seq
   job_state_t                                    d_state;
 
   // ---------------------------------------------------------------------------
+  // Configuration
+  // ---------------------------------------------------------------------------
+  // The registers are sampled on entry, so no path starts at eu_regs. The
+  // copy is loaded in every cycle of the reset as well.
+  always_ff @(posedge clk) begin
+    cfg_q <= cfg;
+  end
+
+  // ---------------------------------------------------------------------------
   // Pulse inputs
   // ---------------------------------------------------------------------------
   eu_fifo #(
@@ -240,8 +250,8 @@ module eu_seq
   ) u_admit (
       .clk             (clk),
       .rst_n           (rst_n),
-      .host_limit      (cfg.host_limit),
-      .patrol_cap      (cfg.patrol_cap),
+      .host_limit      (cfg_q.host_limit),
+      .patrol_cap      (cfg_q.patrol_cap),
       .default_deadline(default_deadline),
       .req_valid       (req_valid),
       .req_ready       (req_ready),
@@ -396,14 +406,15 @@ module eu_seq
       .wdata({admit.parent, admit.deadline})
   );
 
-  assign default_deadline = time_us + cfg.deadline_default;
   assign sweep_step = !sweep_want || take_sweep;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      guard_time <= '0;
+      guard_time       <= '0;
+      default_deadline <= '0;
     end else begin
-      guard_time <= time_us + cfg.deadline_guard;
+      guard_time       <= time_us + cfg_q.deadline_guard;
+      default_deadline <= time_us + cfg_q.deadline_default;
     end
   end
 
@@ -446,9 +457,9 @@ module eu_seq
   assign b_parent_gone = ended_jobs[parent_idx] || stopped_jobs[parent_idx];
 
   eu_seq_step u_step (
-      .retry_count (cfg.retry_count),
-      .retry_offset(cfg.retry_offset),
-      .break_even  (cfg.break_even),
+      .retry_count (cfg_q.retry_count),
+      .retry_offset(cfg_q.retry_offset),
+      .break_even  (cfg_q.break_even),
       .ev          (b_ev),
       .old         (b_old),
       .expired     (b_expired),
@@ -505,8 +516,8 @@ module eu_seq
   ) u_dies (
       .clk             (clk),
       .rst_n           (rst_n),
-      .die_credits     (cfg.die_credits),
-      .soft_delta      (cfg.soft_delta),
+      .die_credits     (cfg_q.die_credits),
+      .soft_delta      (cfg_q.soft_delta),
       .static_we       (take_req),
       .static_job      (admit.job),
       .static_data     ({admit.dest, admit.tag, admit.die, admit.block, admit.page, admit.cw}),

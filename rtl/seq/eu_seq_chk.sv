@@ -642,7 +642,7 @@ bind eu_seq eu_seq_chk #(
 ) u_eu_seq_chk (
     .clk(clk),
     .rst_n(rst_n),
-    .die_credits(cfg.die_credits),
+    .die_credits(cfg_q.die_credits),
     .req_valid(req_valid),
     .req_ready(req_ready),
     .member_valid(member.req_valid),
