@@ -119,6 +119,8 @@ module eu_seq
   logic                                          end_space;
   logic                                          admit_room;
   logic                                          admit_slot;
+  logic                                          admit_turn;
+  logic                                          rebuild_wait;
   admit_t                                        admit;
 
   logic            [                  JOB_W-1:0] sweep_ptr;
@@ -275,6 +277,7 @@ module eu_seq
       .patrol_cw       (patrol.req_cw),
       .slot_free       (admit_slot),
       .room            (admit_room),
+      .turn            (admit_turn),
       .take            (take_req),
       .admit           (admit),
       .free_valid      (freed),
@@ -296,7 +299,9 @@ module eu_seq
   // Pulse inputs go first, so their queues stay short. Descriptor issue
   // follows, and every later source can wait. After SWEEP_HOLD cycles
   // without a sweep slot the sweep takes the table ahead of everything, so
-  // every job is checked at least once in 4 x NUM_JOBS cycles.
+  // every job is checked at least once in 4 x NUM_JOBS cycles. A rebuild
+  // event gives way to an admission turn once and then goes first, so that
+  // neither ready depends on the other valid.
   assign sweep_force = (sweep_hold == 2'(SWEEP_HOLD)) && sweep_want && end_space;
 
   assign pulse_busy = verdict_valid || arrival_valid || rsp_valid;
@@ -310,11 +315,11 @@ module eu_seq
   assign take_ms_drop = !sweep_force && !pulse_busy && !head_valid && !disp_drop && ms_drop;
   assign note.ready = !sweep_force && !head_busy && rec_space;
   assign take_note = note.valid && note.ready;
-  assign rebuild.evt_ready = !sweep_force && !head_busy && !note.valid;
+  assign rebuild.evt_ready = !sweep_force && !head_busy && !note.valid && (rebuild_wait || !admit_turn);
   assign take_rebuild = rebuild.evt_valid && rebuild.evt_ready;
-  assign admit_slot = !sweep_force && !head_busy && !note.valid && !rebuild.evt_valid;
+  assign admit_slot = !sweep_force && !head_busy && !note.valid && !rebuild_wait;
   assign take_sweep = sweep_force ||
-      (!head_busy && !note.valid && !rebuild.evt_valid && !take_req && sweep_want && end_space);
+      (!head_busy && !note.valid && !take_rebuild && !take_req && sweep_want && end_space);
   assign a_valid = take_verdict || take_arrival || take_rsp || take_head || take_drop ||
       take_ms_drop || take_note || take_rebuild || take_req || take_sweep;
 
@@ -478,11 +483,13 @@ module eu_seq
       active_jobs  <= '0;
       ended_jobs   <= '0;
       stopped_jobs <= '0;
+      rebuild_wait <= 1'b0;
       lookups      <= '0;
       recovering   <= '0;
       sweep_ptr    <= '0;
       sweep_hold   <= '0;
     end else begin
+      rebuild_wait <= rebuild.evt_valid && !take_rebuild;
       if (c_valid) begin
         active_jobs[c_job[JOB_IDX_W-1:0]] <= c_state.active;
         ended_jobs[c_job[JOB_IDX_W-1:0]]  <= c_state.ended;

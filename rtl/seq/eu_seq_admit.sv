@@ -44,6 +44,7 @@ module eu_seq_admit
     // Job table side
     input  logic   slot_free,
     input  logic   room,
+    output logic   turn,
     output logic   take,
     output admit_t admit,
 
@@ -83,25 +84,44 @@ module eu_seq_admit
   logic               take_member;
   logic               take_host;
   logic               take_patrol;
+  logic               member_turn;
+  logic               host_turn;
+  logic               patrol_turn;
 
   // ---------------------------------------------------------------------------
   // Limits
   // ---------------------------------------------------------------------------
   // Member requests need only a free entry, because host and patrol jobs
   // leave ACC_MEMBERS entries an accumulator unused.
-  assign host_cap     = (host_limit < HOST_MAX_C) ? host_limit : HOST_MAX_C;
-  assign fresh_left   = (fresh < JOBS_C);
-  assign entry_ok     = room && (fresh_left || free_ready);
-  assign shared_ok    = (shared_jobs < HOST_MAX_C);
-  assign host_ok      = entry_ok && shared_ok && (host_jobs < host_cap);
-  assign patrol_ok    = entry_ok && shared_ok && (patrol_jobs < patrol_cap);
+  assign host_cap   = (host_limit < HOST_MAX_C) ? host_limit : HOST_MAX_C;
+  assign fresh_left = (fresh < JOBS_C);
+  assign entry_ok   = room && (fresh_left || free_ready);
+  assign shared_ok  = (shared_jobs < HOST_MAX_C);
+  assign host_ok    = entry_ok && shared_ok && (host_jobs < host_cap);
+  assign patrol_ok  = entry_ok && shared_ok && (patrol_jobs < patrol_cap);
 
   // ---------------------------------------------------------------------------
   // Source select, members first
   // ---------------------------------------------------------------------------
-  assign member_ready = slot_free && entry_ok;
-  assign req_ready    = slot_free && host_ok && !member_valid;
-  assign patrol_ready = slot_free && patrol_ok && !member_valid && !(req_valid && host_ok);
+  // The source that may take a slot is chosen a cycle ahead from the valids,
+  // which stay up until their handshake. No ready then depends on another
+  // source's valid, at the cost of one cycle before a new source is served.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      member_turn <= 1'b0;
+      host_turn   <= 1'b0;
+      patrol_turn <= 1'b0;
+    end else begin
+      member_turn <= member_valid;
+      host_turn   <= !member_valid && req_valid;
+      patrol_turn <= !member_valid && !(req_valid && host_ok) && patrol_valid;
+    end
+  end
+
+  assign turn         = member_turn || host_turn || patrol_turn;
+  assign member_ready = slot_free && entry_ok && member_turn;
+  assign req_ready    = slot_free && host_ok && host_turn;
+  assign patrol_ready = slot_free && patrol_ok && patrol_turn;
 
   assign take_member  = member_valid && member_ready;
   assign take_host    = req_valid && req_ready;
@@ -111,7 +131,7 @@ module eu_seq_admit
   always_comb begin
     admit     = '0;
     admit.job = fresh_left ? fresh[JOB_W-1:0] : free_head;
-    if (member_valid) begin
+    if (member_turn) begin
       admit.dest     = DEST_MEMBER;
       admit.tag      = eu_member_tag_t'{zero: '0, acc: member_acc, parent: member_parent};
       admit.die      = member_die;
@@ -121,7 +141,7 @@ module eu_seq_admit
       admit.ptype    = member_ptype;
       admit.deadline = member_deadline;
       admit.parent   = member_parent;
-    end else if (req_valid && host_ok) begin
+    end else if (host_turn) begin
       admit.dest     = DEST_HOST;
       admit.tag      = req.tag;
       admit.die      = req.die;
