@@ -31,6 +31,9 @@ TOP_CASES = smoke encoder decode zero_syndrome all_zero parity_errors erased pro
 TOP_CASES += record_wb_wait record_flush_merge record_refetch_err record_p1_hold \
              record_p2_hold record_port_order record_flush_walk record_guard record_wb_error
 TOP_CASES += backpressure
+# Rebuild tests
+TOP_CASES += rebuild_odd rebuild_even rebuild_second_fail rebuild_erased1 rebuild_erased2 \
+             rebuild_deadline_reuse rebuild_reset
 
 TOP_TEST_random_s1 = random
 TOP_SEED_random_s1 = 1

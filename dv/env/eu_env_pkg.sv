@@ -12,6 +12,7 @@ package eu_env_pkg;
 
   `include "eu_env_types.svh"
   `include "eu_env_cfg.svh"
+  `include "eu_stripe.svh"
   `include "eu_media.svh"
   `include "eu_scoreboard.svh"
   `include "eu_apb_driver.svh"

@@ -200,11 +200,24 @@ class eu_job;
   int                 retries;
   longint             done_cycle;
 
+  // Stripe of a host request, and the member jobs of its rebuild
+  bit                 stripe_en;
+  int                 stripe_group;
+  eu_job              members     [$];
+  int                 late_member_reads;
+
+  // Member job of a rebuild
+  bit                 member;
+  eu_job              parent;
+  int                 member_index;
+
   function longint key();
     return {28'd0, die[5:0], block[15:0], page[11:0], cw[1:0]};
   endfunction
 
   function string name();
+    if (member)
+      return $sformatf("member %0d on die %0d of %s", member_index, die, parent.name());
     return $sformatf("tag %0d (die %0d block %0d page %0d cw %0d)", tag, die, block, page, cw);
   endfunction
 endclass

@@ -47,6 +47,36 @@ class eu_media;
     if (gaussian) die_model.program_page(die, block, page, cw, ptype, data);
   endfunction
 
+  // A page that was never written, so every read of it is erased
+  function void erase(int die, int block, int page, int cw);
+    longint k = key(die, block, page, cw);
+    stored.delete(k);
+    ptype_of.delete(k);
+    on_die_model.delete(k);
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Stripes
+  // ---------------------------------------------------------------------------
+  // Data members hold random codewords, and the parity member holds the
+  // encoding of the XOR of their user data and metadata
+  function void program_stripe(int dies[$], int parity_die, int block, int page, int cw,
+                               int ptype, bit gaussian = 1);
+    eu_host_t sum;
+    eu_host_t host;
+    eu_cw_t   data;
+    foreach (sum[b]) sum[b] = '0;
+    foreach (dies[i]) begin
+      if (dies[i] == parity_die) continue;
+      random_host(host);
+      foreach (sum[b]) sum[b] ^= host[b];
+      eu_ref_code::encode(host, data);
+      program_page(dies[i], block, page, cw, ptype, data, gaussian);
+    end
+    eu_ref_code::encode(sum, data);
+    program_page(parity_die, block, page, cw, ptype, data, gaussian);
+  endfunction
+
   function bit programmed(longint k);
     return stored.exists(k);
   endfunction

@@ -66,8 +66,8 @@ class eu_req_driver;
       vif.page         <= current.page[11:0];
       vif.cw           <= current.cw[1:0];
       vif.ptype        <= current.ptype[1:0];
-      vif.stripe_en    <= 1'b0;
-      vif.stripe_group <= '0;
+      vif.stripe_en    <= current.stripe_en;
+      vif.stripe_group <= current.stripe_group[3:0];
       vif.deadline     <= current.deadline[31:0];
     end else begin
       vif.valid <= 1'b0;

@@ -9,9 +9,13 @@ class eu_prediction;
   int               retries;
   int               iterations;
   int               corrected;
-  bit               corrected_known = 1'b1;
-  int               read_index  = -1;
+  bit               corrected_known  = 1'b1;
+  bit               iterations_known = 1'b1;
+  int               read_index       = -1;
   eu_host_t         data;
+
+  // Systematic beats that a member sends to its accumulator
+  eu_cw_t           source;
 endclass
 
 class eu_scoreboard;
@@ -24,6 +28,25 @@ class eu_scoreboard;
   longint    late_descriptors;
   int        live_keys[longint];
   longint    reset_cycle;
+
+  // Rebuilds
+  eu_stripe_table stripes;
+  eu_job     member_of[longint];
+  eu_job     rebuilt_parents[$];
+  longint    late_member_reads;
+  longint    member_jobs;
+  longint    rebuilds_corrected;
+  longint    rebuilds_failed;
+
+  // A member of a parent ended by its deadline may still issue reads until
+  // the deadline sweep marks it ended. Every member of an aborted stripe can
+  // be created within one sweep pass and a record fetch, so this bound is
+  // generous for the eight-member stripes the tests use.
+  localparam longint LATE_MEMBER_CYCLES = 20000;
+
+  // An erased member aborts the rebuild within a few cycles of its verdict.
+  // A member created just before the abort may still wait for a record fetch.
+  localparam longint ABORT_MARGIN = 2000;
 
   // ---------------------------------------------------------------------------
   // Figures
@@ -42,6 +65,7 @@ class eu_scoreboard;
   function new(eu_env_cfg cfg, eu_media media);
     this.cfg   = cfg;
     this.media = media;
+    stripes    = new();
   endfunction
 
   // Records survive a reset of the block in DRAM, but not cached updates, so
@@ -51,10 +75,13 @@ class eu_scoreboard;
     live_keys.delete();
     ended.delete();
     records.delete();
+    member_of.delete();
+    rebuilt_parents.delete();
+    stripes.clear();
   endfunction
 
   function bit busy(longint key);
-    return live_keys.exists(key);
+    return live_keys.exists(key) || member_of.exists(key);
   endfunction
 
   function longint now_us();
@@ -99,9 +126,9 @@ class eu_scoreboard;
   // A descriptor already offered when its job ended must still complete its handshake
   function void on_descriptor(eu_read read);
     longint k = media.key(read.die, read.block, read.page, read.cw);
-    eu_job  job;
     string  what;
     if (!live_keys.exists(k)) begin
+      if (member_read(read, k)) return;
       if (ended.exists(k) && ended[k].done_cycle >= read.offer_cycle) begin
         late_descriptors++;
         return;
@@ -117,7 +144,11 @@ class eu_scoreboard;
       eu_check::fail(what);
       return;
     end
-    job        = live[live_keys[k]];
+    add_read(live[live_keys[k]], read);
+  endfunction
+
+  function void add_read(eu_job job, eu_read read);
+    string what;
     read.owner = job;
     read.index = job.reads.size();
     if (read.index > 0) begin
@@ -129,6 +160,128 @@ class eu_scoreboard;
     end
     expect_read(job, read);
     job.reads.push_back(read);
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Member jobs
+  // ---------------------------------------------------------------------------
+  // A stripe parent whose other member this descriptor reads, live ones first
+  function eu_job find_parent(eu_read read, output bit live_parent);
+    live_parent = 1'b1;
+    foreach (live[tag]) begin
+      eu_job job = live[tag];
+      if (is_parent_of(job, read)) return job;
+    end
+    live_parent = 1'b0;
+    for (int i = rebuilt_parents.size() - 1; i >= 0; i--) begin
+      if (is_parent_of(rebuilt_parents[i], read)) return rebuilt_parents[i];
+    end
+    return null;
+  endfunction
+
+  function bit is_parent_of(eu_job job, eu_read read);
+    return job.stripe_en && job.block == read.block && job.page == read.page && job.cw == read.cw
+        && job.die != read.die && stripes.has(job.stripe_group, read.die);
+  endfunction
+
+  function eu_job member_on(eu_job parent, int die);
+    foreach (parent.members[i]) if (parent.members[i].die == die) return parent.members[i];
+    return null;
+  endfunction
+
+  // Descriptor of a member job, matched to its parent; 0 when it is none
+  function bit member_read(eu_read read, longint k);
+    eu_job member;
+    eu_job parent;
+    bit    live_parent;
+    string what;
+
+    if (member_of.exists(k)) begin
+      member = member_of[k];
+      eu_check::check(!predict(member).complete, $sformatf(
+                      "%s read %0d offered after its result", member.name(), member.reads.size()));
+      add_read(member, read);
+      return 1;
+    end
+
+    parent = find_parent(read, live_parent);
+    if (parent == null) return 0;
+    if (!live_parent) begin
+      what = $sformatf(
+          "member descriptor die %0d of %s at %0d, %0d cycles after the parent ended %s",
+          read.die,
+          parent.name(),
+          read.offer_cycle,
+          read.offer_cycle - parent.done_cycle,
+          parent.outcome.name()
+      );
+      eu_check::check(parent.outcome == eu_pkg::OUTCOME_DEADLINE
+                      && read.offer_cycle <= parent.done_cycle + LATE_MEMBER_CYCLES, what);
+      parent.late_member_reads++;
+      late_member_reads++;
+      return 1;
+    end
+
+    member              = new();
+    member.member       = 1'b1;
+    member.parent       = parent;
+    member.tag          = parent.tag;
+    member.die          = read.die;
+    member.block        = parent.block;
+    member.page         = parent.page;
+    member.cw           = parent.cw;
+    member.ptype        = parent.ptype;
+    member.deadline_us  = parent.deadline_us;
+    member.accepted     = 1'b1;
+    member.accept_cycle = read.offer_cycle;
+    member.record       = record(member.die, member.block);
+    member.upfront      = cfg.break_even != 0 && int'(member.record.error_pages) >= cfg.break_even;
+    member.member_index = stripes.position(parent.stripe_group, parent.die, read.die);
+    member_jobs++;
+
+    what = $sformatf("%s requested after the parent failed its soft rung", member.name());
+    eu_check::check(reached_rebuild(parent), what);
+    check_member_window(parent, member, read);
+    parent.members.push_back(member);
+    member_of[k] = member;
+    add_read(member, read);
+    return 1;
+  endfunction
+
+  function bit reached_rebuild(eu_job parent);
+    eu_prediction p = predict(parent);
+    return p.path == eu_pkg::PATH_REBUILD;
+  endfunction
+
+  // Members are requested in increasing die order with at most ACC_MEMBERS in
+  // flight, and none after an erased member has aborted the rebuild
+  function void check_member_window(eu_job parent, eu_job member, eu_read read);
+    int others[$];
+    int in_flight = 0;
+    stripes.others(parent.stripe_group, parent.die, others);
+    for (int j = 0; j < member.member_index; j++) begin
+      eu_job        earlier = member_on(parent, others[j]);
+      eu_prediction p;
+      eu_read       final_read;
+      if (earlier == null) begin
+        in_flight++;
+        continue;
+      end
+      p = predict(earlier);
+      if (!p.complete) begin
+        in_flight++;
+        continue;
+      end
+      final_read = earlier.reads[p.read_index];
+      if (!final_read.all_delivered || final_read.planes_cycle >= read.offer_cycle) in_flight++;
+      if (p.outcome == eu_pkg::OUTCOME_ERASED && final_read.all_delivered) begin
+        eu_check::check(read.offer_cycle <= final_read.planes_cycle + ABORT_MARGIN, $sformatf(
+                        "%s read at %0d, after erased %s at %0d", member.name(), read.offer_cycle,
+                        earlier.name(), final_read.planes_cycle));
+      end
+    end
+    eu_check::check(in_flight < eu_pkg::ACC_MEMBERS, $sformatf(
+                    "%s requested with %0d earlier members in flight", member.name(), in_flight));
   endfunction
 
   // Rung, offset, sensings and pool of the next read of a job
@@ -153,7 +306,8 @@ class eu_scoreboard;
       read.entry     = lowest_weight_entry(job);
     end
 
-    pool = sensed ? int'(eu_pkg::POOL_SOFT) : int'(eu_pkg::POOL_NORMAL);
+    if (sensed) pool = int'(eu_pkg::POOL_SOFT);
+    else pool = job.member ? int'(eu_pkg::POOL_REBUILD) : int'(eu_pkg::POOL_NORMAL);
     what = $sformatf("%s read %0d offset %0d, expected %0d (entry %0d)", job.name(), read.index,
                      read.offset, cfg.read_offset(job.ptype, read.entry), read.entry);
     eu_check::check(read.offset == cfg.read_offset(job.ptype, read.entry), what);
@@ -257,6 +411,7 @@ class eu_scoreboard;
             p.complete = 1'b1;
             p.outcome  = eu_pkg::OUTCOME_CLEAN;
             eu_ref_code::host_of(read.hard, p.data);
+            if (job.member) p.source = read.hard;
             return p;
           end
           eu_pkg::VERDICT_ERASED: begin
@@ -272,6 +427,7 @@ class eu_scoreboard;
               p.iterations = read.iterations;
               p.corrected  = read.corrected;
               eu_ref_code::host_of(read.decisions, p.data);
+              if (job.member) p.source = read.decisions;
               return p;
             end
             if (read.ms_ran && !read.all_delivered) return p;
@@ -282,6 +438,7 @@ class eu_scoreboard;
               p.iterations = read.ms_iterations;
               p.corrected  = read.ms_corrected;
               eu_ref_code::host_of(read.ms_decisions, p.data);
+              if (job.member) p.source = read.ms_decisions;
               return p;
             end
           end
@@ -289,7 +446,7 @@ class eu_scoreboard;
       end
       if (!read.all_delivered) return p;
 
-      // Rebuild is not built, so a failed soft rung is final
+      // A failed soft rung is final unless the request named a stripe group
       if (read.soft_rung) begin
         p.complete   = 1'b1;
         p.outcome    = eu_pkg::OUTCOME_UNCORRECTABLE;
@@ -297,10 +454,93 @@ class eu_scoreboard;
         p.retries    = retries;
         p.iterations = read.ms_ran ? read.ms_iterations : read.bf_ran ? read.iterations : 0;
         p.corrected_known = read.ms_ran ? !read.ms_ok : read.bf_ran ? !read.decode_ok : 1'b1;
+        if (job.stripe_en && !job.member) predict_rebuild(job, p);
         return p;
       end
     end
     return p;
+  endfunction
+
+  // The Rebuild rung: the XOR of every other member's systematic beats, with K
+  // in both CRC fields when an even number of members is XORed
+  function void predict_rebuild(eu_job job, eu_prediction p);
+    int     others[$];
+    int     count = 0;
+    bit     open = 0;
+    bit     failed = 0;
+    eu_cw_t sum;
+
+    p.path             = eu_pkg::PATH_REBUILD;
+    p.iterations       = 0;
+    p.corrected        = 0;
+    p.corrected_known  = 1'b1;
+    p.iterations_known = 1'b1;
+    stripes.others(job.stripe_group, job.die, others);
+
+    // A stripe without the failed die or without another member ends at once,
+    // with no decode behind its status either
+    if (!stripes.has(job.stripe_group, job.die) || others.size() == 0) begin
+      p.iterations_known = 1'b0;
+      p.corrected_known  = 1'b0;
+      return;
+    end
+
+    foreach (sum[b]) sum[b] = '0;
+    foreach (others[i]) begin
+      eu_job        member = member_on(job, others[i]);
+      eu_prediction q;
+      if (member == null) begin
+        open = 1'b1;
+        continue;
+      end
+      q = predict(member);
+      if (!q.complete) begin
+        open = 1'b1;
+      end else if (q.outcome inside {eu_pkg::OUTCOME_CLEAN, eu_pkg::OUTCOME_CORRECTED}) begin
+        for (int b = 0; b < eu_pkg::META_BEAT; b++) sum[b] ^= q.source[b];
+        sum[eu_pkg::META_BEAT][255:0] ^= q.source[eu_pkg::META_BEAT][255:0];
+        count++;
+      end else begin
+        failed = 1'b1;
+      end
+    end
+
+    // An aborted rebuild gives no decode, so its iteration and bit counts are
+    // left to the design
+    if (failed) begin
+      p.iterations_known = 1'b0;
+      p.corrected_known  = 1'b0;
+      return;
+    end
+    if (open) begin
+      p.complete = 1'b0;
+      return;
+    end
+
+    if (count % 2 == 0) begin
+      sum[eu_pkg::META_BEAT][eu_pkg::CRC_A_LSB+:16] ^= eu_pkg::CRC_K;
+      sum[eu_pkg::META_BEAT][eu_pkg::CRC_B_LSB+:16] ^= eu_pkg::CRC_K;
+    end
+    if (eu_ref_crc::fields_ok(sum)) begin
+      p.outcome = eu_pkg::OUTCOME_CORRECTED;
+      eu_ref_code::host_of(sum, p.data);
+    end
+  endfunction
+
+  // Member checks once the parent has completed, and its members retired
+  function void close_rebuild(eu_job job, eu_completion c);
+    foreach (job.members[i]) begin
+      eu_job        member = job.members[i];
+      eu_prediction q = predict(member);
+      member_of.delete(member.key());
+      if (c.status.outcome == eu_pkg::OUTCOME_DEADLINE || !q.complete) continue;
+      eu_check::check(q.read_index == member.reads.size() - 1, $sformatf(
+                      "%s has %0d reads, its result came from read %0d", member.name(),
+                      member.reads.size(), q.read_index));
+      if (q.outcome inside {eu_pkg::OUTCOME_CLEAN, eu_pkg::OUTCOME_CORRECTED})
+        learn_offset(member, q);
+    end
+    rebuilt_parents.push_back(job);
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -327,6 +567,7 @@ class eu_scoreboard;
     last_completion_cycle = c.last_cycle;
     count_by_outcome[c.status.outcome]++;
     judge(job, c);
+    if (job.stripe_en) close_rebuild(job, c);
   endfunction
 
   function bit zero_beat(eu_completion c);
@@ -378,9 +619,13 @@ class eu_scoreboard;
     eu_check::check(int'(s.retries) == p.retries, $sformatf(
                     "%s retries %0d, expected %0d", who, s.retries, p.retries));
 
+    if (p.path == eu_pkg::PATH_REBUILD) begin
+      if (p.outcome == eu_pkg::OUTCOME_CORRECTED) rebuilds_corrected++;
+      else rebuilds_failed++;
+    end
     if (p.outcome inside {eu_pkg::OUTCOME_CLEAN, eu_pkg::OUTCOME_CORRECTED}) begin
       judge_data(job, c, p);
-      learn_offset(job, p);
+      if (p.path != eu_pkg::PATH_REBUILD) learn_offset(job, p);
     end else begin
       eu_check::check(zero_beat(c), $sformatf(
                       "%s status completion is one zero beat (%0d beats)", who, c.beats.size()));
@@ -393,8 +638,10 @@ class eu_scoreboard;
     string              who = job.name();
     eu_check::check(s.path == p.path, $sformatf(
                     "%s path %0d, expected %s", who, s.path, p.path.name()));
-    eu_check::check(int'(s.iterations) == p.iterations, $sformatf(
-                    "%s iterations %0d, expected %0d", who, s.iterations, p.iterations));
+    if (p.iterations_known) begin
+      eu_check::check(int'(s.iterations) == p.iterations, $sformatf(
+                      "%s iterations %0d, expected %0d", who, s.iterations, p.iterations));
+    end
     if (p.corrected_known) begin
       eu_check::check(int'(s.corrected) == p.corrected, $sformatf(
                       "%s corrected %0d, expected %0d", who, s.corrected, p.corrected));

@@ -19,6 +19,7 @@ package eu_tests_pkg;
   `include "eu_test_soft.svh"
   `include "eu_test_rec_cache.svh"
   `include "eu_test_backpressure.svh"
+  `include "eu_test_rebuild.svh"
 
   function automatic eu_test make_test(string name, eu_env env);
     eu_test_smoke            smoke;
@@ -55,6 +56,14 @@ package eu_tests_pkg;
     eu_test_record_guard        record_guard;
     eu_test_record_wb_error     record_wb_error;
     eu_test_backpressure     backpressure;
+
+    // Rebuild
+    eu_test_rebuild_odd            rebuild_odd;
+    eu_test_rebuild_even           rebuild_even;
+    eu_test_rebuild_second_fail    rebuild_second_fail;
+    eu_test_rebuild_erased         rebuild_erased;
+    eu_test_rebuild_deadline_reuse rebuild_deadline_reuse;
+    eu_test_rebuild_reset          rebuild_reset;
     case (name)
       "smoke": begin
         smoke = new(env);
@@ -191,6 +200,36 @@ package eu_tests_pkg;
       "backpressure": begin
         backpressure = new(env);
         return backpressure;
+      end
+
+      // Rebuild
+      "rebuild_odd": begin
+        rebuild_odd = new(env);
+        return rebuild_odd;
+      end
+      "rebuild_even": begin
+        rebuild_even = new(env);
+        return rebuild_even;
+      end
+      "rebuild_second_fail": begin
+        rebuild_second_fail = new(env);
+        return rebuild_second_fail;
+      end
+      "rebuild_erased1": begin
+        rebuild_erased = new("rebuild_erased1", env, 1);
+        return rebuild_erased;
+      end
+      "rebuild_erased2": begin
+        rebuild_erased = new("rebuild_erased2", env, 2);
+        return rebuild_erased;
+      end
+      "rebuild_deadline_reuse": begin
+        rebuild_deadline_reuse = new(env);
+        return rebuild_deadline_reuse;
+      end
+      "rebuild_reset": begin
+        rebuild_reset = new(env);
+        return rebuild_reset;
       end
       default: return null;
     endcase
