@@ -24,10 +24,12 @@ or ``eu_top_small``:
 * die models that store the pages written through the encoder and return reads
   drawn from Gaussian threshold-voltage distributions with a retention shift,
   so retry offsets and sensings change the error counts
+* stripes written across the dies of a stripe group, whose parity member holds
+  the encoding of the XOR of the data members' user data and metadata
 * a DRAM AXI4 slave with latency, reordering between IDs and error injection
 * a host model with TREADY patterns that reassembles completions by TID
 * a scoreboard that predicts each job's outcome and status from the planes
-  that the sequencer model delivered
+  that the sequencer model delivered, including the member jobs of a rebuild
 
 The bound checker modules of the RTL are compiled into every run, and a cycle
 watchdog ends a hung test as a failure. Every test ends with a line of the form
@@ -152,6 +154,53 @@ The top level cannot see the cycle in which a port hands an operation to the
 record cache, so the tests of cases 3 to 5 sweep one operation over the
 cycles around the other, one fresh block a step, and check the outcome of
 every step.
+
+3.2.1 Rebuild tests
+'''''''''''''''''''
+
+The rebuild tests run on both builds like the others and are listed in the
+following table.
+
+====================== ==============================================================
+Test                   Checks
+====================== ==============================================================
+rebuild_odd            Stripes of five and three members rebuild a data member and the
+                       parity member, with K in both CRC fields, data against the
+                       page written
+rebuild_even           Stripes of four and eight members rebuild without K, and a
+                       group without the failed die or with no other member ends at
+                       once
+rebuild_second_fail    A member that fails its own ladder ends the rebuild as
+                       uncorrectable with no data
+rebuild_erased1        One erased member in stripes of five and four (R10)
+rebuild_erased2        Two erased members in stripes of five and eight (R10)
+rebuild_deadline_reuse A parent deadline with two members held at the channel, then
+                       the next rebuild on its accumulator returns its own data (R11)
+rebuild_reset          Reset mid-rebuild, every pool, credit, entry and accumulator at
+                       its reset value, then a rebuild from scratch
+====================== ==============================================================
+
+The parent's codeword fails its Soft rung through a retention shift of 2.0
+state spacings on the parent's die and block only, so the other members read
+clean or decode. Each test first checks on the die model alone that
+bit-flipping fails at every Hard and Retry offset and that min-sum fails on
+the sensings around offset 0, and after the run that the model's Soft rung of
+each parent failed on the planes delivered. The retry count is 2 in these
+tests to shorten the ladders.
+
+The scoreboard matches a descriptor with no live host request to a live
+parent in the Rebuild rung that shares its block, page and codeword index and
+whose group holds its die. It predicts each member's ladder as a host ladder
+from the rebuild pool, and the parent's data as the XOR of the members'
+systematic beats with K in both CRC fields for an even number of members,
+followed by the guard. It fails a member requested while four earlier members
+are in flight (those not yet read count as in flight) and a member first
+offered more than 2,000 cycles after an earlier member was erased. A member
+of a parent that ended by its deadline may still issue reads for up to 20,000
+cycles, and such reads are counted rather than predicted. The iteration and
+corrected-bit fields of an uncorrectable rebuild that had no rebuilt codeword
+are not checked, because section 10.2 of the functional specification does
+not give them.
 
 The runs ``top_large_xinit_s1`` and ``top_large_xinit_s2`` repeat smoke and
 random on the large build from a random initial state, with seeds 1 and 2 for
@@ -334,6 +383,11 @@ Record write-back error response                             record_wb_error
 DRAM error response                                          dram_error
 Every protocol error kind                                    protocol
 Reset with jobs in every rung                                reset
+Rebuild with K (odd stripe) and without (even stripe)        rebuild_odd, rebuild_even
+Rebuild of the parity member                                 rebuild_odd
+Rebuild ended by a failed member and by erased members       rebuild_second_fail, rebuild_erased1
+Parent deadline with members in flight, accumulator reuse    rebuild_deadline_reuse
+Reset mid-rebuild                                            rebuild_reset
 ============================================================ ====================
 
 5 Known Issues
