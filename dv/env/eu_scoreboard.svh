@@ -31,6 +31,7 @@ class eu_scoreboard;
 
   // Rebuilds
   eu_stripe_table stripes;
+  bit [15:0] crc_k;
   eu_job     member_of[longint];
   eu_job     rebuilt_parents[$];
   longint    late_member_reads;
@@ -66,6 +67,7 @@ class eu_scoreboard;
     this.cfg   = cfg;
     this.media = media;
     stripes    = new();
+    crc_k      = eu_ref_crc::k_const();
   endfunction
 
   // Records survive a reset of the block in DRAM, but not cached updates, so
@@ -518,8 +520,8 @@ class eu_scoreboard;
     end
 
     if (count % 2 == 0) begin
-      sum[eu_pkg::META_BEAT][eu_pkg::CRC_A_LSB+:16] ^= eu_pkg::CRC_K;
-      sum[eu_pkg::META_BEAT][eu_pkg::CRC_B_LSB+:16] ^= eu_pkg::CRC_K;
+      sum[eu_pkg::META_BEAT][eu_pkg::CRC_A_LSB+:16] ^= crc_k;
+      sum[eu_pkg::META_BEAT][eu_pkg::CRC_B_LSB+:16] ^= crc_k;
     end
     if (eu_ref_crc::fields_ok(sum)) begin
       p.outcome = eu_pkg::OUTCOME_CORRECTED;

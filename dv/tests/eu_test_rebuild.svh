@@ -10,6 +10,7 @@ virtual class eu_test_rebuild_base extends eu_test;
   // retry and soft offset of the table misreads the upper states.
   localparam real FAIL_SHIFT = 2.0;
   localparam int RETRIES = 2;
+  localparam bit [15:0] K = 16'h4178;
 
   int counter_start[eu_stripe_table::STAT_REBUILD_START:eu_stripe_table::STAT_MEMBER];
 
@@ -80,6 +81,29 @@ virtual class eu_test_rebuild_base extends eu_test;
       if (ok && eu_ref_crc::fields_ok(decisions)) return 0;
     end
     return 1;
+  endfunction
+
+  // The stored pages of the other members give the parent's user data,
+  // metadata and both CRC fields, with K for an even number of members
+  function bit stripe_rebuilds(int group, int die, int block, int page, int cw);
+    int       others[$];
+    eu_cw_t   sum;
+    eu_host_t expected;
+    eu_host_t rebuilt;
+    foreach (sum[b]) sum[b] = '0;
+    env.board.stripes.others(group, die, others);
+    foreach (others[i]) begin
+      longint k = env.media.key(others[i], block, page, cw);
+      for (int b = 0; b <= eu_pkg::META_BEAT; b++) sum[b] ^= env.media.stored[k].data[b];
+    end
+    if (others.size() % 2 == 0) begin
+      sum[eu_pkg::META_BEAT][eu_pkg::CRC_A_LSB+:16] ^= K;
+      sum[eu_pkg::META_BEAT][eu_pkg::CRC_B_LSB+:16] ^= K;
+    end
+    eu_ref_code::host_of(sum, rebuilt);
+    eu_ref_code::host_of(env.media.stored[env.media.key(die, block, page, cw)].data, expected);
+    return rebuilt == expected && sum[eu_pkg::META_BEAT][255:224]
+        == env.media.stored[env.media.key(die, block, page, cw)].data[eu_pkg::META_BEAT][255:224];
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -206,6 +230,9 @@ class eu_test_rebuild_odd extends eu_test_rebuild_base;
     make_failing(22, block);
     eu_check::check(soft_rung_fails(5, block, 10, 1),
                     "die model: the soft rung of the failing die fails");
+    eu_check::check(stripe_rebuilds(3, 5, block, 10, 1), "stored stripe of five rebuilds die 5");
+    eu_check::check(stripe_rebuilds(3, 17, block, 11, 2), "stored stripe of five rebuilds die 17");
+    eu_check::check(stripe_rebuilds(7, 22, block, 12, 0), "stored stripe of three rebuilds die 22");
 
     data_parent   = stripe_request(3, 5, block, 10, 1);
     parity_parent = stripe_request(3, 17, block, 11, 2);
@@ -253,6 +280,8 @@ class eu_test_rebuild_even extends eu_test_rebuild_base;
     make_failing(26, block);
     eu_check::check(soft_rung_fails(10, block, 30, 3),
                     "die model: the soft rung of the failing die fails");
+    eu_check::check(stripe_rebuilds(1, 10, block, 30, 3), "stored stripe of four rebuilds die 10");
+    eu_check::check(stripe_rebuilds(2, 26, block, 31, 0), "stored stripe of eight rebuilds die 26");
 
     four_parent  = stripe_request(1, 10, block, 30, 3);
     eight_parent = stripe_request(2, 26, block, 31, 0);
