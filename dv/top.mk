@@ -31,6 +31,8 @@ TOP_CASES = smoke encoder decode zero_syndrome all_zero parity_errors erased pro
 TOP_CASES += record_wb_wait record_flush_merge record_refetch_err record_p1_hold \
              record_p2_hold record_port_order record_flush_walk record_guard record_wb_error
 TOP_CASES += backpressure
+# Patrol passes and the deadline bound
+TOP_CASES += patrol_preempt patrol_count patrol_skip patrol_threshold deadline_bound
 
 TOP_TEST_random_s1 = random
 TOP_SEED_random_s1 = 1

@@ -3,6 +3,7 @@
 // =============================================================================
 
 typedef class eu_scoreboard;
+typedef class eu_patrol_model;
 
 // A plane sent with no descriptor behind it
 class eu_rogue;
@@ -16,6 +17,7 @@ class eu_chan_model;
   eu_env_cfg            cfg;
   eu_media              media;
   eu_scoreboard         board;
+  eu_patrol_model       patrol;
 
   // ---------------------------------------------------------------------------
   // Knobs
@@ -37,6 +39,9 @@ class eu_chan_model;
   longint               die_free     [ eu_pkg::MAX_DIES];
   eu_read               die_queue    [ eu_pkg::MAX_DIES] [$];
   int                   credit_return[                $];
+  bit                   credit_patrol[                $];
+  int                   host_busy    [ eu_pkg::MAX_DIES];
+  int                   patrol_busy  [ eu_pkg::MAX_DIES];
   eu_rogue              rogues       [                $];
   int                   next_die;
   longint               descriptors;
@@ -56,6 +61,20 @@ class eu_chan_model;
   bit                   desc_waiting;
   longint               offer_cycle;
   eu_pkg::eu_desc_t     desc_held;
+  int                   offer_host_busy;
+  int                   offer_patrol_busy;
+
+  // Sensings of patrol reads not yet finished at the last host offer of each die
+  longint               patrol_sensing[eu_pkg::MAX_DIES] [$];
+  int                   patrol_weight [eu_pkg::MAX_DIES] [$];
+
+  // ---------------------------------------------------------------------------
+  // Figures
+  // ---------------------------------------------------------------------------
+  longint               host_reads;
+  longint               waited_reads;
+  int                   worst_patrol_wait;
+  longint               worst_patrol_cycles;
 
   function new(eu_env_cfg cfg, eu_media media);
     this.cfg   = cfg;
@@ -68,11 +87,16 @@ class eu_chan_model;
   function void flush();
     foreach (slot_credits[p]) slot_credits[p] = 0;
     foreach (die_busy[d]) begin
-      die_busy[d] = 0;
-      die_free[d] = 0;
+      die_busy[d]    = 0;
+      die_free[d]    = 0;
+      host_busy[d]   = 0;
+      patrol_busy[d] = 0;
       die_queue[d].delete();
+      patrol_sensing[d].delete();
+      patrol_weight[d].delete();
     end
     credit_return.delete();
+    credit_patrol.delete();
     rogues.delete();
     beats.delete();
     beat_error.delete();
@@ -161,7 +185,11 @@ class eu_chan_model;
       eu_check::check(now_desc == desc_held, "descriptor held until desc_ready");
     end
 
-    if (vif.desc_valid === 1'b1 && !desc_waiting) offer_cycle = eu_check::now();
+    if (vif.desc_valid === 1'b1 && !desc_waiting) begin
+      offer_cycle       = eu_check::now();
+      offer_host_busy   = now_desc.die < cfg.num_dies ? host_busy[now_desc.die] : 0;
+      offer_patrol_busy = now_desc.die < cfg.num_dies ? patrol_busy[now_desc.die] : 0;
+    end
     if (vif.desc_valid === 1'b1 && vif.desc_ready === 1'b1) accept(now_desc);
     desc_waiting = vif.desc_valid === 1'b1 && vif.desc_ready !== 1'b1;
     desc_held    = now_desc;
@@ -182,7 +210,6 @@ class eu_chan_model;
     read.patrol       = desc.patrol;
     read.accept_cycle = eu_check::now();
     read.offer_cycle  = offer_cycle;
-    read.ready_cycle  = sensing_done(read) + $urandom_range(latency_max, latency_min);
     descriptors++;
 
     eu_check::check(read.die < cfg.num_dies, $sformatf("descriptor die %0d addressed", read.die));
@@ -191,10 +218,40 @@ class eu_chan_model;
                     "die %0d descriptor within its %0d credits", read.die, cfg.die_credits));
     die_busy[read.die]++;
 
-    board.on_descriptor(read);
+    if (read.patrol) begin
+      patrol_busy[read.die]++;
+      patrol.on_descriptor(read, offer_host_busy, offer_patrol_busy);
+    end else begin
+      host_busy[read.die]++;
+      patrol_wait(read);
+      board.on_descriptor(read);
+    end
+    read.ready_cycle = sensing_done(read) + $urandom_range(latency_max, latency_min);
+    if (read.patrol) begin
+      patrol_sensing[read.die].push_back(die_free[read.die]);
+      patrol_weight[read.die].push_back(read.sensings ? 3 : 1);
+    end
     media.fill(read);
     if (read.plan.hold_until > read.ready_cycle) read.ready_cycle = read.plan.hold_until;
     die_queue[read.die].push_back(read);
+  endfunction
+
+  // Patrol sensings ahead of a host, retry or member read in its die, counted
+  // from the cycle the block first offered it
+  function void patrol_wait(eu_read read);
+    int     waited = 0;
+    longint start = read.accept_cycle > die_free[read.die] ? read.accept_cycle : die_free[read.die];
+    while (patrol_sensing[read.die].size() > 0 && patrol_sensing[read.die][0] <= read.offer_cycle)
+    begin
+      void'(patrol_sensing[read.die].pop_front());
+      void'(patrol_weight[read.die].pop_front());
+    end
+    foreach (patrol_weight[read.die][i]) waited += patrol_weight[read.die][i];
+    host_reads++;
+    if (waited == 0) return;
+    waited_reads++;
+    if (waited > worst_patrol_wait) worst_patrol_wait = waited;
+    if (start - read.offer_cycle > worst_patrol_cycles) worst_patrol_cycles = start - read.offer_cycle;
   endfunction
 
   // A die senses one descriptor at a time, all three sensings of a soft read
@@ -211,6 +268,8 @@ class eu_chan_model;
   function void return_credit();
     if (credit_return.size() > 0) begin
       int die = credit_return.pop_front();
+      if (credit_patrol.pop_front()) patrol_busy[die]--;
+      else host_busy[die]--;
       die_busy[die]--;
       vif.die_credit_valid <= 1'b1;
       vif.die_credit_die   <= die[eu_pkg::DIE_W-1:0];
@@ -316,8 +375,10 @@ class eu_chan_model;
     end
     current.all_delivered = 1'b1;
     current.planes_cycle  = eu_check::now();
-    board.on_delivered(current);
+    if (current.patrol) patrol.on_delivered(current);
+    else board.on_delivered(current);
     credit_return.push_back(current.die);
+    credit_patrol.push_back(current.patrol);
     current = null;
   endfunction
 

@@ -7,6 +7,7 @@ class eu_env;
   eu_env_cfg           cfg;
   eu_media             media;
   eu_scoreboard        board;
+  eu_patrol_model      patrol;
   eu_apb_driver        apb;
   eu_regs_agent        regs;
   eu_req_driver        req;
@@ -26,6 +27,7 @@ class eu_env;
     cfg             = new(small_build);
     media           = new(cfg);
     board           = new(cfg, media);
+    patrol          = new(cfg, board);
     apb             = new();
     regs            = new(apb, cfg);
     req             = new();
@@ -41,6 +43,7 @@ class eu_env;
     enc.vif         = enc_vif;
     req.board       = board;
     chan.board      = board;
+    chan.patrol     = patrol;
     host.board      = board;
   endfunction
 
@@ -73,6 +76,7 @@ class eu_env;
     clock.rst_n <= 1'b0;
     repeat (cycles) @(posedge clock.clk);
     board.flush();
+    patrol.flush();
     clock.rst_n <= 1'b1;
     @(posedge clock.clk);
     set_resetting(1'b0);
@@ -229,6 +233,13 @@ class eu_env;
           board.decoded,
           real'(board.decoded_iterations) / board.decoded
       );
+    if (patrol.reads > 0)
+      $display("figures: %0d patrol reads, %0d not clean, at most %0d in flight, %0d passes",
+               patrol.reads, patrol.errors_seen, patrol.worst_in_flight, patrol.passes);
+    if (chan.waited_reads > 0)
+      $display(
+          "figures: %0d of %0d host reads waited behind patrol, at most %0d sensings and %0d cycles",
+          chan.waited_reads, chan.host_reads, chan.worst_patrol_wait, chan.worst_patrol_cycles);
     if (board.soft_reads > 0)
       $display("figures: %0d min-sum model decodes, %0d completions by min-sum", board.soft_reads,
                board.soft_decoded);

@@ -30,6 +30,9 @@ class eu_env_cfg;
   longint   deadline_guard                                              = 0;
   longint   table_base                                                  = 0;
   int       block_bits                                                  = 12;
+  int       patrol_cap                                                  = 8;
+  int       patrol_pages                                                = 256;
+  int       num_cursors;
   eu_ref_bf bf;
   eu_ref_ms ms;
 
@@ -52,6 +55,7 @@ class eu_env_cfg;
       pool_size[1] = 2;
       pool_size[2] = 4;
       host_limit   = 60;  // 64 jobs less four for the one stripe accumulator
+      num_cursors  = 2;
     end else begin
       num_jobs     = 256;
       num_dies     = 64;
@@ -61,6 +65,7 @@ class eu_env_cfg;
       pool_size[1] = 8;
       pool_size[2] = 8;
       host_limit   = 248;
+      num_cursors  = 8;
     end
     foreach (retry_offset[ptype, i]) retry_offset[ptype][i] = -4 * (i + 1);
     foreach (llr[t]) eu_ref_llr::reset_table(llr[t]);
@@ -86,5 +91,9 @@ class eu_env_cfg;
 
   function longint cycles_to_us(longint cycles);
     return cycles / tick_prescale;
+  endfunction
+
+  function longint us_to_cycles(longint us);
+    return us * tick_prescale;
   endfunction
 endclass

@@ -14,6 +14,7 @@ package eu_env_pkg;
   `include "eu_env_cfg.svh"
   `include "eu_media.svh"
   `include "eu_scoreboard.svh"
+  `include "eu_patrol_model.svh"
   `include "eu_apb_driver.svh"
   `include "eu_regs_agent.svh"
   `include "eu_req_driver.svh"

@@ -28,6 +28,7 @@ class eu_regs_agent;
   localparam int DEADLINE_GUARD = 'h0408;
   localparam int TIME_US = 'h040C;
   localparam int HOST_LIMIT = 'h0500;
+  localparam int PATROL_CAP = 'h0504;
   localparam int DIE_CREDITS = 'h0508;
   localparam int REC_CMD = 'h0610;
   localparam int REC_WDATA = 'h0614;
@@ -37,10 +38,16 @@ class eu_regs_agent;
   localparam int FREE_SLOTS = 'h0700;
   localparam int JOBS = 'h0704;
   localparam int SECTIONS_FREE = 'h0708;
+  localparam int DIE_IDLE_LO = 'h0710;
+  localparam int DIE_IDLE_HI = 'h0714;
   localparam int DIE_CREDITS_OUT = 'h0718;
   localparam int STAT_CTRL = 'h0800;
   localparam int STAT_BASE = 'h0840;
+  localparam int PATROL_CTRL = 'h0900;
+  localparam int PATROL_PAGES = 'h0904;
+  localparam int PATROL_STATUS = 'h0908;
   localparam int LLR_BASE = 'h1000;
+  localparam int PATROL_LIST = 'h1800;
 
   // Interrupt status bits
   localparam int IRQ_PROTOCOL_ERROR = 0;
@@ -53,6 +60,7 @@ class eu_regs_agent;
   localparam int IRQ_RECORD_ERROR = 7;
   localparam int IRQ_ENC_LENGTH = 8;
   localparam int IRQ_FW_DONE = 9;
+  localparam int IRQ_PATROL_DONE = 10;
 
   // Statistics counters
   localparam int STAT_PROTOCOL_ERROR = 0;
@@ -76,6 +84,13 @@ class eu_regs_agent;
   localparam int STAT_RECORD_ERROR = 18;
   localparam int STAT_ENC_DONE = 19;
   localparam int STAT_ENC_LENGTH_ERROR = 20;
+  localparam int STAT_REBUILD_START = 21;
+  localparam int STAT_REBUILT = 22;
+  localparam int STAT_REBUILD_FAIL = 23;
+  localparam int STAT_MEMBER = 24;
+  localparam int STAT_PATROL_READ = 25;
+  localparam int STAT_PATROL_BLOCK = 26;
+  localparam int STAT_PATROL_PASS = 27;
 
   localparam int REC_OP_READ = 0;
   localparam int REC_OP_WRITE = 1;
@@ -144,6 +159,60 @@ class eu_regs_agent;
     apb.write(LLR_BASE + 8 * table_index, words[0]);
     apb.write(LLR_BASE + 8 * table_index + 4, words[1]);
     cfg.llr[table_index] = entries;
+  endtask
+
+  task set_deadline_guard(int us);
+    apb.write(DEADLINE_GUARD, 32'(us));
+    cfg.deadline_guard = us;
+  endtask
+
+  task set_deadline_default(int us);
+    apb.write(DEADLINE_DEFAULT, 32'(us));
+    cfg.deadline_default = us;
+  endtask
+
+  task set_patrol_cap(int cap);
+    apb.write(PATROL_CAP, 32'(cap));
+    cfg.patrol_cap = cap;
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Patrol list and pass control
+  // ---------------------------------------------------------------------------
+  task set_patrol_entry(int index, int die, int block);
+    apb.write(PATROL_LIST + 4 * index, {10'd0, die[5:0], block[15:0]});
+  endtask
+
+  // LENGTH is written alone, so no pass starts or stops
+  task set_patrol_length(int length);
+    apb.write(PATROL_CTRL, {17'd0, length[6:0], 8'd0});
+  endtask
+
+  task set_patrol_pages(int pages);
+    apb.write(PATROL_PAGES, {19'd0, pages[12:0]});
+    cfg.patrol_pages = pages == 0 ? 1 : pages;
+  endtask
+
+  task patrol_start(int length);
+    apb.write(PATROL_CTRL, {17'd0, length[6:0], 8'd1});
+  endtask
+
+  task patrol_stop(int length);
+    apb.write(PATROL_CTRL, {17'd0, length[6:0], 8'd2});
+  endtask
+
+  task patrol_status(output bit busy, output int next, output int passes);
+    bit [31:0] value;
+    apb.read(PATROL_STATUS, value);
+    busy   = value[0];
+    next   = int'(value[14:8]);
+    passes = int'(value[31:16]);
+  endtask
+
+  task die_idle(int die, output bit idle);
+    bit [31:0] value;
+    apb.read(die < 32 ? DIE_IDLE_LO : DIE_IDLE_HI, value);
+    idle = value[die%32];
   endtask
 
   // ---------------------------------------------------------------------------

@@ -19,6 +19,7 @@ package eu_tests_pkg;
   `include "eu_test_soft.svh"
   `include "eu_test_rec_cache.svh"
   `include "eu_test_backpressure.svh"
+  `include "eu_test_patrol.svh"
 
   function automatic eu_test make_test(string name, eu_env env);
     eu_test_smoke            smoke;
@@ -55,6 +56,11 @@ package eu_tests_pkg;
     eu_test_record_guard        record_guard;
     eu_test_record_wb_error     record_wb_error;
     eu_test_backpressure     backpressure;
+    eu_test_patrol_preempt   patrol_preempt;
+    eu_test_patrol_count     patrol_count;
+    eu_test_patrol_skip      patrol_skip;
+    eu_test_patrol_threshold patrol_threshold;
+    eu_test_deadline_bound   deadline_bound;
     case (name)
       "smoke": begin
         smoke = new(env);
@@ -191,6 +197,26 @@ package eu_tests_pkg;
       "backpressure": begin
         backpressure = new(env);
         return backpressure;
+      end
+      "patrol_preempt": begin
+        patrol_preempt = new(env);
+        return patrol_preempt;
+      end
+      "patrol_count": begin
+        patrol_count = new(env);
+        return patrol_count;
+      end
+      "patrol_skip": begin
+        patrol_skip = new(env);
+        return patrol_skip;
+      end
+      "patrol_threshold": begin
+        patrol_threshold = new(env);
+        return patrol_threshold;
+      end
+      "deadline_bound": begin
+        deadline_bound = new(env);
+        return deadline_bound;
       end
       default: return null;
     endcase
