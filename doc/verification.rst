@@ -28,6 +28,14 @@ or ``eu_top_small``:
 * a host model with TREADY patterns that reassembles completions by TID
 * a scoreboard that predicts each job's outcome and status from the planes
   that the sequencer model delivered
+* a patrol model that checks every patrol descriptor against the list, the
+  cursor count and the die state at its offer, and predicts the record that
+  each listed block is given
+
+The sequencer model senses one descriptor of a die at a time. For every host,
+retry or member read it counts the patrol sensings of its die that were still
+running when the block offered the read, which is the wait of that read behind
+patrol.
 
 The bound checker modules of the RTL are compiled into every run, and a cycle
 watchdog ends a hung test as a failure. Every test ends with a line of the form
@@ -145,7 +153,27 @@ record_guard        Guard failures leave the record unchanged, and a clean retry
                     one moves only the best offset
 record_wb_error     Write-back error raises RECORD_ERROR and loses the update, and
                     REC_ERR_ADDR holds the block of a write-back and a fetch error
+patrol_preempt      Host reads that arrive during a patrol sensing of an
+                    over-threshold block are issued at once, wait behind that one
+                    sensing and start with sensings, while patrol reads never have
+                    sensings
+patrol_count        One bad page of four codewords in error counts once, host reads
+                    of it during and after the pass leave the count, and an erased
+                    codeword and a failed read each mark their page
+patrol_skip         Listed blocks with the detected flag set get no read and no
+                    write, and a second pass over the written blocks reads nothing
+patrol_threshold    A host read before the pass starts with one hard sensing, and
+                    one after the pass that took its block to BREAK_EVEN starts with
+                    sensings
+deadline_bound      Random traffic over the ladder with patrol running, explicit
+                    deadlines, a 20 us guard and 90 % host acceptance: every
+                    completion before its deadline, and no host read behind more
+                    than one patrol sensing
 =================== =================================================================
+
+Every patrol test ends its pass by reading PATROL_STATUS, IRQ_STATUS and the
+patrol counters, and reads the record of every listed block through REC_CMD
+and from the DRAM after a flush.
 
 The case numbers are those of section 9.3 of the functional specification.
 The top level cannot see the cycle in which a port hands an operation to the
