@@ -34,6 +34,8 @@ TOP_CASES += backpressure
 # Rebuild tests
 TOP_CASES += rebuild_odd rebuild_even rebuild_second_fail rebuild_erased1 rebuild_erased2 \
              rebuild_deadline_reuse rebuild_reset
+# Patrol passes and the deadline bound
+TOP_CASES += patrol_preempt patrol_count patrol_skip patrol_threshold deadline_bound
 
 TOP_TEST_random_s1 = random
 TOP_SEED_random_s1 = 1

@@ -20,6 +20,7 @@ package eu_tests_pkg;
   `include "eu_test_rec_cache.svh"
   `include "eu_test_backpressure.svh"
   `include "eu_test_rebuild.svh"
+  `include "eu_test_patrol.svh"
 
   function automatic eu_test make_test(string name, eu_env env);
     eu_test_smoke            smoke;
@@ -64,6 +65,11 @@ package eu_tests_pkg;
     eu_test_rebuild_erased         rebuild_erased;
     eu_test_rebuild_deadline_reuse rebuild_deadline_reuse;
     eu_test_rebuild_reset          rebuild_reset;
+    eu_test_patrol_preempt   patrol_preempt;
+    eu_test_patrol_count     patrol_count;
+    eu_test_patrol_skip      patrol_skip;
+    eu_test_patrol_threshold patrol_threshold;
+    eu_test_deadline_bound   deadline_bound;
     case (name)
       "smoke": begin
         smoke = new(env);
@@ -230,6 +236,26 @@ package eu_tests_pkg;
       "rebuild_reset": begin
         rebuild_reset = new(env);
         return rebuild_reset;
+      end
+      "patrol_preempt": begin
+        patrol_preempt = new(env);
+        return patrol_preempt;
+      end
+      "patrol_count": begin
+        patrol_count = new(env);
+        return patrol_count;
+      end
+      "patrol_skip": begin
+        patrol_skip = new(env);
+        return patrol_skip;
+      end
+      "patrol_threshold": begin
+        patrol_threshold = new(env);
+        return patrol_threshold;
+      end
+      "deadline_bound": begin
+        deadline_bound = new(env);
+        return deadline_bound;
       end
       default: return null;
     endcase
