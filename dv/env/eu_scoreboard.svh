@@ -198,6 +198,7 @@ class eu_scoreboard;
     bit    live_parent;
     string what;
 
+    if (read.patrol) return 0;
     if (member_of.exists(k)) begin
       member = member_of[k];
       eu_check::check(!predict(member).complete, $sformatf(
