@@ -211,6 +211,7 @@ class eu_test_rebuild_odd extends eu_test_rebuild_base;
     int    five[$];
     int    three[$];
     int    block = fresh_block();
+    int    parity_block = fresh_block();
     eu_job data_parent;
     eu_job parity_parent;
     eu_job small_parent;
@@ -221,21 +222,24 @@ class eu_test_rebuild_odd extends eu_test_rebuild_base;
     set_group(3, five, 17);
     set_group(7, three, 20);
 
-    // A data member and the parity member rebuilt from five, one from three
+    // A data member and the parity member rebuilt from five, one from three.
+    // The retention shift covers a whole block of a die, so the two parents of
+    // group 3 use blocks of their own.
     write_stripe(five, 17, block, 10, 1);
-    write_stripe(five, 17, block, 11, 2);
+    write_stripe(five, 17, parity_block, 11, 2);
     write_stripe(three, 20, block, 12, 0);
     make_failing(5, block);
-    make_failing(17, block);
+    make_failing(17, parity_block);
     make_failing(22, block);
     eu_check::check(soft_rung_fails(5, block, 10, 1),
                     "die model: the soft rung of the failing die fails");
     eu_check::check(stripe_rebuilds(3, 5, block, 10, 1), "stored stripe of five rebuilds die 5");
-    eu_check::check(stripe_rebuilds(3, 17, block, 11, 2), "stored stripe of five rebuilds die 17");
+    eu_check::check(stripe_rebuilds(3, 17, parity_block, 11, 2),
+                    "stored stripe of five rebuilds die 17");
     eu_check::check(stripe_rebuilds(7, 22, block, 12, 0), "stored stripe of three rebuilds die 22");
 
     data_parent   = stripe_request(3, 5, block, 10, 1);
-    parity_parent = stripe_request(3, 17, block, 11, 2);
+    parity_parent = stripe_request(3, 17, parity_block, 11, 2);
     small_parent  = stripe_request(7, 22, block, 12, 0);
     env.drain(600000);
 
