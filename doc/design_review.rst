@@ -86,8 +86,9 @@ R16 from a review of the landed control logic.
      - Initial value 0xFFFF, and a rebuilt codeword of an odd member count gets
        K in both CRC fields.
      - ``top_*_zero_syndrome`` (codeword-equal error pattern),
-       ``top_*_all_zero`` and ``model_selftest``. The rebuild case waits for
-       ``eu_xor``
+       ``top_*_all_zero`` and ``model_selftest``. The rebuild case is
+       ``top_*_rebuild_odd`` (stripes of five and three), which is known
+       failing (verification plan, known issues)
    * - R8
      - Min-sum forwarding looked one layer back, but layer l + 2 starts reading
        while layer l still has writes pending.
@@ -116,8 +117,8 @@ R16 from a review of the landed control logic.
      - Critical
      - An erased member is a failed member. It aborts the rebuild, and the
        job completes as uncorrectable once the members in flight have drained.
-     - Not covered yet: ``eu_xor`` is not built. The rule is in the
-       functional specification (section 10.2) and the case in the test plan
+     - ``top_*_rebuild_erased1`` and ``top_*_rebuild_erased2`` (one and two
+       erased members in stripes of four, five and eight)
    * - R11
      - A rebuilding job ended by its deadline with members in flight, its
        accumulator went to a second rebuild, and the late members made that
@@ -126,8 +127,9 @@ R16 from a review of the landed control logic.
      - Members carry their parent's job number and enter the accumulator only
        while that parent owns it. An ended parent marks its members ended,
        and the accumulator is returned only when every member has drained.
-     - Not covered yet: ``eu_xor`` is not built. The rule is in the
-       functional specification (section 10.2) and the case in the test plan
+     - ``top_*_rebuild_deadline_reuse`` (two members held at the channel past
+       the parent's deadline, the next rebuild waiting for the accumulator),
+       which is known failing (verification plan, known issues)
    * - R12
      - A read with sensings had only its hard-plane outcome, so eu_ms could
        start on absent planes, and a sensing error during the eu_bf decode
