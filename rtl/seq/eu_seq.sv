@@ -168,6 +168,7 @@ module eu_seq
   step_action_t                                  b_act;
   logic                                          b_expired;
   logic                                          b_parent_gone;
+  logic                                          b_die_free;
 
   logic                                          c_valid;
   logic            [                  JOB_W-1:0] c_job;
@@ -455,11 +456,12 @@ module eu_seq
   // ---------------------------------------------------------------------------
   // Step stage
   // ---------------------------------------------------------------------------
-  assign b_old         = b_hit_c ? c_state : (b_hit_d ? d_state : job_rdata);
+  assign b_old = b_hit_c ? c_state : (b_hit_d ? d_state : job_rdata);
   assign deadline_left = sweep_rdata.deadline - guard_time;
-  assign b_expired     = deadline_left[DEADLINE_W-1];
-  assign parent_idx    = sweep_rdata.parent[JOB_IDX_W-1:0];
+  assign b_expired = deadline_left[DEADLINE_W-1];
+  assign parent_idx = sweep_rdata.parent[JOB_IDX_W-1:0];
   assign b_parent_gone = ended_jobs[parent_idx] || stopped_jobs[parent_idx];
+  assign b_die_free    = stat.die_idle[b_old.die] && !(c_valid && c_act.link && c_state.die == b_old.die);
 
   eu_seq_step u_step (
       .retry_count (cfg_q.retry_count),
@@ -469,6 +471,7 @@ module eu_seq
       .old         (b_old),
       .expired     (b_expired),
       .parent_gone (b_parent_gone),
+      .die_free    (b_die_free),
       .nxt         (b_nxt),
       .act         (b_act)
   );

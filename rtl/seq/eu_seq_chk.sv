@@ -129,9 +129,9 @@ module eu_seq_chk
   logic  [   NUM_JOBS-1:0] planes_good;
   logic  [   NUM_JOBS-1:0] decode_pending;
   logic  [   NUM_JOBS-1:0] released;
-  dest_e                   kind_seen      [NUM_JOBS];
+  dest_e                   kind_seen       [NUM_JOBS];
   logic  [   NUM_JOBS-1:0] reported;
-  logic  [ACC_COUNT_W-1:0] acc_members    [ MAX_ACC];
+  logic  [ACC_COUNT_W-1:0] acc_members     [ MAX_ACC];
   logic                    c_req;
   logic                    take_any;
   logic  [            2:0] sweep_gap;
@@ -139,8 +139,11 @@ module eu_seq_chk
   logic                    hard_event;
   logic                    planes_event;
   logic                    decode_event;
+  logic                    rebuild_note;
+  logic                    rebuild_over;
+  logic  [   NUM_JOBS-1:0] rebuild_pending;
   logic  [  JOB_IDX_W-1:0] b_idx;
-  logic  [      LEN_W-1:0] queue_len      [NUM_DIES];
+  logic  [      LEN_W-1:0] queue_len       [NUM_DIES];
   logic  [        JOB_W:0] accepted;
   logic  [        JOB_W:0] active_count;
   logic  [        JOB_W:0] in_flight;
@@ -173,31 +176,36 @@ module eu_seq_chk
   assign planes_event = b_valid && b_ev.kind == EV_ARRIVAL && !hard_event &&
       b_ev.arrival != ARRIVAL_READ_FAIL;
   assign decode_event = b_valid && (b_ev.kind == EV_DROP || b_ev.kind == EV_MS_DROP ||
-      (b_ev.kind == EV_NOTE && b_ev.src == NOTE_DECODE));
+      (b_ev.kind == EV_NOTE && b_ev.src == NOTE_DECODE && !rebuild_pending[b_idx]));
+  assign rebuild_note = b_valid && b_ev.kind == EV_NOTE && b_ev.src == NOTE_DECODE &&
+      rebuild_pending[b_idx];
+  assign rebuild_over = b_valid && b_ev.kind == EV_REBUILD &&
+      (b_ev.rebuild == REBUILD_FAILED || b_ev.rebuild == REBUILD_DROPPED);
 
   // ---------------------------------------------------------------------------
   // Shadow bookkeeping
   // ---------------------------------------------------------------------------
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      allocated      <= '0;
-      status_seen    <= '0;
-      done_seen      <= '0;
-      ended_seen     <= '0;
-      in_queue       <= '0;
-      in_dispatch    <= '0;
-      in_ms          <= '0;
-      read_sensings  <= '0;
-      hard_pending   <= '0;
-      planes_pending <= '0;
-      planes_good    <= '0;
-      decode_pending <= '0;
-      released       <= '0;
-      last_ptr       <= '0;
-      sweep_gap      <= '0;
-      accepted       <= '0;
-      reported       <= '0;
-      c_req          <= 1'b0;
+      allocated       <= '0;
+      status_seen     <= '0;
+      done_seen       <= '0;
+      ended_seen      <= '0;
+      in_queue        <= '0;
+      in_dispatch     <= '0;
+      in_ms           <= '0;
+      read_sensings   <= '0;
+      hard_pending    <= '0;
+      planes_pending  <= '0;
+      planes_good     <= '0;
+      decode_pending  <= '0;
+      rebuild_pending <= '0;
+      released        <= '0;
+      last_ptr        <= '0;
+      sweep_gap       <= '0;
+      accepted        <= '0;
+      reported        <= '0;
+      c_req           <= 1'b0;
       for (int a = 0; a < MAX_ACC; a++) begin
         acc_members[a] <= '0;
       end
@@ -275,6 +283,12 @@ module eu_seq_chk
       if (planes_event) begin
         planes_pending[b_idx] <= 1'b0;
         planes_good[b_idx]    <= b_ev.arrival == ARRIVAL_SOFT_DONE;
+      end
+      if (rebuild_note || rebuild_over) begin
+        rebuild_pending[b_idx] <= 1'b0;
+      end
+      if (c_valid && c_act.rebuild_push) begin
+        rebuild_pending[c_idx] <= 1'b1;
       end
       if (decode_event) begin
         decode_pending[b_idx] <= 1'b0;
@@ -416,6 +430,10 @@ module eu_seq_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       b_valid && b_ev.kind == EV_REBUILD |->
       b_old.active && b_old.rung == RUNG_REBUILD && b_old.rebuild_hold);
+
+  a_rebuild_note :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rebuild_note |-> b_old.rebuild_wait && !decode_pending[b_idx]);
 
   a_rebuild_freed :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -76,6 +76,7 @@ package eu_seq_pkg;
     logic                   stripe;
     logic                   rebuild_hold;
     logic                   rebuild_wait;
+    logic                   parked;
     logic [1:0]             result;
     logic                   sensings;
     logic                   planes_out;

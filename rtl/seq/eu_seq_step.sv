@@ -16,6 +16,7 @@ module eu_seq_step
     input  job_state_t                                                   old,
     input  logic                                                         expired,
     input  logic                                                         parent_gone,
+    input  logic                                                         die_free,
     output job_state_t                                                   nxt,
     output step_action_t                                                 act
 );
@@ -34,6 +35,7 @@ module eu_seq_step
   logic                climb;
   logic                complete;
   logic                success;
+  logic                first_read;
   logic                busy;
   pool_e               hard_pool;
 
@@ -69,11 +71,12 @@ module eu_seq_step
   endfunction
 
   always_comb begin
-    nxt      = old;
-    act      = '0;
-    climb    = 1'b0;
-    complete = 1'b0;
-    success  = 1'b0;
+    nxt        = old;
+    act        = '0;
+    climb      = 1'b0;
+    complete   = 1'b0;
+    success    = 1'b0;
+    first_read = 1'b0;
 
     case (ev.kind)
       // -----------------------------------------------------------------------
@@ -106,15 +109,10 @@ module eu_seq_step
         if (!old.ended && patrol && ev.detected) begin
           nxt.done   = 1'b1;
           nxt.result = PATROL_SKIP;
+        end else if (!old.ended && patrol && !die_free) begin
+          nxt.parked = 1'b1;
         end else if (!old.ended) begin
-          nxt.read_index     = hard_index;
-          nxt.sensings       = upfront;
-          nxt.queued         = 1'b1;
-          act.link           = 1'b1;
-          act.issue.offset   = offset_of(old.ptype, hard_index);
-          act.issue.retries  = '0;
-          act.issue.pool     = upfront ? POOL_SOFT : hard_pool;
-          act.issue.sensings = upfront;
+          first_read = 1'b1;
         end
       end
 
@@ -305,9 +303,12 @@ module eu_seq_step
       // -----------------------------------------------------------------------
       // Members also end when their parent ends or its rebuild aborts. Only
       // host jobs wait for a deadline status.
+      // A patrol read found its die busy at the lookup and waits for the sweep
+      // to find the die idle, so that it never issues behind a host read.
       EV_SWEEP: begin
         if (old.active && !old.done && !old.ended && lapsed) begin
           nxt.ended        = 1'b1;
+          nxt.parked       = 1'b0;
           nxt.status       = host;
           act.path         = path_of(old.rung);
           act.end_push     = 1'b1;
@@ -315,12 +316,27 @@ module eu_seq_step
           if (patrol) begin
             nxt.result = PATROL_LOST;
           end
+        end else if (old.active && old.parked && !old.ended && die_free) begin
+          nxt.parked = 1'b0;
+          first_read = 1'b1;
         end
       end
 
       default: begin
       end
     endcase
+
+    // First read, at the record's best offset for a block over the threshold
+    if (first_read) begin
+      nxt.read_index     = hard_index;
+      nxt.sensings       = upfront;
+      nxt.queued         = 1'b1;
+      act.link           = 1'b1;
+      act.issue.offset   = offset_of(old.ptype, hard_index);
+      act.issue.retries  = '0;
+      act.issue.pool     = upfront ? POOL_SOFT : hard_pool;
+      act.issue.sensings = upfront;
+    end
 
     // Completion and best offset update
     if (complete) begin
