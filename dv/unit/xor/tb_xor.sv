@@ -28,6 +28,8 @@ module tb_xor #(
   // ---------------------------------------------------------------------------
   // Bench records
   // ---------------------------------------------------------------------------
+  // Class members are reported by the linter as never driven
+  // verilator lint_off UNUSEDSIGNAL
   class rebuild_c;
     int                      job;
     int                      die;
@@ -66,6 +68,7 @@ module tb_xor #(
     int                          slot;
     logic           [BEAT_W-1:0] data           [HOST_BEATS];
   endclass
+  // verilator lint_on UNUSEDSIGNAL
 
   // ---------------------------------------------------------------------------
   // Bench signals
@@ -89,8 +92,10 @@ module tb_xor #(
   eu_slot_rd_if store ();
   eu_dec_res_if res ();
 
-  // Bench models keep their state in blocking writes at the rising edge
+  // Bench models keep their state in blocking writes at the rising edge, and
+  // several of them update the shared records
   // verilator lint_off BLKSEQ
+  // verilator lint_off MULTIDRIVENPROC
   rebuild_c                active              [int];
   rebuild_c                req_queue           [        $];
   rebuild_c                offered;
@@ -185,6 +190,10 @@ module tb_xor #(
     return $urandom_range(max);
   endfunction
 
+  function automatic longint delay(int max);
+    return longint'($urandom_range(max));
+  endfunction
+
   // ---------------------------------------------------------------------------
   // Expected rebuilt codeword: XOR of the members, K into both CRC fields
   // when the member count is even
@@ -249,7 +258,7 @@ module tb_xor #(
       if (live[i].parent == parent && !live[i].reported && !live[i].section_queued) begin
         live[i].result        = MEMBER_FAILED;
         live[i].after_section = 1'b0;
-        live[i].report_time   = cycle + 1 + roll(60);
+        live[i].report_time   = cycle + 1 + delay(60);
       end
     end
   endfunction
@@ -378,7 +387,7 @@ module tb_xor #(
       if (offered != null && rebuild.req_valid && rebuild.req_ready) begin
         requests_sent++;
         if (offered.mode == MODE_END_AT_REQ) begin
-          offered.end_time = cycle + roll(3);
+          offered.end_time = cycle + delay(3);
         end
         offered = null;
       end
@@ -472,22 +481,22 @@ module tb_xor #(
 
     if (r.ended || r.failure_sent) begin
       m.result      = MEMBER_FAILED;
-      m.report_time = cycle + 1 + roll(60);
+      m.report_time = cycle + 1 + delay(60);
     end else if (r.mode == MODE_FAIL && failing) begin
       m.result      = MEMBER_FAILED;
-      m.report_time = cycle + 5 + roll(delay_max);
+      m.report_time = cycle + 5 + delay(delay_max);
     end else begin
       m.result        = (roll(1) == 0) ? MEMBER_CLEAN : MEMBER_RELEASED;
-      m.report_time   = cycle + 5 + roll(delay_max);
+      m.report_time   = cycle + 5 + delay(delay_max);
       m.after_section = (m.result == MEMBER_RELEASED && roll(1) == 0);
     end
 
     // The ending parent still has this member in flight
     if (r.mode == MODE_END && r.next == r.end_at) begin
-      r.end_time      = cycle + roll(20);
+      r.end_time      = cycle + delay(20);
       m.after_section = 1'b0;
       if (m.report_time < r.end_time + 5) begin
-        m.report_time = r.end_time + 5 + roll(30);
+        m.report_time = r.end_time + 5 + delay(30);
       end
     end
 
@@ -517,7 +526,7 @@ module tb_xor #(
   always @(posedge clk) begin
     member_c due;
     int slot;
-    logic [BEAT_W-1:0] parity_column;
+    logic [BEAT_W-Z-1:0] parity_column;
     if (!rst_n) begin
       member.req_ready <= 1'b0;
       member.rpt_valid <= 1'b0;
@@ -561,8 +570,8 @@ module tb_xor #(
             planes[slot][b] = due.data[b];
           end
           // Column 129 sits above column 128 in the slot
-          parity_column = random_beat();
-          planes[slot][META_BEAT][BEAT_W-1:Z] = parity_column[BEAT_W-Z-1:0];
+          parity_column = (BEAT_W - Z)'(random_beat());
+          planes[slot][META_BEAT][BEAT_W-1:Z] = parity_column;
         end
         if (due.result == MEMBER_RELEASED && !due.section_queued) begin
           due.section_queued = 1'b1;
@@ -595,7 +604,7 @@ module tb_xor #(
           sending.section_done = 1'b1;
           if (sending.after_section) begin
             sending.after_section = 1'b0;
-            sending.report_time   = cycle + roll(30);
+            sending.report_time   = cycle + delay(30);
           end
           sending = null;
         end else begin
@@ -917,7 +926,7 @@ module tb_xor #(
       seed = 1;
     end
     void'($urandom(seed));
-    trace = $test$plusargs("TRACE");
+    trace           = $test$plusargs("TRACE");
     cycle           = 0;
     passed          = 0;
     failed          = 0;
@@ -1001,6 +1010,7 @@ module tb_xor #(
     end
     $finish;
   end
+  // verilator lint_on MULTIDRIVENPROC
   // verilator lint_on BLKSEQ
 
 endmodule
