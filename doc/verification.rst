@@ -84,6 +84,12 @@ bf_array_single     One eu_bf against the model, bit for bit, with backpressure,
 bf_array            Four eu_bf instances against the model, bit for bit, with and
                     without the dispatch keep bit
 ingress_smoke       Slot store, credits, failed and drained planes, precheck verdicts
+xor_unit            eu_xor with 2 accumulators against models of the sequencer, of the
+                    member sections of eu_out and of the slot store: stripes of 2 to
+                    32 members, failed members, ended parents, groups without another
+                    member, bursts of queued rebuilds and reset mid-rebuild, with the
+                    rebuilt beats against the bench XOR of the members and the K rule
+xor_unit_small      The same with 1 accumulator and 64 jobs
 enc_smoke           Encoder against a serial encoder, wrong lengths, full rate
 out_smoke           Completion gate, clean path, guard, status beats, and decoded and
                     status completions against clean traffic at a 90 % host (4
@@ -350,13 +356,13 @@ fail the run (``KNOWN_FAIL`` of the Makefile).
    * - Item
      - Reason
    * - Rebuild (``eu_xor``)
-     - Not built. A job that fails its Soft rung completes as uncorrectable
-       with the min-sum path, and stripe groups in requests are accepted and
-       ignored. The rules of section 10.2 of the functional specification are
-       fixed, and the planned tests are odd and even member counts, a second
-       failing member, one and two erased members, a parent deadline with
-       members in flight followed at once by a second rebuild on the same
-       accumulator, and reset mid-rebuild.
+     - ``eu_xor`` runs only in its unit tests (``xor_unit``,
+       ``xor_unit_small``), against bench models of the sequencer and of
+       ``eu_out``. No top-level test of the Rebuild rung exists yet. The
+       planned tests are odd and even member counts, a second failing member,
+       one and two erased members, a parent deadline with members in flight
+       followed at once by a second rebuild on the same accumulator, and reset
+       mid-rebuild.
    * - Patrol (``eu_patrol``)
      - Not built, so the record error count and detected flag are written only
        by firmware, and the patrol cap register has no requester to limit.

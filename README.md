@@ -127,6 +127,7 @@ setup slack of the register-bounded paths, each from one run of
 | eu_seq | 98,030 | 10 fakeregfile_128x64 | -767.4 ps | `cfg[81]` to `u_dies/u_issue/rdata[9]`, 52 cells | `cfg` to `req_ready` (10 cells), `desc_ready` to `ctx.ended`, `ctx.info`, `ctx.job` and `ctx.valid` (4 to 6 cells) | `make synth UNIT=eu_seq` |
 | eu_regs | 10,096 | none | +342.0 ps | `paddr[3]` to `u_apb.mapped_q`, 15 cells | `psel`, `penable` and `pwrite` to `prdata` (3 to 4 cells), `psel` and `penable` to `pready` and `pslverr` (1 cell) | `make synth UNIT=eu_regs` |
 | eu_ms | not finished | 128 fakeregfile_128x64 and 90 fakeregfile_32x46 in the elaborated netlist | not measured | not measured | not measured | `make synth UNIT=eu_ms` |
+| eu_xor | 33,919 | 20 fakeregfile_128x64 | +131.1 ps | `stripes[679]` to the output register of the request queue, 32 cells | none | `make synth UNIT=eu_xor` |
 | eu_llr | 72,051 | none | +500.8 ps | `llr[0].ready` to `u_code_fifo.mem[0]`, 14 cells | `llr[0].idle` and `llr[1].idle` to `dispatch.ready` (4 cells) | `make synth UNIT=eu_llr` |
 
 The RAM wrappers tile an array over 4,096 bits with the macro kind of least
@@ -145,6 +146,12 @@ eu_out completion gate meets each claim in an equality compare instead of
 the completed-bit lookup, for the same reason. Neither change adds a cycle.
 The two input-to-output paths of eu_out remain, because removing them would
 change when decoder headers and status requests are accepted.
+
+The event pulses of eu_xor leave a cycle after the step they count, and the
+ready of its member-section input is taken from the bulk grant SLOT_RD_LAT
+cycles before instead of the read data valid. A first run without these
+changes had three input-to-output paths (`bulk_rd.rvalid` to
+`member_beat.ready`, and `member.req_ready` and `stripes` to `evt`).
 
 The input-to-output path of eu_llr fails its group by 659.3 ps, because the
 idle flag of a decoder starts a stream, which pops the dispatch FIFO, and
