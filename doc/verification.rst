@@ -358,7 +358,9 @@ fail the run (``KNOWN_FAIL`` of the Makefile).
    * - Rebuild (``eu_xor``)
      - ``eu_xor`` runs only in its unit tests (``xor_unit``,
        ``xor_unit_small``), against bench models of the sequencer and of
-       ``eu_out``. No top-level test of the Rebuild rung exists yet. The
+       ``eu_out``. A job that fails its Soft rung completes as uncorrectable
+       with the min-sum path until ``eu_seq`` issues rebuild requests, and no
+       top-level test of the Rebuild rung exists yet. The
        planned tests are odd and even member counts, a second failing member,
        one and two erased members, a parent deadline with members in flight
        followed at once by a second rebuild on the same accumulator, and reset
