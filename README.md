@@ -127,6 +127,7 @@ setup slack of the register-bounded paths, each from one run of
 | eu_seq | 98,030 | 10 fakeregfile_128x64 | -767.4 ps | `cfg[81]` to `u_dies/u_issue/rdata[9]`, 52 cells | `cfg` to `req_ready` (10 cells), `desc_ready` to `ctx.ended`, `ctx.info`, `ctx.job` and `ctx.valid` (4 to 6 cells) | `make synth UNIT=eu_seq` |
 | eu_regs | 40,677 | none | +254.3 ps | `paddr[6]` through the counter address decode to `u_apb.mapped_q`, 19 cells | none | `make synth UNIT=eu_regs` |
 | eu_ms | not finished | 128 fakeregfile_128x64 and 90 fakeregfile_32x46 in the elaborated netlist | not measured | not measured | not measured | `make synth UNIT=eu_ms` |
+| eu_xor | 33,919 | 20 fakeregfile_128x64 | +131.1 ps | `stripes[679]` to the output register of the request queue, 32 cells | none | `make synth UNIT=eu_xor` |
 | eu_llr | 72,051 | none | +500.8 ps | `llr[0].ready` to `u_code_fifo.mem[0]`, 14 cells | `llr[0].idle` and `llr[1].idle` to `dispatch.ready` (4 cells) | `make synth UNIT=eu_llr` |
 
 The RAM wrappers tile an array over 4,096 bits with the macro kind of least
@@ -151,6 +152,12 @@ The APB response
 of eu_regs (PREADY, PSLVERR and PRDATA) is driven from flops loaded in the
 setup phase, which APB always follows with the access phase, so it has no
 input-to-output path and still completes every access in two cycles.
+
+The event pulses of eu_xor leave a cycle after the step they count, and the
+ready of its member-section input is taken from the bulk grant SLOT_RD_LAT
+cycles before instead of the read data valid. A first run without these
+changes had three input-to-output paths (`bulk_rd.rvalid` to
+`member_beat.ready`, and `member.req_ready` and `stripes` to `evt`).
 
 The input-to-output path of eu_llr fails its group by 659.3 ps, because the
 idle flag of a decoder starts a stream, which pops the dispatch FIFO, and
