@@ -78,10 +78,6 @@ module eu_patrol
   logic             [NUM_CURSORS-1:0]                  eligible;
   logic             [NUM_CURSORS-1:0]                  eligible_gnt;
   logic             [   MAX_DIES-1:0][NUM_CURSORS-1:0] on_die;
-  // verilator lint_off UNUSEDSIGNAL
-  logic             [NUM_CURSORS-1:0]                  writer_gnt;
-  logic                                                rsp_unused;
-  // verilator lint_on UNUSEDSIGNAL
   logic             [      SEL_W-1:0]                  eligible_idx;
   logic                                                eligible_any;
   logic                                                req_held;
@@ -97,6 +93,12 @@ module eu_patrol
   logic             [   ERRCNT_W-1:0]                  rec_count;
   logic                                                rec_fire;
   logic                                                rec_load;
+
+  // The write grant is used by index, and patrol gets no responses
+  // verilator lint_off UNUSEDSIGNAL
+  logic             [NUM_CURSORS-1:0]                  writer_gnt;
+  logic                                                rsp_unused;
+  // verilator lint_on UNUSEDSIGNAL
 
   // ---------------------------------------------------------------------------
   // Pass control
@@ -282,7 +284,7 @@ module eu_patrol
 
   eu_rr_arb #(
       .N(NUM_CURSORS)
-  ) u_rec_arb (
+  ) u_write_arb (
       .clk    (clk),
       .rst_n  (rst_n),
       .req    (writers),
