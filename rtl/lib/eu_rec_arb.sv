@@ -29,8 +29,8 @@ module eu_rec_arb
   // ---------------------------------------------------------------------------
   // Grant
   // ---------------------------------------------------------------------------
-  // A request shown to the server is held there until it is taken, because
-  // eu_rec answers ready in the cycle it sees the request.
+  // A request shown to the server stays granted until it is taken, so the
+  // server port sees a stable request as it would from a single client.
   always_comb begin
     if (locked) begin
       grant_second = locked_second;
@@ -60,31 +60,44 @@ module eu_rec_arb
   // ---------------------------------------------------------------------------
   // Request path
   // ---------------------------------------------------------------------------
-  assign server.req_valid = grant_second ? second.req_valid : first.req_valid;
-  assign server.req_op = grant_second ? second.req_op : first.req_op;
-  assign server.req_die = grant_second ? second.req_die : first.req_die;
-  assign server.req_block = grant_second ? second.req_block : first.req_block;
-  assign server.req_record = grant_second ? second.req_record : first.req_record;
-  assign server.req_id     = grant_second ?
-      {1'b1, second.req_id[ROUTE_BIT-1:0]} : {1'b0, first.req_id[ROUTE_BIT-1:0]};
+  // Requests are not buffered, because eu_rec orders operations by the cycle
+  // of its port handshake
+  always_comb begin
+    if (grant_second) begin
+      server.req_valid  = second.req_valid;
+      server.req_op     = second.req_op;
+      server.req_id     = {1'b1, second.req_id[ROUTE_BIT-1:0]};
+      server.req_die    = second.req_die;
+      server.req_block  = second.req_block;
+      server.req_record = second.req_record;
+    end else begin
+      server.req_valid  = first.req_valid;
+      server.req_op     = first.req_op;
+      server.req_id     = {1'b0, first.req_id[ROUTE_BIT-1:0]};
+      server.req_die    = first.req_die;
+      server.req_block  = first.req_block;
+      server.req_record = first.req_record;
+    end
+  end
 
-  assign id_unused = first.req_id[ROUTE_BIT] || second.req_id[ROUTE_BIT];
-
-  assign first.req_ready = server.req_ready && !grant_second;
+  assign first.req_ready  = server.req_ready && !grant_second;
   assign second.req_ready = server.req_ready && grant_second;
+  assign id_unused        = first.req_id[ROUTE_BIT] || second.req_id[ROUTE_BIT];
 
   // ---------------------------------------------------------------------------
   // Response path
   // ---------------------------------------------------------------------------
-  assign first.rsp_valid = server.rsp_valid && !server.rsp_id[ROUTE_BIT];
-  assign second.rsp_valid = server.rsp_valid && server.rsp_id[ROUTE_BIT];
-  assign first.rsp_id = {1'b0, server.rsp_id[ROUTE_BIT-1:0]};
-  assign second.rsp_id = {1'b0, server.rsp_id[ROUTE_BIT-1:0]};
-  assign first.rsp_op = server.rsp_op;
-  assign second.rsp_op = server.rsp_op;
-  assign first.rsp_record = server.rsp_record;
-  assign second.rsp_record = server.rsp_record;
-  assign first.rsp_err = server.rsp_err;
-  assign second.rsp_err = server.rsp_err;
+  always_comb begin
+    first.rsp_valid   = server.rsp_valid && !server.rsp_id[ROUTE_BIT];
+    first.rsp_id      = {1'b0, server.rsp_id[ROUTE_BIT-1:0]};
+    first.rsp_op      = server.rsp_op;
+    first.rsp_record  = server.rsp_record;
+    first.rsp_err     = server.rsp_err;
+    second.rsp_valid  = server.rsp_valid && server.rsp_id[ROUTE_BIT];
+    second.rsp_id     = {1'b0, server.rsp_id[ROUTE_BIT-1:0]};
+    second.rsp_op     = server.rsp_op;
+    second.rsp_record = server.rsp_record;
+    second.rsp_err    = server.rsp_err;
+  end
 
 endmodule
