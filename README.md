@@ -128,6 +128,8 @@ setup slack of the register-bounded paths, each from one run of
 | eu_regs | 40,677 | none | +254.3 ps | `paddr[6]` through the counter address decode to `u_apb.mapped_q`, 19 cells | none | `make synth UNIT=eu_regs` |
 | eu_ms | not finished | 128 fakeregfile_128x64 and 90 fakeregfile_32x46 in the elaborated netlist | not measured | not measured | not measured | `make synth UNIT=eu_ms` |
 | eu_llr | 72,051 | none | +500.8 ps | `llr[0].ready` to `u_code_fifo.mem[0]`, 14 cells | `llr[0].idle` and `llr[1].idle` to `dispatch.ready` (4 cells) | `make synth UNIT=eu_llr` |
+| eu_patrol | 11,235 | none | +295.7 ps | `seq.die_idle[10]` to a cursor state flop, 20 cells | `seq.die_idle` to `seq.req_valid` (11 cells), `cfg` to `seq.req_valid` (3 cells) | `make synth UNIT=eu_patrol` |
+| eu_rec_arb | 256 | none | +680.7 ps | `locked` to the `server.req_die[2]` output, 7 cells | 40 port pairs, every client request field to the server port and the server ready to the client readies (1 to 7 cells), because requests are not buffered | `make synth UNIT=eu_rec_arb` |
 
 The RAM wrappers tile an array over 4,096 bits with the macro kind of least
 placed area, counted as the LEF footprint with the 2 um placement halo. Kinds
