@@ -49,12 +49,11 @@ module eu_regs_stat
       (word <= LAST_WORD);
   assign hit = ctrl_sel || count_sel;
 
+  // The words are exclusive, so the counters are ORed instead of chained
   always_comb begin
     value = '0;
     for (int n = 0; n < NUM_COUNTS; n++) begin
-      if (count_sel && word == FIRST_WORD + WORD_W'(n)) begin
-        value = count[n];
-      end
+      value |= {COUNT_W{count_sel && (word == FIRST_WORD + WORD_W'(n))}} & count[n];
     end
   end
 

@@ -125,7 +125,7 @@ setup slack of the register-bounded paths, each from one run of
 | eu_out | 70,614 | 28 fakeregfile_128x64 | +157.2 ps | `gate_clr.job[1]` to `mem[15][10]` of the clean queue, 23 cells | `dec.hdr` and `dec.valid` to `status_req.ready` (5 cells), `dec.ok` to `dec.ready` (3 cells) | `make synth UNIT=eu_out` |
 | eu_rec | 46,832 | 16 fakeregfile_128x64 | -750.2 ps | `cfg[1]` to `u_plru/rdata[0]`, 40 cells | `cfg` to `fw_port.req_ready` (23 cells) and `seq_port.req_ready` (20 cells), `m_axi_bid` and `m_axi_rid` to `evt` (16 and 18 cells), `m_axi_awready`, `m_axi_bresp`, `m_axi_bvalid`, `m_axi_rresp` and `m_axi_rvalid` to `evt` (2 to 5 cells) | `make synth UNIT=eu_rec` |
 | eu_seq | 98,030 | 10 fakeregfile_128x64 | -767.4 ps | `cfg[81]` to `u_dies/u_issue/rdata[9]`, 52 cells | `cfg` to `req_ready` (10 cells), `desc_ready` to `ctx.ended`, `ctx.info`, `ctx.job` and `ctx.valid` (4 to 6 cells) | `make synth UNIT=eu_seq` |
-| eu_regs | 40,677 | none | +254.3 ps | `paddr[6]` through the counter address decode to `u_apb.mapped_q`, 19 cells | none | `make synth UNIT=eu_regs` |
+| eu_regs | 42,757 | none | +308.0 ps | `paddr[3]` to `u_cfg/patrol_cap[6]`, 17 cells | none | `make synth UNIT=eu_regs` |
 | eu_ms | not finished | 128 fakeregfile_128x64 and 90 fakeregfile_32x46 in the elaborated netlist | not measured | not measured | not measured | `make synth UNIT=eu_ms` |
 | eu_llr | 72,051 | none | +500.8 ps | `llr[0].ready` to `u_code_fifo.mem[0]`, 14 cells | `llr[0].idle` and `llr[1].idle` to `dispatch.ready` (4 cells) | `make synth UNIT=eu_llr` |
 
