@@ -24,10 +24,20 @@ or ``eu_top_small``:
 * die models that store the pages written through the encoder and return reads
   drawn from Gaussian threshold-voltage distributions with a retention shift,
   so retry offsets and sensings change the error counts
+* stripes written across the dies of a stripe group, whose parity member holds
+  the encoding of the XOR of the data members' user data and metadata
 * a DRAM AXI4 slave with latency, reordering between IDs and error injection
 * a host model with TREADY patterns that reassembles completions by TID
 * a scoreboard that predicts each job's outcome and status from the planes
-  that the sequencer model delivered
+  that the sequencer model delivered, including the member jobs of a rebuild
+* a patrol model that checks every patrol descriptor against the list, the
+  cursor count and the die state at its offer, and predicts the record that
+  each listed block is given
+
+The sequencer model senses one descriptor of a die at a time. For every host,
+retry or member read it counts the patrol sensings of its die that were still
+running when the block offered the read, which is the wait of that read behind
+patrol.
 
 The bound checker modules of the RTL are compiled into every run, and a cycle
 watchdog ends a hung test as a failure. Every test ends with a line of the form
@@ -87,7 +97,9 @@ ingress_smoke       Slot store, credits, failed and drained planes, precheck ver
 enc_smoke           Encoder against a serial encoder, wrong lengths, full rate
 out_smoke           Completion gate, clean path, guard, status beats, and decoded and
                     status completions against clean traffic at a 90 % host (4
-                    sections)
+                    sections). Member results on the member port, also while it
+                    stalls, end pulses of member and patrol jobs, and rebuilt
+                    codewords with the rebuild path
 out_smoke_small     The same with 2 sections
 regs_large          Register reset values, access types, counters, interrupts and
                     the record error address
@@ -95,6 +107,15 @@ regs_small          The same for the small build
 regs_header         The C header against the register document
 accuracy_check      ``eu_ref_ms`` against an integer NumPy port of the min-sum decoder
                     on 12 codewords, and the floating decoder of section 3.3
+patrol_unit         ``eu_patrol`` and ``eu_rec_arb`` (8 cursors, 64 dies) against
+                    cursor models in the bench, with a sequencer model of random
+                    delays, results and idle dies, and a record port that answers
+                    firmware reads out of order. Checks request order, one read a
+                    die, page counts, record writes, stop, restart, zero pages,
+                    dies outside the build and the count held at 4,095
+patrol_unit_small   The same with 2 cursors and 32 dies
+rec_arb_unit        ``eu_rec_arb`` with two random clients and out-of-order answers,
+                    checking the taken request, routing and one answer a request
 =================== =================================================================
 
 3.2 Top-level tests
@@ -145,13 +166,80 @@ record_guard        Guard failures leave the record unchanged, and a clean retry
                     one moves only the best offset
 record_wb_error     Write-back error raises RECORD_ERROR and loses the update, and
                     REC_ERR_ADDR holds the block of a write-back and a fetch error
+patrol_preempt      Host reads that arrive during a patrol sensing of an
+                    over-threshold block are issued at once, wait behind that one
+                    sensing and start with sensings, while patrol reads never have
+                    sensings
+patrol_count        One bad page of four codewords in error counts once, host reads
+                    of it during and after the pass leave the count, and an erased
+                    codeword and a failed read each mark their page
+patrol_skip         Listed blocks with the detected flag set get no read and no
+                    write, and a second pass over the written blocks reads nothing
+patrol_threshold    A host read before the pass starts with one hard sensing, and
+                    one after the pass that took its block to BREAK_EVEN starts with
+                    sensings
+deadline_bound      Random traffic over the ladder with patrol running, explicit
+                    deadlines, a 20 us guard and 90 % host acceptance: every
+                    completion before its deadline, and no host read behind more
+                    than one patrol sensing
 =================== =================================================================
+
+Every patrol test ends its pass by reading PATROL_STATUS, IRQ_STATUS and the
+patrol counters, and reads the record of every listed block through REC_CMD
+and from the DRAM after a flush.
 
 The case numbers are those of section 9.3 of the functional specification.
 The top level cannot see the cycle in which a port hands an operation to the
 record cache, so the tests of cases 3 to 5 sweep one operation over the
 cycles around the other, one fresh block a step, and check the outcome of
 every step.
+
+3.2.1 Rebuild tests
+'''''''''''''''''''
+
+The rebuild tests run on both builds like the others and are listed in the
+following table.
+
+====================== ==============================================================
+Test                   Checks
+====================== ==============================================================
+rebuild_odd            Stripes of five and three members rebuild a data member and the
+                       parity member, with K in both CRC fields, data against the
+                       page written
+rebuild_even           Stripes of four and eight members rebuild without K, and a
+                       group without the failed die or with no other member ends at
+                       once
+rebuild_second_fail    A member that fails its own ladder ends the rebuild as
+                       uncorrectable with no data
+rebuild_erased1        One erased member in stripes of five and four (R10)
+rebuild_erased2        Two erased members in stripes of five and eight (R10)
+rebuild_deadline_reuse A parent deadline with two members held at the channel, then
+                       the next rebuild on its accumulator returns its own data (R11)
+rebuild_reset          Reset mid-rebuild, every pool, credit, entry and accumulator at
+                       its reset value, then a rebuild from scratch
+====================== ==============================================================
+
+The parent's codeword fails its Soft rung through a retention shift of 2.0
+state spacings on the parent's die and block only, so the other members read
+clean or decode. Each test first checks on the die model alone that
+bit-flipping fails at every Hard and Retry offset and that min-sum fails on
+the sensings around offset 0, and after the run that the model's Soft rung of
+each parent failed on the planes delivered. The retry count is 2 in these
+tests to shorten the ladders.
+
+The scoreboard matches a descriptor with no live host request to a live
+parent in the Rebuild rung that shares its block, page and codeword index and
+whose group holds its die. It predicts each member's ladder as a host ladder
+from the rebuild pool, and the parent's data as the XOR of the members'
+systematic beats with K in both CRC fields for an even number of members,
+followed by the guard. It fails a member requested while four earlier members
+are in flight (those not yet read count as in flight) and a member first
+offered more than 2,000 cycles after an earlier member was erased. A member
+of a parent that ended by its deadline may still issue reads for up to 20,000
+cycles, and such reads are counted rather than predicted. The iteration and
+corrected-bit fields of an uncorrectable rebuild that had no rebuilt codeword
+are not checked, because section 10.2 of the functional specification does
+not give them.
 
 The runs ``top_large_xinit_s1`` and ``top_large_xinit_s2`` repeat smoke and
 random on the large build from a random initial state, with seeds 1 and 2 for
@@ -334,6 +422,11 @@ Record write-back error response                             record_wb_error
 DRAM error response                                          dram_error
 Every protocol error kind                                    protocol
 Reset with jobs in every rung                                reset
+Rebuild with K (odd stripe) and without (even stripe)        rebuild_odd, rebuild_even
+Rebuild of the parity member                                 rebuild_odd
+Rebuild ended by a failed member and by erased members       rebuild_second_fail, rebuild_erased1
+Parent deadline with members in flight, accumulator reuse    rebuild_deadline_reuse
+Reset mid-rebuild                                            rebuild_reset
 ============================================================ ====================
 
 5 Known Issues
@@ -399,8 +492,7 @@ fail the run (``KNOWN_FAIL`` of the Makefile).
        save CI time.
    * - Timing of eu_ingress, eu_seq and eu_rec
      - Negative setup slack before placement (README, Synthesis), and
-       input-to-output paths in eu_ingress, eu_out, eu_seq, eu_rec and
-       eu_regs. eu_ms and eu_llr results are in the README.
+       input-to-output paths in eu_ingress, eu_seq, eu_rec and eu_regs. eu_ms and eu_llr results are in the README.
    * - Coverage, formal and mutation targets
      - Not built. They join CI once every unit runs at the top level.
    * - Layout (``make pnr``) and synthesis of the whole top
