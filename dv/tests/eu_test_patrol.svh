@@ -371,6 +371,8 @@ endclass
 class eu_test_deadline_bound extends eu_test_patrol_base;
   eu_job  jobs[$];
   int     guard_us = 20;
+  int     groups = 4;
+  int     group_dies[$][$];
 
   function new(eu_env env);
     super.new("deadline_bound", env);
@@ -387,6 +389,47 @@ class eu_test_deadline_bound extends eu_test_patrol_base;
     else plans = '{eu_media::flip_plan($urandom_range(60, 1))};
     foreach (plans[i]) env.media.add_plan(die, block, page, 0, plans[i]);
     jobs.push_back(env.request(die, block, page, 0, deadline));
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Stripes
+  // ---------------------------------------------------------------------------
+  task set_group(int group, int members[$]);
+    bit [63:0] mask = eu_stripe_table::mask_of(members);
+    int        base = eu_stripe_table::STRIPE_BASE + eu_stripe_table::STRIPE_STRIDE * group;
+    env.regs.write(base, mask[31:0]);
+    env.regs.write(base + 4, mask[63:32]);
+    env.regs.write(base + 8, 32'(members[$]));
+    env.board.stripes.set(group, mask, members[$]);
+  endtask
+
+  // Groups of three to five dies spread over the build
+  task make_groups();
+    for (int g = 0; g < groups; g++) begin
+      int members[$];
+      int size = 3 + g % 3;
+      for (int i = 0; i < size; i++) members.push_back((g + 1 + i * (cfg.num_dies / size)) % cfg.num_dies);
+      members.sort();
+      set_group(g, members);
+      group_dies.push_back(members);
+    end
+  endtask
+
+  // Every read of the parent fails both decoders and the members read clean
+  task stripe_job(longint deadline);
+    int     group = $urandom_range(groups - 1);
+    int     members[$] = group_dies[group];
+    int     die = members[$urandom_range(members.size() - 1)];
+    int     block = fresh_block();
+    int     page = $urandom_range(255);
+    int     cw = $urandom_range(3);
+    eu_job  job;
+    env.media.program_stripe(members, members[$], block, page, cw, env.ptype_of_page(page), 1'b0);
+    env.media.add_plan(die, block, page, cw, heavy_plan());
+    job              = env.request(die, block, page, cw, deadline);
+    job.stripe_en    = 1'b1;
+    job.stripe_group = group;
+    jobs.push_back(job);
   endtask
 
   task random_job();
@@ -411,9 +454,11 @@ class eu_test_deadline_bound extends eu_test_patrol_base;
       jobs.push_back(scripted_read(die, plans, deadline));
     end else if (pick < 90) begin
       over_threshold_job(die, deadline);
-    end else if (pick < 95) begin
+    end else if (pick < 93) begin
       jobs.push_back(env.request(die, fresh_block(), $urandom_range(255), $urandom_range(3),
                                  deadline));
+    end else if (pick < 96) begin
+      stripe_job(deadline + 200);
     end else begin
       plans = '{eu_media::fault_plan(FAULT_READ_ERROR, $urandom_range(72, 1)), clean_plan()};
       jobs.push_back(scripted_read(die, plans, deadline));
@@ -435,6 +480,7 @@ class eu_test_deadline_bound extends eu_test_patrol_base;
     env.chan.hard_sense_cycles = cfg.tick_prescale / 2;
     env.chan.soft_sense_cycles = cfg.tick_prescale / 2;
     env.host.ready_flow.set(FLOW_RANDOM, 90);
+    make_groups();
 
     // Patrol over blocks of the dies that the traffic also reads
     for (int i = 0; i < listed; i++) begin
@@ -471,6 +517,8 @@ class eu_test_deadline_bound extends eu_test_patrol_base;
     end
     $display("figures: %0d jobs, %0d ended by deadline, %0d late, guard %0d us", jobs.size(),
              by_deadline, late, guard_us);
+    $display("figures: %0d member jobs, %0d rebuilds corrected, %0d failed",
+             env.board.member_jobs, env.board.rebuilds_corrected, env.board.rebuilds_failed);
     $display("figures: deadline worst margin %0.2f us (target 0 or more), patrol wait worst %0d sensings (target at most 1)",
              worst_margin, env.chan.worst_patrol_wait);
     eu_check::check(env.chan.worst_patrol_wait <= 1, $sformatf(
