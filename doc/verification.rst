@@ -94,6 +94,12 @@ bf_array_single     One eu_bf against the model, bit for bit, with backpressure,
 bf_array            Four eu_bf instances against the model, bit for bit, with and
                     without the dispatch keep bit
 ingress_smoke       Slot store, credits, failed and drained planes, precheck verdicts
+xor_unit            eu_xor with 2 accumulators against models of the sequencer, of the
+                    member sections of eu_out and of the slot store: stripes of 2 to
+                    32 members, failed members, ended parents, groups without another
+                    member, bursts of queued rebuilds and reset mid-rebuild, with the
+                    rebuilt beats against the bench XOR of the members and the K rule
+xor_unit_small      The same with 1 accumulator and 64 jobs
 enc_smoke           Encoder against a serial encoder, wrong lengths, full rate
 out_smoke           Completion gate, clean path, guard, status beats, and decoded and
                     status completions against clean traffic at a 90 % host (4
