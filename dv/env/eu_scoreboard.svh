@@ -33,16 +33,16 @@ class eu_scoreboard;
   eu_stripe_table stripes;
   bit [15:0] crc_k;
   eu_job     member_of[longint];
-  eu_job     rebuilt_parents[$];
+  eu_job     completed_parents[$];
   longint    late_member_reads;
   longint    member_jobs;
   longint    rebuilds_corrected;
   longint    rebuilds_failed;
 
-  // A member of a parent ended by its deadline may still issue reads until
-  // the deadline sweep marks it ended. Every member of an aborted stripe can
-  // be created within one sweep pass and a record fetch, so this bound is
-  // generous for the eight-member stripes the tests use.
+  // A member of a parent ended by its deadline may issue reads until the
+  // sweep marks it ended, and members requested after it follow at about one
+  // sweep pass and a record fetch each. The bound covers the eight-member
+  // stripes of the tests.
   localparam longint LATE_MEMBER_CYCLES = 20000;
 
   // An erased member aborts the rebuild within a few cycles of its verdict.
@@ -78,7 +78,7 @@ class eu_scoreboard;
     ended.delete();
     records.delete();
     member_of.delete();
-    rebuilt_parents.delete();
+    completed_parents.delete();
     stripes.clear();
   endfunction
 
@@ -175,8 +175,8 @@ class eu_scoreboard;
       if (is_parent_of(job, read)) return job;
     end
     live_parent = 1'b0;
-    for (int i = rebuilt_parents.size() - 1; i >= 0; i--) begin
-      if (is_parent_of(rebuilt_parents[i], read)) return rebuilt_parents[i];
+    for (int i = completed_parents.size() - 1; i >= 0; i--) begin
+      if (is_parent_of(completed_parents[i], read)) return completed_parents[i];
     end
     return null;
   endfunction
@@ -543,7 +543,7 @@ class eu_scoreboard;
       if (q.outcome inside {eu_pkg::OUTCOME_CLEAN, eu_pkg::OUTCOME_CORRECTED})
         learn_offset(member, q);
     end
-    rebuilt_parents.push_back(job);
+    completed_parents.push_back(job);
   endfunction
 
   // ---------------------------------------------------------------------------
