@@ -87,8 +87,7 @@ R16 from a review of the landed control logic.
        K in both CRC fields.
      - ``top_*_zero_syndrome`` (codeword-equal error pattern),
        ``top_*_all_zero`` and ``model_selftest``. The rebuild case is
-       ``top_*_rebuild_odd`` (stripes of five and three), which is known
-       failing (verification plan, known issues)
+       ``top_*_rebuild_odd`` (stripes of five and three)
    * - R8
      - Min-sum forwarding looked one layer back, but layer l + 2 starts reading
        while layer l still has writes pending.
@@ -128,8 +127,7 @@ R16 from a review of the landed control logic.
        while that parent owns it. An ended parent marks its members ended,
        and the accumulator is returned only when every member has drained.
      - ``top_*_rebuild_deadline_reuse`` (two members held at the channel past
-       the parent's deadline, the next rebuild waiting for the accumulator),
-       which is known failing (verification plan, known issues)
+       the parent's deadline, the next rebuild waiting for the accumulator)
    * - R12
      - A read with sensings had only its hard-plane outcome, so eu_ms could
        start on absent planes, and a sensing error during the eu_bf decode

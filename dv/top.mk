@@ -32,11 +32,11 @@ TOP_CASES += record_wb_wait record_flush_merge record_refetch_err record_p1_hold
              record_p2_hold record_port_order record_flush_walk record_guard record_wb_error
 TOP_CASES += backpressure
 # Rebuild tests, wall time on the large and small builds with every core busy
-# (CPU time in parentheses): rebuild_second_fail 277 s (43 s) and 114 s (20 s),
-# rebuild_erased1 197 s (24 s) and 108 s (18 s), rebuild_erased2 204 s (24 s)
-# and 112 s (19 s). Measured past the eu_seq checker stop: rebuild_even 170 s
-# (45 s) and 86 s (38 s), rebuild_deadline_reuse 235 s (77 s) and 83 s (34 s),
-# rebuild_reset 163 s (44 s) and 58 s (21 s).
+# (CPU time in parentheses): rebuild_odd 202 s (31 s) and 144 s (29 s),
+# rebuild_even 214 s (35 s) and 161 s (38 s), rebuild_second_fail 204 s (32 s)
+# and 122 s (20 s), rebuild_erased1 131 s (18 s) and 118 s (19 s),
+# rebuild_erased2 135 s (19 s) and 117 s (19 s), rebuild_deadline_reuse 242 s
+# (56 s) and 157 s (34 s), rebuild_reset 212 s (33 s) and 126 s (21 s).
 TOP_CASES += rebuild_odd rebuild_even rebuild_second_fail rebuild_erased1 rebuild_erased2 \
              rebuild_deadline_reuse rebuild_reset
 # Patrol passes and the deadline bound
