@@ -113,7 +113,7 @@ module eu_seq_admit
       patrol_turn <= 1'b0;
     end else begin
       member_turn <= member_valid;
-      host_turn   <= !member_valid && req_valid;
+      host_turn   <= !member_valid && req_valid && host_ok;
       patrol_turn <= !member_valid && !(req_valid && host_ok) && patrol_valid;
     end
   end

@@ -133,6 +133,7 @@ module eu_seq_chk
   logic  [   NUM_JOBS-1:0] reported;
   logic  [ACC_COUNT_W-1:0] acc_members     [ MAX_ACC];
   logic                    c_req;
+  dest_e                   taken_dest;
   logic                    take_any;
   logic  [            2:0] sweep_gap;
   logic  [      JOB_W-1:0] last_ptr;
@@ -206,6 +207,7 @@ module eu_seq_chk
       accepted        <= '0;
       reported        <= '0;
       c_req           <= 1'b0;
+      taken_dest      <= DEST_HOST;
       for (int a = 0; a < MAX_ACC; a++) begin
         acc_members[a] <= '0;
       end
@@ -218,6 +220,13 @@ module eu_seq_chk
     end else begin
       accepted <= accepted + (JOB_W + 1)'(take_any) - (JOB_W + 1)'(gate_clr_valid);
       c_req <= b_valid && b_ev.kind == EV_REQ;
+      if (member_valid && member_ready) begin
+        taken_dest <= DEST_MEMBER;
+      end else if (patrol_valid && patrol_ready) begin
+        taken_dest <= DEST_PATROL;
+      end else begin
+        taken_dest <= DEST_HOST;
+      end
       if (b_valid && b_ev.kind == EV_REQ) begin
         allocated[b_idx] <= 1'b1;
         kind_seen[b_idx] <= b_ev.dest;
@@ -393,6 +402,15 @@ module eu_seq_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       member_rpt_valid || patrol_rpt_valid |-> gate_clr_valid && !reported[gate_idx] &&
       member_rpt_job == gate_clr_job);
+
+  a_one_admission :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
+      {req_valid && req_ready, member_valid && member_ready, patrol_valid && patrol_ready}
+  ));
+
+  a_admitted_kind :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      b_valid && b_ev.kind == EV_REQ |-> b_ev.dest == taken_dest);
 
   a_acc_members :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -785,7 +785,24 @@ module tb_seq;
           "patrol read after the die became idle");
     check(done_as(8, OUTCOME_CLEAN, PATH_BYPASS), "host read ahead of the patrol read");
 
-    // Deadlines of a host read and a patrol read
+    // A host request held at the host limit and a patrol request wait
+    // together, and the entry freed under the limit goes to one of them
+    cfg.host_limit <= (JOB_W + 1)'(1);
+    repeat (4) @(posedge clk);
+    die_hold[10] = 1'b1;
+    host(10, 10, 23);
+    repeat (100) @(posedge clk);
+    host(11, 14, 23);
+    patrol_read(6, 15, 23);
+    repeat (300) @(posedge clk);
+    die_hold[10] = 1'b0;
+    idle(20000);
+    check(done_as(10, OUTCOME_CLEAN, PATH_BYPASS) && done_as(11, OUTCOME_CLEAN, PATH_BYPASS),
+          "host reads under a host limit of one");
+    check(patrol_seen[6].size() == 1 && patrol_seen[6][0] == PATROL_CLEAN,
+          "patrol read while the host limit is reached");
+    cfg.host_limit <= (JOB_W + 1)'(NUM_JOBS);
+
     // The configuration reaches the default deadline two cycles after a write
     cfg.deadline_default <= 32'd40;
     repeat (4) @(posedge clk);
