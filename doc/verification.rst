@@ -94,6 +94,14 @@ bf_array_single     One eu_bf against the model, bit for bit, with backpressure,
 bf_array            Four eu_bf instances against the model, bit for bit, with and
                     without the dispatch keep bit
 ingress_smoke       Slot store, credits, failed and drained planes, precheck verdicts
+seq_kinds           ``eu_seq`` (64 jobs, 32 dies, 1 accumulator) against bench models of
+                    the read channel, the decoders, ``eu_out``, the record cache,
+                    ``eu_xor`` and ``eu_patrol``: host ladder outcomes, a rebuild from
+                    clean and decoded members, an aborted rebuild whose held member is
+                    ended by the sweep, a guard failure of the rebuilt codeword, patrol
+                    results, a patrol read waiting while a host read holds its die, a
+                    patrol request beside a host request held at the host limit, and
+                    host and patrol deadlines, with every slot released exactly once
 xor_unit            eu_xor with 2 accumulators against models of the sequencer, of the
                     member sections of eu_out and of the slot store: stripes of 2 to
                     32 members, failed members, ended parents, groups without another
