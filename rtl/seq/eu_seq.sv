@@ -121,6 +121,8 @@ module eu_seq
   logic                                          admit_slot;
   logic                                          admit_turn;
   logic                                          rebuild_wait;
+  logic                                          note_wait;
+  logic                                          table_free;
   admit_t                                        admit;
 
   logic            [                  JOB_W-1:0] sweep_ptr;
@@ -300,9 +302,11 @@ module eu_seq
   // Pulse inputs go first, so their queues stay short. Descriptor issue
   // follows, and every later source can wait. After SWEEP_HOLD cycles
   // without a sweep slot the sweep takes the table ahead of everything, so
-  // every job is checked at least once in 4 x NUM_JOBS cycles. A rebuild
-  // event gives way to an admission turn once and then goes first, so that
-  // neither ready depends on the other valid.
+  // every job is checked at least once in 4 x NUM_JOBS cycles. Notes,
+  // rebuild events and admissions share the next slot by registered wait
+  // flags instead of each other's valids, so that no ready of these ports
+  // depends on another port. A note gives way to an admission turn or a
+  // waiting rebuild event once, and a rebuild event always waits a cycle.
   assign sweep_force = (sweep_hold == 2'(SWEEP_HOLD)) && sweep_want && end_space;
 
   assign pulse_busy = verdict_valid || arrival_valid || rsp_valid;
@@ -314,13 +318,14 @@ module eu_seq
   assign take_head = !sweep_force && !pulse_busy && head_valid;
   assign take_drop = !sweep_force && !pulse_busy && !head_valid && disp_drop;
   assign take_ms_drop = !sweep_force && !pulse_busy && !head_valid && !disp_drop && ms_drop;
-  assign note.ready = !sweep_force && !head_busy && rec_space;
+  assign table_free = !sweep_force && !head_busy;
+  assign note.ready = table_free && rec_space && (note_wait || (!rebuild_wait && !admit_turn));
   assign take_note = note.valid && note.ready;
-  assign rebuild.evt_ready = !sweep_force && !head_busy && !note.valid && (rebuild_wait || !admit_turn);
+  assign rebuild.evt_ready = table_free && !note_wait && rebuild_wait;
   assign take_rebuild = rebuild.evt_valid && rebuild.evt_ready;
-  assign admit_slot = !sweep_force && !head_busy && !note.valid && !rebuild_wait;
+  assign admit_slot = table_free && !note_wait && !rebuild_wait;
   assign take_sweep = sweep_force ||
-      (!head_busy && !note.valid && !take_rebuild && !take_req && sweep_want && end_space);
+      (!head_busy && !take_note && !take_rebuild && !take_req && sweep_want && end_space);
   assign a_valid = take_verdict || take_arrival || take_rsp || take_head || take_drop ||
       take_ms_drop || take_note || take_rebuild || take_req || take_sweep;
 
@@ -487,12 +492,14 @@ module eu_seq
       ended_jobs   <= '0;
       stopped_jobs <= '0;
       rebuild_wait <= 1'b0;
+      note_wait    <= 1'b0;
       lookups      <= '0;
       recovering   <= '0;
       sweep_ptr    <= '0;
       sweep_hold   <= '0;
     end else begin
       rebuild_wait <= rebuild.evt_valid && !take_rebuild;
+      note_wait    <= note.valid && !take_note;
       if (c_valid) begin
         active_jobs[c_job[JOB_IDX_W-1:0]] <= c_state.active;
         ended_jobs[c_job[JOB_IDX_W-1:0]]  <= c_state.ended;
