@@ -119,7 +119,6 @@ module tb_seq;
   bit                                job_claimed   [  NUM_JOBS];
   bit                                job_live      [  NUM_JOBS];
   int                                job_die       [  NUM_JOBS];
-  int                                job_reads     [  NUM_JOBS];
   bit                                slot_bound    [ MAX_SLOTS];
   int                                next_slot;
   int                                group_dies    [NUM_GROUPS] [$];
@@ -127,9 +126,9 @@ module tb_seq;
   member_result_e                    member_seen   [int]        [$];
   patrol_result_e                    patrol_seen   [int]        [$];
   int                                patrol_offered[int];
-  int                                patrol_busy   [int];
   int                                set_offsets;
   int                                frees;
+  int                                admitted;
   int                                member_status;
 
   verdict_item_t                     vq            [         $];
@@ -156,7 +155,6 @@ module tb_seq;
   bit                                rb_aborted;
   note_result_e                      rb_result;
   int                                rb_requests;
-  int                                rb_member_dies[         $];
   eu_req_t                           rb_stripe;
   eu_req_t                           host_req      [int];
   logic             [DEADLINE_W-1:0] host_time     [int];
@@ -295,7 +293,6 @@ module tb_seq;
       job_dest[job]  = ctx.info.dest;
       job_tag[job]   = ctx.info.tag;
       job_ended[job] = 1'b0;
-      job_reads[job]++;
       if (desc.patrol) begin
         automatic int cursor = int'(ctx.info.tag);
         check(!desc.sensings && desc.offset == '0 && desc.pool == POOL_NORMAL, $sformatf(
@@ -471,7 +468,8 @@ module tb_seq;
         rsp_job.push_back(int'(rec.req_id));
         rsp_detected.push_back(int'(rec.req_block) == DETECTED_BLOCK);
         job_live[int'(rec.req_id)] = 1'b1;
-        job_die[int'(rec.req_id)]  = int'(rec.req_die);
+        admitted++;
+        job_die[int'(rec.req_id)] = int'(rec.req_die);
       end else if (rec.req_op == REC_SET_OFFSET) begin
         set_offsets++;
       end
@@ -533,7 +531,7 @@ module tb_seq;
   end
 
   // ---------------------------------------------------------------------------
-  // eu_xor: stripe members and rebuild events
+  // Stripe members and rebuild events (eu_xor)
   // ---------------------------------------------------------------------------
   // The ready follows a registered copy, so the DUT never samples a value the
   // bench changed at the same clock edge
@@ -688,6 +686,7 @@ module tb_seq;
     next_slot = 0;
     set_offsets = 0;
     frees = 0;
+    admitted = 0;
     member_status = 0;
     rb_result = NOTE_DONE;
     rb_requests = 0;
@@ -822,6 +821,7 @@ module tb_seq;
     check(member_status == 0, "no status request for a member or patrol job");
     check(set_offsets == 0, "no best offset update for reads at offset 0");
     check(held.size() == 0 && vq.size() == 0 && aq.size() == 0, "every read delivered");
+    check(frees == admitted, $sformatf("%0d entries freed for %0d jobs admitted", frees, admitted));
 
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) begin
