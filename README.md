@@ -160,7 +160,8 @@ register write takes effect two cycles later. The source that takes the next
 job table slot among host, member and patrol requests, completion notices and
 rebuild events is chosen from registered wait and turn flags instead of the
 other ports' valids, so none of these readies depends on an input. A new
-request source or a rebuild event waits one cycle more for its first slot.
+request source, a rebuild event and a notice that meets an admission turn
+wait one cycle more.
 
 The event pulses of eu_xor leave a cycle after the step they count, and the
 ready of its member-section input is taken from the bulk grant SLOT_RD_LAT
