@@ -276,6 +276,7 @@ module eu_seq_step
           end
           REBUILD_STREAMED: begin
             nxt.rebuild_hold = 1'b0;
+            act.stop_clear   = 1'b1;
           end
           REBUILD_FAILED: begin
             nxt.rebuild_hold = 1'b0;
