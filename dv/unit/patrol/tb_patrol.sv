@@ -13,7 +13,6 @@ module tb_patrol #(
   localparam int PASS_CYCLES = 400_000;
   localparam int DRAIN_CYCLES = 2_000;
   localparam int PRINT_MAX = 20;
-  localparam int FW_OUTSTANDING = 4;
 
   typedef struct {
     int             cursor;
@@ -27,13 +26,6 @@ module tb_patrol #(
     int block;
     int count;
   } write_t;
-
-  typedef struct {
-    logic [JOB_W-1:0] id;
-    rec_op_e          op;
-    eu_record_t       record;
-    longint           due;
-  } answer_t;
 
   typedef struct {
     bit active;
@@ -116,8 +108,8 @@ module tb_patrol #(
     end
   endtask
 
-  function automatic logic [31:0] record_image(int die, int block);
-    return 32'h9e37_79b9 * 32'(die * 65536 + block + 1);
+  function automatic eu_record_t record_image(int die, int block);
+    return eu_record_t'(32'h9e37_79b9 * 32'(die * 65536 + block + 1));
   endfunction
 
   initial begin
@@ -171,9 +163,11 @@ module tb_patrol #(
   int                           last_next;
   bit                           was_busy;
 
-  answer_t                      answers          [          $];
-  answer_t                      fw_owed          [          $];
-  bit                           fw_busy;
+  longint                       answer_due;
+  rec_op_e                      answer_op;
+  eu_record_t                   answer_record;
+  bit                           fw_waiting;
+  eu_record_t                   fw_expect;
   int                           fw_answers;
 
   function automatic int pages_of(int value);
@@ -384,7 +378,8 @@ module tb_patrol #(
         fw_rec.req_die    <= '0;
         fw_rec.req_block  <= '0;
         fw_rec.req_record <= '0;
-        fw_busy = 1'b0;
+        answer_due = -1;
+        fw_waiting = 1'b0;
       end else begin
         check(!patrol_rec.rsp_valid, "response routed to patrol");
 
@@ -420,103 +415,53 @@ module tb_patrol #(
           end else begin
             check(!server.req_id[JOB_W-1], "firmware operation with the route bit");
             if ((server.req_op == REC_FW_READ) || (server.req_op == REC_FLUSH)) begin
-              answers.push_back('{id: server.req_id, op: server.req_op,
-                                record:
-                                (
-                                server.req_op == REC_FLUSH
-                                ) ?
-                                '0
-                                :
-                                record_image
-                                (
-                                    int'(server.req_die), int'(server.req_block)
-                                ),
-                                due: cycle + 3 + longint'(rand_below(40))});
+              answer_due = cycle + 3 + longint'(rand_below(40));
+              answer_op = server.req_op;
+              answer_record = (server.req_op == REC_FLUSH) ? '0 :
+                  record_image(int'(server.req_die), int'(server.req_block));
             end
           end
         end
         server.req_ready <= chance(rec_ready_pct);
 
-        // Answers leave in any order
+        // One firmware command at a time, as the register block issues them
         server.rsp_valid <= 1'b0;
-        if (answers.size() != 0) begin
-          int pick;
-          pick = rand_below(answers.size());
-          if (answers[pick].due <= cycle) begin
-            server.rsp_valid  <= 1'b1;
-            server.rsp_id     <= answers[pick].id;
-            server.rsp_op     <= answers[pick].op;
-            server.rsp_record <= answers[pick].record;
-            server.rsp_err    <= answers[pick].id[0];
-            answers.delete(pick);
-          end
+        if ((answer_due >= 0) && (answer_due <= cycle)) begin
+          server.rsp_valid  <= 1'b1;
+          server.rsp_id     <= '0;
+          server.rsp_op     <= answer_op;
+          server.rsp_record <= answer_record;
+          server.rsp_err    <= answer_record[0];
+          answer_due = -1;
         end
 
-        // Firmware answers, matched by id and operation
         if (fw_rec.rsp_valid) begin
-          int found;
-          found = -1;
-          foreach (fw_owed[i]) begin
-            if ((found < 0) && (fw_owed[i].id == fw_rec.rsp_id) && (fw_owed[i].op == fw_rec.rsp_op))
-            begin
-              found = i;
-            end
-          end
-          check(found >= 0, $sformatf(
-                "firmware answer id %0d op %0d not owed", fw_rec.rsp_id, fw_rec.rsp_op));
-          if (found >= 0) begin
-            check(
-                (fw_owed[found].record == fw_rec.rsp_record) &&
-                  (fw_rec.rsp_err == fw_owed[found].id[0]),
-                "firmware answer contents");
-            fw_owed.delete(found);
-            fw_answers++;
-          end
+          check(
+              fw_waiting && (fw_rec.rsp_op == fw_rec.req_op) && (fw_rec.rsp_id == '0) &&
+                (fw_rec.rsp_record == fw_expect) && (fw_rec.rsp_err == fw_expect[0]),
+              "firmware answer");
+          fw_waiting = 1'b0;
+          fw_answers++;
         end
 
-        // Firmware operations, several answers outstanding with distinct ids
         if (fw_rec.req_valid && fw_rec.req_ready) begin
-          if ((fw_rec.req_op == REC_FW_READ) || (fw_rec.req_op == REC_FLUSH)) begin
-            fw_owed.push_back('{id: fw_rec.req_id, op: fw_rec.req_op,
-                              record:
-                              (
-                              fw_rec.req_op == REC_FLUSH
-                              ) ?
-                              '0
-                              :
-                              record_image
-                              (
-                                  int'(fw_rec.req_die), int'(fw_rec.req_block)
-                              ),
-                              due: 0});
-          end
-          fw_busy = 1'b0;
+          fw_waiting = (fw_rec.req_op == REC_FW_READ) || (fw_rec.req_op == REC_FLUSH);
+          fw_expect = (fw_rec.req_op == REC_FLUSH) ? '0 :
+              record_image(int'(fw_rec.req_die), int'(fw_rec.req_block));
           fw_rec.req_valid <= 1'b0;
-        end
-        if (!fw_busy && (fw_owed.size() < FW_OUTSTANDING) && chance(fw_pct)) begin
-          rec_op_e             op;
-          logic    [JOB_W-1:0] id;
-          bit                  clash;
+        end else if (!fw_rec.req_valid && !fw_waiting && chance(fw_pct)) begin
+          rec_op_e op;
           case (next_rand() % 4)
             0:       op = REC_FW_WRITE;
             1:       op = REC_RESET;
             2:       op = REC_FLUSH;
             default: op = REC_FW_READ;
           endcase
-          id    = JOB_W'(next_rand() % 128);
-          clash = 1'b0;
-          foreach (fw_owed[i]) begin
-            clash |= (fw_owed[i].id == id);
-          end
-          if (!clash) begin
-            fw_busy = 1'b1;
-            fw_rec.req_valid  <= 1'b1;
-            fw_rec.req_op     <= op;
-            fw_rec.req_id     <= id;
-            fw_rec.req_die    <= DIE_W'(next_rand());
-            fw_rec.req_block  <= BLOCK_W'(next_rand());
-            fw_rec.req_record <= eu_record_t'(next_rand());
-          end
+          fw_rec.req_valid  <= 1'b1;
+          fw_rec.req_op     <= op;
+          fw_rec.req_die    <= DIE_W'(next_rand());
+          fw_rec.req_block  <= BLOCK_W'(next_rand());
+          fw_rec.req_record <= eu_record_t'(next_rand());
         end
       end
     end
@@ -793,7 +738,7 @@ module tb_patrol #(
     // Drain the firmware operations
     fw_pct = 0;
     repeat (DRAIN_CYCLES) @(posedge clk);
-    check(fw_owed.size() == 0, $sformatf("%0d firmware answers missing", fw_owed.size()));
+    check(!fw_waiting, "firmware answer missing");
     check(!fw_rec.req_valid, "firmware operation still waiting");
     $display("firmware answers %0d", fw_answers);
 
