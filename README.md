@@ -125,8 +125,9 @@ setup slack of the register-bounded paths, each from one run of
 | eu_out | 81,949 | 28 fakeregfile_128x64 | +127.9 ps | `gate_clr.valid` to `mem[15][10]` of the clean queue, 23 cells | none | `make synth UNIT=eu_out` |
 | eu_rec | 46,832 | 16 fakeregfile_128x64 | -750.2 ps | `cfg[1]` to `u_plru/rdata[0]`, 40 cells | `cfg` to `fw_port.req_ready` (23 cells) and `seq_port.req_ready` (20 cells), `m_axi_bid` and `m_axi_rid` to `evt` (16 and 18 cells), `m_axi_awready`, `m_axi_bresp`, `m_axi_bvalid`, `m_axi_rresp` and `m_axi_rvalid` to `evt` (2 to 5 cells) | `make synth UNIT=eu_rec` |
 | eu_seq | 98,030 | 10 fakeregfile_128x64 | -767.4 ps | `cfg[81]` to `u_dies/u_issue/rdata[9]`, 52 cells | `cfg` to `req_ready` (10 cells), `desc_ready` to `ctx.ended`, `ctx.info`, `ctx.job` and `ctx.valid` (4 to 6 cells) | `make synth UNIT=eu_seq` |
-| eu_regs | 40,677 | none | +254.3 ps | `paddr[6]` through the counter address decode to `u_apb.mapped_q`, 19 cells | none | `make synth UNIT=eu_regs` |
+| eu_regs | 42,757 | none | +308.0 ps | `paddr[3]` to `u_cfg/patrol_cap[6]`, 17 cells | none | `make synth UNIT=eu_regs` |
 | eu_ms | not finished | 128 fakeregfile_128x64 and 90 fakeregfile_32x46 in the elaborated netlist | not measured | not measured | not measured | `make synth UNIT=eu_ms` |
+| eu_xor | 33,919 | 20 fakeregfile_128x64 | +131.1 ps | `stripes[679]` to the output register of the request queue, 32 cells | none | `make synth UNIT=eu_xor` |
 | eu_llr | 72,051 | none | +500.8 ps | `llr[0].ready` to `u_code_fifo.mem[0]`, 14 cells | `llr[0].idle` and `llr[1].idle` to `dispatch.ready` (4 cells) | `make synth UNIT=eu_llr` |
 | eu_patrol | 11,235 | none | +295.7 ps | `seq.die_idle[10]` to a cursor state flop, 20 cells | `seq.die_idle` to `seq.req_valid` (11 cells), `cfg` to `seq.req_valid` (3 cells) | `make synth UNIT=eu_patrol` |
 | eu_rec_arb | 256 | none | +680.7 ps | `locked` to the `server.req_die[2]` output, 7 cells | 40 port pairs, every client request field to the server port and the server ready to the client readies (1 to 7 cells), because requests are not buffered | `make synth UNIT=eu_rec_arb` |
@@ -153,6 +154,12 @@ The APB response
 of eu_regs (PREADY, PSLVERR and PRDATA) is driven from flops loaded in the
 setup phase, which APB always follows with the access phase, so it has no
 input-to-output path and still completes every access in two cycles.
+
+The event pulses of eu_xor leave a cycle after the step they count, and the
+ready of its member-section input is taken from the bulk grant SLOT_RD_LAT
+cycles before instead of the read data valid. A first run without these
+changes had three input-to-output paths (`bulk_rd.rvalid` to
+`member_beat.ready`, and `member.req_ready` and `stripes` to `evt`).
 
 The input-to-output path of eu_llr fails its group by 659.3 ps, because the
 idle flag of a decoder starts a stream, which pops the dispatch FIFO, and
