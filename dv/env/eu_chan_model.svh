@@ -42,6 +42,7 @@ class eu_chan_model;
   bit                   credit_patrol[                $];
   int                   host_busy    [ eu_pkg::MAX_DIES];
   int                   patrol_busy  [ eu_pkg::MAX_DIES];
+  bit                   idle_seen    [ eu_pkg::MAX_DIES];
   eu_rogue              rogues       [                $];
   int                   next_die;
   longint               descriptors;
@@ -61,7 +62,7 @@ class eu_chan_model;
   bit                   desc_waiting;
   longint               offer_cycle;
   eu_pkg::eu_desc_t     desc_held;
-  int                   offer_host_busy;
+  bit                   offer_idle_seen;
   int                   offer_patrol_busy;
 
   // Sensings of patrol reads not yet finished at the last host offer of each die
@@ -91,6 +92,7 @@ class eu_chan_model;
       die_free[d]    = 0;
       host_busy[d]   = 0;
       patrol_busy[d] = 0;
+      idle_seen[d]   = 1;
       die_queue[d].delete();
       patrol_sensing[d].delete();
       patrol_weight[d].delete();
@@ -187,8 +189,8 @@ class eu_chan_model;
 
     if (vif.desc_valid === 1'b1 && !desc_waiting) begin
       offer_cycle       = eu_check::now();
-      offer_host_busy   = now_desc.die < cfg.num_dies ? host_busy[now_desc.die] : 0;
-      offer_patrol_busy = now_desc.die < cfg.num_dies ? patrol_busy[now_desc.die] : 0;
+      offer_idle_seen   = idle_seen[now_desc.die];
+      offer_patrol_busy = patrol_busy[now_desc.die];
     end
     if (vif.desc_valid === 1'b1 && vif.desc_ready === 1'b1) accept(now_desc);
     desc_waiting = vif.desc_valid === 1'b1 && vif.desc_ready !== 1'b1;
@@ -220,7 +222,8 @@ class eu_chan_model;
 
     if (read.patrol) begin
       patrol_busy[read.die]++;
-      patrol.on_descriptor(read, offer_host_busy, offer_patrol_busy);
+      patrol.on_descriptor(read, offer_idle_seen, offer_patrol_busy);
+      idle_seen[read.die] = 0;
     end else begin
       host_busy[read.die]++;
       patrol_wait(read);
@@ -271,6 +274,7 @@ class eu_chan_model;
       if (credit_patrol.pop_front()) patrol_busy[die]--;
       else host_busy[die]--;
       die_busy[die]--;
+      if (host_busy[die] == 0 && patrol_busy[die] == 0) idle_seen[die] = 1;
       vif.die_credit_valid <= 1'b1;
       vif.die_credit_die   <= die[eu_pkg::DIE_W-1:0];
     end else begin

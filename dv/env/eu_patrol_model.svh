@@ -124,8 +124,11 @@ class eu_patrol_model;
   // ---------------------------------------------------------------------------
   // Descriptors
   // ---------------------------------------------------------------------------
-  // Busy counts are the channel's view when the descriptor was first offered
-  function void on_descriptor(eu_read read, int host_busy, int patrol_busy);
+  // The channel's view when the descriptor was first offered: whether its die
+  // had nothing outstanding at some cycle since its last patrol read, and the
+  // patrol reads outstanding there. A cursor checks DIE_IDLE when it requests
+  // and the record lookup follows, so a host read may reach the die first.
+  function void on_descriptor(eu_read read, bit idle_seen, int patrol_busy);
     eu_patrol_entry entry;
     string          what = $sformatf(
         "patrol read job %0d die %0d block %0d page %0d cw %0d",
@@ -141,8 +144,8 @@ class eu_patrol_model;
     eu_check::check(read.offset == 0 && !read.sensings && read.pool == int'(eu_pkg::POOL_NORMAL),
                     $sformatf("%s is one hard sensing at offset 0 from the normal pool (offset %0d, sensings %0b, pool %0d)",
                               what, read.offset, read.sensings, read.pool));
-    eu_check::check(host_busy == 0, $sformatf(
-                    "%s offered on an idle die (%0d host descriptors outstanding)", what, host_busy));
+    eu_check::check(idle_seen, $sformatf(
+                    "%s offered with no idle cycle of its die since its last patrol read", what));
     eu_check::check(patrol_busy == 0 && !in_flight.exists(read.die), $sformatf(
                     "%s is the only patrol read of its die", what));
 
