@@ -51,13 +51,19 @@ R16 from a review of the landed control logic.
      - The count is the number of pages with errors found by the last complete
        patrol pass, written with the detected flag. Host reads never change
        it.
-     - Not covered yet: patrol is not built (verification plan, known issues)
+     - ``top_*_patrol_count`` (one bad page counts once, and host reads of it
+       during and after the pass leave the count) and
+       ``top_*_patrol_threshold`` (the first read after the pass starts with
+       sensings)
    * - R4
      - A patrol read of a block over the threshold took the Hard rung with two
        sensings, so a host read waited behind three sensings.
      - High
      - Patrol reads are always one hard sensing at offset 0.
-     - Not covered yet: patrol is not built
+     - ``top_*_patrol_preempt`` (host reads of an over-threshold block arriving
+       during a patrol sensing wait behind that one sensing), the descriptor
+       checks of the patrol model in every run, and ``top_*_deadline_bound``
+       (the longest wait behind patrol under random traffic)
    * - R5
      - A deadline freed a job entry that a queue still referenced, and the
        stale work later ran under the entry's next owner.

@@ -428,6 +428,10 @@ Record write-back error response                             record_wb_error
 DRAM error response                                          dram_error
 Every protocol error kind                                    protocol
 Reset with jobs in every rung                                reset
+Host read offered during a patrol sensing of its die         patrol_preempt
+Patrol pages marked by decode, erased and failed reads       patrol_count
+Listed block skipped for its detected flag                   patrol_skip
+Patrol list longer than the cursors                          deadline_bound
 Rebuild with K (odd stripe) and without (even stripe)        rebuild_odd, rebuild_even
 Rebuild of the parity member                                 rebuild_odd
 Rebuild ended by a failed member and by erased members       rebuild_second_fail, rebuild_erased1
@@ -458,9 +462,12 @@ fail the run (``KNOWN_FAIL`` of the Makefile).
        one and two erased members, a parent deadline with members in flight
        followed at once by a second rebuild on the same accumulator, and reset
        mid-rebuild.
-   * - Patrol (``eu_patrol``)
-     - Not built, so the record error count and detected flag are written only
-       by firmware, and the patrol cap register has no requester to limit.
+   * - Patrol checks at the ports
+     - A cursor checks DIE_IDLE when it requests, which the ports do not show.
+       The patrol model therefore only requires an idle cycle of the die at
+       the channel since its last patrol read, and cannot see a host
+       descriptor that waits in the block's own die queue. PATROL_CTRL.STOP
+       and the Lost result (a patrol job ended by its deadline) have no test.
    * - Min-sum accuracy
      - The requirement is missed at both points of section 3.3, by a factor
        of 8 to 12 against the allowed 2, with d = 0.3, S = 8, W = 2 and
