@@ -200,6 +200,10 @@ APB write to a table in use                           Reaches the operations tha
 LLR table write during a codeword's LLR stream        Reaches the codewords whose stream starts after the write
 Slot credit against a transfer in the same cycle      Independent; credits are counted, never lost
 Two completions ready in one cycle                    Clean beats first, except for a turn (specification, section 8)
+Host read and a patrol read on one die                The host descriptor issues at once and waits behind that one sensing
+Two rebuild requests and one free accumulator         Arrival order; the later request waits with its deadline running
+Member data after its parent ended or aborted         Discarded; the accumulator returns once every member has drained
+Patrol write and a set best offset on one block       Applied in arrival order; each changes only its own fields
 ===================================================== ================================================================
 
 4 Registers
