@@ -664,7 +664,7 @@ samples the die, the block and PATROL_PAGES at that moment.
 ====== ================================================================
 State  Meaning
 ====== ================================================================
-Free   No block, or the record write of its finished block is queued
+Free   No block, and no record write of a finished block waiting
 Ready  Its next codeword is due and waits for the die and the port
 Held   Its request is in the request register
 Wait   Its read is in flight, until the result arrives
@@ -691,7 +691,8 @@ sets the top bit of ``req_id`` to the client number on the way in and clears
 it on the way out, so responses return in any order to the right client.
 Both clients must keep that bit at zero, which the register block does.
 
-The following rules cover firmware settings outside the normal range.
+The following rules cover a stopped pass and firmware settings outside the
+normal range.
 
 * A STOP while a pass runs withdraws the pending request and frees every
   cursor without a read in flight. Reads in flight finish, a read that ends a
