@@ -664,10 +664,11 @@ samples the die, the block and PATROL_PAGES at that moment.
 ====== ================================================================
 State  Meaning
 ====== ================================================================
-Free   No block, and no record write of a finished block waiting
+Free   No block
 Ready  Its next codeword is due and waits for the die and the port
 Held   Its request is in the request register
 Wait   Its read is in flight, until the result arrives
+Write  Its block is finished and its record write waits for the port
 ====== ================================================================
 
 A die is claimed when a request for it enters the request register and is
