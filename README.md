@@ -5,8 +5,10 @@ eight-channel enterprise SSD controller. It screens every 4 KiB QC-LDPC
 codeword (rate 0.89, Z = 256, 16 x 145 base matrix) with its syndrome and two
 CRC-16s while the codeword streams in at 512 bits a cycle, lets clean codewords
 bypass decoding, and sends the others through bit-flipping decoding, re-reads
-at retry offsets, and soft sensing with layered min-sum decoding. It keeps up
-to 256 jobs in flight and runs on one 400 MHz clock. The detect-first method follows "CDF-LDPC: A New Error
+at retry offsets, soft sensing with layered min-sum decoding, and die-parity
+rebuild from the other members of a stripe. Patrol reads check fully
+programmed blocks on idle dies and keep a count of pages with errors for each
+block. It keeps up to 256 jobs in flight and runs on one 400 MHz clock. The detect-first method follows "CDF-LDPC: A New Error
 Correction Method for SSD to Improve the Read Performance".
 
 ```
@@ -15,9 +17,10 @@ Correction Method for SSD to Improve the Read Performance".
            v  │
  rd in ─> eu_ingress ─> eu_precheck ─(verdict)─> eu_seq, eu_out
            │  slot store ──(clean port)──────────────> eu_out ─> host out
-           └─(bulk port)─> eu_bf x4 ─────────────────> eu_out
-                      └──> eu_llr ─> eu_ms x2 ───────> eu_out
- APB4 ──> eu_regs ──> every unit
+           └─(bulk port)─> eu_bf x4 ─────────────────> eu_out ─> eu_xor ─> eu_out
+                      ├──> eu_llr ─> eu_ms x2 ───────> eu_out
+                      └──> eu_xor (clean stripe members)
+ eu_patrol ──> eu_seq                 APB4 ──> eu_regs ──> every unit
 ```
 
 ## Features
@@ -41,9 +44,17 @@ Correction Method for SSD to Improve the Read Performance".
   scoreboard over all 145 columns, and exact early stop, bit-exact to the
   reference model.
 * CRC miscorrection guard on every decoded result before it leaves.
-* Job table with per-die descriptor queues, die credits, the Hard, Retry and
-  Soft rungs of the recovery ladder, the up-front soft read of blocks over the
-  break-even threshold, deadlines and safe reuse of ended jobs.
+* Job table with per-die descriptor queues, die credits, the Hard, Retry,
+  Soft and Rebuild rungs of the recovery ladder, the up-front soft read of
+  blocks over the break-even threshold, deadlines and safe reuse of ended
+  jobs.
+* Die-parity rebuild of a codeword that fails its Soft rung, over stripe
+  groups of up to 32 member dies, with two accumulators (one in the small
+  build), at most four member jobs an accumulator in flight on reserved job
+  entries and rebuild slots, and the CRC guard on every rebuilt codeword.
+* Patrol over a firmware list of blocks with eight cursors (two in the small
+  build), one hard sensing at a time on idle dies only, and a page error count
+  and detected flag written to the block record after each block.
 * Write-back block-record cache with 16 misses outstanding over AXI4, checked
   by two Murphi models (`make model`).
 * Write-path encoder producing CRCs and dual-diagonal parity at full rate.
