@@ -94,6 +94,14 @@ bf_array_single     One eu_bf against the model, bit for bit, with backpressure,
 bf_array            Four eu_bf instances against the model, bit for bit, with and
                     without the dispatch keep bit
 ingress_smoke       Slot store, credits, failed and drained planes, precheck verdicts
+seq_kinds           ``eu_seq`` (64 jobs, 32 dies, 1 accumulator) against bench models of
+                    the read channel, the decoders, ``eu_out``, the record cache,
+                    ``eu_xor`` and ``eu_patrol``: host ladder outcomes, a rebuild from
+                    clean and decoded members, an aborted rebuild whose held member is
+                    ended by the sweep, a guard failure of the rebuilt codeword, patrol
+                    results, a patrol read waiting while a host read holds its die, a
+                    patrol request beside a host request held at the host limit, and
+                    host and patrol deadlines, with every slot released exactly once
 xor_unit            eu_xor with 2 accumulators against models of the sequencer, of the
                     member sections of eu_out and of the slot store: stripes of 2 to
                     32 members, failed members, ended parents, groups without another
@@ -428,6 +436,10 @@ Record write-back error response                             record_wb_error
 DRAM error response                                          dram_error
 Every protocol error kind                                    protocol
 Reset with jobs in every rung                                reset
+Host read offered during a patrol sensing of its die         patrol_preempt
+Patrol pages marked by decode, erased and failed reads       patrol_count
+Listed block skipped for its detected flag                   patrol_skip
+Patrol list longer than the cursors                          deadline_bound
 Rebuild with K (odd stripe) and without (even stripe)        rebuild_odd, rebuild_even
 Rebuild of the parity member                                 rebuild_odd
 Rebuild ended by a failed member and by erased members       rebuild_second_fail, rebuild_erased1
@@ -448,9 +460,12 @@ fail the run (``KNOWN_FAIL`` of the Makefile).
 
    * - Item
      - Reason
-   * - Patrol (``eu_patrol``)
-     - Not built, so the record error count and detected flag are written only
-       by firmware, and the patrol cap register has no requester to limit.
+   * - Patrol checks at the ports
+     - A cursor checks DIE_IDLE when it requests, which the ports do not show.
+       The patrol model therefore only requires an idle cycle of the die at
+       the channel since its last patrol read, and cannot see a host
+       descriptor that waits in the block's own die queue. PATROL_CTRL.STOP
+       and the Lost result (a patrol job ended by its deadline) have no test.
    * - Min-sum accuracy
      - The requirement is missed at both points of section 3.3, by a factor
        of 8 to 12 against the allowed 2, with d = 0.3, S = 8, W = 2 and
