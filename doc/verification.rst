@@ -219,7 +219,8 @@ Test                   Checks
 ====================== ==============================================================
 rebuild_odd            Stripes of five and three members rebuild a data member and the
                        parity member, with K in both CRC fields, data against the
-                       page written
+                       page written, one member decoded by bit-flipping and one
+                       clean at Retry 1
 rebuild_even           Stripes of four and eight members rebuild without K, and a
                        group without the failed die or with no other member ends at
                        once

@@ -238,6 +238,13 @@ class eu_test_rebuild_odd extends eu_test_rebuild_base;
                     "stored stripe of five rebuilds die 17");
     eu_check::check(stripe_rebuilds(7, 22, block, 12, 0), "stored stripe of three rebuilds die 22");
 
+    // One member decodes its first read, another succeeds at Retry 1
+    env.media.add_plan(9, block, 10, 1, eu_media::flip_plan(20));
+    begin
+      eu_plan plans[$] = '{heavy_plan(), clean_plan()};
+      foreach (plans[i]) env.media.add_plan(12, block, 10, 1, plans[i]);
+    end
+
     data_parent   = stripe_request(3, 5, block, 10, 1);
     parity_parent = stripe_request(3, 17, parity_block, 11, 2);
     small_parent  = stripe_request(7, 22, block, 12, 0);
@@ -247,6 +254,16 @@ class eu_test_rebuild_odd extends eu_test_rebuild_base;
     expect_rebuild(parity_parent, eu_pkg::OUTCOME_CORRECTED, 4);
     expect_rebuild(small_parent, eu_pkg::OUTCOME_CORRECTED, 2);
     print_members(data_parent);
+    begin
+      eu_job decoded = env.board.member_on(data_parent, 9);
+      eu_job retried = env.board.member_on(data_parent, 12);
+      eu_check::check(decoded != null && decoded.reads.size() == 1 && decoded.reads[0].bf_ran
+                      && decoded.reads[0].guard_ok, "member on die 9 released by bit-flipping");
+      eu_check::check(retried != null && retried.reads.size() == 2
+                      && retried.reads[1].pool == int'(eu_pkg::POOL_REBUILD)
+                      && retried.reads[1].verdict == eu_pkg::VERDICT_CLEAN,
+                      "member on die 12 clean at Retry 1 from the rebuild pool");
+    end
     check_counters(3, 3, 0, 10);
     finish_rebuild();
   endtask
