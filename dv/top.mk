@@ -32,7 +32,7 @@ TOP_CASES += record_wb_wait record_flush_merge record_refetch_err record_p1_hold
              record_p2_hold record_port_order record_flush_walk record_guard record_wb_error
 TOP_CASES += backpressure
 # Rebuild tests, wall time on the large and small builds with every core busy
-# (CPU time in parentheses): rebuild_odd 202 s (31 s) and 144 s (29 s),
+# (CPU time in parentheses): rebuild_odd 177 s (33 s) and 146 s (21 s),
 # rebuild_even 214 s (35 s) and 161 s (38 s), rebuild_second_fail 204 s (32 s)
 # and 122 s (20 s), rebuild_erased1 131 s (18 s) and 118 s (19 s),
 # rebuild_erased2 135 s (19 s) and 117 s (19 s), rebuild_deadline_reuse 242 s
