@@ -432,10 +432,12 @@ class eu_test_deadline_bound extends eu_test_patrol_base;
     jobs.push_back(job);
   endtask
 
+  // Half the requests go to dies on the patrol list, to meet patrol reads
   task random_job();
-    int     die = $urandom_range(cfg.num_dies - 1);
+    int     die = $urandom_range(1) ? dies[$urandom_range(dies.size() - 1)] :
+                                      $urandom_range(cfg.num_dies - 1);
     int     pick = $urandom_range(99);
-    longint deadline = env.board.now_us() + $urandom_range(400, 120);
+    longint deadline = env.board.now_us() + $urandom_range(250, 80);
     eu_plan plans[$];
 
     if (pick < 35) begin
@@ -458,7 +460,7 @@ class eu_test_deadline_bound extends eu_test_patrol_base;
       jobs.push_back(env.request(die, fresh_block(), $urandom_range(255), $urandom_range(3),
                                  deadline));
     end else if (pick < 96) begin
-      stripe_job(deadline + 200);
+      stripe_job(deadline + 150);
     end else begin
       plans = '{eu_media::fault_plan(FAULT_READ_ERROR, $urandom_range(72, 1)), clean_plan()};
       jobs.push_back(scripted_read(die, plans, deadline));
@@ -466,9 +468,9 @@ class eu_test_deadline_bound extends eu_test_patrol_base;
   endtask
 
   task body();
-    int     count = cfg.small_build ? 80 : 160;
-    int     pages = 4;
-    int     listed = cfg.small_build ? 4 : 12;
+    int     count = cfg.small_build ? 60 : 120;
+    int     pages = 2;
+    int     listed = cfg.small_build ? 4 : 10;
     real    worst_margin = 1.0e9;
     int     late = 0;
     int     by_deadline = 0;
