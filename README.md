@@ -203,11 +203,8 @@ engine, including its first stage from the message RAM output through the
 
 ## Known Issues
 
-Die-parity rebuild (`eu_xor`) and patrol (`eu_patrol`) are not built, so a
-job that fails its Soft rung completes as uncorrectable and the record's error
-count is written only by firmware. The min-sum accuracy target is missed by a
-factor of 8 to 12 against the allowed 2 (`make accuracy`). eu_ingress, eu_seq
-and eu_rec do not meet 400 MHz before placement, and no layout has been run.
-The tests `top_*_backpressure` and `top_small_upfront_soft` fail and are
-listed. The full list is in the verification plan (`doc/verification.rst`,
-section 5).
+The min-sum accuracy target is missed by a factor of 8 to 12 against the
+allowed 2 (`make accuracy`). eu_ingress, eu_seq and eu_rec do not meet 400 MHz
+before placement, and no layout has been run. The tests `top_*_backpressure`
+and `top_small_upfront_soft` fail and are listed. The full list is in the
+verification plan (`doc/verification.rst`, section 5).
