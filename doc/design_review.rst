@@ -89,11 +89,12 @@ R16 from a review of the landed control logic.
      - With a zero initial value the CRC was linear, so a codeword plus a
        valid codeword, and an all-zero read, passed both CRCs.
      - Critical
-     - Initial value 0xFFFF, and a rebuilt codeword of an odd member count gets
-       K in both CRC fields.
+     - Initial value 0xFFFF, and a rebuilt codeword of an odd stripe size (an
+       even number of members XORed) gets K in both CRC fields.
      - ``top_*_zero_syndrome`` (codeword-equal error pattern),
-       ``top_*_all_zero`` and ``model_selftest``. The rebuild case is
-       ``top_*_rebuild_odd`` (stripes of five and three)
+       ``top_*_all_zero`` and ``model_selftest``. The rebuild cases are
+       ``top_*_rebuild_odd`` (stripes of five and three, K applied) and
+       ``top_*_rebuild_even`` (stripes of four and eight, no K)
    * - R8
      - Min-sum forwarding looked one layer back, but layer l + 2 starts reading
        while layer l still has writes pending.
