@@ -56,54 +56,169 @@ module eu_ingress
   logic    [  NUM_JOBS-1:0] lo_seen;
   logic    [  NUM_JOBS-1:0] pair_bad;
   logic    [  NUM_JOBS-1:0] pair_drained;
-  pool_e                    job_pool      [NUM_JOBS];
+  pool_e                    job_pool          [NUM_JOBS];
 
   // ---------------------------------------------------------------------------
-  // Plane in progress
+  // Plane in progress, from its first beat
   // ---------------------------------------------------------------------------
-  logic                     in_active;
   action_e                  in_act;
-  logic    [     JOB_W-1:0] in_job;
-  plane_e                   in_plane;
   logic    [    SLOT_W-1:0] in_slot;
   logic                     in_pair;
   logic                     in_closes;
-  logic    [BEAT_IDX_W-1:0] in_beat;
-  logic                     in_fail;
+
+  // ---------------------------------------------------------------------------
+  // Input stage: beat count, checks and the beat to eu_precheck
+  // ---------------------------------------------------------------------------
+  logic                     accept;
+  logic                     port_active;
+  logic    [     JOB_W-1:0] port_job;
+  plane_e                   port_plane;
+  logic    [BEAT_IDX_W-1:0] port_beat;
+  logic                     port_fail;
+  logic                     port_first;
+  logic    [     JOB_W-1:0] port_job_now;
+  plane_e                   port_plane_now;
+  logic    [BEAT_IDX_W-1:0] port_index;
+  logic                     port_in_range;
+  logic                     port_at_last;
+  logic                     port_fail_now;
+  logic                     port_logical_last;
+  logic                     port_hard;
+  logic                     plane_kept;
+
+  assign accept = rd_tvalid && rd_tready;
+  assign port_first = !port_active;
+  assign port_job_now = port_first ? rd_tuser.job : port_job;
+  assign port_plane_now = port_first ? rd_tuser.plane : port_plane;
+  assign port_index = port_first ? '0 : port_beat;
+  assign port_in_range = (int'(port_index) < CW_BEATS);
+  assign port_at_last = (int'(port_index) == LAST_BEAT);
+  assign port_fail_now     = (!port_first && port_fail) ||
+                             (port_in_range && rd_tuser.read_error) ||
+                             (rd_tlast && (int'(port_index) < LAST_BEAT)) ||
+                             (port_at_last && !rd_tlast);
+  assign port_logical_last = port_in_range && (rd_tlast || port_at_last);
+  assign port_hard = (port_plane_now == PLANE_HARD);
+
+  // Only a plane of the full length can end without a failure, so its action
+  // has been decided by the time its last beat is taken
+  assign plane_kept = (in_act == ACT_HARD);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      port_active <= 1'b0;
+      port_job    <= '0;
+      port_plane  <= PLANE_HARD;
+      port_beat   <= '0;
+      port_fail   <= 1'b0;
+    end else if (accept) begin
+      port_active <= !rd_tlast;
+      port_job    <= port_job_now;
+      port_plane  <= port_plane_now;
+      port_beat   <= port_in_range ? port_index + 1'b1 : port_index;
+      port_fail   <= port_fail_now;
+    end
+  end
+
+  // Every hard plane is folded by eu_precheck, and one that is not stored
+  // ends with err, so the verdict keeps its cycle while the slot lookup
+  // takes the next one.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      beat.valid <= 1'b0;
+      beat.job   <= '0;
+      beat.slot  <= '0;
+      beat.beat  <= '0;
+      beat.last  <= 1'b0;
+      beat.err   <= 1'b0;
+    end else begin
+      beat.valid <= accept && port_in_range && port_hard;
+      if (accept) begin
+        beat.job  <= port_job_now;
+        beat.slot <= in_slot;
+        beat.beat <= port_index;
+        beat.last <= port_logical_last;
+        beat.err  <= port_logical_last && (port_fail_now || !plane_kept);
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Decision stage, one cycle behind the input
+  // ---------------------------------------------------------------------------
+  logic                    s0_valid;
+  logic                    s0_first;
+  logic   [     JOB_W-1:0] s0_job;
+  plane_e                  s0_plane;
+  logic   [BEAT_IDX_W-1:0] s0_beat;
+  logic                    s0_in_range;
+  logic                    s0_fail;
+  logic                    s0_last;
+  logic   [    BEAT_W-1:0] s0_data;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      s0_valid    <= 1'b0;
+      s0_first    <= 1'b0;
+      s0_job      <= '0;
+      s0_plane    <= PLANE_HARD;
+      s0_beat     <= '0;
+      s0_in_range <= 1'b0;
+      s0_fail     <= 1'b0;
+      s0_last     <= 1'b0;
+    end else begin
+      s0_valid <= accept;
+      if (accept) begin
+        s0_first    <= port_first;
+        s0_job      <= port_job_now;
+        s0_plane    <= port_plane_now;
+        s0_beat     <= port_index;
+        s0_in_range <= port_in_range;
+        s0_fail     <= port_fail_now;
+        s0_last     <= rd_tlast;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (accept) begin
+      s0_data <= rd_tdata;
+    end
+  end
+
+  assign beat.data = s0_data;
 
   // ---------------------------------------------------------------------------
   // First-beat lookup and decision
   // ---------------------------------------------------------------------------
-  logic                     accept;
-  logic                     first;
-  logic                     job_ok;
-  logic    [ JOB_IDX_W-1:0] new_index;
-  plane_e                   new_plane;
-  logic                     is_hard;
-  logic                     is_hi;
-  logic                     is_lo;
-  logic                     look_exp_hard;
-  logic                     look_exp_soft;
-  logic                     look_ended;
-  logic                     look_hi_seen;
-  logic                     look_lo_seen;
-  pool_e                    look_pool;
-  logic                     seen_this;
-  logic                     seen_other;
-  logic                     expected;
-  action_e                  first_act;
-  logic                     bind_valid;
-  logic                     bind_ok;
-  logic    [    SLOT_W-1:0] bind_slot;
-  logic                     open_valid;
-  logic                     find_hit;
-  logic    [    SLOT_W-1:0] find_slot;
+  logic                    first;
+  logic                    job_ok;
+  logic    [JOB_IDX_W-1:0] new_index;
+  plane_e                  new_plane;
+  logic                    is_hard;
+  logic                    is_hi;
+  logic                    is_lo;
+  logic                    look_exp_hard;
+  logic                    look_exp_soft;
+  logic                    look_ended;
+  logic                    look_hi_seen;
+  logic                    look_lo_seen;
+  pool_e                   look_pool;
+  logic                    seen_this;
+  logic                    seen_other;
+  logic                    expected;
+  action_e                 first_act;
+  logic                    bind_valid;
+  logic                    bind_ok;
+  logic    [   SLOT_W-1:0] bind_slot;
+  logic                    open_valid;
+  logic                    find_hit;
+  logic    [   SLOT_W-1:0] find_slot;
 
-  assign accept        = rd_tvalid && rd_tready;
-  assign first         = !in_active;
-  assign job_ok        = (int'(rd_tuser.job) < NUM_JOBS);
-  assign new_index     = rd_tuser.job[JOB_IDX_W-1:0];
-  assign new_plane     = rd_tuser.plane;
+  assign first         = s0_first;
+  assign job_ok        = (int'(s0_job) < NUM_JOBS);
+  assign new_index     = s0_job[JOB_IDX_W-1:0];
+  assign new_plane     = s0_plane;
   assign is_hard       = (new_plane == PLANE_HARD);
   assign is_hi         = (new_plane == PLANE_SOFT_HI);
   assign is_lo         = (new_plane == PLANE_SOFT_LO);
@@ -148,69 +263,46 @@ module eu_ingress
     end
   end
 
-  assign bind_valid = accept && first && expected && is_hard;
-  assign open_valid = accept && first && (first_act == ACT_HARD) && (look_pool == POOL_SOFT) &&
+  assign bind_valid = s0_valid && first && expected && is_hard;
+  assign open_valid = s0_valid && first && (first_act == ACT_HARD) && (look_pool == POOL_SOFT) &&
                       look_exp_soft;
 
   // ---------------------------------------------------------------------------
   // Current beat and plane
   // ---------------------------------------------------------------------------
-  action_e                  plane_act;
-  logic    [     JOB_W-1:0] plane_job;
-  logic    [ JOB_IDX_W-1:0] plane_index;
-  plane_e                   plane_kind;
-  logic    [    SLOT_W-1:0] plane_slot;
-  logic                     plane_pair;
-  logic                     plane_closes;
-  logic    [BEAT_IDX_W-1:0] beat_index;
-  logic                     in_range;
-  logic                     at_last_beat;
-  logic                     fail_now;
-  logic                     logical_last;
-  logic                     plane_done;
-  logic                     stored_act;
+  action_e                 plane_act;
+  logic    [    JOB_W-1:0] plane_job;
+  logic    [JOB_IDX_W-1:0] plane_index;
+  plane_e                  plane_kind;
+  logic    [   SLOT_W-1:0] plane_slot;
+  logic                    plane_pair;
+  logic                    plane_closes;
+  logic                    fail_now;
+  logic                    plane_done;
+  logic                    stored_act;
 
-  assign plane_act = first ? first_act : in_act;
-  assign plane_job = first ? rd_tuser.job : in_job;
-  assign plane_index = plane_job[JOB_IDX_W-1:0];
-  assign plane_kind = first ? new_plane : in_plane;
-  assign plane_slot = first ? (is_hard ? bind_slot : find_slot) : in_slot;
-  assign plane_pair = first ? find_hit : in_pair;
+  assign plane_act    = first ? first_act : in_act;
+  assign plane_job    = s0_job;
+  assign plane_index  = plane_job[JOB_IDX_W-1:0];
+  assign plane_kind   = s0_plane;
+  assign plane_slot   = first ? (is_hard ? bind_slot : find_slot) : in_slot;
+  assign plane_pair   = first ? find_hit : in_pair;
   assign plane_closes = first ? seen_other : in_closes;
-  assign beat_index = first ? '0 : in_beat;
-
-  assign in_range = (int'(beat_index) < CW_BEATS);
-  assign at_last_beat = (int'(beat_index) == LAST_BEAT);
-  assign fail_now     = (!first && in_fail) || (in_range && rd_tuser.read_error) ||
-                        (rd_tlast && (int'(beat_index) < LAST_BEAT)) ||
-                        (at_last_beat && !rd_tlast);
-  assign logical_last = in_range && (rd_tlast || at_last_beat);
-  assign plane_done = accept && rd_tlast;
-  assign stored_act = (plane_act == ACT_HARD) || (plane_act == ACT_SOFT);
+  assign fail_now     = s0_fail;
+  assign plane_done   = s0_valid && s0_last;
+  assign stored_act   = (plane_act == ACT_HARD) || (plane_act == ACT_SOFT);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      in_active <= 1'b0;
       in_act    <= ACT_PROTOCOL;
-      in_job    <= '0;
-      in_plane  <= PLANE_HARD;
       in_slot   <= '0;
       in_pair   <= 1'b0;
       in_closes <= 1'b0;
-      in_beat   <= '0;
-      in_fail   <= 1'b0;
-    end else if (accept) begin
-      in_active <= !rd_tlast;
-      in_fail   <= fail_now;
-      in_beat   <= in_range ? beat_index + 1'b1 : beat_index;
-      if (first) begin
-        in_act    <= first_act;
-        in_job    <= rd_tuser.job;
-        in_plane  <= new_plane;
-        in_slot   <= plane_slot;
-        in_pair   <= find_hit;
-        in_closes <= seen_other;
-      end
+    end else if (s0_valid && first) begin
+      in_act    <= first_act;
+      in_slot   <= plane_slot;
+      in_pair   <= find_hit;
+      in_closes <= seen_other;
     end
   end
 
@@ -269,8 +361,8 @@ module eu_ingress
       arrival.valid <= result_valid;
       arrival.job <= plane_job;
       arrival.kind <= result_kind;
-      evt.protocol_error <= accept && first && (first_act == ACT_PROTOCOL);
-      evt.late_plane <= accept && first && (first_act inside {ACT_LATE_HARD, ACT_LATE_SOFT});
+      evt.protocol_error <= s0_valid && first && (first_act == ACT_PROTOCOL);
+      evt.late_plane <= s0_valid && first && (first_act inside {ACT_LATE_HARD, ACT_LATE_SOFT});
       evt.read_fail      <= hard_fail_end || no_slot_end ||
                             (plane_done && (plane_act == ACT_SOFT) && fail_now);
       evt.plane_stored <= plane_done && stored_act && !fail_now;
@@ -307,7 +399,7 @@ module eu_ingress
           if (ctx.valid && ctx.ended && (int'(ctx.job) == j)) begin
             ended[j] <= 1'b1;
           end
-          if (accept && first && expected && (int'(new_index) == j)) begin
+          if (s0_valid && first && expected && (int'(new_index) == j)) begin
             if (is_hard) begin
               exp_hard[j] <= 1'b0;
             end
@@ -337,63 +429,39 @@ module eu_ingress
   // ---------------------------------------------------------------------------
   logic [ HARD_BANKS-1:0]                 hard_space;
   logic [SOFT_STORES-1:0][SOFT_BANKS-1:0] soft_space;
-  logic                                   next_store;
+  logic                                   port_store;
+  logic                                   deciding;
+  logic                                   wr_valid;
+  logic                                   done_valid;
 
-  assign next_store = (in_plane == PLANE_SOFT_LO);
+  assign port_store = (port_plane == PLANE_SOFT_LO);
+
+  // The second beat can arrive while the first is still being decided, so it
+  // waits for room in the queue of its plane kind whatever the action will be
+  assign deciding   = s0_valid && s0_first;
 
   always_comb begin
-    if (!in_active) begin
+    if (!port_active) begin
       rd_tready = hard_space[0] && soft_space[0][0] && soft_space[1][0];
-    end else if ((in_act == ACT_HARD) && (int'(in_beat) < CW_BEATS)) begin
-      rd_tready = hard_space[in_beat[1:0]];
-    end else if ((in_act == ACT_SOFT) && (int'(in_beat) < CW_BEATS)) begin
-      rd_tready = soft_space[next_store][in_beat[0]];
+    end else if (int'(port_beat) >= CW_BEATS) begin
+      rd_tready = 1'b1;
+    end else if (deciding) begin
+      rd_tready = (port_plane == PLANE_HARD) ? hard_space[port_beat[1:0]] :
+          soft_space[port_store][port_beat[0]];
+    end else if (in_act == ACT_HARD) begin
+      rd_tready = hard_space[port_beat[1:0]];
+    end else if (in_act == ACT_SOFT) begin
+      rd_tready = soft_space[port_store][port_beat[0]];
     end else begin
       rd_tready = 1'b1;
     end
   end
 
   // ---------------------------------------------------------------------------
-  // Stage 1: beat to eu_precheck and the store write
+  // Store write and plane completion
   // ---------------------------------------------------------------------------
-  logic                s1_store;
-  logic                s1_done;
-  plane_e              s1_plane;
-  logic   [BEAT_W-1:0] s1_data;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      beat.valid <= 1'b0;
-      beat.job   <= '0;
-      beat.slot  <= '0;
-      beat.beat  <= '0;
-      beat.last  <= 1'b0;
-      beat.err   <= 1'b0;
-      s1_store   <= 1'b0;
-      s1_done    <= 1'b0;
-      s1_plane   <= PLANE_HARD;
-    end else begin
-      beat.valid <= accept && in_range && (plane_act == ACT_HARD);
-      s1_store   <= accept && in_range && stored_act;
-      s1_done    <= plane_done && stored_act && !fail_now;
-      if (accept) begin
-        beat.job  <= plane_job;
-        beat.slot <= plane_slot;
-        beat.beat <= beat_index;
-        beat.last <= logical_last;
-        beat.err  <= logical_last && fail_now;
-        s1_plane  <= plane_kind;
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (accept) begin
-      s1_data <= rd_tdata;
-    end
-  end
-
-  assign beat.data = s1_data;
+  assign wr_valid   = s0_valid && s0_in_range && stored_act;
+  assign done_valid = plane_done && stored_act && !fail_now;
 
   // ---------------------------------------------------------------------------
   // Pools and store
@@ -417,8 +485,8 @@ module eu_ingress
       .bind_ok        (bind_ok),
       .bind_slot      (bind_slot),
       .open_valid     (open_valid),
-      .open_job       (rd_tuser.job),
-      .find_job       (rd_tuser.job),
+      .open_job       (s0_job),
+      .find_job       (s0_job),
       .find_hit       (find_hit),
       .find_slot      (find_slot),
       .close_valid    (close_valid),
@@ -445,16 +513,19 @@ module eu_ingress
   ) u_store (
       .clk           (clk),
       .rst_n         (rst_n),
-      .wr_valid      (s1_store),
-      .wr_plane      (s1_plane),
-      .wr_slot       (beat.slot),
-      .wr_beat       (beat.beat),
-      .wr_data       (s1_data),
+      .wr_valid      (wr_valid),
+      .wr_plane      (plane_kind),
+      .wr_slot       (plane_slot),
+      .wr_beat       (s0_beat),
+      .wr_data       (s0_data),
+      .staged_valid  (s0_valid && s0_in_range),
+      .staged_plane  (s0_plane),
+      .staged_bank   (s0_beat[1:0]),
       .hard_space    (hard_space),
       .soft_space    (soft_space),
-      .done_valid    (s1_done),
-      .done_plane    (s1_plane),
-      .done_slot     (beat.slot),
+      .done_valid    (done_valid),
+      .done_plane    (plane_kind),
+      .done_slot     (plane_slot),
       .freed         (freed),
       .clean_rd      (clean_rd),
       .bulk_rd       (bulk_rd),

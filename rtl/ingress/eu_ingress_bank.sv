@@ -33,46 +33,65 @@ module eu_ingress_bank #(
 
   entry_t              entry     [QUEUE];
   entry_t              incoming;
+  logic   [ADDR_W-1:0] head_addr;
+  logic   [ WIDTH-1:0] head_data;
+  logic                queued;
   logic                pop;
   logic                bypass;
   logic                push;
-  logic   [ PTR_W-1:0] fill;
+  logic   [ PTR_W-1:0] wr_ptr;
+  logic   [ PTR_W-1:0] rd_ptr;
   logic                ram_en;
   logic                ram_we;
   logic   [ADDR_W-1:0] ram_addr;
   logic   [ WIDTH-1:0] ram_wdata;
 
+  function automatic logic [PTR_W-1:0] next_ptr(logic [PTR_W-1:0] ptr);
+    return (int'(ptr) == QUEUE - 1) ? '0 : ptr + 1'b1;
+  endfunction
+
   // ---------------------------------------------------------------------------
   // Queue control, a read takes the bank and the queue waits
   // ---------------------------------------------------------------------------
-  assign incoming = '{tag: wr_tag, addr: wr_addr, data: wr_data};
-  assign pop      = (count != '0) && !rd_en;
-  assign bypass   = (count == '0) && !rd_en && wr_valid;
-  assign push     = wr_valid && !bypass;
-  assign fill     = PTR_W'(count - CNT_W'(pop));
+  // The queue is a ring, and the incoming beat is always written at the tail
+  // even when it goes straight to the RAM, so that the read enable, which
+  // arrives late from the read ports, steers only the pointers and the RAM
+  // pins and never the data registers.
+  assign incoming  = '{tag: wr_tag, addr: wr_addr, data: wr_data};
+  assign head_addr = entry[rd_ptr].addr;
+  assign head_data = entry[rd_ptr].data;
+  assign queued    = (count != '0);
+  assign pop       = queued && !rd_en;
+  assign bypass    = !queued && !rd_en && wr_valid;
+  assign push      = wr_valid && !bypass;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      count <= '0;
+      count  <= '0;
+      wr_ptr <= '0;
+      rd_ptr <= '0;
     end else begin
       count <= count - CNT_W'(pop) + CNT_W'(push);
+      if (push) begin
+        wr_ptr <= next_ptr(wr_ptr);
+      end
+      if (pop) begin
+        rd_ptr <= next_ptr(rd_ptr);
+      end
     end
   end
 
   always_ff @(posedge clk) begin
-    if (pop) begin
-      for (int i = 0; i < QUEUE - 1; i++) begin
-        entry[i] <= entry[i+1];
-      end
-    end
-    if (push) begin
-      entry[fill] <= incoming;
+    if (wr_valid) begin
+      entry[wr_ptr] <= incoming;
     end
   end
 
   always_comb begin
     for (int i = 0; i < QUEUE; i++) begin
-      held_valid[i] = (i < int'(count));
+      int offset;
+      offset        = (i >= int'(rd_ptr)) ? i - int'(rd_ptr) : i + QUEUE - int'(rd_ptr);
+      held_valid[i] = (offset < int'(count));
       held_tag[i]   = entry[i].tag;
     end
   end
@@ -82,10 +101,10 @@ module eu_ingress_bank #(
   // ---------------------------------------------------------------------------
   // The port is held off during reset. Before the first reset edge the queue
   // count is unknown and would present a queued address that was never written.
-  assign ram_we    = rst_n && (pop || bypass);
+  assign ram_we    = rst_n && !rd_en && (queued || wr_valid);
   assign ram_en    = rst_n && (rd_en || ram_we);
-  assign ram_addr  = rd_en ? rd_addr : (pop ? entry[0].addr : wr_addr);
-  assign ram_wdata = pop ? entry[0].data : wr_data;
+  assign ram_addr  = rd_en ? rd_addr : (queued ? head_addr : wr_addr);
+  assign ram_wdata = queued ? head_data : wr_data;
 
   eu_ram_1rw #(
       .DEPTH(DEPTH),

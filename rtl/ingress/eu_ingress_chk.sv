@@ -77,13 +77,21 @@ module eu_ingress_chk
   assign hard_result = arrival_valid && ended_plane_q == PLANE_HARD;
   assign pair_result = arrival_valid && ended_plane_q != PLANE_HARD;
 
+  // Results leave two cycles after the last beat, behind the decision stage
+  logic   ended_d;
+  plane_e ended_plane_d;
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
+      ended_d       <= 1'b0;
+      ended_plane_d <= PLANE_HARD;
       ended_q       <= 1'b0;
       ended_plane_q <= PLANE_HARD;
     end else begin
-      ended_q       <= rd_tvalid && rd_tready && rd_tlast;
-      ended_plane_q <= mid_plane ? plane_kind : rd_tuser.plane;
+      ended_d       <= rd_tvalid && rd_tready && rd_tlast;
+      ended_plane_d <= mid_plane ? plane_kind : rd_tuser.plane;
+      ended_q       <= ended_d;
+      ended_plane_q <= ended_plane_d;
     end
   end
 

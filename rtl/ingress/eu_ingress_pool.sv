@@ -75,31 +75,42 @@ module eu_ingress_pool
   logic [HARD_SLOTS-1:0] free_q;
 
   // ---------------------------------------------------------------------------
-  // Lowest free slot of the requested pool
+  // Lowest free slot of each pool
   // ---------------------------------------------------------------------------
-  logic [HARD_SLOTS-1:0] candidates;
-  logic [HARD_SLOTS-1:0] bind_hit;
+  // The search runs on the free register for every pool at once, so the pool
+  // of the plane, which comes late from the job lookup, only selects a result.
+  localparam logic [HARD_SLOTS-1:0] POOL_MASK[NUM_POOLS] = '{NORMAL_MASK, SOFT_MASK, REBUILD_MASK};
+
+  logic [ NUM_POOLS-1:0]                 pool_ok;
+  logic [ NUM_POOLS-1:0][    SLOT_W-1:0] pool_slot;
+  logic [ NUM_POOLS-1:0][HARD_SLOTS-1:0] pool_pick;
+  logic [HARD_SLOTS-1:0]                 bind_hit;
 
   always_comb begin
-    case (bind_pool)
-      POOL_NORMAL:  candidates = free_q & NORMAL_MASK;
-      POOL_SOFT:    candidates = free_q & SOFT_MASK;
-      POOL_REBUILD: candidates = free_q & REBUILD_MASK;
-      default:      candidates = '0;
-    endcase
-  end
-
-  always_comb begin
-    bind_slot = '0;
-    for (int s = HARD_SLOTS - 1; s >= 0; s--) begin
-      if (candidates[s]) begin
-        bind_slot = SLOT_W'(unsigned'(s));
+    for (int p = 0; p < NUM_POOLS; p++) begin
+      logic [HARD_SLOTS-1:0] candidates;
+      candidates   = free_q & POOL_MASK[p];
+      pool_ok[p]   = (candidates != '0);
+      pool_pick[p] = candidates & (~candidates + 1'b1);
+      pool_slot[p] = '0;
+      for (int s = HARD_SLOTS - 1; s >= 0; s--) begin
+        if (candidates[s]) begin
+          pool_slot[p] = SLOT_W'(unsigned'(s));
+        end
       end
     end
   end
 
-  assign bind_ok  = (candidates != '0);
-  assign bind_hit = slot_bit(bind_valid && bind_ok, bind_slot);
+  always_comb begin
+    bind_ok   = 1'b0;
+    bind_slot = '0;
+    bind_hit  = '0;
+    if (int'(bind_pool) < NUM_POOLS) begin
+      bind_ok   = pool_ok[bind_pool];
+      bind_slot = pool_slot[bind_pool];
+      bind_hit  = (bind_valid && pool_ok[bind_pool]) ? pool_pick[bind_pool] : '0;
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // Sensing pairs: owner job and deferred free of each soft pool slot
@@ -135,17 +146,49 @@ module eu_ingress_pool
   // ---------------------------------------------------------------------------
   // Frees, several a cycle
   // ---------------------------------------------------------------------------
+  // Frees from the read ports and the other units are registered first,
+  // because the read port frees follow the grant, which depends on inputs
+  // that arrive late. A slot comes free one cycle later, and its credit with it.
+  logic                  clean_free_q;
+  logic [    SLOT_W-1:0] clean_free_slot_q;
+  logic                  bulk_free_q;
+  logic [    SLOT_W-1:0] bulk_free_slot_q;
+  logic                  seq_free_q;
+  logic [    SLOT_W-1:0] seq_free_slot_q;
+  logic                  out_free_q;
+  logic [    SLOT_W-1:0] out_free_slot_q;
   logic [HARD_SLOTS-1:0] free_req;
   logic [SOFT_SLOTS-1:0] hold;
 
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      clean_free_q <= 1'b0;
+      bulk_free_q  <= 1'b0;
+      seq_free_q   <= 1'b0;
+      out_free_q   <= 1'b0;
+    end else begin
+      clean_free_q <= clean_free;
+      bulk_free_q  <= bulk_free;
+      seq_free_q   <= seq_free;
+      out_free_q   <= out_free;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    clean_free_slot_q <= clean_free_slot;
+    bulk_free_slot_q  <= bulk_free_slot;
+    seq_free_slot_q   <= seq_free_slot;
+    out_free_slot_q   <= out_free_slot;
+  end
+
   assign free_req = slot_bit(
-      clean_free, clean_free_slot
+      clean_free_q, clean_free_slot_q
   ) | slot_bit(
-      bulk_free, bulk_free_slot
+      bulk_free_q, bulk_free_slot_q
   ) | slot_bit(
-      seq_free, seq_free_slot
+      seq_free_q, seq_free_slot_q
   ) | slot_bit(
-      out_free, out_free_slot
+      out_free_q, out_free_slot_q
   ) | slot_bit(
       fail_free, fail_free_slot
   );

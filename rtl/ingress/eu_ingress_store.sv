@@ -11,16 +11,20 @@ module eu_ingress_store
     localparam int HARD_SLOTS    = NORMAL_SLOTS + SOFT_SLOTS + REBUILD_SLOTS,
     localparam int HARD_BANKS    = 4,
     localparam int SOFT_BANKS    = 2,
-    localparam int SOFT_STORES   = 2
+    localparam int SOFT_STORES   = 2,
+    localparam int HARD_BANK_W   = $clog2(HARD_BANKS)
 ) (
     input  logic                                                 clk,
     input  logic                                                 rst_n,
-    // Beat write from the input stage
+    // Beat write from the decision stage, and the beat it is deciding
     input  logic                                                 wr_valid,
     input  plane_e                                               wr_plane,
     input  logic               [     SLOT_W-1:0]                 wr_slot,
     input  logic               [ BEAT_IDX_W-1:0]                 wr_beat,
     input  logic               [     BEAT_W-1:0]                 wr_data,
+    input  logic                                                 staged_valid,
+    input  plane_e                                               staged_plane,
+    input  logic               [HARD_BANK_W-1:0]                 staged_bank,
     output logic               [ HARD_BANKS-1:0]                 hard_space,
     output logic               [SOFT_STORES-1:0][SOFT_BANKS-1:0] soft_space,
     // Plane complete, and slots that became free
@@ -47,36 +51,34 @@ module eu_ingress_store
   localparam int HARD_ADDR_W = $clog2(HARD_DEPTH);
   localparam int SOFT_ADDR_W = $clog2(SOFT_DEPTH);
   localparam int SOFT_IDX_W = (SOFT_SLOTS > 1) ? $clog2(SOFT_SLOTS) : 1;
-  localparam int HARD_BANK_W = $clog2(HARD_BANKS);
+  localparam int HARD_IDX_W = $clog2(HARD_SLOTS);
   localparam int HARD_ROW_W = BEAT_IDX_W - HARD_BANK_W;
   localparam int SOFT_ROW_W = BEAT_IDX_W - 1;
   localparam logic [CNT_W-1:0] QUEUE_FULL = CNT_W'(QUEUE);
-  localparam logic [HARD_ADDR_W-1:0] HARD_STRIDE = HARD_ADDR_W'(HARD_ROWS);
-  localparam logic [SOFT_ADDR_W-1:0] SOFT_STRIDE = SOFT_ADDR_W'(SOFT_ROWS);
+  localparam logic [HARD_ADDR_W-1:0] HARD_STRIDE = HARD_ADDR_W'(HARD_SLOTS);
+  localparam logic [SOFT_ADDR_W-1:0] SOFT_STRIDE = SOFT_ADDR_W'(SOFT_SLOTS);
   localparam logic [SLOT_W-1:0] SOFT_FIRST = SLOT_W'(SOFT_BASE);
 
   // ---------------------------------------------------------------------------
   // Address and slot helpers
   // ---------------------------------------------------------------------------
+  // Rows are placed slot-minor, so that with a power-of-two slot count the
+  // address is the row and slot side by side and the read port adds no
+  // arithmetic before the macro pins
   function automatic logic [HARD_ADDR_W-1:0] hard_addr(logic [SLOT_W-1:0] slot,
                                                        logic [HARD_ROW_W-1:0] row);
-    return HARD_ADDR_W'(slot) * HARD_STRIDE + HARD_ADDR_W'(row);
+    return HARD_ADDR_W'(row) * HARD_STRIDE + HARD_ADDR_W'(slot);
   endfunction
 
   function automatic logic [SOFT_ADDR_W-1:0] soft_addr(logic [SOFT_IDX_W-1:0] index,
                                                        logic [SOFT_ROW_W-1:0] row);
-    return SOFT_ADDR_W'(index) * SOFT_STRIDE + SOFT_ADDR_W'(row);
+    return SOFT_ADDR_W'(row) * SOFT_STRIDE + SOFT_ADDR_W'(index);
   endfunction
 
+  // An index into the vector, so that synthesis builds a mux tree rather than
+  // a compare chain on the late slot input
   function automatic logic pick_hard(logic [HARD_SLOTS-1:0] vec, logic [SLOT_W-1:0] slot);
-    logic hit;
-    hit = 1'b0;
-    for (int s = 0; s < HARD_SLOTS; s++) begin
-      if (int'(slot) == s) begin
-        hit = vec[s];
-      end
-    end
-    return hit;
+    return (int'(slot) < HARD_SLOTS) && vec[HARD_IDX_W'(slot)];
   endfunction
 
   function automatic logic soft_slot(logic [SLOT_W-1:0] slot);
@@ -146,19 +148,23 @@ module eu_ingress_store
   logic [ HARD_BANKS-1:0][ QUEUE-1:0]             hard_held;
   logic [ HARD_BANKS-1:0][ QUEUE-1:0][SLOT_W-1:0] hard_tag;
   logic                                           hard_write;
+  logic                                           hard_staged;
   logic [HARD_ADDR_W-1:0]                         wr_hard_addr;
 
   assign hard_write   = wr_valid && (wr_plane == PLANE_HARD);
+  assign hard_staged  = staged_valid && (staged_plane == PLANE_HARD);
   assign wr_hard_addr = hard_addr(wr_slot, wr_beat[BEAT_IDX_W-1:HARD_BANK_W]);
 
   for (genvar b = 0; b < HARD_BANKS; b++) begin : g_hard
     logic clean_here;
     logic bulk_here;
     logic write_here;
+    logic staged_here;
 
-    assign clean_here = clean_gnt && (int'(clean_bank) == b);
-    assign bulk_here  = bulk_hard_gnt && (int'(bulk_bank) == b);
-    assign write_here = hard_write && (int'(wr_beat[HARD_BANK_W-1:0]) == b);
+    assign clean_here  = clean_gnt && (int'(clean_bank) == b);
+    assign bulk_here   = bulk_hard_gnt && (int'(bulk_bank) == b);
+    assign write_here  = hard_write && (int'(wr_beat[HARD_BANK_W-1:0]) == b);
+    assign staged_here = hard_staged && (int'(staged_bank) == b);
 
     eu_ingress_bank #(
         .DEPTH(HARD_DEPTH),
@@ -180,7 +186,9 @@ module eu_ingress_store
         .held_tag  (hard_tag[b])
     );
 
-    assign hard_space[b] = (hard_count[b] + CNT_W'(write_here)) < QUEUE_FULL;
+    // The beat being decided is counted whether or not it is kept, so the
+    // input ready depends on registers only
+    assign hard_space[b] = (hard_count[b] + CNT_W'(staged_here)) < QUEUE_FULL;
   end
 
   // ---------------------------------------------------------------------------
@@ -199,12 +207,16 @@ module eu_ingress_store
     for (genvar b = 0; b < SOFT_BANKS; b++) begin : g_bank
       logic             read_here;
       logic             write_here;
+      logic             staged_here;
       logic [CNT_W-1:0] count;
 
       assign read_here = bulk_soft_gnt && (int'(bulk_store) == t) && (int'(bulk_rd.beat[0]) == b);
       assign write_here = wr_valid && (wr_plane != PLANE_HARD) && (store_of(
           wr_plane
       ) == t) && (int'(wr_beat[0]) == b);
+      assign staged_here = staged_valid && (staged_plane != PLANE_HARD) && (store_of(
+          staged_plane
+      ) == t) && (int'(staged_bank[0]) == b);
 
       eu_ingress_bank #(
           .DEPTH(SOFT_DEPTH),
@@ -226,7 +238,7 @@ module eu_ingress_store
           .held_tag  (soft_tag[t][b])
       );
 
-      assign soft_space[t][b] = (count + CNT_W'(write_here)) < QUEUE_FULL;
+      assign soft_space[t][b] = (count + CNT_W'(staged_here)) < QUEUE_FULL;
     end
   end
 
