@@ -21,6 +21,8 @@ module eu_llr
   localparam int DISPATCH_DEPTH = 2;
   localparam int CODE_DEPTH = 2;
   localparam int BEATS_HELD = CODE_DEPTH + 1;
+  localparam int DISPATCH_CNT_W = $clog2(DISPATCH_DEPTH + 1);
+  localparam logic [DISPATCH_CNT_W-1:0] DISPATCH_FULL = DISPATCH_CNT_W'(DISPATCH_DEPTH);
   localparam int HALF_LANES = BEAT_W / 2;
   localparam logic [BEAT_IDX_W-1:0] LAST_IDX = BEAT_IDX_W'(LAST_BEAT);
   localparam logic [LLR_W-1:0] LLR_MIN = {1'b1, {(LLR_W - 1) {1'b0}}};
@@ -37,8 +39,12 @@ module eu_llr
   logic       [$clog2(DISPATCH_DEPTH+1)-1:0]            dispatch_count;
   logic       [    $clog2(CODE_DEPTH+1)-1:0]            code_count;
   logic                                                 code_in_ready;
+  logic                                                 dispatch_in_ready;
   logic                                                 reading;
   /* verilator lint_on UNUSEDSIGNAL */
+
+  logic                                                 dispatch_room;
+  logic                                                 dispatch_push;
 
   logic                                                 head_valid;
   logic       [              DISPATCH_W-1:0]            head;
@@ -74,14 +80,21 @@ module eu_llr
   // ---------------------------------------------------------------------------
   // Soft dispatches, in arrival order
   // ---------------------------------------------------------------------------
+  // The port is ready only while the FIFO has room. Taking a dispatch into a
+  // full FIFO in the cycle of a pop would carry the decoder idle flags through
+  // the start decision to dispatch.ready.
+  assign dispatch_room  = (dispatch_count != DISPATCH_FULL);
+  assign dispatch_push  = dispatch.valid && dispatch_room;
+  assign dispatch.ready = dispatch_room;
+
   eu_fifo #(
       .WIDTH(DISPATCH_W),
       .DEPTH(DISPATCH_DEPTH)
   ) u_dispatch_fifo (
       .clk      (clk),
       .rst_n    (rst_n),
-      .in_valid (dispatch.valid),
-      .in_ready (dispatch.ready),
+      .in_valid (dispatch_push),
+      .in_ready (dispatch_in_ready),
       .in_data  ({dispatch.job, dispatch.slot, dispatch.llr_sel}),
       .out_valid(head_valid),
       .out_ready(start),

@@ -18,6 +18,8 @@ module eu_llr_chk
     input logic [    NUM_MS-1:0]            target_pick,
     input logic [  MS_IDX_W-1:0]            target,
     input logic [ LLR_CODES-1:0][LLR_W-1:0] table_q,
+    input logic                             dispatch_push,
+    input logic                             dispatch_in_ready,
     input logic                             code_valid,
     input logic                             code_in_ready,
     input logic                             out_valid,
@@ -120,6 +122,10 @@ module eu_llr_chk
   a_rel_on_last :
   assert property (@(posedge clk) disable iff (!rst_n) bulk_req |-> bulk_rel == bulk_last);
 
+  // Dispatches are taken only with room, so the FIFO never refuses one
+  a_dispatch_room :
+  assert property (@(posedge clk) disable iff (!rst_n) dispatch_push |-> dispatch_in_ready);
+
 endmodule
 
 bind eu_llr eu_llr_chk #(
@@ -127,25 +133,27 @@ bind eu_llr eu_llr_chk #(
     .MS_IDX_W  (MS_IDX_W),
     .BEATS_HELD(BEATS_HELD)
 ) u_eu_llr_chk (
-    .clk          (clk),
-    .rst_n        (rst_n),
-    .start        (start),
-    .active       (active),
-    .reading      (reading),
-    .idle         (idle),
-    .target_pick  (target_pick),
-    .target       (target),
-    .table_q      (table_q),
-    .code_valid   (code_valid),
-    .code_in_ready(code_in_ready),
-    .out_valid    (out_valid),
-    .out_ready    (out_ready),
-    .out_beat     (out_beat),
-    .out_last     (out_last),
-    .out_llr      (out_llr),
-    .bulk_req     (bulk_rd.req),
-    .bulk_gnt     (bulk_rd.gnt),
-    .bulk_last    (bulk_rd.last),
-    .bulk_rel     (bulk_rd.rel),
-    .bulk_rvalid  (bulk_rd.rvalid)
+    .clk              (clk),
+    .rst_n            (rst_n),
+    .start            (start),
+    .active           (active),
+    .reading          (reading),
+    .idle             (idle),
+    .target_pick      (target_pick),
+    .target           (target),
+    .table_q          (table_q),
+    .dispatch_push    (dispatch_push),
+    .dispatch_in_ready(dispatch_in_ready),
+    .code_valid       (code_valid),
+    .code_in_ready    (code_in_ready),
+    .out_valid        (out_valid),
+    .out_ready        (out_ready),
+    .out_beat         (out_beat),
+    .out_last         (out_last),
+    .out_llr          (out_llr),
+    .bulk_req         (bulk_rd.req),
+    .bulk_gnt         (bulk_rd.gnt),
+    .bulk_last        (bulk_rd.last),
+    .bulk_rel         (bulk_rd.rel),
+    .bulk_rvalid      (bulk_rd.rvalid)
 );
