@@ -37,19 +37,28 @@ proc port_bus {pin} {
   return $bus
 }
 
-set through [find_timing_paths -path_delay max -group_path_count 100000 \
-  -endpoint_path_count 100 -unique_paths_to_endpoint -path_group feedthrough]
+# Each input bus is searched on its own, because a search over all inputs
+# keeps a bounded number of paths an endpoint and drops the buses behind them
+set data_inputs [delete_from_list [all_inputs] [get_ports {clk rst_n}]]
+array set buses {}
+foreach port $data_inputs {
+  lappend buses([port_bus $port]) $port
+}
+
 array set worst {}
 array set depth {}
-foreach path_end $through {
-  set from  [port_bus [get_property $path_end startpoint]]
-  set to    [port_bus [get_property $path_end endpoint]]
-  set slack [get_property $path_end slack]
-  set cells [path_cells $path_end]
-  set key   "$from -> $to"
-  if {![info exists worst($key)] || $slack < $worst($key)} {
-    set worst($key) $slack
-    set depth($key) $cells
+foreach bus [lsort [array names buses]] {
+  set through [find_timing_paths -path_delay max -from $buses($bus) -to [all_outputs] \
+    -group_path_count 100000 -endpoint_path_count 1 -unique_paths_to_endpoint]
+  foreach path_end $through {
+    set to    [port_bus [get_property $path_end endpoint]]
+    set slack [get_property $path_end slack]
+    set cells [path_cells $path_end]
+    set key   "$bus -> $to"
+    if {![info exists worst($key)] || $slack < $worst($key)} {
+      set worst($key) $slack
+      set depth($key) $cells
+    }
   }
 }
 puts "== input-to-output paths of $unit: [array size worst] port pairs"
