@@ -15,13 +15,14 @@ stages, as the following table shows.
 ===== ======================================================================
 Stage Work
 ===== ======================================================================
-P0    Arbitration, set hazard check, resource check, array read
-P1    Tag compare of four ways, victim choice, search of the 16 MSHRs
-P2    Array writes, MSHR allocation or merge, waiter allocation
+P0    Arbitration, set hazard check, resource check, tag and record read
+P1    Tag compare of four ways, LRU read, search of the 16 MSHRs
+P2    Victim, array writes, MSHR allocation or merge, waiter allocation
 ===== ======================================================================
 
 An operation is held at P0 while an older operation on the same set is in P1
-or P2. A client or walker operation is taken only when a free MSHR remains
+or P2. The same hold keeps every LRU write to the set ahead of the LRU read in
+P1. A client or walker operation is taken only when a free MSHR remains
 for it and for every such operation already in P1 and P2, and a lookup only
 when a waiter is free on the same terms, so P2 never stalls. Fills have
 priority over the ports.

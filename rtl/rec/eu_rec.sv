@@ -132,108 +132,137 @@ module eu_rec
   // ---------------------------------------------------------------------------
   // Signals
   // ---------------------------------------------------------------------------
-  logic                               init_busy;
-  logic       [ SET_W-1:0]            init_set;
+  logic                                   init_busy;
+  logic       [     SET_W-1:0]            init_set;
 
-  logic                               p1_valid;
-  logic                               p2_valid;
-  op_t                                p1;
-  op_t                                p2;
-  tag_t       [  WAYS-1:0]            p2_tags;
-  eu_record_t [  WAYS-1:0]            p2_recs;
-  logic       [PLRU_W-1:0]            p2_plru;
-  logic                               p2_hit;
-  logic       [ WAY_W-1:0]            p2_hit_way;
-  logic       [ WAY_W-1:0]            p2_victim;
-  logic                               p2_dirty_any;
-  logic                               p2_dirty_more;
-  logic       [ WAY_W-1:0]            p2_dirty_way;
-  logic       [ MSHRS-1:0]            p2_cam;
+  logic                                   p1_valid;
+  logic                                   p2_valid;
+  op_t                                    p1;
+  op_t                                    p2;
+  tag_t       [      WAYS-1:0]            p2_tags;
+  eu_record_t [      WAYS-1:0]            p2_recs;
+  logic       [    PLRU_W-1:0]            p2_plru;
+  logic                                   p2_hit;
+  logic       [     WAY_W-1:0]            p2_hit_way;
+  logic       [     WAY_W-1:0]            p2_victim;
+  logic                                   p2_invalid_any;
+  logic       [     WAY_W-1:0]            p2_invalid_way;
+  logic                                   p2_dirty_any;
+  logic                                   p2_dirty_more;
+  logic       [     WAY_W-1:0]            p2_dirty_way;
+  logic       [     MSHRS-1:0]            p2_cam;
 
-  tag_t       [  WAYS-1:0]            rd_tags;
-  eu_record_t [  WAYS-1:0]            rd_recs;
-  logic       [PLRU_W-1:0]            rd_plru;
+  tag_t       [      WAYS-1:0]            rd_tags;
+  eu_record_t [      WAYS-1:0]            rd_recs;
+  logic       [    PLRU_W-1:0]            rd_plru;
 
-  logic       [ SRC_W-1:0]            src_idx;
-  rec_op_e                            chosen_op;
-  logic       [ JOB_W-1:0]            chosen_id;
-  logic       [ ROW_W-1:0]            chosen_row;
-  logic       [ SET_W-1:0]            chosen_set;
-  eu_record_t                         chosen_record;
-  logic       [ SET_W-1:0]            fill_set;
-  logic                               take_lookup;
-  logic                               fill_go;
-  logic                               accept;
-  op_t                                accept_op;
-  logic                               flush_accept;
+  logic       [     SRC_W-1:0]            src_idx;
+  rec_op_e                                chosen_op;
+  logic       [     JOB_W-1:0]            chosen_id;
+  logic       [     ROW_W-1:0]            chosen_row;
+  logic       [     SET_W-1:0]            chosen_set;
+  eu_record_t                             chosen_record;
+  logic       [     SET_W-1:0]            fill_set;
+  logic                                   take_lookup;
+  logic                                   fill_go;
+  logic                                   accept;
+  op_t                                    accept_op;
+  logic                                   flush_accept;
 
-  logic                               walk_busy;
-  logic                               walk_running;
-  logic                               walk_valid;
-  logic       [ SET_W-1:0]            walk_set;
-  logic                               walk_step;
-  logic                               walk_port;
-  logic       [ JOB_W-1:0]            walk_id;
-  logic                               walk_rewind;
-  logic                               flush_done;
+  logic                                   walk_busy;
+  logic                                   walk_running;
+  logic                                   walk_valid;
+  logic       [     SET_W-1:0]            walk_set;
+  logic                                   walk_step;
+  logic                                   walk_port;
+  logic       [     JOB_W-1:0]            walk_id;
+  logic                                   walk_rewind;
+  logic                                   flush_done;
 
   // MSHR file
-  logic       [ MSHRS-1:0]            cam_match;
-  logic       [ MSHRS-1:0]            mshr_busy;
-  logic       [ IDX_W-1:0]            mshr_free_idx;
-  logic       [MCNT_W-1:0]            mshr_free_count;
-  logic       [ MSHRS-1:0][REC_W-1:0] upd_mask;
-  logic       [ MSHRS-1:0][REC_W-1:0] upd_value;
-  logic       [ MSHRS-1:0][REC_W-1:0] fill_data;
-  logic       [ MSHRS-1:0]            fill_err;
-  logic                               fill_valid;
-  logic       [ IDX_W-1:0]            fill_idx;
-  logic       [ ROW_W-1:0]            fill_row;
-  logic                               flush_pending;
-  logic                               evt_writeback;
-  logic                               evt_error;
-  logic                               error_write;
-  logic       [ ROW_W-1:0]            error_row;
+  logic       [     MSHRS-1:0]            cam_match;
+  logic       [     MSHRS-1:0]            mshr_busy;
+  logic       [     IDX_W-1:0]            mshr_free_idx;
+  logic       [    MCNT_W-1:0]            mshr_free_count;
+  logic       [     MSHRS-1:0][REC_W-1:0] upd_mask;
+  logic       [     MSHRS-1:0][REC_W-1:0] upd_value;
+  logic       [     MSHRS-1:0][REC_W-1:0] fill_data;
+  logic       [     MSHRS-1:0]            fill_err;
+  logic                                   fill_valid;
+  logic       [     IDX_W-1:0]            fill_idx;
+  logic       [     ROW_W-1:0]            fill_row;
+  logic                                   flush_pending;
+  logic                                   evt_writeback;
+  logic                                   evt_error;
+  logic                                   error_write;
+  logic       [     ROW_W-1:0]            error_row;
 
   // P2 decisions
-  logic       [ MSHRS-1:0]            cam_live;
-  logic                               cam_hit;
-  logic       [ IDX_W-1:0]            cam_idx;
-  logic                               alloc_read;
-  logic                               alloc_wb;
-  logic       [ ROW_W-1:0]            alloc_row;
-  logic       [ REC_W-1:0]            alloc_record;
-  logic                               merge;
-  logic                               merge_write;
-  logic       [ REC_W-1:0]            op_mask;
-  logic       [ REC_W-1:0]            op_value;
-  logic                               fill_done;
-  logic                               fill_evict;
-  logic       [ REC_W-1:0]            fill_record;
-  logic                               fill_dirty;
-  logic                               wait_alloc;
-  logic                               wait_ready;
-  logic       [ IDX_W-1:0]            wait_idx;
-  logic       [ REC_W-1:0]            wait_mask;
-  logic       [ REC_W-1:0]            wait_value;
-  logic       [WCNT_W-1:0]            wait_free_count;
-  logic                               wait_any;
+  logic       [     MSHRS-1:0]            cam_live;
+  logic                                   cam_hit;
+  logic       [     IDX_W-1:0]            cam_idx;
+  logic                                   alloc_read;
+  logic                                   alloc_wb;
+  logic       [     ROW_W-1:0]            alloc_row;
+  logic       [     REC_W-1:0]            alloc_record;
+  logic                                   merge;
+  logic                                   merge_write;
+  logic       [     REC_W-1:0]            op_mask;
+  logic       [     REC_W-1:0]            op_value;
+  logic                                   fill_done;
+  logic                                   fill_evict;
+  logic       [     REC_W-1:0]            fill_record;
+  logic                                   fill_dirty;
+  logic                                   wait_alloc;
+  logic                                   wait_ready;
+  logic       [     IDX_W-1:0]            wait_idx;
+  logic       [     REC_W-1:0]            wait_mask;
+  logic       [     REC_W-1:0]            wait_value;
+  logic       [    WCNT_W-1:0]            wait_free_count;
+  logic       [    MCNT_W-1:0]            mshr_free_last;
+  logic                                   mshr_alloc_last;
+  logic       [    WCNT_W-1:0]            wait_free_last;
+  logic                                   wait_alloc_last;
+  logic                                   wait_any;
 
-  logic                               tag_we;
-  logic       [ SET_W-1:0]            tag_waddr;
-  tag_t       [  WAYS-1:0]            tag_wdata;
-  logic                               rec_we;
-  eu_record_t [  WAYS-1:0]            rec_wdata;
-  logic                               plru_we;
-  logic       [ SET_W-1:0]            plru_waddr;
-  logic       [PLRU_W-1:0]            plru_wdata;
+  logic                                   tag_we;
+  logic       [     SET_W-1:0]            tag_waddr;
+  tag_t       [      WAYS-1:0]            tag_wdata;
+  logic                                   rec_we;
+  eu_record_t [      WAYS-1:0]            rec_wdata;
+  logic                                   plru_we;
+  logic       [     SET_W-1:0]            plru_waddr;
+  logic       [    PLRU_W-1:0]            plru_wdata;
 
-  logic       [       1:0]            rsp_valid;
-  logic       [       1:0][JOB_W-1:0] rsp_id;
-  rec_op_e    [       1:0]            rsp_op;
-  eu_record_t [       1:0]            rsp_record;
-  logic       [       1:0]            rsp_err;
-  logic       [       1:0]            accept_ready;
+  logic       [           1:0]            rsp_valid;
+  logic       [           1:0][JOB_W-1:0] rsp_id;
+  rec_op_e    [           1:0]            rsp_op;
+  eu_record_t [           1:0]            rsp_record;
+  logic       [           1:0]            rsp_err;
+  logic       [           1:0]            accept_ready;
+
+  // ---------------------------------------------------------------------------
+  // Configuration
+  // ---------------------------------------------------------------------------
+  // The configuration is registered here, with the block width limited and
+  // its mask made, so that it starts the request path at a register.
+  logic       [           4:0]            block_width;
+  logic       [   BLOCK_W-1:0]            block_mask;
+  logic       [AXI_ADDR_W-1:0]            table_base;
+
+  always_ff @(posedge clk) begin
+    logic [4:0] width;
+    width = (cfg.block_bits > BLOCK_BITS_MAX) ? BLOCK_BITS_MAX : cfg.block_bits;
+    if (!rst_n) begin
+      block_width <= '0;
+      block_mask  <= '0;
+      table_base  <= '0;
+    end else begin
+      block_width <= width;
+      block_mask  <= ~({BLOCK_W{1'b1}} << width);
+      table_base  <= cfg.table_base;
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // Ports and acceptance
@@ -247,7 +276,8 @@ module eu_rec
       .clk            (clk),
       .rst_n          (rst_n),
       .init_busy      (init_busy),
-      .block_bits     (cfg.block_bits),
+      .block_width    (block_width),
+      .block_mask     (block_mask),
       .req_valid      ({fw_port.req_valid, seq_port.req_valid}),
       .req_ready      (accept_ready),
       .req_op         ({fw_port.req_op, seq_port.req_op}),
@@ -259,7 +289,6 @@ module eu_rec
       .walk_idle      (!walk_busy),
       .walk_set       (walk_set),
       .fill_valid     (fill_valid),
-      .fill_row       (fill_row),
       .fill_set       (fill_set),
       .p1_valid       (p1_valid),
       .p1_set         (p1.set),
@@ -269,8 +298,10 @@ module eu_rec
       .p2_set         (p2.set),
       .p2_fill        (p2.kind == KIND_FILL),
       .p2_lookup      (p2.kind == KIND_LOOKUP),
-      .mshr_free_count(mshr_free_count),
-      .wait_free_count(wait_free_count),
+      .mshr_free_last (mshr_free_last),
+      .mshr_alloc_last(mshr_alloc_last),
+      .wait_free_last (wait_free_last),
+      .wait_alloc_last(wait_alloc_last),
       .fill_go        (fill_go),
       .src_idx        (src_idx),
       .take_lookup    (take_lookup),
@@ -350,13 +381,16 @@ module eu_rec
       .wdata(rec_wdata)
   );
 
+  // The LRU bits are read in P1 from the registered set, because they are
+  // first needed for the victim in P2. The set hold keeps every older write
+  // to the set ahead of the read, as it does for the P0 reads.
   eu_ram_1r1w #(
       .DEPTH(SETS),
       .WIDTH(PLRU_W)
   ) u_plru (
       .clk  (clk),
-      .re   (accept),
-      .raddr(accept_op.set),
+      .re   (p1_valid),
+      .raddr(p1.set),
       .rdata(rd_plru),
       .we   (plru_we),
       .waddr(plru_waddr),
@@ -419,13 +453,13 @@ module eu_rec
         dirty_count = dirty_count + 2'd1;
       end
     end
-    p2_dirty_any  <= |dirty_vec;
-    p2_dirty_more <= (dirty_count == 2'd2);
-    p2_victim     <= invalid_any ? invalid_way : plru_victim(rd_plru);
-    p2_tags       <= rd_tags;
-    p2_recs       <= rd_recs;
-    p2_plru       <= rd_plru;
-    p2_cam        <= cam_match;
+    p2_dirty_any   <= |dirty_vec;
+    p2_dirty_more  <= (dirty_count == 2'd2);
+    p2_invalid_any <= invalid_any;
+    p2_invalid_way <= invalid_way;
+    p2_tags        <= rd_tags;
+    p2_recs        <= rd_recs;
+    p2_cam         <= cam_match;
   end
 
   // ---------------------------------------------------------------------------
@@ -433,8 +467,10 @@ module eu_rec
   // ---------------------------------------------------------------------------
   // An MSHR that P1 found may have been freed by its B response since, so the
   // search result only counts for entries that are still busy.
-  assign cam_live = p2_cam & mshr_busy;
-  assign cam_hit  = |cam_live;
+  assign cam_live  = p2_cam & mshr_busy;
+  assign p2_plru   = rd_plru;
+  assign p2_victim = p2_invalid_any ? p2_invalid_way : plru_victim(p2_plru);
+  assign cam_hit   = |cam_live;
 
   always_comb begin
     cam_idx = '0;
@@ -521,11 +557,12 @@ module eu_rec
 
   eu_rec_mshr #(
       .MSHRS(MSHRS),
-      .ROW_W(ROW_W)
+      .ROW_W(ROW_W),
+      .SET_W(SET_W)
   ) u_mshr (
       .clk          (clk),
       .rst_n        (rst_n),
-      .table_base   (cfg.table_base),
+      .table_base   (table_base),
       .cam_row      (p1.row),
       .cam_match    (cam_match),
       .busy         (mshr_busy),
@@ -538,6 +575,7 @@ module eu_rec
       .alloc_read   (alloc_read),
       .alloc_wb     (alloc_wb),
       .alloc_row    (alloc_row),
+      .alloc_set    (p2.set),
       .alloc_record (alloc_record),
       .merge        (merge),
       .merge_idx    (cam_idx),
@@ -552,6 +590,7 @@ module eu_rec
       .fill_valid   (fill_valid),
       .fill_idx     (fill_idx),
       .fill_row     (fill_row),
+      .fill_set     (fill_set),
       .fill_take    (fill_go),
       .flush_start  (flush_accept),
       .flush_walking(walk_running || flush_accept),
@@ -622,6 +661,25 @@ module eu_rec
   );
 
   // ---------------------------------------------------------------------------
+  // Free counts for acceptance
+  // ---------------------------------------------------------------------------
+  // The counts are registered, because each is a population count of its
+  // entry states and would otherwise lie on the path to the port ready.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      mshr_free_last  <= '0;
+      mshr_alloc_last <= 1'b0;
+      wait_free_last  <= '0;
+      wait_alloc_last <= 1'b0;
+    end else begin
+      mshr_free_last  <= mshr_free_count;
+      mshr_alloc_last <= alloc_read || alloc_wb;
+      wait_free_last  <= wait_free_count;
+      wait_alloc_last <= wait_alloc;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // Reset sweep
   // ---------------------------------------------------------------------------
   always_ff @(posedge clk) begin
@@ -663,25 +721,32 @@ module eu_rec
   // ---------------------------------------------------------------------------
   // Events and status
   // ---------------------------------------------------------------------------
-  // The error row is split back into die and block with the live block_bits
-  always_comb begin
-    logic       client;
-    logic [4:0] width;
-    client           = p2_valid && ((p2.kind == KIND_LOOKUP) || (p2.kind == KIND_WRITE));
-    width            = (cfg.block_bits > BLOCK_BITS_MAX) ? BLOCK_BITS_MAX : cfg.block_bits;
-    evt              = '0;
-    evt.hit          = client && p2_hit;
-    evt.miss         = client && !p2_hit;
-    evt.writeback    = evt_writeback;
-    evt.record_error = evt_error;
-    evt.error_write  = error_write;
-    evt.error_block  = BLOCK_W'(error_row & ~({ROW_W{1'b1}} << width));
-    evt.error_die    = DIE_W'(error_row >> width);
+  // Events are registered, because the AXI response fields reach them
+  // through the error row lookup. The error row is split back into die and
+  // block with the registered width.
+  logic client_op;
 
-    stat             = '0;
-    stat.busy        = init_busy || p1_valid || p2_valid || (|mshr_busy) || wait_any || walk_busy;
-    stat.mshrs_used  = MSHRS_USED_MAX - mshr_free_count;
-    stat.flush_busy  = walk_busy;
+  assign client_op = p2_valid && ((p2.kind == KIND_LOOKUP) || (p2.kind == KIND_WRITE));
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      evt <= '0;
+    end else begin
+      evt.hit          <= client_op && p2_hit;
+      evt.miss         <= client_op && !p2_hit;
+      evt.writeback    <= evt_writeback;
+      evt.record_error <= evt_error;
+      evt.error_write  <= error_write;
+      evt.error_block  <= BLOCK_W'(error_row) & block_mask;
+      evt.error_die    <= DIE_W'(error_row >> block_width);
+    end
+  end
+
+  always_comb begin
+    stat            = '0;
+    stat.busy       = init_busy || p1_valid || p2_valid || (|mshr_busy) || wait_any || walk_busy;
+    stat.mshrs_used = MSHRS_USED_MAX - mshr_free_count;
+    stat.flush_busy = walk_busy;
   end
 
 endmodule

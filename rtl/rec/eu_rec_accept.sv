@@ -19,22 +19,22 @@ module eu_rec_accept
     input logic init_busy,
 
     // Request side of the sequencer (0) and firmware (1) ports
-    input  logic       [4:0]              block_bits,
-    input  logic       [1:0]              req_valid,
-    output logic       [1:0]              req_ready,
-    input  rec_op_e    [1:0]              req_op,
-    input  logic       [1:0][  JOB_W-1:0] req_id,
-    input  logic       [1:0][  DIE_W-1:0] req_die,
-    input  logic       [1:0][BLOCK_W-1:0] req_block,
-    input  eu_record_t [1:0]              req_record,
+    input  logic       [        4:0]              block_width,
+    input  logic       [BLOCK_W-1:0]              block_mask,
+    input  logic       [        1:0]              req_valid,
+    output logic       [        1:0]              req_ready,
+    input  rec_op_e    [        1:0]              req_op,
+    input  logic       [        1:0][  JOB_W-1:0] req_id,
+    input  logic       [        1:0][  DIE_W-1:0] req_die,
+    input  logic       [        1:0][BLOCK_W-1:0] req_block,
+    input  eu_record_t [        1:0]              req_record,
 
     // Flush walker and fills
-    input  logic             walk_valid,
-    input  logic             walk_idle,
-    input  logic [SET_W-1:0] walk_set,
-    input  logic             fill_valid,
-    input  logic [ROW_W-1:0] fill_row,
-    output logic [SET_W-1:0] fill_set,
+    input logic             walk_valid,
+    input logic             walk_idle,
+    input logic [SET_W-1:0] walk_set,
+    input logic             fill_valid,
+    input logic [SET_W-1:0] fill_set,
 
     // Operations in P1 and P2
     input logic             p1_valid,
@@ -46,8 +46,10 @@ module eu_rec_accept
     input logic             p2_fill,
     input logic             p2_lookup,
 
-    input logic [MCNT_W-1:0] mshr_free_count,
-    input logic [WCNT_W-1:0] wait_free_count,
+    input logic [MCNT_W-1:0] mshr_free_last,
+    input logic              mshr_alloc_last,
+    input logic [WCNT_W-1:0] wait_free_last,
+    input logic              wait_alloc_last,
 
     // Choice of P0
     output logic                   fill_go,
@@ -67,7 +69,6 @@ module eu_rec_accept
   localparam int SRC_FW = 1;
   localparam int SRC_WALK = 2;
 
-  localparam logic [4:0] BLOCK_BITS_MAX = 5'(BLOCK_W);
   localparam logic [SRC_W-1:0] WALK_IDX = SRC_W'(SRC_WALK);
 
   typedef struct packed {
@@ -78,14 +79,11 @@ module eu_rec_accept
     eu_record_t       record;
   } req_t;
 
-  // Table row {die, block[block_bits-1:0]}, block_bits limited to the field
+  // Table row {die, block[block_bits-1:0]}, with the width already limited to
+  // the field and its mask made from it
   function automatic logic [ROW_W-1:0] table_row(logic [DIE_W-1:0] die, logic [BLOCK_W-1:0] block,
-                                                 logic [4:0] bits);
-    logic [        4:0] width;
-    logic [BLOCK_W-1:0] low;
-    width = (bits > BLOCK_BITS_MAX) ? BLOCK_BITS_MAX : bits;
-    low   = block & ~({BLOCK_W{1'b1}} << width);
-    return (ROW_W'(die) << width) | ROW_W'(low);
+                                                 logic [4:0] width, logic [BLOCK_W-1:0] mask);
+    return (ROW_W'(die) << width) | ROW_W'(block & mask);
   endfunction
 
   // Set index folds every row bit in
@@ -128,7 +126,7 @@ module eu_rec_accept
     for (int p = 0; p < 2; p++) begin
       in_req[p].op     = req_op[p];
       in_req[p].id     = req_id[p];
-      in_req[p].row    = table_row(req_die[p], req_block[p], block_bits);
+      in_req[p].row    = table_row(req_die[p], req_block[p], block_width, block_mask);
       in_req[p].set    = set_of(in_req[p].row);
       in_req[p].record = req_record[p];
       in_flush[p]      = (in_req[p].op == REC_FLUSH);
@@ -150,10 +148,12 @@ module eu_rec_accept
     return (p1_valid && (p1_set == set)) || (p2_valid && (p2_set == set));
   endfunction
 
-  assign reserved_mshrs   = 2'(p1_valid && !p1_fill) + 2'(p2_valid && !p2_fill);
-  assign reserved_waiters = 2'(p1_valid && p1_lookup) + 2'(p2_valid && p2_lookup);
-  assign mshr_room        = mshr_free_count > MCNT_W'(reserved_mshrs);
-  assign wait_room        = wait_free_count > WCNT_W'(reserved_waiters);
+  // The free counts are those of the previous cycle, so the allocation made
+  // in that cycle is reserved as well. A free made since is seen a cycle late.
+  assign reserved_mshrs = 2'(p1_valid && !p1_fill) + 2'(p2_valid && !p2_fill) + 2'(mshr_alloc_last);
+  assign reserved_waiters = 2'(p1_valid && p1_lookup) + 2'(p2_valid && p2_lookup) + 2'(wait_alloc_last);
+  assign mshr_room = mshr_free_last > MCNT_W'(reserved_mshrs);
+  assign wait_room = wait_free_last > WCNT_W'(reserved_waiters);
 
   always_comb begin
     for (int s = 0; s < 2; s++) begin
@@ -181,7 +181,6 @@ module eu_rec_accept
   // Arbitration
   // ---------------------------------------------------------------------------
   // Fills go ahead of the ports and the walker.
-  assign fill_set      = set_of(fill_row);
   assign fill_set_free = !set_busy(fill_set);
   assign fill_go       = !init_busy && fill_valid && fill_set_free;
   assign take_src      = !init_busy && !fill_go && src_any;

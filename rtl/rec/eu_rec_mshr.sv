@@ -7,6 +7,7 @@ module eu_rec_mshr
 #(
     parameter int MSHRS = 16,
     parameter int ROW_W = DIE_W + BLOCK_W,
+    parameter int SET_W = 9,
     parameter int IDX_W = $clog2(MSHRS),
     parameter int REC_W = $bits(eu_record_t)
 ) (
@@ -29,6 +30,7 @@ module eu_rec_mshr
     input logic             alloc_read,
     input logic             alloc_wb,
     input logic [ROW_W-1:0] alloc_row,
+    input logic [SET_W-1:0] alloc_set,
     input logic [REC_W-1:0] alloc_record,
     input logic             merge,
     input logic [IDX_W-1:0] merge_idx,
@@ -45,6 +47,7 @@ module eu_rec_mshr
     output logic             fill_valid,
     output logic [IDX_W-1:0] fill_idx,
     output logic [ROW_W-1:0] fill_row,
+    output logic [SET_W-1:0] fill_set,
     input  logic             fill_take,
 
     // Flush bookkeeping
@@ -109,6 +112,7 @@ module eu_rec_mshr
 
   mshr_state_e [     MSHRS-1:0]            state;
   logic        [     MSHRS-1:0][ROW_W-1:0] row;
+  logic        [     MSHRS-1:0][SET_W-1:0] row_set;
   logic        [    LANE_W-1:0]            lane     [MSHRS];
   logic                                    reread   [MSHRS];
   logic                                    flagged  [MSHRS];
@@ -166,19 +170,30 @@ module eu_rec_mshr
     end
   end
 
-  // Oldest-index-first fill, read and write-back picks
+  // Lowest-index fill pick, built flat with the set of every entry kept
+  // beside its row, because the fill decides the port ready in the same cycle
+  logic [MSHRS-1:0] fill_pick;
+
   always_comb begin
-    fill_valid = 1'b0;
+    fill_valid = (fill_req != '0);
     fill_idx   = '0;
-    ar_any     = 1'b0;
-    ar_idx     = '0;
-    w_any      = 1'b0;
-    w_idx      = '0;
-    for (int i = MSHRS - 1; i >= 0; i--) begin
-      if (fill_req[i]) begin
-        fill_valid = 1'b1;
-        fill_idx   = IDX_W'(unsigned'(i));
+    fill_set   = '0;
+    for (int i = 0; i < MSHRS; i++) begin
+      fill_pick[i] = fill_req[i] && ((fill_req & MSHRS'((1 << i) - 1)) == '0);
+      if (fill_pick[i]) begin
+        fill_idx = fill_idx | IDX_W'(unsigned'(i));
+        fill_set = fill_set | row_set[i];
       end
+    end
+  end
+
+  // Lowest-index read and write-back picks
+  always_comb begin
+    ar_any = 1'b0;
+    ar_idx = '0;
+    w_any  = 1'b0;
+    w_idx  = '0;
+    for (int i = MSHRS - 1; i >= 0; i--) begin
       if (read_req[i]) begin
         ar_any = 1'b1;
         ar_idx = IDX_W'(unsigned'(i));
@@ -330,6 +345,7 @@ module eu_rec_mshr
     for (int i = 0; i < MSHRS; i++) begin
       if ((alloc_read || alloc_wb) && (free_idx == IDX_W'(unsigned'(i)))) begin
         row[i]       <= alloc_row;
+        row_set[i]   <= alloc_set;
         upd_mask[i]  <= alloc_wb ? '0 : op_mask;
         upd_value[i] <= alloc_wb ? '0 : op_value;
         fill_data[i] <= alloc_record;
