@@ -22,10 +22,11 @@ P2    Victim, array writes, MSHR allocation or merge, waiter allocation
 
 An operation is held at P0 while an older operation on the same set is in P1
 or P2. The same hold keeps every LRU write to the set ahead of the LRU read in
-P1. A client or walker operation is taken only when a free MSHR remains
-for it and for every such operation already in P1 and P2, and a lookup only
-when a waiter is free on the same terms, so P2 never stalls. Fills have
-priority over the ports.
+P1. A client or walker operation is taken only when a free MSHR remains for it
+and for every such operation already in P1 and P2, and a lookup only when a
+waiter is free on the same terms, so P2 never stalls. The free counts used are
+those of the previous cycle, with the allocation of that cycle reserved.
+Fills have priority over the ports.
 
 Each of the 16 MSHRs owns one AXI ID for reads and writes. A miss allocates
 an MSHR, which reads the 16-byte word that contains the record. Later
