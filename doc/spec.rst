@@ -290,8 +290,9 @@ slots of each pool at all times.
 The hard slot store serves one write and two reads every cycle. A slot's beats
 are spread over four single-port banks by beat index mod 4. Reads win a bank
 (the clean port first, then the bulk port), and ingress writes wait in a
-two-beat queue for each bank. A plane becomes readable only when every beat is
-in its bank.
+two-beat queue for each bank. The bulk port yields a bank to a clean request
+even when that request is not granted. A plane becomes readable only when
+every beat is in its bank.
 
 5 Precheck
 ----------

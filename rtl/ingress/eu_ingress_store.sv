@@ -101,6 +101,10 @@ module eu_ingress_store
   logic [HARD_BANK_W-1:0]                 clean_bank;
   logic [HARD_BANK_W-1:0]                 bulk_bank;
   logic                                   clean_gnt;
+  logic                                   clean_hard;
+  logic                                   clean_ok;
+  logic                                   bulk_ok;
+  logic                                   bulk_yields;
   logic                                   bulk_hard;
   logic                                   bulk_soft;
   logic                                   bulk_hard_gnt;
@@ -118,12 +122,17 @@ module eu_ingress_store
   assign bulk_hard = (bulk_rd.plane == PLANE_HARD);
   assign bulk_soft = (bulk_rd.plane == PLANE_SOFT_HI) || (bulk_rd.plane == PLANE_SOFT_LO);
 
-  assign clean_gnt = clean_rd.req && (clean_rd.plane == PLANE_HARD) && pick_hard(
-      readable, clean_rd.slot
-  );
-  assign bulk_hard_gnt = bulk_rd.req && bulk_hard && pick_hard(
-      readable, bulk_rd.slot
-  ) && !(clean_gnt && (clean_bank == bulk_bank));
+  // The bulk port yields a bank to a clean request whether or not that
+  // request is granted, so the bank choice waits only on the two readable
+  // lookups, which run side by side. A clean request to a plane that is not
+  // readable leaves the bank to its write queue.
+  assign clean_hard = clean_rd.req && (clean_rd.plane == PLANE_HARD);
+  assign clean_ok = pick_hard(readable, clean_rd.slot);
+  assign bulk_ok = pick_hard(readable, bulk_rd.slot);
+  assign bulk_yields = clean_hard && (clean_bank == bulk_bank);
+
+  assign clean_gnt = clean_hard && clean_ok;
+  assign bulk_hard_gnt = bulk_rd.req && bulk_hard && bulk_ok && !bulk_yields;
   assign bulk_soft_gnt = bulk_rd.req && bulk_soft && soft_slot(
       bulk_rd.slot
   ) && soft_readable[bulk_store][bulk_index];
@@ -156,13 +165,13 @@ module eu_ingress_store
   assign wr_hard_addr = hard_addr(wr_slot, wr_beat[BEAT_IDX_W-1:HARD_BANK_W]);
 
   for (genvar b = 0; b < HARD_BANKS; b++) begin : g_hard
-    logic clean_here;
-    logic bulk_here;
+    logic clean_asks;
+    logic bulk_asks;
     logic write_here;
     logic staged_here;
 
-    assign clean_here  = clean_gnt && (int'(clean_bank) == b);
-    assign bulk_here   = bulk_hard_gnt && (int'(bulk_bank) == b);
+    assign clean_asks  = clean_hard && (int'(clean_bank) == b);
+    assign bulk_asks   = bulk_rd.req && bulk_hard && !bulk_yields && (int'(bulk_bank) == b);
     assign write_here  = hard_write && (int'(wr_beat[HARD_BANK_W-1:0]) == b);
     assign staged_here = hard_staged && (int'(staged_bank) == b);
 
@@ -174,8 +183,8 @@ module eu_ingress_store
     ) u_bank (
         .clk       (clk),
         .rst_n     (rst_n),
-        .rd_en     (clean_here || bulk_here),
-        .rd_addr   (clean_here ? clean_addr : bulk_addr),
+        .rd_en     ((clean_asks && clean_ok) || (bulk_asks && bulk_ok)),
+        .rd_addr   (clean_asks ? clean_addr : bulk_addr),
         .rd_data   (hard_rdata[b]),
         .wr_valid  (write_here),
         .wr_addr   (wr_hard_addr),
