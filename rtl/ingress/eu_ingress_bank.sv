@@ -14,6 +14,7 @@ module eu_ingress_bank #(
     input  logic                         clk,
     input  logic                         rst_n,
     input  logic                         rd_en,
+    input  logic                         rd_addr_sel,
     input  logic [ADDR_W-1:0]            rd_addr,
     output logic [ WIDTH-1:0]            rd_data,
     input  logic                         wr_valid,
@@ -101,9 +102,12 @@ module eu_ingress_bank #(
   // ---------------------------------------------------------------------------
   // The port is held off during reset. Before the first reset edge the queue
   // count is unknown and would present a queued address that was never written.
+  // rd_addr_sel carries the same value as rd_en. The address select has its
+  // own copy, so that the enable that gates the write strobe, the late net of
+  // the read grant, drives few loads.
   assign ram_we    = rst_n && !rd_en && (queued || wr_valid);
-  assign ram_en    = rst_n && (rd_en || ram_we);
-  assign ram_addr  = rd_en ? rd_addr : (queued ? head_addr : wr_addr);
+  assign ram_en    = rst_n && (rd_en || queued || wr_valid);
+  assign ram_addr  = rd_addr_sel ? rd_addr : (queued ? head_addr : wr_addr);
   assign ram_wdata = queued ? head_data : wr_data;
 
   eu_ram_1rw #(

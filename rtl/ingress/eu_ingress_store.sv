@@ -167,10 +167,12 @@ module eu_ingress_store
   for (genvar b = 0; b < HARD_BANKS; b++) begin : g_hard
     logic clean_asks;
     logic bulk_asks;
+    logic read_here;
     logic write_here;
     logic staged_here;
 
     assign clean_asks  = clean_hard && (int'(clean_bank) == b);
+    assign read_here   = (clean_asks && clean_ok) || (bulk_asks && bulk_ok);
     assign bulk_asks   = bulk_rd.req && bulk_hard && !bulk_yields && (int'(bulk_bank) == b);
     assign write_here  = hard_write && (int'(wr_beat[HARD_BANK_W-1:0]) == b);
     assign staged_here = hard_staged && (int'(staged_bank) == b);
@@ -181,18 +183,19 @@ module eu_ingress_store
         .TAG_W(SLOT_W),
         .QUEUE(QUEUE)
     ) u_bank (
-        .clk       (clk),
-        .rst_n     (rst_n),
-        .rd_en     ((clean_asks && clean_ok) || (bulk_asks && bulk_ok)),
-        .rd_addr   (clean_asks ? clean_addr : bulk_addr),
-        .rd_data   (hard_rdata[b]),
-        .wr_valid  (write_here),
-        .wr_addr   (wr_hard_addr),
-        .wr_data   (wr_data),
-        .wr_tag    (wr_slot),
-        .count     (hard_count[b]),
-        .held_valid(hard_held[b]),
-        .held_tag  (hard_tag[b])
+        .clk        (clk),
+        .rst_n      (rst_n),
+        .rd_en      (read_here),
+        .rd_addr_sel(read_here),
+        .rd_addr    (clean_asks ? clean_addr : bulk_addr),
+        .rd_data    (hard_rdata[b]),
+        .wr_valid   (write_here),
+        .wr_addr    (wr_hard_addr),
+        .wr_data    (wr_data),
+        .wr_tag     (wr_slot),
+        .count      (hard_count[b]),
+        .held_valid (hard_held[b]),
+        .held_tag   (hard_tag[b])
     );
 
     // The beat being decided is counted whether or not it is kept, so the
@@ -233,18 +236,19 @@ module eu_ingress_store
           .TAG_W(SOFT_IDX_W),
           .QUEUE(QUEUE)
       ) u_bank (
-          .clk       (clk),
-          .rst_n     (rst_n),
-          .rd_en     (read_here),
-          .rd_addr   (bulk_soft_addr),
-          .rd_data   (soft_rdata[t][b]),
-          .wr_valid  (write_here),
-          .wr_addr   (wr_soft_addr),
-          .wr_data   (wr_data),
-          .wr_tag    (wr_index),
-          .count     (count),
-          .held_valid(soft_held[t][b]),
-          .held_tag  (soft_tag[t][b])
+          .clk        (clk),
+          .rst_n      (rst_n),
+          .rd_en      (read_here),
+          .rd_addr_sel(read_here),
+          .rd_addr    (bulk_soft_addr),
+          .rd_data    (soft_rdata[t][b]),
+          .wr_valid   (write_here),
+          .wr_addr    (wr_soft_addr),
+          .wr_data    (wr_data),
+          .wr_tag     (wr_index),
+          .count      (count),
+          .held_valid (soft_held[t][b]),
+          .held_tag   (soft_tag[t][b])
       );
 
       assign soft_space[t][b] = (count + CNT_W'(staged_here)) < QUEUE_FULL;
