@@ -129,18 +129,22 @@ module eu_seq_chk
   logic  [   NUM_JOBS-1:0] planes_good;
   logic  [   NUM_JOBS-1:0] decode_pending;
   logic  [   NUM_JOBS-1:0] released;
-  dest_e                   kind_seen      [NUM_JOBS];
+  dest_e                   kind_seen       [NUM_JOBS];
   logic  [   NUM_JOBS-1:0] reported;
-  logic  [ACC_COUNT_W-1:0] acc_members    [ MAX_ACC];
+  logic  [ACC_COUNT_W-1:0] acc_members     [ MAX_ACC];
   logic                    c_req;
+  dest_e                   taken_dest;
   logic                    take_any;
   logic  [            2:0] sweep_gap;
   logic  [      JOB_W-1:0] last_ptr;
   logic                    hard_event;
   logic                    planes_event;
   logic                    decode_event;
+  logic                    rebuild_note;
+  logic                    rebuild_over;
+  logic  [   NUM_JOBS-1:0] rebuild_pending;
   logic  [  JOB_IDX_W-1:0] b_idx;
-  logic  [      LEN_W-1:0] queue_len      [NUM_DIES];
+  logic  [      LEN_W-1:0] queue_len       [NUM_DIES];
   logic  [        JOB_W:0] accepted;
   logic  [        JOB_W:0] active_count;
   logic  [        JOB_W:0] in_flight;
@@ -173,31 +177,37 @@ module eu_seq_chk
   assign planes_event = b_valid && b_ev.kind == EV_ARRIVAL && !hard_event &&
       b_ev.arrival != ARRIVAL_READ_FAIL;
   assign decode_event = b_valid && (b_ev.kind == EV_DROP || b_ev.kind == EV_MS_DROP ||
-      (b_ev.kind == EV_NOTE && b_ev.src == NOTE_DECODE));
+      (b_ev.kind == EV_NOTE && b_ev.src == NOTE_DECODE && !rebuild_pending[b_idx]));
+  assign rebuild_note = b_valid && b_ev.kind == EV_NOTE && b_ev.src == NOTE_DECODE &&
+      rebuild_pending[b_idx];
+  assign rebuild_over = b_valid && b_ev.kind == EV_REBUILD &&
+      (b_ev.rebuild == REBUILD_FAILED || b_ev.rebuild == REBUILD_DROPPED);
 
   // ---------------------------------------------------------------------------
   // Shadow bookkeeping
   // ---------------------------------------------------------------------------
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      allocated      <= '0;
-      status_seen    <= '0;
-      done_seen      <= '0;
-      ended_seen     <= '0;
-      in_queue       <= '0;
-      in_dispatch    <= '0;
-      in_ms          <= '0;
-      read_sensings  <= '0;
-      hard_pending   <= '0;
-      planes_pending <= '0;
-      planes_good    <= '0;
-      decode_pending <= '0;
-      released       <= '0;
-      last_ptr       <= '0;
-      sweep_gap      <= '0;
-      accepted       <= '0;
-      reported       <= '0;
-      c_req          <= 1'b0;
+      allocated       <= '0;
+      status_seen     <= '0;
+      done_seen       <= '0;
+      ended_seen      <= '0;
+      in_queue        <= '0;
+      in_dispatch     <= '0;
+      in_ms           <= '0;
+      read_sensings   <= '0;
+      hard_pending    <= '0;
+      planes_pending  <= '0;
+      planes_good     <= '0;
+      decode_pending  <= '0;
+      rebuild_pending <= '0;
+      released        <= '0;
+      last_ptr        <= '0;
+      sweep_gap       <= '0;
+      accepted        <= '0;
+      reported        <= '0;
+      c_req           <= 1'b0;
+      taken_dest      <= DEST_HOST;
       for (int a = 0; a < MAX_ACC; a++) begin
         acc_members[a] <= '0;
       end
@@ -210,6 +220,13 @@ module eu_seq_chk
     end else begin
       accepted <= accepted + (JOB_W + 1)'(take_any) - (JOB_W + 1)'(gate_clr_valid);
       c_req <= b_valid && b_ev.kind == EV_REQ;
+      if (member_valid && member_ready) begin
+        taken_dest <= DEST_MEMBER;
+      end else if (patrol_valid && patrol_ready) begin
+        taken_dest <= DEST_PATROL;
+      end else begin
+        taken_dest <= DEST_HOST;
+      end
       if (b_valid && b_ev.kind == EV_REQ) begin
         allocated[b_idx] <= 1'b1;
         kind_seen[b_idx] <= b_ev.dest;
@@ -275,6 +292,12 @@ module eu_seq_chk
       if (planes_event) begin
         planes_pending[b_idx] <= 1'b0;
         planes_good[b_idx]    <= b_ev.arrival == ARRIVAL_SOFT_DONE;
+      end
+      if (rebuild_note || rebuild_over) begin
+        rebuild_pending[b_idx] <= 1'b0;
+      end
+      if (c_valid && c_act.rebuild_push) begin
+        rebuild_pending[c_idx] <= 1'b1;
       end
       if (decode_event) begin
         decode_pending[b_idx] <= 1'b0;
@@ -380,6 +403,15 @@ module eu_seq_chk
       member_rpt_valid || patrol_rpt_valid |-> gate_clr_valid && !reported[gate_idx] &&
       member_rpt_job == gate_clr_job);
 
+  a_one_admission :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
+      {req_valid && req_ready, member_valid && member_ready, patrol_valid && patrol_ready}
+  ));
+
+  a_admitted_kind :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      b_valid && b_ev.kind == EV_REQ |-> b_ev.dest == taken_dest);
+
   a_acc_members :
   assert property (@(posedge clk) disable iff (!rst_n)
       member_valid && member_ready |-> int'(acc_members[member_acc]) < ACC_MEMBERS);
@@ -416,6 +448,10 @@ module eu_seq_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       b_valid && b_ev.kind == EV_REBUILD |->
       b_old.active && b_old.rung == RUNG_REBUILD && b_old.rebuild_hold);
+
+  a_rebuild_note :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rebuild_note |-> b_old.rebuild_wait && !decode_pending[b_idx]);
 
   a_rebuild_freed :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -5,8 +5,10 @@ eight-channel enterprise SSD controller. It screens every 4 KiB QC-LDPC
 codeword (rate 0.89, Z = 256, 16 x 145 base matrix) with its syndrome and two
 CRC-16s while the codeword streams in at 512 bits a cycle, lets clean codewords
 bypass decoding, and sends the others through bit-flipping decoding, re-reads
-at retry offsets, and soft sensing with layered min-sum decoding. It keeps up
-to 256 jobs in flight and runs on one 400 MHz clock. The detect-first method follows "CDF-LDPC: A New Error
+at retry offsets, soft sensing with layered min-sum decoding, and die-parity
+rebuild from the other members of a stripe. Patrol reads check fully
+programmed blocks on idle dies and keep a count of pages with errors for each
+block. It keeps up to 256 jobs in flight and runs on one 400 MHz clock. The detect-first method follows "CDF-LDPC: A New Error
 Correction Method for SSD to Improve the Read Performance".
 
 ```
@@ -15,9 +17,10 @@ Correction Method for SSD to Improve the Read Performance".
            v  │
  rd in ─> eu_ingress ─> eu_precheck ─(verdict)─> eu_seq, eu_out
            │  slot store ──(clean port)──────────────> eu_out ─> host out
-           └─(bulk port)─> eu_bf x4 ─────────────────> eu_out
-                      └──> eu_llr ─> eu_ms x2 ───────> eu_out
- APB4 ──> eu_regs ──> every unit
+           └─(bulk port)─> eu_bf x4 ─────────────────> eu_out ─> eu_xor ─> eu_out
+                      ├──> eu_llr ─> eu_ms x2 ───────> eu_out
+                      └──> eu_xor (clean stripe members)
+ eu_patrol ──> eu_seq                 APB4 ──> eu_regs ──> every unit
 ```
 
 ## Features
@@ -41,9 +44,17 @@ Correction Method for SSD to Improve the Read Performance".
   scoreboard over all 145 columns, and exact early stop, bit-exact to the
   reference model.
 * CRC miscorrection guard on every decoded result before it leaves.
-* Job table with per-die descriptor queues, die credits, the Hard, Retry and
-  Soft rungs of the recovery ladder, the up-front soft read of blocks over the
-  break-even threshold, deadlines and safe reuse of ended jobs.
+* Job table with per-die descriptor queues, die credits, the Hard, Retry,
+  Soft and Rebuild rungs of the recovery ladder, the up-front soft read of
+  blocks over the break-even threshold, deadlines and safe reuse of ended
+  jobs.
+* Die-parity rebuild of a codeword that fails its Soft rung, over stripe
+  groups of up to 32 member dies, with two accumulators (one in the small
+  build), at most four member jobs an accumulator in flight on reserved job
+  entries and rebuild slots, and the CRC guard on every rebuilt codeword.
+* Patrol over a firmware list of blocks with eight cursors (two in the small
+  build), one hard sensing at a time on idle dies only, and a page error count
+  and detected flag written to the block record after each block.
 * Write-back block-record cache with 16 misses outstanding over AXI4, checked
   by two Murphi models (`make model`).
 * Write-path encoder producing CRCs and dual-diagonal parity at full rate.
@@ -124,10 +135,13 @@ setup slack of the register-bounded paths, each from one run of
 | eu_enc | 187,272 | 12 fakeregfile_32x46 | +14.9 ps | `enc_in_tvalid` to `u_stage.g_ram.u_ram/wr_ptr[1]`, 13 cells | none | `make synth UNIT=eu_enc` |
 | eu_out | 81,949 | 28 fakeregfile_128x64 | +127.9 ps | `gate_clr.valid` to `mem[15][10]` of the clean queue, 23 cells | none | `make synth UNIT=eu_out` |
 | eu_rec | 46,832 | 16 fakeregfile_128x64 | -750.2 ps | `cfg[1]` to `u_plru/rdata[0]`, 40 cells | `cfg` to `fw_port.req_ready` (23 cells) and `seq_port.req_ready` (20 cells), `m_axi_bid` and `m_axi_rid` to `evt` (16 and 18 cells), `m_axi_awready`, `m_axi_bresp`, `m_axi_bvalid`, `m_axi_rresp` and `m_axi_rvalid` to `evt` (2 to 5 cells) | `make synth UNIT=eu_rec` |
-| eu_seq | 98,030 | 10 fakeregfile_128x64 | -767.4 ps | `cfg[81]` to `u_dies/u_issue/rdata[9]`, 52 cells | `cfg` to `req_ready` (10 cells), `desc_ready` to `ctx.ended`, `ctx.info`, `ctx.job` and `ctx.valid` (4 to 6 cells) | `make synth UNIT=eu_seq` |
-| eu_regs | 40,677 | none | +254.3 ps | `paddr[6]` through the counter address decode to `u_apb.mapped_q`, 19 cells | none | `make synth UNIT=eu_regs` |
+| eu_seq | 115,613 | 14 fakeregfile_128x64 | +193.1 ps | `time_us[1]` to `guard_time[30]`, 24 cells | `desc_ready` to `ctx.ended`, `ctx.info`, `ctx.job` and `ctx.valid` (4 to 7 cells) | `make synth UNIT=eu_seq` |
+| eu_regs | 42,757 | none | +308.0 ps | `paddr[3]` to `u_cfg/patrol_cap[6]`, 17 cells | none | `make synth UNIT=eu_regs` |
 | eu_ms | not finished | 128 fakeregfile_128x64 and 90 fakeregfile_32x46 in the elaborated netlist | not measured | not measured | not measured | `make synth UNIT=eu_ms` |
+| eu_xor | 33,919 | 20 fakeregfile_128x64 | +131.1 ps | `stripes[679]` to the output register of the request queue, 32 cells | none | `make synth UNIT=eu_xor` |
 | eu_llr | 72,051 | none | +500.8 ps | `llr[0].ready` to `u_code_fifo.mem[0]`, 14 cells | `llr[0].idle` and `llr[1].idle` to `dispatch.ready` (4 cells) | `make synth UNIT=eu_llr` |
+| eu_patrol | 11,235 | none | +295.7 ps | `seq.die_idle[10]` to a cursor state flop, 20 cells | `seq.die_idle` to `seq.req_valid` (11 cells), `cfg` to `seq.req_valid` (3 cells) | `make synth UNIT=eu_patrol` |
+| eu_rec_arb | 256 | none | +680.7 ps | `locked` to the `server.req_die[2]` output, 7 cells | 40 port pairs, every client request field to the server port and the server ready to the client readies (1 to 7 cells), because requests are not buffered | `make synth UNIT=eu_rec_arb` |
 
 The RAM wrappers tile an array over 4,096 bits with the macro kind of least
 placed area, counted as the LEF footprint with the 2 um placement halo. Kinds
@@ -151,6 +165,20 @@ The APB response
 of eu_regs (PREADY, PSLVERR and PRDATA) is driven from flops loaded in the
 setup phase, which APB always follows with the access phase, so it has no
 input-to-output path and still completes every access in two cycles.
+
+eu_seq registers its configuration and the default deadline on entry, so a
+register write takes effect two cycles later. The source that takes the next
+job table slot among host, member and patrol requests, completion notices and
+rebuild events is chosen from registered wait and turn flags instead of the
+other ports' valids, so none of these readies depends on an input. A new
+request source, a rebuild event and a notice that meets an admission turn
+wait one cycle more.
+
+The event pulses of eu_xor leave a cycle after the step they count, and the
+ready of its member-section input is taken from the bulk grant SLOT_RD_LAT
+cycles before instead of the read data valid. A first run without these
+changes had three input-to-output paths (`bulk_rd.rvalid` to
+`member_beat.ready`, and `member.req_ready` and `stripes` to `evt`).
 
 The input-to-output path of eu_llr fails its group by 659.3 ps, because the
 idle flag of a decoder starts a stream, which pops the dispatch FIFO, and
@@ -186,11 +214,8 @@ engine, including its first stage from the message RAM output through the
 
 ## Known Issues
 
-Die-parity rebuild (`eu_xor`) and patrol (`eu_patrol`) are not built, so a
-job that fails its Soft rung completes as uncorrectable and the record's error
-count is written only by firmware. The min-sum accuracy target is missed by a
-factor of 8 to 12 against the allowed 2 (`make accuracy`). eu_ingress, eu_seq
-and eu_rec do not meet 400 MHz before placement, and no layout has been run.
-The tests `top_*_backpressure` and `top_small_upfront_soft` fail and are
-listed. The full list is in the verification plan (`doc/verification.rst`,
-section 5).
+The min-sum accuracy target is missed by a factor of 8 to 12 against the
+allowed 2 (`make accuracy`). eu_ingress, eu_seq and eu_rec do not meet 400 MHz
+before placement, and no layout has been run. The tests `top_*_backpressure`
+and `top_small_upfront_soft` fail and are listed. The full list is in the
+verification plan (`doc/verification.rst`, section 5).
