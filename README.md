@@ -131,15 +131,15 @@ setup slack of the register-bounded paths, each from one run of
 |------|-------|--------|-------------|------------|-----------------------|-------------|
 | eu_bf | 349,605 | 32 fakeregfile_128x64 | +598.4 ps | `rd_rvalid` to the write enable of a buffer macro, 3 cells | none | `make synth UNIT=eu_bf` |
 | eu_precheck | 149,575 | none | +441.4 ps | `beat.data[53]` to `u_crc.stage_beat_contrib[12]`, 13 cells | none | `make synth UNIT=eu_precheck` |
-| eu_ingress | 123,092 | 56 fakeram7_256x256 | -1,364.0 ps | `rd_tuser[6]` to `u_pool/u_normal_freed.out[4]`, 69 cells | `clean_rd.slot` to `bulk_rd.gnt` (37 cells) and to `clean_rd.gnt` (35 cells) | `make synth UNIT=eu_ingress` |
+| eu_ingress | 115,451 | 56 fakeram7_256x256 | +129.2 ps | `clean_rd.slot[0]` to a bank 0 macro pin, 16 cells | 10 pairs, every read request field to `clean_rd.gnt` and `bulk_rd.gnt` (failing their group by 609.0 to 847.1 ps) | `make synth UNIT=eu_ingress` |
 | eu_enc | 187,272 | 12 fakeregfile_32x46 | +14.9 ps | `enc_in_tvalid` to `u_stage.g_ram.u_ram/wr_ptr[1]`, 13 cells | none | `make synth UNIT=eu_enc` |
 | eu_out | 81,949 | 28 fakeregfile_128x64 | +127.9 ps | `gate_clr.valid` to `mem[15][10]` of the clean queue, 23 cells | none | `make synth UNIT=eu_out` |
-| eu_rec | 46,832 | 16 fakeregfile_128x64 | -750.2 ps | `cfg[1]` to `u_plru/rdata[0]`, 40 cells | `cfg` to `fw_port.req_ready` (23 cells) and `seq_port.req_ready` (20 cells), `m_axi_bid` and `m_axi_rid` to `evt` (16 and 18 cells), `m_axi_awready`, `m_axi_bresp`, `m_axi_bvalid`, `m_axi_rresp` and `m_axi_rvalid` to `evt` (2 to 5 cells) | `make synth UNIT=eu_rec` |
+| eu_rec | 47,334 | 16 fakeregfile_128x64 | -160.2 ps | `seq_port.req_die[0]` to `p1` (set bits), 24 cells | 16 pairs, every `req_*` field of both ports to both `req_ready` | `make synth UNIT=eu_rec` |
 | eu_seq | 115,613 | 14 fakeregfile_128x64 | +193.1 ps | `time_us[1]` to `guard_time[30]`, 24 cells | `desc_ready` to `ctx.ended`, `ctx.info`, `ctx.job` and `ctx.valid` (4 to 7 cells) | `make synth UNIT=eu_seq` |
 | eu_regs | 42,757 | none | +308.0 ps | `paddr[3]` to `u_cfg/patrol_cap[6]`, 17 cells | none | `make synth UNIT=eu_regs` |
-| eu_ms | not finished | 128 fakeregfile_128x64 and 90 fakeregfile_32x46 in the elaborated netlist | not measured | not measured | not measured | `make synth UNIT=eu_ms` |
+| eu_ms | 515,233 | 128 fakeregfile_128x64 and 90 fakeregfile_32x46 | -1,831.2 ps | `u_read/sign_raddr[4]` to `u_read/s1[10]`, 11 cells | none | `make synth UNIT=eu_ms` |
 | eu_xor | 33,919 | 20 fakeregfile_128x64 | +131.1 ps | `stripes[679]` to the output register of the request queue, 32 cells | none | `make synth UNIT=eu_xor` |
-| eu_llr | 72,051 | none | +500.8 ps | `llr[0].ready` to `u_code_fifo.mem[0]`, 14 cells | `llr[0].idle` and `llr[1].idle` to `dispatch.ready` (4 cells) | `make synth UNIT=eu_llr` |
+| eu_llr | 72,048 | none | +510.1 ps | `llr[0].ready` to `u_code_fifo.mem[0][1455]`, 14 cells | none | `make synth UNIT=eu_llr` |
 | eu_patrol | 11,235 | none | +295.7 ps | `seq.die_idle[10]` to a cursor state flop, 20 cells | `seq.die_idle` to `seq.req_valid` (11 cells), `cfg` to `seq.req_valid` (3 cells) | `make synth UNIT=eu_patrol` |
 | eu_rec_arb | 256 | none | +680.7 ps | `locked` to the `server.req_die[2]` output, 7 cells | 40 port pairs, every client request field to the server port and the server ready to the client readies (1 to 7 cells), because requests are not buffered | `make synth UNIT=eu_rec_arb` |
 
@@ -160,10 +160,8 @@ the completed-bit lookup, for the same reason. Neither change adds a cycle.
 eu_out takes each decoder header into a register before it looks at the
 notice room and the free sections, so `dec.ready` and `status_req.ready`
 depend on registers only. The first data beat of a decoded result waits one
-cycle more, and the clean path is unchanged.
-The APB response
-of eu_regs (PREADY, PSLVERR and PRDATA) is driven from flops loaded in the
-setup phase, which APB always follows with the access phase, so it has no
+cycle more, and the clean path is unchanged. The APB response of eu_regs
+(PREADY, PSLVERR and PRDATA) is driven from flops loaded in the setup phase, which APB always follows with the access phase, so it has no
 input-to-output path and still completes every access in two cycles.
 
 eu_seq registers its configuration and the default deadline on entry, so a
@@ -180,20 +178,27 @@ cycles before instead of the read data valid. A first run without these
 changes had three input-to-output paths (`bulk_rd.rvalid` to
 `member_beat.ready`, and `member.req_ready` and `stripes` to `evt`).
 
-The input-to-output path of eu_llr fails its group by 659.3 ps, because the
-idle flag of a decoder starts a stream, which pops the dispatch FIFO, and
-`eu_fifo` takes a push into a full FIFO in the cycle it is popped. Its
-register-bounded paths meet, and the code FIFO (2 x 1,536 bits) is kept in
-flops below the macro limit.
+eu_llr raises `dispatch.ready` only while its code FIFO has room, so it has no
+input-to-output path. eu_ingress registers the read stream before the job
+lookup and the slot frees before the pools, so slot credits, arrival results
+and events leave one cycle later. Its read ports still grant in the cycle of
+the request, because the shared read-port protocol of eu_out, eu_bf and
+eu_llr depends on it, so those 10 pairs are kept and chain at the top into
+the registered readers. eu_rec takes a request in its handshake cycle with no
+input buffer (record cache case 5), so its 16 request-to-ready pairs are kept
+too. eu_rec misses by 160.2 ps on the acceptance decision, which drives the
+tag and record array addresses through an unbuffered 17-load net, and the
+fix (a registered array address) would add a pipeline stage and change the
+model-checked hold rule.
 
-The eu_ms run was stopped after 24 minutes, still in the coarse check pass of
-Yosys, so the unit has no cell count or timing of its own. The RAM wrappers
-place its 763,904 RAM bits in the macros listed above. The hold registers of
-`eu_ms_write` (2 x 4,352 bits) were an array that the flow's memory check
-would have refused, and are now two plain registers, but no run has been made
-since that change. The engines were therefore synthesized on their own. Their RAM and
-engine-to-engine signals are unit ports in these runs and get the 1500 ps
-boundary budget, which is tighter than a register or a macro pin in context.
+The whole eu_ms run took 24 minutes in Yosys and misses by 1,831.2 ps. Every
+failing path is an unbuffered high-fanout net at the macro pins (a 91-load
+net in `u_read`, the posterior write addresses from `llr.beat` and the check
+state read addresses), which placement buffers, and every path that starts
+or ends at a `u_write` register meets (worst +271.7 ps). The engines were also
+synthesized on their own. Their RAM and engine-to-engine signals are unit
+ports in these runs and get the 1500 ps boundary budget, which is tighter
+than a register or a macro pin in context.
 
 The table below gives the engine runs of eu_ms.
 
@@ -201,16 +206,13 @@ The table below gives the engine runs of eu_ms.
 |--------|-------------|-------|-------------|------------|-----------------------|
 | eu_ms_read | `make synth UNIT=eu_ms_read` | 130,349 | +46.4 ps | `sign_raddr[0]` (the schedule index) through the schedule table, the scoreboard and the issue decision to `sign_re`, 25 cells | `offset` to `token_state` (13 cells) and to `state_wdata` (12 cells) |
 | eu_ms_syn | `make synth UNIT=eu_ms_syn` | 170,130 | +252.7 ps | `load_beat[5]` to a register of the `u_contrib` rotator, 20 cells | none |
+| eu_ms_write | `SYNTH_MEMORY_MAX_BITS=8704 make synth UNIT=eu_ms_write` | 136,044 | +227.4 ps | `slot[0]` to `msg_raddr[5]`, 18 cells | 4 engine-to-engine pairs (`release_iter` and `token` to `layer_done` and `msg_re`) |
 
-Every register-bounded path of the two engines meets, including the read
-issue and the single-stage syndrome rotators, so no register stage was added.
-The `offset` paths of eu_ms_read fail their group by up to 1,183.7 ps, but
-`offset` is a register of eu_ms, so they are register-bounded in context.
-The eu_ms_write run (`make synth UNIT=eu_ms_write` with
-`SYNTH_MEMORY_MAX_BITS=8704` in the environment, so that `hold` passes the
-memory check) was stopped after 13 minutes in the same check pass. The write
-engine, including its first stage from the message RAM output through the
-8-bit add, is therefore not timed.
+Every register-bounded path of the three engines meets. The `offset` paths of
+eu_ms_read fail their group by up to 1,183.7 ps, but `offset` is a register of
+eu_ms, so they are register-bounded in context. `SYNTH_MEMORY_MAX_BITS` lets
+the two hold registers of eu_ms_write (2 x 4,352 bits) pass the flow's memory
+check in the engine run.
 
 ## Known Issues
 
