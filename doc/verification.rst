@@ -504,9 +504,13 @@ fail the run (``KNOWN_FAIL`` of the Makefile).
    * - Random initial state
      - Run on the large build only (``top_large_xinit_s1`` and ``_s2``), to
        save CI time.
-   * - Timing of eu_ingress, eu_seq and eu_rec
-     - Negative setup slack before placement (README, Synthesis), and
-       input-to-output paths in eu_ingress, eu_seq, eu_rec and eu_regs. eu_ms and eu_llr results are in the README.
+   * - Timing of eu_rec and eu_ms
+     - Negative setup slack before placement after two attempts or more
+       (eu_rec -160.2 ps, eu_ms as a whole -1,831.2 ps on unbuffered
+       high-fanout nets at its macro pins), and input-to-output paths kept in
+       eu_ingress (read-port grants), eu_rec (request readies), eu_patrol
+       (``die_idle`` to ``req_valid``) and eu_rec_arb (unbuffered requests).
+       The README gives the figures and reasons (Synthesis).
    * - Coverage, formal and mutation targets
      - Not built. They join CI once every unit runs at the top level.
    * - Layout (``make pnr``) and synthesis of the whole top

@@ -217,7 +217,9 @@ check in the engine run.
 ## Known Issues
 
 The min-sum accuracy target is missed by a factor of 8 to 12 against the
-allowed 2 (`make accuracy`). eu_ingress, eu_seq and eu_rec do not meet 400 MHz
-before placement, and no layout has been run. The tests `top_*_backpressure`
-and `top_small_upfront_soft` fail and are listed. The full list is in the
-verification plan (`doc/verification.rst`, section 5).
+allowed 2 (`make accuracy`). eu_rec (-160.2 ps) and eu_ms as a whole
+(-1,831.2 ps) do not meet 400 MHz before placement, eu_ingress, eu_rec,
+eu_patrol and eu_rec_arb keep input-to-output paths, and no layout has been
+run. The tests `top_*_backpressure` and `top_small_upfront_soft` fail and are
+listed. The full list is in the verification plan (`doc/verification.rst`,
+section 5).
