@@ -460,16 +460,6 @@ fail the run (``KNOWN_FAIL`` of the Makefile).
 
    * - Item
      - Reason
-   * - ``top_*_rebuild_odd``, ``top_*_rebuild_even``,
-       ``top_*_rebuild_deadline_reuse``, ``top_*_rebuild_reset``
-     - Known failing on both builds. The ``a_decode_expected`` assertion of
-       the ``eu_seq`` checker fires when the guard result of a rebuilt
-       codeword comes back, once for every rebuilt codeword, and stops the
-       run. Rebuilds that abort produce no rebuilt codeword, and
-       ``rebuild_second_fail``, ``rebuild_erased1`` and ``rebuild_erased2``
-       pass. With the stop ignored (``+verilator+error+limit+1000``) the
-       completions of ``rebuild_even``, ``rebuild_deadline_reuse`` and
-       ``rebuild_reset`` agree with the model on both builds.
    * - Patrol checks at the ports
      - A cursor checks DIE_IDLE when it requests, which the ports do not show.
        The patrol model therefore only requires an idle cycle of the die at
