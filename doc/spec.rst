@@ -630,8 +630,11 @@ NUM_JOBS - 4 x NUM_ACC, so the member entries stay reserved. A patrol job looks
 its record up like every job. When the detected flag is set, no read is made
 and the cursor gives up the block without a record write. Otherwise the read is
 one hard sensing at offset 0 from the normal pool with ``desc_patrol`` set,
-never with sensings, whatever the error count of the block. Its deadline is the
-time of admission plus DEADLINE_DEFAULT.
+never with sensings, whatever the error count of the block. When the die is
+no longer idle at the end of the lookup, the read waits in ``eu_seq`` until
+the deadline sweep finds the die idle again, so a host read that arrived in
+between is never queued behind it. Its deadline is the time of admission plus
+DEADLINE_DEFAULT.
 
 Patrol jobs are checked by ``eu_precheck`` only. The slot is released at the
 verdict, nothing is sent to the host and ``eu_seq`` updates no record. The
