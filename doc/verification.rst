@@ -198,10 +198,6 @@ deadline_bound      Random traffic over the ladder with patrol running, explicit
                     than one patrol sensing
 =================== =================================================================
 
-Every patrol test ends its pass by reading PATROL_STATUS, IRQ_STATUS and the
-patrol counters, and reads the record of every listed block through REC_CMD
-and from the DRAM after a flush.
-
 The case numbers are those of section 9.3 of the functional specification.
 The top level cannot see the cycle in which a port hands an operation to the
 record cache, so the tests of cases 3 to 5 sweep one operation over the
@@ -254,6 +250,24 @@ cycles, and such reads are counted rather than predicted. The iteration and
 corrected-bit fields of an uncorrectable rebuild that had no rebuilt codeword
 are not checked, because section 10.2 of the functional specification does
 not give them.
+
+3.2.2 Patrol tests
+''''''''''''''''''
+
+Every patrol test ends its pass by reading PATROL_STATUS, IRQ_STATUS and the
+patrol counters, and reads the record of every listed block through REC_CMD
+and from the DRAM after a flush.
+
+The figures of the deadline bound and of the small-build throughput, measured
+with seed 1, are given in the following table.
+
+====================================== ============================== ============== ======
+Target                                 Figure                         Requirement    Result
+====================================== ============================== ============== ======
+``make test-top_large_deadline_bound`` Worst margin 21.91 us          0 us or more   PASS
+``make test-top_large_deadline_bound`` Patrol wait worst 1 sensing    At most 1      PASS
+``make test-top_small_throughput``     1.395 M codewords a second     1.0 M          PASS
+====================================== ============================== ============== ======
 
 The runs ``top_large_xinit_s1`` and ``top_large_xinit_s2`` repeat smoke and
 random on the large build from a random initial state, with seeds 1 and 2 for

@@ -41,7 +41,7 @@ TOP_CASES += rebuild_odd rebuild_even rebuild_second_fail rebuild_erased1 rebuil
              rebuild_deadline_reuse rebuild_reset
 # Patrol passes and the deadline bound, wall time on the large and small builds with
 # every core busy: patrol_preempt 155 s and 143 s, patrol_count 164 s, patrol_skip 53 s
-# and 26 s, patrol_threshold 40 s and 23 s
+# and 26 s, patrol_threshold 40 s and 23 s, deadline_bound 148 s on the large build
 TOP_CASES += patrol_preempt patrol_count patrol_skip patrol_threshold deadline_bound
 
 TOP_TEST_random_s1 = random
