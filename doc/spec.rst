@@ -290,8 +290,9 @@ slots of each pool at all times.
 The hard slot store serves one write and two reads every cycle. A slot's beats
 are spread over four single-port banks by beat index mod 4. Reads win a bank
 (the clean port first, then the bulk port), and ingress writes wait in a
-two-beat queue for each bank. A plane becomes readable only when every beat is
-in its bank.
+two-beat queue for each bank. The bulk port yields a bank to a clean request
+even when that request is not granted. A plane becomes readable only when
+every beat is in its bank.
 
 5 Precheck
 ----------
@@ -629,8 +630,11 @@ NUM_JOBS - 4 x NUM_ACC, so the member entries stay reserved. A patrol job looks
 its record up like every job. When the detected flag is set, no read is made
 and the cursor gives up the block without a record write. Otherwise the read is
 one hard sensing at offset 0 from the normal pool with ``desc_patrol`` set,
-never with sensings, whatever the error count of the block. Its deadline is the
-time of admission plus DEADLINE_DEFAULT.
+never with sensings, whatever the error count of the block. When the die is
+no longer idle at the end of the lookup, the read waits in ``eu_seq`` until
+the deadline sweep finds the die idle again, so a host read that arrived in
+between is never queued behind it. Its deadline is the time of admission plus
+DEADLINE_DEFAULT.
 
 Patrol jobs are checked by ``eu_precheck`` only. The slot is released at the
 verdict, nothing is sent to the host and ``eu_seq`` updates no record. The

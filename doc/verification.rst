@@ -215,7 +215,8 @@ Test                   Checks
 ====================== ==============================================================
 rebuild_odd            Stripes of five and three members rebuild a data member and the
                        parity member, with K in both CRC fields, data against the
-                       page written
+                       page written, one member decoded by bit-flipping and one
+                       clean at Retry 1
 rebuild_even           Stripes of four and eight members rebuild without K, and a
                        group without the failed die or with no other member ends at
                        once
@@ -474,16 +475,6 @@ fail the run (``KNOWN_FAIL`` of the Makefile).
 
    * - Item
      - Reason
-   * - ``top_*_rebuild_odd``, ``top_*_rebuild_even``,
-       ``top_*_rebuild_deadline_reuse``, ``top_*_rebuild_reset``
-     - Known failing on both builds. The ``a_decode_expected`` assertion of
-       the ``eu_seq`` checker fires when the guard result of a rebuilt
-       codeword comes back, once for every rebuilt codeword, and stops the
-       run. Rebuilds that abort produce no rebuilt codeword, and
-       ``rebuild_second_fail``, ``rebuild_erased1`` and ``rebuild_erased2``
-       pass. With the stop ignored (``+verilator+error+limit+1000``) the
-       completions of ``rebuild_even``, ``rebuild_deadline_reuse`` and
-       ``rebuild_reset`` agree with the model on both builds.
    * - Patrol checks at the ports
      - A cursor checks DIE_IDLE when it requests, which the ports do not show.
        The patrol model therefore only requires an idle cycle of the die at
@@ -527,9 +518,13 @@ fail the run (``KNOWN_FAIL`` of the Makefile).
    * - Random initial state
      - Run on the large build only (``top_large_xinit_s1`` and ``_s2``), to
        save CI time.
-   * - Timing of eu_ingress, eu_seq and eu_rec
-     - Negative setup slack before placement (README, Synthesis), and
-       input-to-output paths in eu_ingress, eu_seq, eu_rec and eu_regs. eu_ms and eu_llr results are in the README.
+   * - Timing of eu_rec and eu_ms
+     - Negative setup slack before placement after two attempts or more
+       (eu_rec -160.2 ps, eu_ms as a whole -1,831.2 ps on unbuffered
+       high-fanout nets at its macro pins), and input-to-output paths kept in
+       eu_ingress (read-port grants), eu_rec (request readies), eu_patrol
+       (``die_idle`` to ``req_valid``) and eu_rec_arb (unbuffered requests).
+       The README gives the figures and reasons (Synthesis).
    * - Coverage, formal and mutation targets
      - Not built. They join CI once every unit runs at the top level.
    * - Layout (``make pnr``) and synthesis of the whole top
