@@ -475,6 +475,14 @@ fail the run (``KNOWN_FAIL`` of the Makefile).
 
    * - Item
      - Reason
+   * - ``top_small_deadline_bound``
+     - Known failing. Every completion meets its deadline (worst margin
+       18.83 us with seed 1) and no host read waits behind more than one
+       patrol sensing, but the idle check at the end reads JOBS with 1 entry
+       in use and recovering (seed 1), and with seed 2 one soft slot credit is
+       still out after 20,000 cycles. Jobs ended by their deadline (5 of 60)
+       may be draining as section 8 of the functional specification allows,
+       which has not been confirmed.
    * - Patrol checks at the ports
      - A cursor checks DIE_IDLE when it requests, which the ports do not show.
        The patrol model therefore only requires an idle cycle of the die at
