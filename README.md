@@ -100,12 +100,14 @@ scripts use NumPy (Debian package `python3-numpy`, installed by `.ci/run`).
 |--------|-------|--------|-------------|
 | Clean bypass, worst first host beat after the last input beat, 32 jobs in recovery (large and small) | 10 cycles | 12 | `make test-top_large_bypass_latency`, `make test-top_small_bypass_latency` |
 | Clean bypass, worst last host beat after the last input beat, 32 jobs in recovery (large and small) | 74 cycles | 80 | `make test-top_large_bypass_latency`, `make test-top_small_bypass_latency` |
-| Large build, every codeword in error, 4.34 model iterations on average | 5.34 M codewords/s | 3.5 M | `make test-top_large_throughput` |
-| Small build, every codeword in error, 4.15 model iterations on average | 1.40 M codewords/s | 1 M | `make test-top_small_throughput` |
+| Large build, every codeword in error, 4.34 model iterations on average | 5.367 M codewords/s | 3.5 M | `make test-top_large_throughput` |
+| Small build, every codeword in error, 4.15 model iterations on average | 1.395 M codewords/s | 1 M | `make test-top_small_throughput` |
 | eu_bf cycles a codeword at 4.88 model iterations | 352.7 | 400 (small), 457 (large) | `make test-bf_array_single` |
 | Large build simulation speed, 16,146 cycles on a shared 8-core machine | 785 cycles/s | | `make test-top_large_throughput` |
 | eu_ms cycles a codeword at 5 and at 20 model iterations, one codeword at a time | 3,040 and 11,240 | | `make test-ms_unit` |
 | Host reads of blocks over the break-even threshold, 4 us a sensing (large and small) | 1.83 M codewords/s | 1.8 M (input bound) | `make test-top_large_soft_rate`, `make test-top_small_soft_rate` |
+| Deadline bound, random traffic through every rung with patrol running and the host at 90 % acceptance, DEADLINE_GUARD 20 us, worst margin before the deadline (large, small) | 21.91 us, 18.83 us | 0 or more | `make test-top_large_deadline_bound`, `make test-top_small_deadline_bound` |
+| Deadline bound, worst wait of a host read behind patrol sensings (large and small) | 1 sensing | at most 1 | `make test-top_large_deadline_bound`, `make test-top_small_deadline_bound` |
 | Min-sum frame error rate against floating sum-product, sigma 0.476 and 0.478, 2,000 codewords each | 0.276 against 0.0235, 0.489 against 0.0590 (ratios 11.7 and 8.3) | at most 2 x | `make accuracy` |
 
 ### Synthesis
