@@ -482,7 +482,11 @@ fail the run (``KNOWN_FAIL`` of the Makefile).
        in use and recovering (seed 1), and with seed 2 one soft slot credit is
        still out after 20,000 cycles. Jobs ended by their deadline (5 of 60)
        may be draining as section 8 of the functional specification allows,
-       which has not been confirmed.
+       which has not been confirmed. The small build has one ``eu_ms``, and an
+       ended job whose soft decode waits in the ``eu_ms`` queue keeps its soft
+       slot until it reaches the head, behind decodes of up to 11,240 cycles
+       each, which would explain both readings (reasoned from the
+       specification, not traced).
    * - Patrol checks at the ports
      - A cursor checks DIE_IDLE when it requests, which the ports do not show.
        The patrol model therefore only requires an idle cycle of the die at
@@ -533,8 +537,19 @@ fail the run (``KNOWN_FAIL`` of the Makefile).
        eu_ingress (read-port grants), eu_rec (request readies), eu_patrol
        (``die_idle`` to ``req_valid``) and eu_rec_arb (unbuffered requests).
        The README gives the figures and reasons (Synthesis).
+   * - Rebuild and patrol cases without a test
+     - No test has a member on a block over the break-even threshold (a
+       member read with sensings), a member released by min-sum, a
+       stripe-group write during a rebuild, PATROL_CTRL.STOP or a patrol job
+       that ends Lost, and the rebuild and patrol tests run on seed 1 only
+       (``deadline_bound`` also on seed 2 outside CI). A guard failure of a
+       rebuilt codeword raises the miscorrection event like a decoded one.
+       ``eu_patrol`` withdraws a patrol request when its die stops being idle
+       before the handshake, which ``eu_seq`` accepts but the valid and ready
+       rule of the top-level ports would not.
    * - Coverage, formal and mutation targets
-     - Not built. They join CI once every unit runs at the top level.
+     - Not built. Every unit now runs at the top level, so these targets are
+       due, but none was built in this session's work.
    * - Layout (``make pnr``) and synthesis of the whole top
      - Not run. Units are synthesized one at a time (``make synth UNIT=...``),
        with the results in the README.
