@@ -549,7 +549,7 @@ fail the run (``KNOWN_FAIL`` of the Makefile).
        rule of the top-level ports would not.
    * - Coverage, formal and mutation targets
      - Not built. Every unit now runs at the top level, so these targets are
-       due, but none was built in this session's work.
+       due, and none is built yet.
    * - Layout (``make pnr``) and synthesis of the whole top
      - Not run. Units are synthesized one at a time (``make synth UNIT=...``),
        with the results in the README.
