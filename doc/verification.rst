@@ -267,6 +267,8 @@ Target                                 Figure                         Requiremen
 ====================================== ============================== ============== ======
 ``make test-top_large_deadline_bound`` Worst margin 21.91 us          0 us or more   PASS
 ``make test-top_large_deadline_bound`` Patrol wait worst 1 sensing    At most 1      PASS
+``make test-top_small_deadline_bound`` Worst margin 18.82 us          0 us or more   PASS
+``make test-top_small_deadline_bound`` Patrol wait worst 1 sensing    At most 1      PASS
 ``make test-top_small_throughput``     1.395 M codewords a second     1.0 M          PASS
 ====================================== ============================== ============== ======
 
@@ -475,18 +477,15 @@ fail the run (``KNOWN_FAIL`` of the Makefile).
 
    * - Item
      - Reason
-   * - ``top_small_deadline_bound``
-     - Known failing. Every completion meets its deadline (worst margin
-       18.83 us with seed 1) and no host read waits behind more than one
-       patrol sensing, but the idle check at the end reads JOBS with 1 entry
-       in use and recovering (seed 1), and with seed 2 one soft slot credit is
-       still out after 20,000 cycles. Jobs ended by their deadline (5 of 60)
-       may be draining as section 8 of the functional specification allows,
-       which has not been confirmed. The small build has one ``eu_ms``, and an
-       ended job whose soft decode waits in the ``eu_ms`` queue keeps its soft
-       slot until it reaches the head, behind decodes of up to 11,240 cycles
-       each, which would explain both readings (reasoned from the
-       specification, not traced).
+   * - Drain of ended jobs behind ``eu_ms``
+     - A job ended by its deadline while its soft decode runs or waits keeps
+       its entry and soft slot until ``eu_ms`` reaches the iteration limit on
+       it (11,240 cycles a decode), which section 8 of the functional
+       specification allows but does not bound. On the small build, with one
+       ``eu_ms``, ``top_small_deadline_bound`` measured the job table empty
+       11,572 cycles (seed 1) and 31,692 cycles (seed 2) after every job had
+       completed, so the test waits up to 60,000 cycles for it before its idle
+       check. ``eu_ms`` does not abandon the decode of an ended job.
    * - Patrol checks at the ports
      - A cursor checks DIE_IDLE when it requests, which the ports do not show.
        The patrol model therefore only requires an idle cycle of the die at

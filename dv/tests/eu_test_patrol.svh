@@ -527,6 +527,23 @@ class eu_test_deadline_bound extends eu_test_patrol_base;
                     "host reads waited behind %0d patrol sensings, at most 1",
                     env.chan.worst_patrol_wait));
     env.host.ready_flow.set(FLOW_FULL);
+
+    // A job ended by its deadline keeps its entry until its eu_ms decode, up to
+    // 11,240 cycles at the iteration limit, reaches its end, and on the small
+    // build more such decodes queue for its single eu_ms, so the job table is
+    // given time to empty before the idle check.
+    drain_entries(60_000);
     finish();
+  endtask
+
+  task drain_entries(longint limit);
+    longint      start = eu_check::now();
+    bit   [31:0] value;
+    do begin
+      env.regs.read(eu_regs_agent::JOBS, value);
+      if (value[8:0] != 0) env.cycles(500);
+    end while (value[8:0] != 0 && eu_check::now() - start < limit);
+    $display("figures: job table empty %0d cycles after every job completed",
+             eu_check::now() - start);
   endtask
 endclass

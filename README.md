@@ -79,7 +79,7 @@ The two shipped builds are `eu_top_large` (eight channels) and `eu_top_small`
 ## Use
 
 CI runs `bash .ci/run`, which runs `make lint`, `make test` and `make elab`
-(about 17 minutes on an 8-core machine shared with other builds).
+(about 24 minutes on an 8-core machine).
 
 | Target      | Runs |
 |-------------|------|
@@ -106,7 +106,7 @@ scripts use NumPy (Debian package `python3-numpy`, installed by `.ci/run`).
 | Large build simulation speed, 16,146 cycles on a shared 8-core machine | 785 cycles/s | | `make test-top_large_throughput` |
 | eu_ms cycles a codeword at 5 and at 20 model iterations, one codeword at a time | 3,040 and 11,240 | | `make test-ms_unit` |
 | Host reads of blocks over the break-even threshold, 4 us a sensing (large and small) | 1.83 M codewords/s | 1.8 M (input bound) | `make test-top_large_soft_rate`, `make test-top_small_soft_rate` |
-| Deadline bound, random traffic through every rung with patrol running and the host at 90 % acceptance, DEADLINE_GUARD 20 us, worst margin before the deadline (large, small; the small run fails its end-of-test idle check and is listed) | 21.91 us, 18.83 us | 0 or more | `make test-top_large_deadline_bound`, `make test-top_small_deadline_bound` |
+| Deadline bound, random traffic through every rung with patrol running and the host at 90 % acceptance, DEADLINE_GUARD 20 us, worst margin before the deadline (large, small) | 21.91 us, 18.82 us | 0 or more | `make test-top_large_deadline_bound`, `make test-top_small_deadline_bound` |
 | Deadline bound, worst wait of a host read behind patrol sensings (large and small) | 1 sensing | at most 1 | `make test-top_large_deadline_bound`, `make test-top_small_deadline_bound` |
 | Min-sum frame error rate against floating sum-product, sigma 0.476 and 0.478, 2,000 codewords each | 0.276 against 0.0235, 0.489 against 0.0590 (ratios 11.7 and 8.3) | at most 2 x | `make accuracy` |
 
@@ -222,6 +222,6 @@ The min-sum accuracy target is missed by a factor of 8 to 12 against the
 allowed 2 (`make accuracy`). eu_rec (-160.2 ps) and eu_ms as a whole
 (-1,831.2 ps) do not meet 400 MHz before placement, eu_ingress, eu_rec,
 eu_patrol and eu_rec_arb keep input-to-output paths, and no layout has been
-run. The tests `top_*_backpressure`, `top_small_upfront_soft` and
-`top_small_deadline_bound` fail and are listed. The full list is in the verification plan (`doc/verification.rst`,
+run. The tests `top_*_backpressure` and `top_small_upfront_soft` fail and are
+listed. The full list is in the verification plan (`doc/verification.rst`,
 section 5).
