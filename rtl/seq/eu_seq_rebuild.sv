@@ -37,6 +37,7 @@ module eu_seq_rebuild
   logic             head_valid;
   logic [JOB_W-1:0] head_job;
   logic             pop;
+  logic             stall;
 
   // One entry a job, so a job reaching the Rebuild rung never waits
   eu_fifo #(
@@ -58,16 +59,18 @@ module eu_seq_rebuild
   // Request fields
   // ---------------------------------------------------------------------------
   // A pending job holds its entry, so the admission write never meets the
-  // read of the same job.
-  assign pop = head_valid && (!req_valid || req_ready);
+  // read of the same job. A macro read output is valid for one cycle only, so
+  // a stalled request reads its own entry again every cycle.
+  assign pop   = head_valid && (!req_valid || req_ready);
+  assign stall = req_valid && !req_ready;
 
   eu_ram_1r1w #(
       .DEPTH(NUM_JOBS),
       .WIDTH($bits(rebuild_info_t))
   ) u_info (
       .clk  (clk),
-      .re   (pop),
-      .raddr(head_job[JOB_IDX_W-1:0]),
+      .re   (pop || stall),
+      .raddr(stall ? req_job[JOB_IDX_W-1:0] : head_job[JOB_IDX_W-1:0]),
       .rdata(req_info),
       .we   (info_we),
       .waddr(info_job[JOB_IDX_W-1:0]),
