@@ -1,0 +1,252 @@
+#!/usr/bin/env python3
+# =============================================================================
+# run.py : apply each mutant of the table to a copy of the tree and run its test
+# =============================================================================
+# The mutants are deliberate test bugs. Each is applied to its own copy of the
+# tracked files under BUILD/mutants/<id>/tree, never to the tree itself, and
+# the copy runs the make target test-<test> of the table.
+#
+#   killed    the test fails on the mutant (its exit status is not zero; an
+#             assertion, a checker, a scoreboard error or the cycle watchdog)
+#   survived  the test passes on the mutant
+#   error     the mutant cannot be applied, its build fails, or the run passes
+#             the wall-clock limit: none of these is a kill
+#
+# A survivor passes only when the table marks it proved (its eqy proof, run
+# here, shows the mutated module equivalent to the original) or waived (at
+# most two, each with a reason). Before the mutants, each test of the table
+# runs once on an unmutated copy and must pass; a test whose status a prior
+# make test left in BUILD/results is not run again.
+#
+# Usage: python3 dv/mutants/run.py [--build BUILD] [--only ID,ID] [--jobs N]
+import argparse
+import concurrent.futures
+import os
+import shutil
+import subprocess
+import sys
+import time
+
+HERE = os.path.dirname(os.path.abspath(__file__))
+ROOT = os.path.dirname(os.path.dirname(HERE))
+TABLE = os.path.join(HERE, "mutants.tsv")
+COLUMNS = ("id", "unit", "kind", "file", "old", "new", "test", "status", "note")
+MAX_WAIVED = 2
+RUN_LIMIT_S = 3600
+
+
+def read_table():
+    rows = []
+    with open(TABLE) as handle:
+        for number, line in enumerate(handle, 1):
+            line = line.rstrip("\n")
+            if not line or line.startswith("#"):
+                continue
+            fields = line.split("\t")
+            if len(fields) != len(COLUMNS):
+                raise SystemExit("%s:%d: %d fields, %d expected" % (TABLE, number, len(fields),
+                                                                    len(COLUMNS)))
+            row = dict(zip(COLUMNS, fields))
+            if row["status"] not in ("killed", "proved", "waived"):
+                raise SystemExit("%s:%d: status %r is not killed, proved or waived" % (
+                    TABLE, number, row["status"]))
+            if row["status"] == "waived" and not row["note"].strip():
+                raise SystemExit("%s:%d: a waiver needs a reason" % (TABLE, number))
+            rows.append(row)
+    ids = [row["id"] for row in rows]
+    if len(set(ids)) != len(ids):
+        raise SystemExit("%s: an id is repeated" % TABLE)
+    waived = [row["id"] for row in rows if row["status"] == "waived"]
+    if len(waived) > MAX_WAIVED:
+        raise SystemExit("%s: %d waived (%s), at most %d allowed" % (
+            TABLE, len(waived), ", ".join(waived), MAX_WAIVED))
+    return rows
+
+
+def tracked_files():
+    listing = subprocess.run(["git", "ls-files", "-z"], cwd=ROOT, stdout=subprocess.PIPE,
+                             check=True).stdout.decode().split("\0")
+    return [path for path in listing if path and os.path.isfile(os.path.join(ROOT, path))]
+
+
+def make_copy(dest, files):
+    if os.path.isdir(dest):
+        shutil.rmtree(dest)
+    for path in files:
+        target = os.path.join(dest, path)
+        os.makedirs(os.path.dirname(target), exist_ok=True)
+        shutil.copy2(os.path.join(ROOT, path), target)
+
+
+def apply_mutant(tree, row):
+    """Replace the line whose text, without its indent, is the old text (or its n-th)."""
+    name, _, nth = row["file"].partition("@")
+    path = os.path.join(tree, name)
+    with open(path) as handle:
+        lines = handle.readlines()
+    hits = [i for i, line in enumerate(lines) if line.strip() == row["old"].strip()]
+    if nth:
+        if len(hits) < int(nth):
+            return "old text found %d times in %s, line %s wanted" % (len(hits), name, nth)
+        hits = [hits[int(nth) - 1]]
+    elif len(hits) != 1:
+        return "old text found %d times in %s" % (len(hits), name)
+    i = hits[0]
+    indent = lines[i][:len(lines[i]) - len(lines[i].lstrip())]
+    lines[i] = indent + row["new"].strip() + "\n"
+    with open(path, "w") as handle:
+        handle.writelines(lines)
+    return None
+
+
+def run_test(tree, test, log_path):
+    start = time.time()
+    with open(log_path, "w") as log:
+        try:
+            proc = subprocess.run(["make", "--no-print-directory", "BUILD=build", "JOBS=1",
+                                   "test-%s" % test], cwd=tree, stdout=log,
+                                  stderr=subprocess.STDOUT, timeout=RUN_LIMIT_S)
+            code = proc.returncode
+        except subprocess.TimeoutExpired:
+            code = None
+    return code, time.time() - start
+
+
+def binary_built(tree, since):
+    """True when make produced a Verilator model binary, so a failure is the test's."""
+    for folder, _, names in os.walk(os.path.join(tree, "build")):
+        for name in names:
+            path = os.path.join(folder, name)
+            if name.startswith("V") and os.access(path, os.X_OK) and \
+                    os.path.getmtime(path) >= since and "." not in name:
+                return True
+    return False
+
+
+def baseline(test, out, files, results):
+    status_path = os.path.join(results, "%s.status" % test) if results else None
+    if status_path and os.path.isfile(status_path):
+        with open(status_path) as handle:
+            return handle.read().strip() == "0", "from %s" % status_path
+    tree = os.path.join(out, "base_%s" % test, "tree")
+    make_copy(tree, files)
+    log = os.path.join(out, "base_%s.log" % test)
+    code, took = run_test(tree, test, log)
+    shutil.rmtree(os.path.dirname(tree), ignore_errors=True)
+    return code == 0, "ran in %.0f s, log %s" % (took, log)
+
+
+def run_mutant(row, out, files):
+    tree = os.path.join(out, row["id"], "tree")
+    make_copy(tree, files)
+    problem = apply_mutant(tree, row)
+    log = os.path.join(out, "%s.log" % row["id"])
+    if problem:
+        return "error", problem, 0.0
+    since = time.time()
+    code, took = run_test(tree, row["test"], log)
+    result = None
+    if code is None:
+        result = ("error", "wall-clock limit of %d s passed" % RUN_LIMIT_S)
+    elif code == 0:
+        result = ("survived", "test passed")
+    elif not binary_built(tree, since):
+        result = ("error", "build failed, see %s" % log)
+    else:
+        result = ("killed", "test failed, see %s" % log)
+    if result[0] != "error":
+        shutil.rmtree(os.path.dirname(tree), ignore_errors=True)
+    return result[0], result[1], took
+
+
+def run_proof(row, out):
+    config = os.path.join(HERE, "eqy", "%s.eqy" % row["id"])
+    if not os.path.isfile(config):
+        return False, "no proof %s" % os.path.relpath(config, ROOT)
+    work = os.path.join(out, "eqy_%s" % row["id"])
+    shutil.rmtree(work, ignore_errors=True)
+    os.makedirs(work)
+    log = os.path.join(out, "eqy_%s.log" % row["id"])
+    env = dict(os.environ, EU_ROOT=ROOT, EU_MUTANT_TREE=os.path.join(out, row["id"], "tree"))
+    with open(log, "w") as handle:
+        try:
+            proc = subprocess.run(["eqy", "-f", "-d", os.path.join(work, "run"), config],
+                                  cwd=work, env=env, stdout=handle, stderr=subprocess.STDOUT,
+                                  timeout=RUN_LIMIT_S)
+        except subprocess.TimeoutExpired:
+            return False, "proof passed the wall-clock limit"
+    with open(log, errors="replace") as handle:
+        text = handle.read()
+    if proc.returncode == 0 and "Successfully proved designs equivalent" in text:
+        return True, "eqy proved equivalent, log %s" % log
+    return False, "eqy did not prove equivalence, log %s" % log
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--build", default="build")
+    parser.add_argument("--only", default="")
+    parser.add_argument("--jobs", type=int, default=max(1, (os.cpu_count() or 2) // 2))
+    args = parser.parse_args()
+
+    rows = read_table()
+    if args.only:
+        wanted = set(args.only.split(","))
+        rows = [row for row in rows if row["id"] in wanted]
+    build = os.path.join(ROOT, args.build) if not os.path.isabs(args.build) else args.build
+    out = os.path.join(build, "mutants")
+    os.makedirs(out, exist_ok=True)
+    files = tracked_files()
+    results = os.path.join(build, "results")
+
+    print("mutants: %d in the table, %d jobs at a time" % (len(rows), args.jobs), flush=True)
+    failures = []
+
+    tests = sorted({row["test"] for row in rows})
+    with concurrent.futures.ThreadPoolExecutor(args.jobs) as pool:
+        base = dict(zip(tests, pool.map(lambda t: baseline(t, out, files, results), tests)))
+    for test in tests:
+        ok, how = base[test]
+        print("baseline %-32s %s (%s)" % (test, "passes" if ok else "FAILS", how), flush=True)
+        if not ok:
+            failures.append("baseline %s fails without a fault" % test)
+
+    live = [row for row in rows if base[row["test"]][0]]
+    with concurrent.futures.ThreadPoolExecutor(args.jobs) as pool:
+        outcome = dict(zip([row["id"] for row in live],
+                           pool.map(lambda row: run_mutant(row, out, files), live)))
+
+    counts = {"killed": 0, "proved": 0, "waived": 0, "survived": 0, "error": 0, "not run": 0}
+    for row in rows:
+        if row["id"] not in outcome:
+            counts["not run"] += 1
+            print("%-4s %-11s %-8s NOT RUN (baseline of %s fails)" % (
+                row["id"], row["unit"], row["kind"], row["test"]))
+            continue
+        result, why, took = outcome[row["id"]]
+        verdict = result
+        if result == "survived" and row["status"] == "proved":
+            ok, how = run_proof(row, out)
+            verdict = "proved" if ok else "survived"
+            why = how
+        elif result == "survived" and row["status"] == "waived":
+            verdict = "waived"
+            why = row["note"]
+        counts[verdict] += 1
+        if verdict in ("survived", "error"):
+            failures.append("%s %s" % (row["id"], verdict))
+        print("%-4s %-11s %-8s %-9s %5.0f s  %s  [%s]" % (
+            row["id"], row["unit"], row["kind"], verdict.upper(), took, row["test"], why),
+            flush=True)
+        shutil.rmtree(os.path.join(out, row["id"]), ignore_errors=True) if verdict != "error" else None
+
+    print("mutants: %d killed, %d proved equivalent, %d waived, %d survived, %d errors, "
+          "%d not run" % (counts["killed"], counts["proved"], counts["waived"],
+                          counts["survived"], counts["error"], counts["not run"]))
+    for line in failures:
+        print("FAIL  %s" % line)
+    return 1 if failures or counts["not run"] else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
