@@ -1,36 +1,10 @@
 #!/usr/bin/env python3
 # =============================================================================
-# draw.py : the one draw of the mutant lines
+# draw.py : one-time draw of the mutant lines
 # =============================================================================
-# The lines of the mutant table were drawn once with this script and shuf, on
-# the RTL as it stood when the table was made. Running it again on later RTL
-# draws other lines; that is never done, and a survivor is never redrawn. The
-# script stays in the tree so the draw can be read and repeated on that RTL.
-#
-# Rules of the draw
-#   - Units are the RTL folders below. Checkers (*_chk.sv), packages (types
-#     and constants), the generated edge table and the PDK macro simulation
-#     models are left out; eu_top is wiring between the units and is not a
-#     unit.
-#   - A candidate is a line of logic: an assign, a procedural assignment, an
-#     if or a ternary. Declarations, port and parameter lists, instance port
-#     connections, loop headers and simulation-only lines are not.
-#   - The reset branch header (if (!rst_n)) is not a candidate: every clocked
-#     block has it and any test fails on it.
-#   - Control logic is every candidate of the control units (CONTROL_UNITS)
-#     and, in the datapath units, a candidate that names a handshake, state,
-#     count, pointer, ownership or timing signal (CONTROL_WORDS). Every other
-#     candidate is datapath.
-#   - The 30 lines are shared among the units by their candidate counts
-#     (largest remainder). A control unit's share is all control; the rest of
-#     the fifteen control lines go to the datapath units by their control
-#     candidate counts, within each unit's share, and the remainder of each
-#     share is datapath. Each unit's pool of each kind is then shuffled once
-#     by shuf, with a random source derived from SEED, and the first lines are
-#     taken.
-#
-# Usage: python3 dv/mutants/draw.py            (prints the draw)
-#        python3 dv/mutants/draw.py --counts   (prints the pools and shares)
+# The table's lines were drawn once with this script on the RTL of commit
+# 802e9e7. It is kept so the draw can be read and repeated on that RTL, and is
+# never run again on later RTL, because a survivor is never redrawn.
 import argparse
 import glob
 import os

@@ -1,30 +1,16 @@
 #!/usr/bin/env python3
 # =============================================================================
-# run.py : apply each mutant of the table to a copy of the tree and run its test
+# run.py : mutants against their tests
 # =============================================================================
-# The mutants are deliberate test bugs. Each is applied to its own copy of the
-# tracked files under BUILD/mutants/<id>/tree, never to the tree itself, and
-# the copy runs the make target test-<test> of the table.
-#
-#   killed    the test fails on the mutant (its exit status is not zero; an
-#             assertion, a checker, a scoreboard error or the cycle watchdog)
-#   survived  the test passes on the mutant
-#   error     the mutant cannot be applied, its build fails, or the run passes
-#             the wall-clock limit: none of these is a kill
-#
-# A survivor passes only when the table marks it proved (its eqy proof, run
-# here, shows the mutated module equivalent to the original) or waived (at
-# most two, each with a reason). Before the mutants, each test of the table
-# runs once on an unmutated copy and must pass; a test whose status a prior
-# make test left in BUILD/results is not run again.
-#
-# Usage: python3 dv/mutants/run.py [--build BUILD] [--only ID,ID] [--jobs N]
+# The mutants are deliberate test bugs. Each is applied to its own copy of
+# the tracked files, never to the tree itself.
 import argparse
 import concurrent.futures
 import os
 import shutil
 import subprocess
 import sys
+import threading
 import time
 
 HERE = os.path.dirname(os.path.abspath(__file__))
@@ -33,6 +19,7 @@ TABLE = os.path.join(HERE, "mutants.tsv")
 COLUMNS = ("id", "unit", "kind", "file", "old", "new", "test", "status", "note")
 MAX_WAIVED = 2
 RUN_LIMIT_S = 3600
+SLOTS = threading.Semaphore(1)
 
 
 def read_table():
@@ -100,6 +87,11 @@ def apply_mutant(tree, row):
 
 
 def run_test(tree, test, log_path):
+    with SLOTS:
+        return run_make(tree, test, log_path)
+
+
+def run_make(tree, test, log_path):
     start = time.time()
     with open(log_path, "w") as log:
         try:
@@ -154,8 +146,6 @@ def run_mutant(row, out, files):
         result = ("error", "build failed, see %s" % log)
     else:
         result = ("killed", "test failed, see %s" % log)
-    if result[0] != "error":
-        shutil.rmtree(os.path.dirname(tree), ignore_errors=True)
     return result[0], result[1], took
 
 
@@ -202,19 +192,30 @@ def main():
     print("mutants: %d in the table, %d jobs at a time" % (len(rows), args.jobs), flush=True)
     failures = []
 
-    tests = sorted({row["test"] for row in rows})
-    with concurrent.futures.ThreadPoolExecutor(args.jobs) as pool:
-        base = dict(zip(tests, pool.map(lambda t: baseline(t, out, files, results), tests)))
-    for test in tests:
-        ok, how = base[test]
-        print("baseline %-32s %s (%s)" % (test, "passes" if ok else "FAILS", how), flush=True)
-        if not ok:
-            failures.append("baseline %s fails without a fault" % test)
+    # Top-level builds take longest, so they start first. Every make run holds
+    # one of the job slots; a mutant waits for its test's baseline without one.
+    global SLOTS
+    SLOTS = threading.Semaphore(args.jobs)
+    tests = sorted({row["test"] for row in rows}, key=lambda t: (not t.startswith("top_"), t))
+    live = sorted(rows, key=lambda row: (not row["test"].startswith("top_"), row["id"]))
+    with concurrent.futures.ThreadPoolExecutor(len(tests) + len(live)) as pool:
+        base = {t: pool.submit(baseline, t, out, files, results) for t in tests}
 
-    live = [row for row in rows if base[row["test"]][0]]
-    with concurrent.futures.ThreadPoolExecutor(args.jobs) as pool:
-        outcome = dict(zip([row["id"] for row in live],
-                           pool.map(lambda row: run_mutant(row, out, files), live)))
+        def after_baseline(row):
+            if not base[row["test"]].result()[0]:
+                return None
+            return run_mutant(row, out, files)
+
+        pending = {row["id"]: pool.submit(after_baseline, row) for row in live}
+        for test in tests:
+            ok, how = base[test].result()
+            print("baseline %-32s %s (%s)" % (test, "passes" if ok else "FAILS", how), flush=True)
+            if not ok:
+                failures.append("baseline %s fails without a fault" % test)
+        outcome = {}
+        for key, future in pending.items():
+            if future.result() is not None:
+                outcome[key] = future.result()
 
     counts = {"killed": 0, "proved": 0, "waived": 0, "survived": 0, "error": 0, "not run": 0}
     for row in rows:
@@ -238,7 +239,8 @@ def main():
         print("%-4s %-11s %-8s %-9s %5.0f s  %s  [%s]" % (
             row["id"], row["unit"], row["kind"], verdict.upper(), took, row["test"], why),
             flush=True)
-        shutil.rmtree(os.path.join(out, row["id"]), ignore_errors=True) if verdict != "error" else None
+        if verdict != "error":
+            shutil.rmtree(os.path.join(out, row["id"]), ignore_errors=True)
 
     print("mutants: %d killed, %d proved equivalent, %d waived, %d survived, %d errors, "
           "%d not run" % (counts["killed"], counts["proved"], counts["waived"],

@@ -1,0 +1,10 @@
+# =============================================================================
+# mutants.mk : deliberate test bugs against their tests
+# =============================================================================
+
+.PHONY: mutants
+
+mutants:
+	$(PYTHON) dv/mutants/run.py --build $(BUILD) --jobs $(MUTANT_JOBS)
+
+MUTANT_JOBS ?= $(shell echo $$(( $$(nproc) > 1 ? $$(nproc) / 2 : 1 )))
