@@ -115,9 +115,22 @@ def binary_built(tree, since):
     return False
 
 
-def baseline(test, out, files, results):
-    status_path = os.path.join(results, "%s.status" % test) if results else None
-    if status_path and os.path.isfile(status_path):
+def wait_for_status(status_path, done_path, since):
+    """Wait for a make test running beside this one to finish the test."""
+    while True:
+        if os.path.isfile(status_path) and os.path.getmtime(status_path) >= since:
+            return True
+        if os.path.isfile(done_path) and os.path.getmtime(done_path) >= since:
+            return os.path.isfile(status_path) and os.path.getmtime(status_path) >= since
+        time.sleep(5)
+
+
+def baseline(test, out, files, results, wait_since):
+    status_path = os.path.join(results, "%s.status" % test)
+    if wait_since is not None:
+        wait_for_status(status_path, os.path.join(results, "..", "test.done"), wait_since)
+    if os.path.isfile(status_path) and (wait_since is None or
+                                        os.path.getmtime(status_path) >= wait_since):
         with open(status_path) as handle:
             return handle.read().strip() == "0", "from %s" % status_path
     tree = os.path.join(out, "base_%s" % test, "tree")
@@ -177,6 +190,8 @@ def main():
     parser.add_argument("--build", default="build")
     parser.add_argument("--only", default="")
     parser.add_argument("--jobs", type=int, default=max(1, (os.cpu_count() or 2) // 2))
+    parser.add_argument("--beside-test", action="store_true",
+                        help="take each baseline from a make test started beside this run")
     args = parser.parse_args()
 
     rows = read_table()
@@ -199,7 +214,8 @@ def main():
     tests = sorted({row["test"] for row in rows}, key=lambda t: (not t.startswith("top_"), t))
     live = sorted(rows, key=lambda row: (not row["test"].startswith("top_"), row["id"]))
     with concurrent.futures.ThreadPoolExecutor(len(tests) + len(live)) as pool:
-        base = {t: pool.submit(baseline, t, out, files, results) for t in tests}
+        since = time.time() - 5 if args.beside_test else None
+        base = {t: pool.submit(baseline, t, out, files, results, since) for t in tests}
 
         def after_baseline(row):
             if not base[row["test"]].result()[0]:

@@ -9,6 +9,7 @@ module tb_bf_array #(
   import eu_model_pkg::*;
 
   localparam longint WATCHDOG = 64'd3_000_000;
+  localparam longint STALL_LIMIT = 64'd400_000;
   localparam int SLOTS = 64;
   localparam int PRINT_MAX = 40;
   localparam int SMALL_LIMIT = 400;
@@ -333,6 +334,15 @@ module tb_bf_array #(
     $display("%0d passed, %0d failed", passed, failed);
   endfunction
 
+  // Four decodes at the largest iteration limit end well within this
+  function automatic void stall_check(input string name, input string what, input longint since);
+    if (cycle - since > STALL_LIMIT) begin
+      check(1'b0, $sformatf("%s: no %s for %0d cycles", name, what, STALL_LIMIT));
+      summary();
+      $fatal(1, "%s: dispatch stalled", name);
+    end
+  endfunction
+
   // ---------------------------------------------------------------------------
   // Clock, cycle count and watchdog
   // ---------------------------------------------------------------------------
@@ -602,7 +612,11 @@ module tb_bf_array #(
       bf_item item = next.items[n];
       ok_count += item.ok;
       iteration_sum += item.iterations;
-      while (free_slots.size() == 0) @(posedge clk);
+      waited = cycle;
+      while (free_slots.size() == 0) begin
+        @(posedge clk);
+        stall_check(next.name, "free slot", waited);
+      end
       item.slot = free_slots.pop_front();
       item.job  = take_job();
       store.fill(item.slot, item.hard);
@@ -616,7 +630,11 @@ module tb_bf_array #(
       dispatch_bus.job   <= JOB_W'(item.job);
       dispatch_bus.slot  <= SLOT_W'(item.slot);
       dispatch_bus.keep  <= item.keep;
-      do @(posedge clk); while (!dispatch_bus.ready);
+      waited = cycle;
+      do begin
+        @(posedge clk);
+        stall_check(next.name, "dispatch ready", waited);
+      end while (!dispatch_bus.ready);
 
       // Valid stays high into a back-to-back dispatch, because a second nonblocking
       // write of valid in the same time step was seen to be lost.
