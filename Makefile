@@ -49,6 +49,7 @@ lint-%:
 -include dv/top.mk
 -include dv/accuracy/accuracy.mk
 -include dv/xinit.mk
+-include dv/formal/formal.mk
 TEST_BINARIES += $(if $(TOP_TESTS),$(foreach b,$(BUILDS),$(BUILD)/top_$(b)/Veu_tb))
 -include model/model.mk
 
