@@ -1,0 +1,19 @@
+[options]
+mode prove
+
+[engines]
+abc pdr
+
+[script]
+read_slang -G WIDTH=4 -G DEPTH=2 -G KIND=2 --top eu_queue_formal eu_formal_reset.sv eu_order_track.sv eu_fifo_ram.sv eu_ram_1r1w.sv eu_fifo.sv eu_skid.sv eu_queue_formal.sv
+prep -top eu_queue_formal
+memory_map
+
+[files]
+../eu_formal_reset.sv
+../../../rtl/lib/eu_order_track.sv
+../../../rtl/lib/eu_fifo_ram.sv
+../../../rtl/lib/eu_ram_1r1w.sv
+../../../rtl/lib/eu_fifo.sv
+../../../rtl/lib/eu_skid.sv
+eu_queue_formal.sv
