@@ -18,6 +18,19 @@ module eu_rr_arb_chk #(
 
   logic [N-1:0][WAIT_W-1:0] waits;
 
+  // Takes a requester waits through while others are served
+  eu_pass_count #(
+      .N     (N),
+      .WAIT_W(WAIT_W)
+  ) u_waits (
+      .clk   (clk),
+      .rst_n (rst_n),
+      .req   (req),
+      .take  (take),
+      .gnt   (gnt),
+      .passed(waits)
+  );
+
   a_onehot :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(gnt));
 
@@ -32,21 +45,6 @@ module eu_rr_arb_chk #(
 
   a_take_granted :
   assert property (@(posedge clk) disable iff (!rst_n) take |-> any);
-
-  // Takes a requester waits through while others are served
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      waits <= '0;
-    end else begin
-      for (int i = 0; i < N; i++) begin
-        if (!req[i] || (take && gnt[i])) begin
-          waits[i] <= '0;
-        end else if (take) begin
-          waits[i] <= waits[i] + 1'b1;
-        end
-      end
-    end
-  end
 
   for (genvar i = 0; i < N; i++) begin : g_fair
     a_fair :

@@ -1,0 +1,16 @@
+[options]
+mode prove
+
+[engines]
+abc pdr
+
+[script]
+read_slang -G N=4 --top eu_rr_arb_formal eu_formal_reset.sv eu_pass_count.sv eu_rr_arb.sv eu_rr_arb_formal.sv
+prep -top eu_rr_arb_formal
+memory_map
+
+[files]
+../eu_formal_reset.sv
+../../../rtl/lib/eu_pass_count.sv
+../../../rtl/lib/eu_rr_arb.sv
+eu_rr_arb_formal.sv
