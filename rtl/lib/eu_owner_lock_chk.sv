@@ -19,26 +19,43 @@ module eu_owner_lock_chk #(
 
   localparam int WAIT_W = $clog2(N + 1) + 1;
 
-  logic [N-1:0][WAIT_W-1:0] passed_over;
-  logic                     taken;
+  logic [    N-1:0][WAIT_W-1:0] passed_over;
+  logic                         taken;
+  logic                         owning;
+  logic [IDX_W-1:0]             owner_seen;
 
   // A new owner is taken in every cycle the link is free and requested
   assign taken = !locked && any;
 
   // Owners taken while a request waited
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      passed_over <= '0;
-    end else begin
-      for (int i = 0; i < N; i++) begin
-        if (!req[i] || (taken && sel[i])) begin
-          passed_over[i] <= '0;
-        end else if (taken) begin
-          passed_over[i] <= passed_over[i] + 1'b1;
-        end
-      end
-    end
-  end
+  eu_pass_count #(
+      .N     (N),
+      .WAIT_W(WAIT_W)
+  ) u_passed_over (
+      .clk   (clk),
+      .rst_n (rst_n),
+      .req   (req),
+      .take  (taken),
+      .gnt   (sel),
+      .passed(passed_over)
+  );
+
+  // Owner as seen from the outputs, from its first selection to its release
+  eu_owner_track #(
+      .IDX_W(IDX_W)
+  ) u_owner (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .any        (any),
+      .release_now(release_now),
+      .sel_idx    (sel_idx),
+      .owning     (owning),
+      .owner      (owner_seen)
+  );
+
+  a_owner_kept :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      owning |-> sel_idx == owner_seen && sel[owner_seen]);
 
   a_sel_onehot :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(sel) && (any -> $onehot(sel)));

@@ -1,0 +1,18 @@
+[options]
+mode prove
+
+[engines]
+abc pdr
+
+[script]
+read_slang -G N=3 --top eu_owner_lock_formal eu_formal_reset.sv eu_pass_count.sv eu_owner_track.sv eu_rr_arb.sv eu_owner_lock.sv eu_owner_lock_formal.sv
+prep -top eu_owner_lock_formal
+memory_map
+
+[files]
+../eu_formal_reset.sv
+../../../rtl/lib/eu_pass_count.sv
+../../../rtl/lib/eu_owner_track.sv
+../../../rtl/lib/eu_rr_arb.sv
+../../../rtl/lib/eu_owner_lock.sv
+eu_owner_lock_formal.sv
