@@ -1,0 +1,21 @@
+[options]
+mode prove
+
+[engines]
+abc pdr
+
+[script]
+read_slang -G NUM_JOBS=4 -G DEPTH=3 --top eu_seq_disp_formal eu_pkg.sv eu_formal_reset.sv eu_order_track.sv eu_fifo_ram.sv eu_ram_1r1w.sv eu_fifo.sv eu_skid.sv eu_seq_disp.sv eu_seq_disp_formal.sv
+prep -top eu_seq_disp_formal
+memory_map
+
+[files]
+../../../rtl/pkg/eu_pkg.sv
+../eu_formal_reset.sv
+../../../rtl/lib/eu_order_track.sv
+../../../rtl/lib/eu_fifo_ram.sv
+../../../rtl/lib/eu_ram_1r1w.sv
+../../../rtl/lib/eu_fifo.sv
+../../../rtl/lib/eu_skid.sv
+../../../rtl/seq/eu_seq_disp.sv
+eu_seq_disp_formal.sv
