@@ -1,3 +1,7 @@
+rtl/lib/eu_owner_track.sv
+rtl/lib/eu_pass_count.sv
+rtl/lib/eu_order_track.sv
+rtl/lib/eu_order_chk.sv
 rtl/lib/eu_ram_1rw_chk.sv
 rtl/lib/eu_ram_1r1w_chk.sv
 rtl/lib/eu_fifo_chk.sv
