@@ -1,3 +1,4 @@
+rtl/ingress/eu_ingress_held.sv
 rtl/ingress/eu_ingress_bank_chk.sv
 rtl/ingress/eu_ingress_pool_chk.sv
 rtl/ingress/eu_ingress_store_chk.sv

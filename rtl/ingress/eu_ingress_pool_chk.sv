@@ -136,6 +136,49 @@ module eu_ingress_pool_chk
       free_q, free_pending, fail_free_slot
   ) || (bind_valid && bind_ok && bind_slot == fail_free_slot));
 
+  // ---------------------------------------------------------------------------
+  // Each slot is free, held or waiting for its pair to close, never two
+  // ---------------------------------------------------------------------------
+  localparam int FREES = 5;
+
+  logic [     FREES-1:0]             arrived;
+  logic [     FREES-1:0][SLOT_W-1:0] arrived_slot;
+  logic [HARD_SLOTS-1:0]             held;
+  logic [HARD_SLOTS-1:0]             pending;
+
+  assign arrived = {fail_free, out_free, seq_free, bulk_free, clean_free};
+  assign arrived_slot = {
+    fail_free_slot, out_free_slot, seq_free_slot, bulk_free_slot, clean_free_slot
+  };
+
+  always_comb begin
+    pending = '0;
+    pending[NORMAL_SLOTS+:SOFT_SLOTS] = free_pending;
+  end
+
+  eu_ingress_held #(
+      .HARD_SLOTS(HARD_SLOTS),
+      .FREES     (FREES)
+  ) u_held (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .bind_valid(bind_valid),
+      .bind_ok   (bind_ok),
+      .bind_slot (bind_slot),
+      .free      (arrived),
+      .free_slot (arrived_slot),
+      .held      (held)
+  );
+
+  a_bind_free :
+  assert property (@(posedge clk) disable iff (!rst_n) bind_valid && bind_ok |-> free_q[bind_slot]);
+
+  for (genvar s = 0; s < HARD_SLOTS; s++) begin : g_slot
+    a_slot_once :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        int'(free_q[s]) + int'(held[s]) + int'(pending[s]) == 1);
+  end
+
 endmodule
 
 bind eu_ingress_pool eu_ingress_pool_chk #(
