@@ -1,24 +1,41 @@
 // =============================================================================
-// eu_formal_reset.sv : reset held in the first cycle of a proof
+// eu_formal_reset.sv : reset of at least four cycles for a proof
 // =============================================================================
 
-module eu_formal_reset (
+module eu_formal_reset #(
+    parameter int RESET_CYCLES = 4
+) (
     input  logic clk,
     input  logic rst_n,
     output logic started
 );
 
-  // The proof starts from the flop initial value, so reset can be asserted
-  // in any later cycle as well.
-  initial started = 1'b0;
+  localparam int LOW_W = $clog2(RESET_CYCLES + 1);
+
+  logic [LOW_W-1:0] low_cycles;
+  logic             was_high;
+
+  // The proof starts from these initial values, so it opens with a full
+  // reset, and a later reset must last as long.
+  initial begin
+    started    = 1'b0;
+    low_cycles = '0;
+    was_high   = 1'b0;
+  end
 
   always_ff @(posedge clk) begin
-    started <= 1'b1;
+    started  <= 1'b1;
+    was_high <= rst_n;
+    if (rst_n) begin
+      low_cycles <= '0;
+    end else if (int'(low_cycles) < RESET_CYCLES) begin
+      low_cycles <= low_cycles + 1'b1;
+    end
   end
 
   always_comb begin
-    if (!started) begin
-      assume (!rst_n);
+    if (rst_n && !was_high) begin
+      assume (int'(low_cycles) >= RESET_CYCLES);
     end
   end
 

@@ -6,21 +6,27 @@ SBY ?= sby
 
 FORMAL_SBY     = $(sort $(wildcard dv/formal/*/*.sby))
 FORMAL_PROOFS  = $(basename $(notdir $(FORMAL_SBY)))
+FORMAL_TASKS   = prove cover
+FORMAL_RUNS    = $(foreach p,$(FORMAL_PROOFS),$(addprefix $(p)_,$(FORMAL_TASKS)))
 FORMAL_DIR     = $(abspath $(BUILD)/formal)
 FORMAL_TIMEOUT ?= 180
 
-.PHONY: formal $(addprefix formal-,$(FORMAL_PROOFS))
+.PHONY: formal $(addprefix formal-,$(FORMAL_RUNS))
 
-# Every proof runs, then the summary fails on any proof that did not pass,
-# including one that errored, timed out or has no assertion.
+# Every run goes ahead, then the summary fails on any proof that did not
+# pass, including one that errored, timed out or holds no assertion, and on
+# any cover statement left unreached.
 formal:
 	rm -rf $(FORMAL_DIR) && mkdir -p $(FORMAL_DIR)
-	$(MAKE) --no-print-directory -k -j$(JOBS) $(addprefix formal-,$(FORMAL_PROOFS))
+	$(MAKE) --no-print-directory -k -j$(JOBS) $(addprefix formal-,$(FORMAL_RUNS))
 	$(PYTHON) dv/formal/summary.py $(FORMAL_DIR) $(FORMAL_SBY)
 
 # sby resolves its file list from the folder it runs in
-$(addprefix formal-,$(FORMAL_PROOFS)): formal-%:
+define FORMAL_RUN
+formal-$(1)_$(2):
 	@mkdir -p $(FORMAL_DIR)
-	-cd $(dir $(filter %/$*.sby,$(FORMAL_SBY))) && \
-	  TMPDIR=/tmp timeout $(FORMAL_TIMEOUT) $(SBY) -f -d $(FORMAL_DIR)/$* $*.sby \
-	  > $(FORMAL_DIR)/$*.log 2>&1
+	-cd $(dir $(filter %/$(1).sby,$(FORMAL_SBY))) && \
+	  TMPDIR=/tmp timeout $(FORMAL_TIMEOUT) $(SBY) -f -d $(FORMAL_DIR)/$(1)_$(2) $(1).sby $(2) \
+	  > $(FORMAL_DIR)/$(1)_$(2).log 2>&1
+endef
+$(foreach p,$(FORMAL_PROOFS),$(foreach t,$(FORMAL_TASKS),$(eval $(call FORMAL_RUN,$(p),$(t)))))

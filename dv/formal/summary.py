@@ -1,13 +1,16 @@
 #!/usr/bin/env python3
 # =============================================================================
-# summary.py : one result line a SymbiYosys proof
+# summary.py : one result line a SymbiYosys run
 # =============================================================================
-"""Print PASS or FAIL with the proof kind for every .sby given, and exit
-nonzero unless every proof passed with at least one assertion."""
+"""Print PASS or FAIL with the kind of run for the prove and cover tasks of
+every .sby given, and exit nonzero unless every proof passed with at least
+one assertion and every cover statement was reached."""
 
 import pathlib
 import re
 import sys
+
+TASKS = ("prove", "cover")
 
 
 def sections(text):
@@ -23,14 +26,30 @@ def sections(text):
     return parsed
 
 
-def kind(sby):
+def for_task(lines, task):
+    """Lines of a section that apply to one task, with the task prefix cut."""
+    kept = []
+    for line in lines:
+        match = re.fullmatch(r"(\w+):\s*(.*)", line)
+        if match and match.group(1) in TASKS:
+            if match.group(1) == task:
+                kept.append(match.group(2))
+        else:
+            kept.append(line)
+    return kept
+
+
+def kind(sby, task):
     parsed = sections(sby.read_text())
-    options = dict(line.split(None, 1) for line in parsed.get("options", []))
-    engine = parsed.get("engines", ["none"])[0]
+    options = dict(line.split(None, 1) for line in for_task(parsed.get("options", []), task))
+    engines = for_task(parsed.get("engines", []), task)
+    engine = engines[0] if engines else "none"
     mode = options.get("mode", "")
     depth = options.get("depth", "20")
     if mode == "bmc":
         return f"bounded, depth {depth} ({engine})"
+    if mode == "cover":
+        return f"cover, depth {depth} ({engine})"
     if mode == "prove" and engine.startswith("abc pdr"):
         return f"full ({engine})"
     if mode == "prove":
@@ -38,19 +57,19 @@ def kind(sby):
     return f"mode {mode} ({engine})"
 
 
-def result(work):
-    status = work / "status"
-    if not status.is_file():
+def status(work):
+    path = work / "status"
+    if not path.is_file():
         return "ERROR"
-    words = status.read_text().split()
+    words = path.read_text().split()
     return words[0] if words else "ERROR"
 
 
-def assertions(work):
+def statements(work, flavor):
     model = work / "model" / "design.il"
     if not model.is_file():
         return 0
-    return model.read_text().count('parameter \\FLAVOR "assert"')
+    return model.read_text().count(f'parameter \\FLAVOR "{flavor}"')
 
 
 def seconds(work):
@@ -66,20 +85,28 @@ def main():
         print("usage: summary.py RESULTS_DIR PROOF.sby ...", file=sys.stderr)
         return 2
     results = pathlib.Path(sys.argv[1])
+    runs = 0
     failed = 0
     for name in sys.argv[2:]:
         sby = pathlib.Path(name)
-        work = results / sby.stem
-        status = result(work)
-        count = assertions(work)
-        verdict = "PASS" if status == "PASS" and count > 0 else "FAIL"
-        note = "" if verdict == "PASS" else f"  status {status}, see {results / (sby.stem + '.log')}"
-        trace = sorted(work.glob("engine_*/trace*.vcd"))
-        if trace:
-            note += f", trace {trace[0]}"
-        print(f"{verdict}  {sby.stem:<12} {kind(sby):<40} {count:>3} assertions  {seconds(work):>6}{note}")
-        failed += verdict != "PASS"
-    print(f"{len(sys.argv) - 2 - failed} proofs passed, {failed} failed")
+        for task in TASKS:
+            run = f"{sby.stem}_{task}"
+            work = results / run
+            flavor = "cover" if task == "cover" else "assert"
+            count = statements(work, flavor)
+            result = status(work)
+            verdict = "PASS" if result == "PASS" and count > 0 else "FAIL"
+            note = ""
+            if verdict != "PASS":
+                note = f"  status {result}, see {results / (run + '.log')}"
+                traces = sorted(work.glob("engine_*/trace*.vcd"))
+                if traces and task == "prove":
+                    note += f", trace {traces[0]}"
+            print(f"{verdict}  {run:<20} {kind(sby, task):<34} {count:>3} {flavor}s  "
+                  f"{seconds(work):>5}{note}")
+            runs += 1
+            failed += verdict != "PASS"
+    print(f"{runs - failed} runs passed, {failed} failed")
     return 1 if failed else 0
 
 

@@ -93,4 +93,12 @@ module eu_owner_lock_formal #(
     end
   end
 
+  // Longest wait the bound allows, and an owner kept while its request is low
+  always_comb begin
+    if (started && rst_n) begin
+      c_longest_wait : cover (!owning && any && sel[0] && int'(passed_over[0]) == N - 1);
+      c_owner_idle : cover (owning && !req[owner]);
+    end
+  end
+
 endmodule

@@ -142,7 +142,18 @@ module eu_queue_formal #(
     always_comb begin
       if (started && rst_n) begin
         a_count_model : assert (int'(count) == int'(held));
+        c_full_pass : cover (push && pop && int'(held) == CAPACITY);
       end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Reachability of the cases the properties are about
+  // ---------------------------------------------------------------------------
+  always_comb begin
+    if (started && rst_n) begin
+      c_full_order : cover (due && int'(held) == CAPACITY);
+      c_stalled : cover (due && stalled);
     end
   end
 

@@ -79,4 +79,11 @@ module eu_rr_arb_formal #(
     end
   end
 
+  // Longest wait the bound allows
+  always_comb begin
+    if (started && rst_n) begin
+      c_longest_wait : cover (take && gnt[0] && int'(waits[0]) == N - 1);
+    end
+  end
+
 endmodule

@@ -1,8 +1,15 @@
+[tasks]
+prove
+cover
+
 [options]
-mode prove
+prove: mode prove
+cover: mode cover
+cover: depth 24
 
 [engines]
-abc pdr
+prove: abc pdr
+cover: smtbmc yices
 
 [script]
 read_slang -G WIDTH=4 -G DEPTH=5 -G KIND=1 --top eu_queue_formal eu_formal_reset.sv eu_order_track.sv eu_fifo_ram.sv eu_ram_1r1w.sv eu_fifo.sv eu_skid.sv eu_queue_formal.sv

@@ -1,8 +1,15 @@
+[tasks]
+prove
+cover
+
 [options]
-mode prove
+prove: mode prove
+cover: mode cover
+cover: depth 24
 
 [engines]
-abc pdr
+prove: abc pdr
+cover: smtbmc yices
 
 [script]
 read_slang -G N=3 --top eu_owner_lock_formal eu_formal_reset.sv eu_pass_count.sv eu_owner_track.sv eu_rr_arb.sv eu_owner_lock.sv eu_owner_lock_formal.sv

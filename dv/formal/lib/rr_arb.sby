@@ -1,8 +1,15 @@
+[tasks]
+prove
+cover
+
 [options]
-mode prove
+prove: mode prove
+cover: mode cover
+cover: depth 24
 
 [engines]
-abc pdr
+prove: abc pdr
+cover: smtbmc yices
 
 [script]
 read_slang -G N=4 --top eu_rr_arb_formal eu_formal_reset.sv eu_pass_count.sv eu_rr_arb.sv eu_rr_arb_formal.sv

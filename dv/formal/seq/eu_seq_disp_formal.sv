@@ -148,4 +148,15 @@ module eu_seq_disp_formal
     end
   end
 
+  // ---------------------------------------------------------------------------
+  // Reachability of the cases the properties are about
+  // ---------------------------------------------------------------------------
+  always_comb begin
+    if (started && rst_n) begin
+      c_drop : cover (head_pop && drop_req);
+      c_queue_full : cover (queue_due && int'(queue_held) == QUEUE_LIMIT);
+      c_out_stalled : cover (out_due && stalled);
+    end
+  end
+
 endmodule

@@ -1,8 +1,15 @@
+[tasks]
+prove
+cover
+
 [options]
-mode prove
+prove: mode prove
+cover: mode cover
+cover: depth 24
 
 [engines]
-abc pdr
+prove: abc pdr
+cover: smtbmc yices
 
 [script]
 read_slang -G NUM_JOBS=4 -G DEPTH=3 --top eu_seq_disp_formal eu_pkg.sv eu_formal_reset.sv eu_order_track.sv eu_fifo_ram.sv eu_ram_1r1w.sv eu_fifo.sv eu_skid.sv eu_seq_disp.sv eu_seq_disp_formal.sv
