@@ -12,19 +12,16 @@ module eu_formal_reset #(
 
   localparam int LOW_W = $clog2(RESET_CYCLES + 1);
 
-  logic [LOW_W-1:0] low_cycles;
-  logic             was_high;
-
   // The proof starts from these initial values, so it opens with a full
   // reset, and a later reset must last as long.
-  initial begin
-    started    = 1'b0;
-    low_cycles = '0;
-    was_high   = 1'b0;
-  end
+  logic [LOW_W-1:0] low_cycles = '0;
+  logic             was_high = 1'b0;
+  logic             begun = 1'b0;
+
+  assign started = begun;
 
   always_ff @(posedge clk) begin
-    started  <= 1'b1;
+    begun    <= 1'b1;
     was_high <= rst_n;
     if (rst_n) begin
       low_cycles <= '0;

@@ -144,7 +144,8 @@ module eu_ingress_pool_chk
   logic [     FREES-1:0]             arrived;
   logic [     FREES-1:0][SLOT_W-1:0] arrived_slot;
   logic [HARD_SLOTS-1:0]             held;
-  logic [HARD_SLOTS-1:0]             pending;
+  logic [HARD_SLOTS-1:0]             waiting;
+  logic                              bind_was_free;
 
   assign arrived = {fail_free, out_free, seq_free, bulk_free, clean_free};
   assign arrived_slot = {
@@ -152,8 +153,15 @@ module eu_ingress_pool_chk
   };
 
   always_comb begin
-    pending = '0;
-    pending[NORMAL_SLOTS+:SOFT_SLOTS] = free_pending;
+    bind_was_free = 1'b0;
+    for (int s = 0; s < HARD_SLOTS; s++) begin
+      bind_was_free = bind_was_free || (free_q[s] && int'(bind_slot) == s);
+    end
+  end
+
+  always_comb begin
+    waiting = '0;
+    waiting[NORMAL_SLOTS+:SOFT_SLOTS] = free_pending;
   end
 
   eu_ingress_held #(
@@ -171,12 +179,12 @@ module eu_ingress_pool_chk
   );
 
   a_bind_free :
-  assert property (@(posedge clk) disable iff (!rst_n) bind_valid && bind_ok |-> free_q[bind_slot]);
+  assert property (@(posedge clk) disable iff (!rst_n) bind_valid && bind_ok |-> bind_was_free);
 
   for (genvar s = 0; s < HARD_SLOTS; s++) begin : g_slot
     a_slot_once :
     assert property (@(posedge clk) disable iff (!rst_n)
-        int'(free_q[s]) + int'(held[s]) + int'(pending[s]) == 1);
+        int'(free_q[s]) + int'(held[s]) + int'(waiting[s]) == 1);
   end
 
 endmodule

@@ -16,6 +16,7 @@ module eu_order_chk #(
     output logic [CNT_W-1:0] held
 );
 
+  logic tracking;
   logic due;
   logic match;
 
@@ -33,13 +34,16 @@ module eu_order_chk #(
       .pop     (pop),
       .out_data(out_data),
       .held    (held),
-      .tracking(),
+      .tracking(tracking),
       .due     (due),
       .match   (match)
   );
 
   a_order :
   assert property (@(posedge clk) disable iff (!rst_n) due |-> match);
+
+  a_tracked_held :
+  assert property (@(posedge clk) disable iff (!rst_n) tracking |-> held != '0);
 
   a_no_underflow :
   assert property (@(posedge clk) disable iff (!rst_n) pop |-> held != '0);

@@ -19,6 +19,10 @@ module eu_rec_mshr_chk
     input logic                                  ar_load,
     input logic [          IDX_W-1:0]            ar_idx,
     input logic                                  alloc,
+    input logic                                  merge,
+    input logic [          IDX_W-1:0]            merge_idx,
+    input logic                                  fill_valid,
+    input logic [          IDX_W-1:0]            fill_idx,
     input logic [       AXI_ID_W-1:0]            m_axi_awid,
     input logic [     AXI_ADDR_W-1:0]            m_axi_awaddr,
     input logic                                  m_axi_awvalid,
@@ -103,6 +107,77 @@ module eu_rec_mshr_chk
       ar_load |-> !(writing[i] && rows[i] == rows[ar_idx]));
   end
 
+  // ---------------------------------------------------------------------------
+  // One burst in flight a waiting entry, and a joined write-back read again
+  // ---------------------------------------------------------------------------
+  localparam logic [2:0] READ_REQ = 3'd1;
+  localparam logic [2:0] FILL_REQ = 3'd3;
+
+  logic [MSHRS-1:0] read_out;
+  logic [MSHRS-1:0] write_out;
+  logic [MSHRS-1:0] rereads;
+
+  eu_rec_mshr_out #(
+      .MSHRS(MSHRS)
+  ) u_read_out (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .req_done (m_axi_arvalid && m_axi_arready),
+      .req_id   (m_axi_arid),
+      .resp     (m_axi_rvalid),
+      .resp_id  (m_axi_rid),
+      .in_flight(read_out)
+  );
+
+  eu_rec_mshr_out #(
+      .MSHRS(MSHRS)
+  ) u_write_out (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .req_done (m_axi_awvalid && m_axi_awready),
+      .req_id   (m_axi_awid),
+      .resp     (m_axi_bvalid),
+      .resp_id  (m_axi_bid),
+      .in_flight(write_out)
+  );
+
+  eu_rec_mshr_join #(
+      .MSHRS(MSHRS)
+  ) u_join (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .state    (states),
+      .merge    (merge),
+      .merge_idx(merge_idx),
+      .b_valid  (m_axi_bvalid),
+      .b_id     (m_axi_bid),
+      .rereads  (rereads)
+  );
+
+  a_ar_once :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    m_axi_arvalid && m_axi_arready |-> int'(m_axi_arid) < MSHRS && !read_out[m_axi_arid]);
+
+  a_aw_once :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    m_axi_awvalid && m_axi_awready |-> int'(m_axi_awid) < MSHRS && !write_out[m_axi_awid]);
+
+  a_fill_offered :
+  assert property (@(posedge clk) disable iff (!rst_n) fill_valid == (states[fill_idx] == FILL_REQ));
+
+  for (genvar i = 0; i < MSHRS; i++) begin : g_entry
+    a_read_wait :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      (states[i] == READ_WAIT) == (read_out[i] || (m_axi_arvalid && int'(m_axi_arid) == i)));
+
+    a_write_wait :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      (states[i] == WB_WAIT) == (write_out[i] || (m_axi_awvalid && int'(m_axi_awid) == i)));
+
+    a_reread :
+    assert property (@(posedge clk) disable iff (!rst_n) rereads[i] |=> states[i] == READ_REQ);
+  end
+
 endmodule
 
 bind eu_rec_mshr eu_rec_mshr_chk #(
@@ -119,6 +194,10 @@ bind eu_rec_mshr eu_rec_mshr_chk #(
     .ar_load      (ar_load),
     .ar_idx       (ar_idx),
     .alloc        (alloc_read || alloc_wb),
+    .merge        (merge),
+    .merge_idx    (merge_idx),
+    .fill_valid   (fill_valid),
+    .fill_idx     (fill_idx),
     .m_axi_awid   (m_axi_awid),
     .m_axi_awaddr (m_axi_awaddr),
     .m_axi_awvalid(m_axi_awvalid),

@@ -9,28 +9,31 @@ module eu_seq_disp_chk
     parameter int WIDTH    = 16,
     parameter int DEPTH    = 8
 ) (
-    input logic                clk,
-    input logic                rst_n,
-    input logic                in_valid,
-    input logic                in_ready,
-    input logic [   WIDTH-1:0] in_data,
-    input logic [NUM_JOBS-1:0] ended_jobs,
-    input logic [   WIDTH-1:0] head_data,
-    input logic                head_pop,
-    input logic                drop_req,
-    input logic                drop_take,
-    input logic                out_valid,
-    input logic                out_ready,
-    input logic [   WIDTH-1:0] out_data
+    input logic                       clk,
+    input logic                       rst_n,
+    input logic                       in_valid,
+    input logic                       in_ready,
+    input logic [          WIDTH-1:0] in_data,
+    input logic [$clog2(DEPTH+1)-1:0] count,
+    input logic [       NUM_JOBS-1:0] ended_jobs,
+    input logic [          WIDTH-1:0] head_data,
+    input logic                       head_pop,
+    input logic                       drop_req,
+    input logic                       drop_take,
+    input logic                       out_valid,
+    input logic                       out_ready,
+    input logic [          WIDTH-1:0] out_data
 );
 
   localparam int JOB_IDX_W = $clog2(NUM_JOBS);
   localparam int QUEUE_LIMIT = DEPTH + 2;
+  localparam int QUEUE_W = $clog2(QUEUE_LIMIT + 2);
   localparam int OUT_W = $clog2(1 + 2);
 
-  logic             head_ended;
-  logic             kept;
-  logic [OUT_W-1:0] out_held;
+  logic               head_ended;
+  logic               kept;
+  logic [QUEUE_W-1:0] queue_held;
+  logic [  OUT_W-1:0] out_held;
 
   assign head_ended = ended_jobs[head_data[WIDTH-JOB_W+:JOB_IDX_W]];
   assign kept       = head_pop && !drop_req;
@@ -46,7 +49,7 @@ module eu_seq_disp_chk
       .in_data (in_data),
       .pop     (head_pop),
       .out_data(head_data),
-      .held    ()
+      .held    (queue_held)
   );
 
   eu_order_chk #(
@@ -61,6 +64,9 @@ module eu_seq_disp_chk
       .out_data(out_data),
       .held    (out_held)
   );
+
+  a_count_within :
+  assert property (@(posedge clk) disable iff (!rst_n) int'(count) <= int'(queue_held));
 
   a_drop_asked :
   assert property (@(posedge clk) disable iff (!rst_n) drop_take |-> drop_req);
@@ -95,6 +101,7 @@ bind eu_seq_disp eu_seq_disp_chk #(
     .in_valid  (in_valid),
     .in_ready  (in_ready),
     .in_data   (in_data),
+    .count     (count),
     .ended_jobs(ended_jobs),
     .head_data (head_data),
     .head_pop  (head_pop),

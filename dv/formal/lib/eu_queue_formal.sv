@@ -125,6 +125,7 @@ module eu_queue_formal #(
   always_comb begin
     if (started && rst_n) begin
       a_order : assert (!due || match);
+      a_tracked_held : assert (!tracking || held != '0);
       a_no_underflow : assert (!pop || held != '0);
       a_held_bound : assert (int'(held) <= CAPACITY);
       a_valid_held : assert (out_valid == (held != '0));

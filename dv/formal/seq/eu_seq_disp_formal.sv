@@ -137,6 +137,7 @@ module eu_seq_disp_formal
     if (started && rst_n) begin
       a_queue_order : assert (!queue_due || queue_match);
       a_queue_underflow : assert (!head_pop || queue_held != '0);
+      a_count_within : assert (int'(count) <= int'(queue_held));
       a_queue_bound : assert (int'(queue_held) <= QUEUE_LIMIT);
       a_drop_ended : assert (!drop_req || head_ended);
       a_live_kept : assert (!head_pop || head_ended == drop_req);
