@@ -11,27 +11,32 @@ module eu_ingress_pool_chk
     parameter int HARD_SLOTS    = 64,
     parameter int OWED_W        = 7
 ) (
-    input logic                              clk,
-    input logic                              rst_n,
-    input logic                              bind_valid,
-    input logic                              bind_ok,
-    input logic [    SLOT_W-1:0]             bind_slot,
-    input logic [HARD_SLOTS-1:0]             free_q,
-    input logic [SOFT_SLOTS-1:0]             free_pending,
-    input logic [HARD_SLOTS-1:0]             free_req,
-    input logic                              clean_free,
-    input logic [    SLOT_W-1:0]             clean_free_slot,
-    input logic                              bulk_free,
-    input logic [    SLOT_W-1:0]             bulk_free_slot,
-    input logic                              seq_free,
-    input logic [    SLOT_W-1:0]             seq_free_slot,
-    input logic                              out_free,
-    input logic [    SLOT_W-1:0]             out_free_slot,
-    input logic                              fail_free,
-    input logic [    SLOT_W-1:0]             fail_free_slot,
-    input logic [ NUM_POOLS-1:0][OWED_W-1:0] owed,
-    input logic [ NUM_POOLS-1:0][OWED_W-1:0] freed_count,
-    input logic [ NUM_POOLS-1:0]             slot_credit
+    input logic                               clk,
+    input logic                               rst_n,
+    input logic                               bind_valid,
+    input pool_e                              bind_pool,
+    input logic                               open_valid,
+    input logic                               close_valid,
+    input logic  [    SLOT_W-1:0]             close_slot,
+    input logic  [SOFT_SLOTS-1:0]             pair_open,
+    input logic                               bind_ok,
+    input logic  [    SLOT_W-1:0]             bind_slot,
+    input logic  [HARD_SLOTS-1:0]             free_q,
+    input logic  [SOFT_SLOTS-1:0]             free_pending,
+    input logic  [HARD_SLOTS-1:0]             free_req,
+    input logic                               clean_free,
+    input logic  [    SLOT_W-1:0]             clean_free_slot,
+    input logic                               bulk_free,
+    input logic  [    SLOT_W-1:0]             bulk_free_slot,
+    input logic                               seq_free,
+    input logic  [    SLOT_W-1:0]             seq_free_slot,
+    input logic                               out_free,
+    input logic  [    SLOT_W-1:0]             out_free_slot,
+    input logic                               fail_free,
+    input logic  [    SLOT_W-1:0]             fail_free_slot,
+    input logic  [ NUM_POOLS-1:0][OWED_W-1:0] owed,
+    input logic  [ NUM_POOLS-1:0][OWED_W-1:0] freed_count,
+    input logic  [ NUM_POOLS-1:0]             slot_credit
 );
 
   localparam int BASE[NUM_POOLS] = '{0, NORMAL_SLOTS, NORMAL_SLOTS + SOFT_SLOTS};
@@ -178,6 +183,23 @@ module eu_ingress_pool_chk
       .held      (held)
   );
 
+  // Rules of the ingress pipeline, taken as assumptions by the proof
+  logic close_paired;
+
+  always_comb begin
+    close_paired = 1'b0;
+    for (int k = 0; k < SOFT_SLOTS; k++) begin
+      close_paired = close_paired || (pair_open[k] && int'(close_slot) == NORMAL_SLOTS + k);
+    end
+  end
+
+  a_open_soft_bind :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      open_valid |-> bind_valid && bind_pool == POOL_SOFT);
+
+  a_close_paired :
+  assert property (@(posedge clk) disable iff (!rst_n) close_valid |-> close_paired);
+
   a_bind_free :
   assert property (@(posedge clk) disable iff (!rst_n) bind_valid && bind_ok |-> bind_was_free);
 
@@ -199,6 +221,11 @@ bind eu_ingress_pool eu_ingress_pool_chk #(
     .clk            (clk),
     .rst_n          (rst_n),
     .bind_valid     (bind_valid),
+    .bind_pool      (bind_pool),
+    .open_valid     (open_valid),
+    .close_valid    (close_valid),
+    .close_slot     (close_slot),
+    .pair_open      (pair_open),
     .bind_ok        (bind_ok),
     .bind_slot      (bind_slot),
     .free_q         (free_q),

@@ -23,6 +23,9 @@ module eu_rec_mshr_chk
     input logic [          IDX_W-1:0]            merge_idx,
     input logic                                  fill_valid,
     input logic [          IDX_W-1:0]            fill_idx,
+    input logic                                  fill_take,
+    input logic                                  fill_done,
+    input logic [          IDX_W-1:0]            fill_done_idx,
     input logic [       AXI_ID_W-1:0]            m_axi_awid,
     input logic [     AXI_ADDR_W-1:0]            m_axi_awaddr,
     input logic                                  m_axi_awvalid,
@@ -112,6 +115,7 @@ module eu_rec_mshr_chk
   // ---------------------------------------------------------------------------
   localparam logic [2:0] READ_REQ = 3'd1;
   localparam logic [2:0] FILL_REQ = 3'd3;
+  localparam logic [2:0] FILL_BUSY = 3'd4;
 
   logic [MSHRS-1:0] read_out;
   logic [MSHRS-1:0] write_out;
@@ -153,6 +157,16 @@ module eu_rec_mshr_chk
       .b_id     (m_axi_bid),
       .rereads  (rereads)
   );
+
+  // Rules of the pipeline, taken as assumptions by the proof
+  a_merge_busy :
+  assert property (@(posedge clk) disable iff (!rst_n) merge |-> busy[merge_idx]);
+
+  a_take_offered :
+  assert property (@(posedge clk) disable iff (!rst_n) fill_take |-> fill_valid);
+
+  a_done_taken :
+  assert property (@(posedge clk) disable iff (!rst_n) fill_done |-> states[fill_done_idx] == FILL_BUSY);
 
   a_ar_once :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -198,6 +212,9 @@ bind eu_rec_mshr eu_rec_mshr_chk #(
     .merge_idx    (merge_idx),
     .fill_valid   (fill_valid),
     .fill_idx     (fill_idx),
+    .fill_take    (fill_take),
+    .fill_done    (fill_done),
+    .fill_done_idx(fill_done_idx),
     .m_axi_awid   (m_axi_awid),
     .m_axi_awaddr (m_axi_awaddr),
     .m_axi_awvalid(m_axi_awvalid),

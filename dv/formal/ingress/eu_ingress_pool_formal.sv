@@ -224,6 +224,7 @@ module eu_ingress_pool_formal
     if (started && rst_n) begin
       a_bind_has_slot : assert (!bind_valid || bind_ok);
       a_bind_free : assert (!bound || u_dut.free_q[bind_slot]);
+      a_pair_model : assert (paired == u_dut.pair_open);
       a_distinct_frees : assert ($countones(u_dut.free_req) == $countones(arrived));
     end
   end
