@@ -19,6 +19,7 @@ module eu_rec_mshr_chk
     input logic                                  ar_load,
     input logic [          IDX_W-1:0]            ar_idx,
     input logic                                  alloc,
+    input logic                                  alloc_both,
     input logic                                  merge,
     input logic [          IDX_W-1:0]            merge_idx,
     input logic                                  fill_valid,
@@ -159,6 +160,9 @@ module eu_rec_mshr_chk
   );
 
   // Rules of the pipeline, taken as assumptions by the proof
+  a_alloc_one :
+  assert property (@(posedge clk) disable iff (!rst_n) !alloc_both);
+
   a_merge_busy :
   assert property (@(posedge clk) disable iff (!rst_n) merge |-> busy[merge_idx]);
 
@@ -208,6 +212,7 @@ bind eu_rec_mshr eu_rec_mshr_chk #(
     .ar_load      (ar_load),
     .ar_idx       (ar_idx),
     .alloc        (alloc_read || alloc_wb),
+    .alloc_both   (alloc_read && alloc_wb),
     .merge        (merge),
     .merge_idx    (merge_idx),
     .fill_valid   (fill_valid),
