@@ -55,6 +55,8 @@ Target          What it runs
 ``make test``   The code-table checks, every unit test and every top-level test
 ``make elab``   Yosys ``read_slang`` on both builds, with no latch and no problem
                 reported by ``check -assert``
+``make formal`` The SymbiYosys proofs and cover runs of section 3.4 (not in
+                ``.ci/run``)
 =============== ==================================================================
 
 ``make model`` runs the two Murphi models of the record cache outside CI. It
@@ -428,6 +430,99 @@ check-node degree of 34 and 35. The floating FER rises from 0 to 0.06 between
 sigma 0.4725 and 0.478 (about 0.1 dB), so a loss of a few hundredths of a dB
 already costs more than the allowed factor of 2.
 
+3.4 Formal Proofs
+~~~~~~~~~~~~~~~~~
+
+``make formal`` runs the SymbiYosys proofs of the following table at reduced
+sizes, in parallel, with the results under ``$(BUILD)/formal``. Each proof has
+a harness under ``dv/formal/<unit>/`` that drives the module from free inputs
+and restricts them only by the environment rules of the table. Reset is held
+for the first four cycles and for at least four cycles whenever it is asserted
+later, as the interface description requires. Every proof is a full proof by
+``abc pdr``, so no depth applies.
+
+Order and loss are checked on one symbolic word, picked at its push by a free
+input. The word counts the words ahead of it and must leave at exactly that
+place with its data, and a pop is never allowed with nothing held. Because
+any word can be picked, the output sequence equals the input sequence, with
+nothing lost, duplicated or reordered.
+
+Every ``.sby`` file also has a cover task of depth 24, which must reach every
+cover statement of its harness (a full queue, the longest wait, a deferred
+free, a re-read after a write-back), so that a proof cannot pass on an
+environment that never reaches its cases. The summary fails on a failed,
+errored, timed-out or undecided run, on a proof without assertions and on an
+unreached cover statement. Each property is also asserted as concurrent SVA
+in the bound checker of the module, and the environment rules are asserted
+there too, so simulation checks both the properties and the assumptions
+against the real neighbours. The two cases left out of simulation are quiet
+inputs during reset and the reset length.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 18 42 26
+
+   * - Proof
+     - Module and sizes
+     - Properties
+     - Environment rules
+   * - ``fifo_flop``
+     - ``eu_fifo`` (flop form), WIDTH 4, DEPTH 3
+     - Words leave in order with their data, nothing lost or duplicated.
+       ``count`` equals the words held and ``out_valid`` is set exactly when
+       a word is held. The output holds while stalled.
+     - None
+   * - ``fifo_ram``
+     - ``eu_fifo_ram``, WIDTH 4, DEPTH 5
+     - The same as ``fifo_flop``
+     - None
+   * - ``skid``
+     - ``eu_skid``, WIDTH 4
+     - The same as ``fifo_flop``, with ``in_ready`` set exactly when fewer
+       than two words are held
+     - None
+   * - ``rr_arb``
+     - ``eu_rr_arb``, N 4
+     - The grant is one-hot, goes only to a requester, is present whenever a
+       request is, and matches ``gnt_idx``. A held request is passed over by
+       at most N - 1 takes.
+     - ``take`` only with a grant
+   * - ``owner_lock``
+     - ``eu_owner_lock``, N 3
+     - The selection is one-hot and matches ``sel_idx``. An owner keeps the
+       link from its first selection to its release, also while its request
+       is low. A held request sees at most N - 1 new owners.
+     - ``release_now`` only with a selected request
+   * - ``seq_disp``
+     - ``eu_seq_disp``, 4 jobs, WIDTH 9, DEPTH 3
+     - Entries reach the head in order. Each leaves the head once, either
+       to the decoder register or as a drop taken by the job table, and a
+       drop is asked for exactly when the head job has ended. Kept entries
+       reach the decoder in order, and the output holds while stalled.
+     - ``drop_take`` only with ``drop_req``
+   * - ``ingress_pool``
+     - ``eu_ingress_pool``, 2 normal, 2 soft and 2 rebuild slots
+     - Every slot is exactly one of free, held, or freed and waiting for its
+       sensing pair to close, so it is freed once and never held twice. A
+       binding always finds a free slot. The free slots of each pool equal
+       the credits owed, counted, on the wire and unspent.
+     - Binding only with an unspent credit of the pool, a pair opened only
+       by a soft binding and closed only while open, frees only of held
+       slots, and no slot named by two frees of one cycle
+   * - ``rec_mshr``
+     - ``eu_rec_mshr``, 4 MSHRs, 2-bit rows
+     - At most one read and one write-back burst is in flight for an entry,
+       and an entry waits for its read or B response exactly while its burst
+       is in flight, so each miss is answered once. A write-back joined by a
+       merge is read again after its B response. AR and AW hold while
+       stalled, and free and busy entries add up to the MSHR count.
+     - Allocation only with a free entry and of one kind, merges only into
+       busy entries, fills taken only when offered and ended only when
+       taken, responses only for bursts in flight
+
+All sixteen runs (eight proofs, eight cover tasks) passed in ``make formal``,
+which took 38 s of wall time on the shared 8-core machine.
+
 4 Cover Points
 --------------
 
@@ -547,8 +642,11 @@ fail the run (``KNOWN_FAIL`` of the Makefile).
        before the handshake, which ``eu_seq`` accepts but the valid and ready
        rule of the top-level ports would not.
    * - Coverage, formal and mutation targets
-     - Not built. Every unit now runs at the top level, so these targets are
-       due, and none is built yet.
+     - Coverage and mutation targets are not built. Every unit now runs at
+       the top level, so they are due. ``make formal`` (section 3.4) is built
+       but is not in ``.ci/run``, and proves its properties at reduced sizes
+       only. ``eu_res_merge``, ``eu_bulk_share``, ``eu_rec_arb`` and
+       ``eu_rec_wait`` have no proof.
    * - Layout (``make pnr``) and synthesis of the whole top
      - Not run. Units are synthesized one at a time (``make synth UNIT=...``),
        with the results in the README.

@@ -86,6 +86,7 @@ CI runs `bash .ci/run`, which runs `make lint`, `make test` and `make elab`
 | `make lint` | Verilator `-Wall` and slang on both builds |
 | `make test` | Code-table checks, unit tests and top-level tests; ends with `N passed, M failed` |
 | `make elab` | Yosys elaboration of both builds, failing on latches and netlist problems |
+| `make formal` | SymbiYosys proofs at reduced sizes, each with a cover run (outside CI) |
 | `make model`| Record-cache Murphi models (outside CI, needs the `rumur` package) |
 | `make accuracy` | Min-sum accuracy against a floating-point sum-product decoder, 2,000 codewords at each of two points (outside CI, NumPy) |
 | `make synth UNIT=eu_bf` | ASAP7 synthesis and slow-corner timing of one unit (outside CI) |
