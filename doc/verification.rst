@@ -493,6 +493,16 @@ inputs during reset and the reset length.
        link from its first selection to its release, also while its request
        is low. A held request sees at most N - 1 new owners.
      - ``release_now`` only with a selected request
+   * - ``rec_arb``
+     - ``eu_rec_arb``
+     - Only one client sees ready, and a client handshake happens exactly
+       with a server handshake whose route bit names it. A stalled request
+       holds at the server port. A waiting client sees at most one request
+       of the other taken. Every response goes to exactly the client that
+       asked, and the answers owed at the clients equal those owed at the
+       server.
+     - Clients hold a request until it is taken and keep the route bit of
+       its id at zero. The server answers only operations it took.
    * - ``seq_disp``
      - ``eu_seq_disp``, 4 jobs, WIDTH 9, DEPTH 3
      - Entries reach the head in order. Each leaves the head once, either
@@ -520,8 +530,8 @@ inputs during reset and the reset length.
        busy entries, fills taken only when offered and ended only when
        taken, responses only for bursts in flight
 
-All sixteen runs (eight proofs, eight cover tasks) passed in ``make formal``,
-which took 38 s of wall time on the shared 8-core machine.
+All eighteen runs (nine proofs, nine cover tasks) passed in ``make formal``,
+which took 44 s of wall time on the shared 8-core machine.
 
 4 Cover Points
 --------------
@@ -645,8 +655,8 @@ fail the run (``KNOWN_FAIL`` of the Makefile).
      - Coverage and mutation targets are not built. Every unit now runs at
        the top level, so they are due. ``make formal`` (section 3.4) is built
        but is not in ``.ci/run``, and proves its properties at reduced sizes
-       only. ``eu_res_merge``, ``eu_bulk_share``, ``eu_rec_arb`` and
-       ``eu_rec_wait`` have no proof.
+       only. ``eu_res_merge``, ``eu_bulk_share`` and ``eu_rec_wait`` have no
+       proof.
    * - Layout (``make pnr``) and synthesis of the whole top
      - Not run. Units are synthesized one at a time (``make synth UNIT=...``),
        with the results in the README.

@@ -1,3 +1,4 @@
+rtl/lib/eu_rec_arb_track.sv
 rtl/lib/eu_owner_track.sv
 rtl/lib/eu_pass_count.sv
 rtl/lib/eu_order_track.sv

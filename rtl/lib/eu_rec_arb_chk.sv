@@ -32,59 +32,66 @@ module eu_rec_arb_chk
     input rec_op_e [1:0]            rsp_op
 );
 
-  localparam int OWED_W = JOB_W + 2;
   localparam int ROUTE_BIT = JOB_W - 1;
 
-  // Operations that eu_rec answers: reads and flushes
-  function automatic logic answered(rec_op_e op);
-    return (op == REC_LOOKUP) || (op == REC_FW_READ) || (op == REC_FLUSH);
-  endfunction
-
-  function automatic int kind(rec_op_e op);
-    return (op == REC_FLUSH) ? 1 : 0;
-  endfunction
-
-  logic [1:0]                  req_fire;
-  logic [1:0][1:0][OWED_W-1:0] owed;
-  logic [1:0][1:0]             waits;
+  logic [1:0]      req_fire;
+  logic [1:0]      rsp_owed;
+  logic [1:0][1:0] waits;
 
   assign req_fire = req_valid & req_ready;
 
-  // ---------------------------------------------------------------------------
-  // Answers owed to each client, reads and flushes apart
-  // ---------------------------------------------------------------------------
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      owed <= '0;
-    end else begin
-      for (int c = 0; c < 2; c++) begin
-        for (int k = 0; k < 2; k++) begin
-          owed[c][k] <=
-              owed[c][k] + OWED_W'(req_fire[c] && answered(req_op[c]) && (kind(req_op[c]) == k)) -
-              OWED_W'(rsp_valid[c] && (kind(rsp_op[c]) == k));
-        end
-      end
-    end
-  end
+  eu_rec_arb_track u_track (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .req_valid(req_valid),
+      .req_fire (req_fire),
+      .req_op   (req_op),
+      .rsp_valid(rsp_valid),
+      .rsp_op   (rsp_op),
+      .rsp_owed (rsp_owed),
+      .waits    (waits)
+  );
 
-  // Requests of the other client taken while one waits
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      waits <= '0;
-    end else begin
-      for (int c = 0; c < 2; c++) begin
-        if (!req_valid[c] || req_fire[c]) begin
-          waits[c] <= '0;
-        end else if (req_fire[1-c] && (waits[c] != 2'd3)) begin
-          waits[c] <= waits[c] + 1'b1;
-        end
-      end
-    end
-  end
+  // Answers owed as the server sees them, by the route bit of each id
+  logic [1:0]      route_fire;
+  logic [1:0]      route_rsp;
+  logic [1:0]      server_owed;
+  // Waits mean nothing on the server side, where every request is taken
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [1:0][1:0] server_waits;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign route_fire[0] = server_valid && server_ready && !server_id[ROUTE_BIT];
+  assign route_fire[1] = server_valid && server_ready && server_id[ROUTE_BIT];
+  assign route_rsp[0]  = server_rsp_valid && !server_rsp_id[ROUTE_BIT];
+  assign route_rsp[1]  = server_rsp_valid && server_rsp_id[ROUTE_BIT];
+
+  eu_rec_arb_track u_server_track (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .req_valid(route_fire),
+      .req_fire (route_fire),
+      .req_op   ({server_op, server_op}),
+      .rsp_valid(route_rsp),
+      .rsp_op   ({server_rsp_op, server_rsp_op}),
+      .rsp_owed (server_owed),
+      .waits    (server_waits)
+  );
 
   // ---------------------------------------------------------------------------
   // Requests
   // ---------------------------------------------------------------------------
+  // Rule of both clients, taken as an assumption by the proof
+  for (genvar c = 0; c < 2; c++) begin : g_client
+    a_client_hold :
+    assert property (@(posedge clk) disable iff (!rst_n) req_valid[c] && !req_ready[c] |=>
+        req_valid[c] && $stable(
+        req_op[c]
+    ) && $stable(
+        req_id[c]
+    ));
+  end
+
   a_first_route_bit :
   assert property (@(posedge clk) disable iff (!rst_n) req_valid[0] |-> !req_id[0][ROUTE_BIT]);
 
@@ -128,19 +135,18 @@ module eu_rec_arb_chk
   a_rsp_from_server :
   assert property (@(posedge clk) disable iff (!rst_n) (rsp_valid != '0) |-> server_rsp_valid);
 
+  a_server_rsp_owed :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      server_rsp_valid |-> server_owed[server_rsp_id[ROUTE_BIT]]);
+
+  a_owed_agree :
+  assert property (@(posedge clk) disable iff (!rst_n) u_track.owed == u_server_track.owed);
+
   a_rsp_owed_first :
-  assert property (@(posedge clk) disable iff (!rst_n) rsp_valid[0] |-> answered(
-      rsp_op[0]
-  ) && (owed[0][kind(
-      rsp_op[0]
-  )] != '0));
+  assert property (@(posedge clk) disable iff (!rst_n) rsp_valid[0] |-> rsp_owed[0]);
 
   a_rsp_owed_second :
-  assert property (@(posedge clk) disable iff (!rst_n) rsp_valid[1] |-> answered(
-      rsp_op[1]
-  ) && (owed[1][kind(
-      rsp_op[1]
-  )] != '0));
+  assert property (@(posedge clk) disable iff (!rst_n) rsp_valid[1] |-> rsp_owed[1]);
 
 endmodule
 

@@ -1,0 +1,195 @@
+// =============================================================================
+// eu_rec_arb_formal.sv : eu_rec_arb proof harness
+// =============================================================================
+
+module eu_rec_arb_formal
+  import eu_pkg::*;
+(
+    input logic                                clk,
+    input logic                                rst_n,
+    input logic       [      1:0]              req_valid,
+    input rec_op_e    [      1:0]              req_op,
+    input logic       [      1:0][  JOB_W-1:0] req_id,
+    input logic       [      1:0][  DIE_W-1:0] req_die,
+    input logic       [      1:0][BLOCK_W-1:0] req_block,
+    input eu_record_t [      1:0]              req_record,
+    input logic                                server_ready,
+    input logic                                server_rsp_valid,
+    input logic       [JOB_W-1:0]              server_rsp_id,
+    input rec_op_e                             server_rsp_op
+);
+
+  localparam int ROUTE_BIT = JOB_W - 1;
+
+  logic started;
+  logic [1:0] req_ready;
+  logic [1:0] req_fire;
+  logic [1:0] rsp_valid;
+  logic [1:0][JOB_W-1:0] rsp_id;
+  rec_op_e [1:0] rsp_op;
+  logic [1:0] rsp_owed;
+  logic [1:0] server_owed;
+  logic [1:0][1:0] waits;
+  logic [1:0][1:0] server_waits;
+  logic [1:0] route_fire;
+  logic [1:0] route_rsp;
+  rec_op_e [1:0] route_rsp_op;
+  logic server_stalled;
+  logic [1:0] req_stalled;
+  logic [$bits(rec_op_e)+JOB_W+DIE_W+BLOCK_W+$bits(eu_record_t)-1:0] server_word;
+  logic [$bits(rec_op_e)+JOB_W+DIE_W+BLOCK_W+$bits(eu_record_t)-1:0] stalled_word;
+  logic [1:0][$bits(rec_op_e)+JOB_W+DIE_W+BLOCK_W+$bits(eu_record_t)-1:0] req_word;
+  logic [1:0][$bits(rec_op_e)+JOB_W+DIE_W+BLOCK_W+$bits(eu_record_t)-1:0] req_stalled_word;
+
+  eu_rec_if first ();
+  eu_rec_if second ();
+  eu_rec_if server ();
+
+  eu_formal_reset u_reset (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .started(started)
+  );
+
+  eu_rec_arb u_dut (
+      .clk   (clk),
+      .rst_n (rst_n),
+      .first (first),
+      .second(second),
+      .server(server)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Clients and server from the free inputs
+  // ---------------------------------------------------------------------------
+  assign first.req_valid = req_valid[0];
+  assign first.req_op = req_op[0];
+  assign first.req_id = req_id[0];
+  assign first.req_die = req_die[0];
+  assign first.req_block = req_block[0];
+  assign first.req_record = req_record[0];
+  assign second.req_valid = req_valid[1];
+  assign second.req_op = req_op[1];
+  assign second.req_id = req_id[1];
+  assign second.req_die = req_die[1];
+  assign second.req_block = req_block[1];
+  assign second.req_record = req_record[1];
+  assign server.req_ready = server_ready;
+  assign server.rsp_valid = server_rsp_valid;
+  assign server.rsp_id = server_rsp_id;
+  assign server.rsp_op = server_rsp_op;
+  assign server.rsp_record = '0;
+  assign server.rsp_err = 1'b0;
+
+  assign req_ready = {second.req_ready, first.req_ready};
+  assign rsp_valid = {second.rsp_valid, first.rsp_valid};
+  assign rsp_id = {second.rsp_id, first.rsp_id};
+  assign rsp_op = {second.rsp_op, first.rsp_op};
+  assign req_fire = req_valid & req_ready;
+
+  assign server_word = {
+    server.req_op, server.req_id, server.req_die, server.req_block, server.req_record
+  };
+  for (genvar c = 0; c < 2; c++) begin : g_word
+    assign req_word[c] = {req_op[c], req_id[c], req_die[c], req_block[c], req_record[c]};
+  end
+
+  // Answers owed and waits seen at the clients
+  eu_rec_arb_track u_track (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .req_valid(req_valid),
+      .req_fire (req_fire),
+      .req_op   (req_op),
+      .rsp_valid(rsp_valid),
+      .rsp_op   (rsp_op),
+      .rsp_owed (rsp_owed),
+      .waits    (waits)
+  );
+
+  // Answers owed as the server sees them, by the route bit of each id
+  assign route_fire[0] = server.req_valid && server_ready && !server.req_id[ROUTE_BIT];
+  assign route_fire[1] = server.req_valid && server_ready && server.req_id[ROUTE_BIT];
+  assign route_rsp[0]  = server_rsp_valid && !server_rsp_id[ROUTE_BIT];
+  assign route_rsp[1]  = server_rsp_valid && server_rsp_id[ROUTE_BIT];
+  assign route_rsp_op  = {server_rsp_op, server_rsp_op};
+
+  eu_rec_arb_track u_server_track (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .req_valid(route_fire),
+      .req_fire (route_fire),
+      .req_op   ({server.req_op, server.req_op}),
+      .rsp_valid(route_rsp),
+      .rsp_op   (route_rsp_op),
+      .rsp_owed (server_owed),
+      .waits    (server_waits)
+  );
+
+  always_ff @(posedge clk) begin
+    server_stalled   <= rst_n && server.req_valid && !server_ready;
+    stalled_word     <= server_word;
+    req_stalled      <= rst_n ? (req_valid & ~req_ready) : '0;
+    req_stalled_word <= req_word;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Environment
+  // ---------------------------------------------------------------------------
+  // A client holds its request and keeps the route bit of its id at zero, and
+  // the server answers only operations it took and owes.
+  always_comb begin
+    if (!rst_n) begin
+      assume (!server_rsp_valid);
+    end
+    for (int c = 0; c < 2; c++) begin
+      if (req_valid[c]) begin
+        assume (!req_id[c][ROUTE_BIT]);
+      end
+      if (req_stalled[c]) begin
+        assume (req_valid[c] && req_word[c] == req_stalled_word[c]);
+      end
+    end
+    if (server_rsp_valid) begin
+      assume (server_owed[server_rsp_id[ROUTE_BIT]]);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Properties
+  // ---------------------------------------------------------------------------
+  always_comb begin
+    if (started && rst_n) begin
+      a_one_ready : assert (!(req_ready[0] && req_ready[1]));
+      a_ready_served : assert ((req_fire != '0) == (server.req_valid && server_ready));
+      a_fire_route :
+      assert (!(server.req_valid && server_ready) || server.req_id[ROUTE_BIT] == req_fire[1]);
+      a_server_stable :
+      assert (!server_stalled || (server.req_valid && server_word == stalled_word));
+      a_fair_first : assert (waits[0] < 2'd2);
+      a_fair_second : assert (waits[1] < 2'd2);
+      a_rsp_one_client : assert (!(rsp_valid[0] && rsp_valid[1]));
+      a_rsp_routed :
+      assert (!server_rsp_valid ||
+                             (rsp_valid[server_rsp_id[ROUTE_BIT]] &&
+                              rsp_id[server_rsp_id[ROUTE_BIT]] ==
+                              {1'b0, server_rsp_id[ROUTE_BIT-1:0]} &&
+                              rsp_op[server_rsp_id[ROUTE_BIT]] == server_rsp_op));
+      a_rsp_from_server : assert (rsp_valid == '0 || server_rsp_valid);
+      a_owed_agree : assert (u_track.owed == u_server_track.owed);
+      a_rsp_owed_first : assert (!rsp_valid[0] || rsp_owed[0]);
+      a_rsp_owed_second : assert (!rsp_valid[1] || rsp_owed[1]);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Reachability of the cases the properties are about
+  // ---------------------------------------------------------------------------
+  always_comb begin
+    if (started && rst_n) begin
+      c_longest_wait : cover (req_fire[0] && waits[0] == 2'd1);
+      c_stall_both : cover (server_stalled && req_valid == 2'b11 && server_rsp_valid);
+    end
+  end
+
+endmodule

@@ -1,0 +1,25 @@
+[tasks]
+prove
+cover
+
+[options]
+prove: mode prove
+cover: mode cover
+cover: depth 24
+
+[engines]
+prove: abc pdr
+cover: smtbmc yices
+
+[script]
+read_slang --top eu_rec_arb_formal eu_pkg.sv eu_rec_if.sv eu_formal_reset.sv eu_rec_arb_track.sv eu_rec_arb.sv eu_rec_arb_formal.sv
+prep -top eu_rec_arb_formal
+memory_map
+
+[files]
+../../../rtl/pkg/eu_pkg.sv
+../../../rtl/if/eu_rec_if.sv
+../eu_formal_reset.sv
+../../../rtl/lib/eu_rec_arb_track.sv
+../../../rtl/lib/eu_rec_arb.sv
+eu_rec_arb_formal.sv
