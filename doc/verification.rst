@@ -494,7 +494,7 @@ inputs during reset and the reset length.
        is low. A held request sees at most N - 1 new owners.
      - ``release_now`` only with a selected request
    * - ``rec_arb``
-     - ``eu_rec_arb``
+     - ``eu_rec_arb``, at its only size (two clients)
      - Only one client sees ready, and a client handshake happens exactly
        with a server handshake whose route bit names it. A stalled request
        holds at the server port. A waiting client sees at most one request
