@@ -455,8 +455,9 @@ errored, timed-out or undecided run, on a proof without assertions and on an
 unreached cover statement. Each property is also asserted as concurrent SVA
 in the bound checker of the module, and the environment rules are asserted
 there too, so simulation checks both the properties and the assumptions
-against the real neighbours. The two cases left out of simulation are quiet
-inputs during reset and the reset length.
+against the real neighbours. Simulation leaves out the quiet inputs during
+reset, the reset length, and the die, block and record fields of a waiting
+record client, which are checked only where they reach the server port.
 
 .. list-table::
    :header-rows: 1
