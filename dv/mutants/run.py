@@ -56,13 +56,13 @@ def tracked_files():
     return [path for path in listing if path and os.path.isfile(os.path.join(ROOT, path))]
 
 
-def make_copy(dest, files):
+def make_copy(dest, files, source):
     if os.path.isdir(dest):
         shutil.rmtree(dest)
     for path in files:
         target = os.path.join(dest, path)
         os.makedirs(os.path.dirname(target), exist_ok=True)
-        shutil.copy2(os.path.join(ROOT, path), target)
+        shutil.copy2(os.path.join(source, path), target)
 
 
 def apply_mutant(tree, row):
@@ -125,7 +125,7 @@ def wait_for_status(status_path, done_path, since):
         time.sleep(5)
 
 
-def baseline(test, out, files, results, wait_since):
+def baseline(test, out, files, source, results, wait_since):
     status_path = os.path.join(results, "%s.status" % test)
     if wait_since is not None:
         wait_for_status(status_path, os.path.join(results, "..", "test.done"), wait_since)
@@ -134,16 +134,16 @@ def baseline(test, out, files, results, wait_since):
         with open(status_path) as handle:
             return handle.read().strip() == "0", "from %s" % status_path
     tree = os.path.join(out, "base_%s" % test, "tree")
-    make_copy(tree, files)
+    make_copy(tree, files, source)
     log = os.path.join(out, "base_%s.log" % test)
     code, took = run_test(tree, test, log)
     shutil.rmtree(os.path.dirname(tree), ignore_errors=True)
     return code == 0, "ran in %.0f s, log %s" % (took, log)
 
 
-def run_mutant(row, out, files):
+def run_mutant(row, out, files, source):
     tree = os.path.join(out, row["id"], "tree")
-    make_copy(tree, files)
+    make_copy(tree, files, source)
     problem = apply_mutant(tree, row)
     log = os.path.join(out, "%s.log" % row["id"])
     if problem:
@@ -201,7 +201,11 @@ def main():
     build = os.path.join(ROOT, args.build) if not os.path.isabs(args.build) else args.build
     out = os.path.join(build, "mutants")
     os.makedirs(out, exist_ok=True)
+    # Every copy is taken from one snapshot, so a change to the tree during
+    # the run reaches none of them
     files = tracked_files()
+    source = os.path.join(out, "source")
+    make_copy(source, files, ROOT)
     results = os.path.join(build, "results")
 
     print("mutants: %d in the table, %d jobs at a time" % (len(rows), args.jobs), flush=True)
@@ -215,12 +219,12 @@ def main():
     live = sorted(rows, key=lambda row: (not row["test"].startswith("top_"), row["id"]))
     with concurrent.futures.ThreadPoolExecutor(len(tests) + len(live)) as pool:
         since = time.time() - 5 if args.beside_test else None
-        base = {t: pool.submit(baseline, t, out, files, results, since) for t in tests}
+        base = {t: pool.submit(baseline, t, out, files, source, results, since) for t in tests}
 
         def after_baseline(row):
             if not base[row["test"]].result()[0]:
                 return None
-            return run_mutant(row, out, files)
+            return run_mutant(row, out, files, source)
 
         pending = {row["id"]: pool.submit(after_baseline, row) for row in live}
         for test in tests:
