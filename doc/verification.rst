@@ -130,6 +130,14 @@ patrol_unit         ``eu_patrol`` and ``eu_rec_arb`` (8 cursors, 64 dies) agains
 patrol_unit_small   The same with 2 cursors and 32 dies
 rec_arb_unit        ``eu_rec_arb`` with two random clients and out-of-order answers,
                     checking the taken request, routing and one answer a request
+rec_unit            ``eu_rec`` (2,048 entries, 16 MSHRs) against a record model in the
+                    bench and an AXI memory with random latency, backpressure,
+                    reordering between IDs and fetch and write-back errors. Checks the
+                    record and error flag of every answer, one answer a request, the
+                    write-back data, WSTRB and address, the memory after each flush,
+                    the hit, miss, write-back and error events, a reset under traffic,
+                    and four blocks filled one at a time that then never miss
+rec_unit_small      The same with 512 entries
 =================== =================================================================
 
 3.2 Top-level tests
