@@ -413,12 +413,17 @@ module tb_rec #(
     int row_w = DIE_W + int'(cfg.block_bits);
     int high_w = row_w - INDEX_W;
     int fold_w = high_w < INDEX_W ? high_w : INDEX_W;
+    int base = 0;
     pool.delete();
     hot.delete();
     row_of_word.delete();
+
+    // Pairs of neighbouring sets, the second pair at the first or last sets
     for (int g = 0; g < groups; g++) begin
-      int base = int'($urandom_range((1 << row_w) - 1));
       int added = 0;
+      if (g % 2 == 1) base = base ^ 1;
+      else if (g == 2) base = roll(50) ? 0 : SETS - 2;
+      else base = int'($urandom_range((1 << row_w) - 1));
       for (int tries = 0; tries < 64 && added < group_size; tries++) begin
         int x = fold_w > 0 ? int'($urandom_range((1 << fold_w) - 1)) : 0;
         int row = base ^ (x << INDEX_W) ^ x;
@@ -1268,24 +1273,24 @@ module tb_rec #(
     cfg.table_base = AXI_ADDR_W'(64'h12_3456_7890);
     cfg.block_bits = 5'd12;
     rst_n          = 1'b0;
-    do_reset(0, 3, 6, 6);
+    do_reset(0, 4, 6, 6);
 
     // Conflicting sets, short latency
-    run_cycles(30000);
+    run_cycles(45000);
     checkpoint("conflict");
     print_phase("conflict");
 
     // Long write responses, so misses wait behind write-backs
     set_traffic(70, 30, 200, 90);
     write_lat_min = 60;
-    run_cycles(30000);
+    run_cycles(45000);
     checkpoint("slow write-back");
     print_phase("slow write-back");
 
     // Slow reads and backpressure, many merges into misses
     set_traffic(80, 40, 120, 40);
     read_lat_min = 30;
-    run_cycles(30000);
+    run_cycles(45000);
     checkpoint("slow fill");
     print_phase("slow fill");
 
@@ -1293,7 +1298,7 @@ module tb_rec #(
     set_traffic(60, 30, 40, 70);
     read_err_pct  = 8;
     write_err_pct = 8;
-    run_cycles(40000);
+    run_cycles(60000);
     checkpoint("errors");
     print_phase("errors");
 
@@ -1302,7 +1307,7 @@ module tb_rec #(
     read_err_pct  = 50;
     write_err_pct = 50;
     pair_errors   = 1;
-    run_cycles(30000);
+    run_cycles(45000);
     pair_errors = 0;
     checkpoint("dense errors");
     print_phase("dense errors");
@@ -1312,7 +1317,7 @@ module tb_rec #(
     // Flushes under traffic
     flush_pct = 10;
     set_traffic(50, 50, 80, 70);
-    run_cycles(40000);
+    run_cycles(60000);
     flush_pct = 1;
     checkpoint("flushes");
     print_phase("flushes");
@@ -1333,7 +1338,7 @@ module tb_rec #(
       read_err_pct  = int'($urandom_range(6));
       write_err_pct = int'($urandom_range(6));
       flush_pct     = int'($urandom_range(5));
-      run_cycles(20000);
+      run_cycles(30000);
       if (round == 1) begin
         issue_on = 1;
         do_reset(1, int'($urandom_range(4, 1)), int'($urandom_range(9, 3)), int'($urandom_range(8
