@@ -69,8 +69,8 @@ accuracy comparison of section 3.3, also outside CI.
 
 The unit tests are listed in the following table. Only the hardest unit, the
 bit-flipping decoder, has a testbench written against the reference model. The
-other unit benches are smoke benches of their designers and check against
-independent computations written in the bench.
+other unit benches check against independent computations written in the bench,
+and all but the record cache bench are smoke benches of their designers.
 
 =================== =================================================================
 Test                Checks
@@ -139,6 +139,33 @@ rec_unit            ``eu_rec`` (2,048 entries, 16 MSHRs) against a record model 
                     and four blocks filled one at a time that then never miss
 rec_unit_small      The same with 512 entries
 =================== =================================================================
+
+The record cache bench (``dv/unit/rec``) takes the following readings where
+section 9 of the functional specification leaves a choice.
+
+* The pipeline takes one operation a cycle, so the two ports never hand in
+  operations in the same cycle, and a cycle with both handshakes fails.
+* Set best offset writes bits 3 to 0 of ``req_record`` and write patrol result
+  bits 20 to 8. A reset and a firmware write replace all 32 bits, and the other
+  operations write nothing.
+* Every operation other than a flush raises exactly one ``hit`` or ``miss``
+  event, and every AW raises one ``writeback`` event. A ``record_error`` event
+  follows its error response within 8 cycles.
+* A lookup that arrives up to 8 cycles after a failed fetch of its block may be
+  answered as a waiter of the fetch, with ``rsp_err``, or as a hit, without it.
+* The record and error flag of a flush response are not checked.
+
+A fetch error is injected only when the miss was the one operation on its
+block since the last fill, and a write-back error only when the data written
+equals the newest version of the record and no older one. The bench then knows
+which operations the replaced or lost record carried. Four blocks filled one
+after another after a reset must then never miss, because tree pseudo-LRU
+places them in four different ways. The whole memory is compared with the model
+after each flush requested with nothing else open. A flush under traffic must
+see ``flush_busy`` and the B responses of the write-backs open at its request,
+and a block whose cached record surely differs from the DRAM at the request
+(answered by a lookup after its last write, with no fill or write-back since)
+must be written back before the answer.
 
 3.2 Top-level tests
 ~~~~~~~~~~~~~~~~~~~

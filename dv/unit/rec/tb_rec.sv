@@ -32,6 +32,7 @@ module tb_rec #(
   // ---------------------------------------------------------------------------
   // Class members are reported by the linter as never driven
   // verilator lint_off UNUSEDSIGNAL
+  typedef class row_c;
 
   // An operation that expects a response
   class expect_c;
@@ -45,6 +46,9 @@ module tb_rec #(
     longint     cycle;
     longint     writes_open  [$];
     bit         busy_seen;
+    bit         answered;
+    row_c       dirty_rows   [$];
+    longint     first_write;
   endclass
 
   class op_c;
@@ -73,6 +77,7 @@ module tb_rec #(
     bit                writing;
     bit                error_fill;
     bit                written_back;
+    longint            aw_numbers       [$];
     longint            error_fill_cycle;
     logic       [31:0] error_mask;
   endclass
@@ -264,6 +269,7 @@ module tb_rec #(
   longint                           total_joined_write_errors;
   longint                           total_error_lookups;
   longint                           total_double_errors;
+  longint                           total_flush_rows;
   // ---------------------------------------------------------------------------
   // Clock, watchdogs and checks
   // ---------------------------------------------------------------------------
@@ -449,6 +455,15 @@ module tb_rec #(
       3: cfg.block_bits = 5'd9;
       default: cfg.block_bits = 5'd6;
     endcase
+  endfunction  // A row surely sits in a way that differs from the DRAM when a lookup was
+  // answered after its writes and no fill or write-back came since, because a
+  // write that missed would have made that lookup wait for a new fill
+  function automatic bit dirty_in_way(row_c r);
+    op_c last;
+    if (!r.resident || r.reading || r.writing || r.log.size() == 0) return 0;
+    if (r.value == mem_record(r)) return 0;
+    last = r.log[r.log.size()-1];
+    return last.response != null && last.response.answered;
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -467,6 +482,8 @@ module tb_rec #(
       response.id    = int'(drv_id[port]);
       response.cycle = cycle;
       foreach (writes_open[number]) response.writes_open.push_back(number);
+      response.first_write = write_number;
+      foreach (pool[i]) if (dirty_in_way(pool[i])) response.dirty_rows.push_back(pool[i]);
       open[port][int'(drv_id[port])] = response;
       flush_open = 1;
       total_flushes++;
@@ -518,6 +535,7 @@ module tb_rec #(
       return;
     end
     e = open[port][int'(id)];
+    e.answered = 1;
     open[port].delete(int'(id));
     check(op == e.op, $sformatf(
           "%s response id %0d op %s, request op %s", name, id, op.name(), e.op.name()));
@@ -528,6 +546,19 @@ module tb_rec #(
             "flush id %0d answered with %0d write-backs of its start still unacknowledged", id, late
             ));
       check(e.busy_seen, $sformatf("flush id %0d answered without stat.flush_busy", id));
+      foreach (e.dirty_rows[i]) begin
+        row_c r = e.dirty_rows[i];
+        bit   done = 0;
+        foreach (r.aw_numbers[k]) begin
+          if (r.aw_numbers[k] >= e.first_write && !writes_open.exists(r.aw_numbers[k])) done = 1;
+        end
+        check(done, $sformatf(
+              "flush id %0d answered before row %0h, dirty at its request, was written back",
+              id,
+              r.row
+              ));
+        total_flush_rows++;
+      end
       flush_open = 0;
       return;
     end
@@ -630,7 +661,8 @@ module tb_rec #(
       check(r.dirty, $sformatf("AW for row %0h, clean since its fill", r.row));
       r.resident = 0;
       r.writing  = 1;
-      t.row      = r;
+      r.aw_numbers.push_back(t.number);
+      t.row = r;
     end
     writes[id] = t;
     aw_wait.push_back(t);
@@ -1021,6 +1053,7 @@ module tb_rec #(
       r.reading    = 0;
       r.writing    = 0;
       r.error_fill = 0;
+      r.aw_numbers.delete();
     end
     open[SEQ].delete();
     open[FW].delete();
@@ -1248,6 +1281,8 @@ module tb_rec #(
              phase, total_refetch_errors, total_joined_write_errors);
     $display("%s: %0d answers with rsp_err, %0d fetch and write-back errors in one cycle", phase,
              total_error_lookups, total_double_errors);
+    $display("%s: %0d rows dirty at a flush request checked for their write-back", phase,
+             total_flush_rows);
   endtask
 
   initial begin
