@@ -1138,6 +1138,21 @@ module tb_rec #(
     issue_on = 0;
   endtask
 
+  task automatic run_phase(input string phase, input int cycles);
+    run_cycles(cycles);
+    checkpoint(phase);
+    print_phase(phase);
+  endtask
+
+  // The reset lands on whatever the drivers and the memory hold at that moment
+  task automatic reset_under_traffic(input int cycles, input int groups, input int group_size,
+                                     input int singles);
+    issue_on = 1;
+    repeat (cycles) @(posedge clk);
+    do_reset(1, groups, group_size, singles);
+    issue_on = 0;
+  endtask
+
   task automatic wait_quiet(input string phase);
     longint start = cycle;
     issue_on = 0;
@@ -1311,60 +1326,44 @@ module tb_rec #(
     do_reset(0, 4, 6, 6);
 
     // Conflicting sets, short latency
-    run_cycles(45000);
-    checkpoint("conflict");
-    print_phase("conflict");
+    run_phase("conflict", 45000);
 
     // Long write responses, so misses wait behind write-backs
     set_traffic(70, 30, 200, 90);
     write_lat_min = 60;
-    run_cycles(45000);
-    checkpoint("slow write-back");
-    print_phase("slow write-back");
+    run_phase("slow write-back", 45000);
 
     // Slow reads and backpressure, many merges into misses
     set_traffic(80, 40, 120, 40);
     read_lat_min = 30;
-    run_cycles(45000);
-    checkpoint("slow fill");
-    print_phase("slow fill");
+    run_phase("slow fill", 45000);
 
     // Error responses on fetches and write-backs
     set_traffic(60, 30, 40, 70);
     read_err_pct  = 8;
     write_err_pct = 8;
-    run_cycles(60000);
-    checkpoint("errors");
-    print_phase("errors");
+    run_phase("errors", 60000);
 
     // Dense errors, so fetch and write-back errors meet in one cycle
     set_traffic(70, 40, 30, 90);
     read_err_pct  = 50;
     write_err_pct = 50;
     pair_errors   = 1;
-    run_cycles(45000);
+    run_phase("dense errors", 45000);
     pair_errors = 0;
-    checkpoint("dense errors");
-    print_phase("dense errors");
     read_err_pct = 8;
     write_err_pct = 8;
 
     // Flushes under traffic
     flush_pct = 10;
     set_traffic(50, 50, 80, 70);
-    run_cycles(60000);
+    run_phase("flushes", 60000);
     flush_pct = 1;
-    checkpoint("flushes");
-    print_phase("flushes");
 
     // Reset under traffic, then an empty cache with a new table
-    run_cycles(3000);
-    issue_on = 1;
-    do_reset(1, 2, 8, 8);
-    issue_on = 0;
+    reset_under_traffic(3000, 2, 8, 8);
     hot_phase(2000);
-    checkpoint("after reset");
-    print_phase("after reset");
+    run_phase("after reset", 0);
 
     // Random tables and knobs, a reset in the middle
     for (int round = 0; round < 4; round++) begin
@@ -1373,15 +1372,12 @@ module tb_rec #(
       read_err_pct  = int'($urandom_range(6));
       write_err_pct = int'($urandom_range(6));
       flush_pct     = int'($urandom_range(5));
-      run_cycles(30000);
       if (round == 1) begin
-        issue_on = 1;
-        do_reset(1, int'($urandom_range(4, 1)), int'($urandom_range(9, 3)), int'($urandom_range(8
-                 )));
-        issue_on = 0;
+        reset_under_traffic(int'($urandom_range(20000, 100)), int'($urandom_range(4, 1)),
+                            int'($urandom_range(9, 3)), int'($urandom_range(8)));
         hot_phase(500);
       end
-      checkpoint($sformatf("random %0d", round));
+      run_phase($sformatf("random %0d", round), 30000);
     end
     print_phase("end");
 
