@@ -16,6 +16,7 @@ module tb_rec #(
   localparam int INDEX_W = $clog2(SETS);
   localparam longint ERR_SLACK = 8;
   localparam longint EVT_LATENCY = 8;
+  localparam longint THRASH_ROUNDS = 20;
   localparam int SEQ = 0;
   localparam int FW = 1;
   localparam logic [31:0] OFFSET_MASK = 32'h0000_000F;
@@ -62,6 +63,7 @@ module tb_rec #(
   // Reference state of one table row; ops and versions count from its last fill
   class row_c;
     int                row;
+    int                group;
     int                die;
     int                block;
     longint            word;
@@ -206,6 +208,7 @@ module tb_rec #(
   // Open requests by port and id
   expect_c                          open                      [      2] [int];
   bit                               flush_open;
+  int                               flush_idle_cycles;
 
   // Request drivers
   bit                               drv_valid                 [      2];
@@ -270,6 +273,7 @@ module tb_rec #(
   longint                           total_error_lookups;
   longint                           total_double_errors;
   longint                           total_flush_rows;
+  longint                           total_thrash_rounds;
   // ---------------------------------------------------------------------------
   // Clock, watchdogs and checks
   // ---------------------------------------------------------------------------
@@ -405,6 +409,7 @@ module tb_rec #(
     r.block = row_block(row);
     r.word  = word;
     r.lane  = int'(((longint'(cfg.table_base) + longint'(row) * 4) >> 2) & 3);
+    r.group = -1;
     if (!mem.exists(word)) begin
       mem[word] = {$urandom(), $urandom(), $urandom(), $urandom()};
     end
@@ -433,7 +438,10 @@ module tb_rec #(
       for (int tries = 0; tries < 64 && added < group_size; tries++) begin
         int x = fold_w > 0 ? int'($urandom_range((1 << fold_w) - 1)) : 0;
         int row = base ^ (x << INDEX_W) ^ x;
-        if (add_row(row)) added++;
+        if (add_row(row)) begin
+          pool[pool.size()-1].group = g;
+          added++;
+        end
       end
     end
     for (int s = 0; s < singles; s++) begin
@@ -1032,9 +1040,13 @@ module tb_rec #(
     end
     check(int'(stat.mshrs_used) >= open_ids, $sformatf(
           "stat.mshrs_used %0d with %0d AXI ids open", stat.mshrs_used, open_ids));
+    check(open_ids == 0 || stat.busy, $sformatf("stat.busy low with %0d AXI ids open", open_ids));
     if (stat.flush_busy) begin
       foreach (open[FW][id]) if (open[FW][id].op == REC_FLUSH) open[FW][id].busy_seen = 1;
     end
+    if (flush_open) flush_idle_cycles = 0;
+    else flush_idle_cycles++;
+    check(flush_idle_cycles < 4 || !stat.flush_busy, "stat.flush_busy with no flush open");
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -1247,15 +1259,25 @@ module tb_rec #(
     check(bad == 0, $sformatf("%0d DRAM lanes outside the table rows changed", bad));
   endfunction
 
-  // Four blocks that were filled one at a time stay cached
+  // Four blocks of one set that were filled one at a time stay cached
+  // Blocks of group g in pool order, at most count of them
+  function automatic void group_rows(int g, int count, ref row_c rows[$]);
+    rows.delete();
+    foreach (pool[i]) if (pool[i].group == g && rows.size() < count) rows.push_back(pool[i]);
+  endfunction
+
+  // Four blocks in each of two neighbouring sets, filled one at a time, stay
+  // cached, and five blocks of one set read in turn miss every round
   task automatic hot_phase(input int ops);
+    row_c   second  [$];
     longint hits0;
     longint misses0;
     longint ops0;
     longint reads0;
     longint writes0;
-    hot.delete();
-    for (int i = 0; i < 4 && i < pool.size(); i++) hot.push_back(pool[pool.size()-1-i]);
+    group_rows(0, 4, hot);
+    group_rows(1, 4, second);
+    if (second.size() == 4) hot = {hot, second};
     foreach (hot[i]) request(SEQ, REC_LOOKUP, hot[i]);
     wait_quiet("hot warm-up");
     hits0     = hits_seen;
@@ -1272,9 +1294,10 @@ module tb_rec #(
     wait_quiet("hot");
     hot_only = 0;
     check(ar_count == reads0 && aw_count == writes0, $sformatf(
-          "hot: %0d DRAM reads and %0d write-backs for four cached blocks",
+          "hot: %0d DRAM reads and %0d write-backs for %0d cached blocks",
           ar_count - reads0,
-          aw_count - writes0
+          aw_count - writes0,
+          hot.size()
           ));
     check(hits_seen - hits0 == ops_counted - ops0 && misses_seen == misses0, $sformatf(
           "hot: %0d hits and %0d misses for %0d operations",
@@ -1282,6 +1305,19 @@ module tb_rec #(
           misses_seen - misses0,
           ops_counted - ops0
           ));
+
+    group_rows(0, 5, second);
+    if (second.size() == 5) begin
+      reads0 = ar_count;
+      for (int round = 0; round < THRASH_ROUNDS; round++) begin
+        foreach (second[i]) request(SEQ, REC_LOOKUP, second[i]);
+      end
+      wait_quiet("five in a set");
+      check(ar_count - reads0 >= THRASH_ROUNDS, $sformatf(
+            "five blocks of one set: %0d DRAM reads in %0d rounds", ar_count - reads0, THRASH_ROUNDS
+            ));
+      total_thrash_rounds += THRASH_ROUNDS;
+    end
   endtask
 
   task automatic print_phase(input string phase);
@@ -1296,8 +1332,8 @@ module tb_rec #(
              phase, total_refetch_errors, total_joined_write_errors);
     $display("%s: %0d answers with rsp_err, %0d fetch and write-back errors in one cycle", phase,
              total_error_lookups, total_double_errors);
-    $display("%s: %0d rows dirty at a flush request checked for their write-back", phase,
-             total_flush_rows);
+    $display("%s: %0d rows dirty at a flush request checked, %0d rounds over five blocks of a set",
+             phase, total_flush_rows, total_thrash_rounds);
   endtask
 
   initial begin
