@@ -1309,7 +1309,7 @@ module tb_rec #(
     group_rows(0, 5, second);
     if (second.size() == 5) begin
       reads0 = ar_count;
-      for (int round = 0; round < THRASH_ROUNDS; round++) begin
+      for (longint round = 0; round < THRASH_ROUNDS; round++) begin
         foreach (second[i]) request(SEQ, REC_LOOKUP, second[i]);
       end
       wait_quiet("five in a set");
