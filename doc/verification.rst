@@ -153,14 +153,19 @@ section 9 of the functional specification leaves a choice.
   follows its error response within 8 cycles.
 * A lookup that arrives up to 8 cycles after a failed fetch of its block may be
   answered as a waiter of the fetch, with ``rsp_err``, or as a hit, without it.
+* ``stat.busy`` is high while an AXI transaction has been open for two cycles
+  or more, and ``stat.mshrs_used`` counts at least those transactions.
+  ``stat.flush_busy`` is low from the fourth cycle without an open flush, and
+  the whole of ``stat`` is zero when nothing is open.
 * The record and error flag of a flush response are not checked.
 
 A fetch error is injected only when the miss was the one operation on its
 block since the last fill, and a write-back error only when the data written
 equals the newest version of the record and no older one. The bench then knows
-which operations the replaced or lost record carried. Four blocks filled one
-after another after a reset must then never miss, because tree pseudo-LRU
-places them in four different ways. The whole memory is compared with the model
+which operations the replaced or lost record carried. After a reset, four
+blocks in each of two neighbouring sets, filled one after another, must never
+miss, because tree pseudo-LRU places them in four different ways, and five
+blocks of one set read in turn must miss at least once a round. The whole memory is compared with the model
 after each flush requested with nothing else open. A flush under traffic must
 see ``flush_busy`` and the B responses of the write-backs open at its request,
 and a block whose cached record surely differs from the DRAM at the request
