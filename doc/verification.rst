@@ -165,12 +165,13 @@ equals the newest version of the record and no older one. The bench then knows
 which operations the replaced or lost record carried. After a reset, four
 blocks in each of two neighbouring sets, filled one after another, must never
 miss, because tree pseudo-LRU places them in four different ways, and five
-blocks of one set read in turn must miss at least once a round. The whole memory is compared with the model
-after each flush requested with nothing else open. A flush under traffic must
-see ``flush_busy`` and the B responses of the write-backs open at its request,
-and a block whose cached record surely differs from the DRAM at the request
-(answered by a lookup after its last write, with no fill or write-back since)
-must be written back before the answer.
+blocks of one set read in turn must miss at least once a round. The whole
+memory is compared with the model after each flush requested with nothing else
+open. A flush under traffic must see ``flush_busy`` and the B responses of the
+write-backs open at its request, and a block whose cached record surely
+differs from the DRAM at the request (answered by a lookup after its last
+write, with no fill or write-back since) must be written back before the
+answer.
 
 3.2 Top-level tests
 ~~~~~~~~~~~~~~~~~~~
