@@ -10,7 +10,7 @@ module tb_rec #(
 
   localparam longint WATCHDOG = 64'd3_000_000;
   localparam longint PROGRESS_LIMIT = 64'd20_000;
-  localparam int PRINT_MAX = 3000;
+  localparam int PRINT_MAX = 50;
   localparam int NUM_IDS = 1 << AXI_ID_W;
   localparam int SETS = ENTRIES / 4;
   localparam int INDEX_W = $clog2(SETS);
@@ -463,7 +463,9 @@ module tb_rec #(
       3: cfg.block_bits = 5'd9;
       default: cfg.block_bits = 5'd6;
     endcase
-  endfunction  // A row surely sits in a way that differs from the DRAM when a lookup was
+  endfunction
+
+  // A row surely sits in a way that differs from the DRAM when a lookup was
   // answered after its writes and no fill or write-back came since, because a
   // write that missed would have made that lookup wait for a new fill
   function automatic bit dirty_in_way(row_c r);
