@@ -1403,14 +1403,21 @@ module tb_rec #(
     hot_phase(2000);
     run_phase("after reset", 0);
 
-    // Random tables and knobs, a reset in the middle
-    for (int round = 0; round < 4; round++) begin
-      set_traffic(int'($urandom_range(90, 30)), int'($urandom_range(60, 10)), int'($urandom_range(
-                  150, 4)), int'($urandom_range(100, 30)));
+    // Random tables and knobs, with resets under traffic
+    for (int round = 0; round < 6; round++) begin
+      int seq_pct;
+      int fw_pct;
+      int latency;
+      int ready_pct;
+      seq_pct   = int'($urandom_range(90, 30));
+      fw_pct    = int'($urandom_range(60, 10));
+      latency   = int'($urandom_range(150, 4));
+      ready_pct = int'($urandom_range(100, 30));
+      set_traffic(seq_pct, fw_pct, latency, ready_pct);
       read_err_pct  = int'($urandom_range(6));
       write_err_pct = int'($urandom_range(6));
       flush_pct     = int'($urandom_range(5));
-      if (round == 1) begin
+      if (round % 2 == 1) begin
         reset_under_traffic(int'($urandom_range(20000, 100)), int'($urandom_range(4, 1)),
                             int'($urandom_range(9, 3)), int'($urandom_range(8)));
         hot_phase(500);
