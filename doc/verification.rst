@@ -135,8 +135,8 @@ rec_unit            ``eu_rec`` (2,048 entries, 16 MSHRs) against a record model 
                     reordering between IDs and fetch and write-back errors. Checks the
                     record and error flag of every answer, one answer a request, the
                     write-back data, WSTRB and address, the memory after each flush,
-                    the hit, miss, write-back and error events, a reset under traffic,
-                    and four blocks filled one at a time that then never miss
+                    the hit, miss, write-back and error events, resets under traffic,
+                    and the hits and misses of blocks filled one at a time after a reset
 rec_unit_small      The same with 512 entries
 =================== =================================================================
 
@@ -145,6 +145,9 @@ section 9 of the functional specification leaves a choice.
 
 * The pipeline takes one operation a cycle, so the two ports never hand in
   operations in the same cycle, and a cycle with both handshakes fails.
+* The sequencer port carries lookups, set best offset and write patrol result.
+  The firmware port carries firmware reads and writes, resets and flushes, with
+  at most one flush open, as at the top level.
 * Set best offset writes bits 3 to 0 of ``req_record`` and write patrol result
   bits 20 to 8. A reset and a firmware write replace all 32 bits, and the other
   operations write nothing.
