@@ -71,8 +71,8 @@ accuracy comparison of section 3.3, also outside CI.
 
 The unit tests are listed in the following table. Only the hardest unit, the
 bit-flipping decoder, has a testbench written against the reference model. The
-other unit benches are smoke benches of their designers and check against
-independent computations written in the bench.
+other unit benches check against independent computations written in the bench,
+and all but the record cache bench are smoke benches of their designers.
 
 =================== =================================================================
 Test                Checks
@@ -132,7 +132,51 @@ patrol_unit         ``eu_patrol`` and ``eu_rec_arb`` (8 cursors, 64 dies) agains
 patrol_unit_small   The same with 2 cursors and 32 dies
 rec_arb_unit        ``eu_rec_arb`` with two random clients and out-of-order answers,
                     checking the taken request, routing and one answer a request
+rec_unit            ``eu_rec`` (2,048 entries, 16 MSHRs) against a record model in the
+                    bench and an AXI memory with random latency, backpressure,
+                    reordering between IDs and fetch and write-back errors. Checks the
+                    record and error flag of every answer, one answer a request, the
+                    write-back data, WSTRB and address, the memory after each flush,
+                    the hit, miss, write-back and error events, resets under traffic,
+                    and the hits and misses of blocks filled one at a time after a reset
+rec_unit_small      The same with 512 entries
 =================== =================================================================
+
+The record cache bench (``dv/unit/rec``) takes the following readings where
+section 9 of the functional specification leaves a choice.
+
+* The pipeline takes one operation a cycle, so the two ports never hand in
+  operations in the same cycle, and a cycle with both handshakes fails.
+* The sequencer port carries lookups, set best offset and write patrol result.
+  The firmware port carries firmware reads and writes, resets and flushes, with
+  at most one flush open, as at the top level.
+* Set best offset writes bits 3 to 0 of ``req_record`` and write patrol result
+  bits 20 to 8. A reset and a firmware write replace all 32 bits, and the other
+  operations write nothing.
+* Every operation other than a flush raises exactly one ``hit`` or ``miss``
+  event, and every AW raises one ``writeback`` event. A ``record_error`` event
+  follows its error response within 8 cycles.
+* A lookup that arrives up to 8 cycles after a failed fetch of its block may be
+  answered as a waiter of the fetch, with ``rsp_err``, or as a hit, without it.
+* ``stat.busy`` is high while an AXI transaction has been open for two cycles
+  or more, and ``stat.mshrs_used`` counts at least those transactions.
+  ``stat.flush_busy`` is low from the fourth cycle without an open flush, and
+  the whole of ``stat`` is zero when nothing is open.
+* The record and error flag of a flush response are not checked.
+
+A fetch error is injected only when the miss was the one operation on its
+block since the last fill, and a write-back error only when the data written
+equals the newest version of the record and no older one. The bench then knows
+which operations the replaced or lost record carried. After a reset, four
+blocks in each of two neighbouring sets, filled one after another, must never
+miss, because tree pseudo-LRU places them in four different ways, and five
+blocks of one set read in turn must miss at least once a round. The whole
+memory is compared with the model after each flush requested with nothing else
+open. A flush under traffic must see ``flush_busy`` and the B responses of the
+write-backs open at its request, and a block whose cached record surely
+differs from the DRAM at the request (answered by a lookup after its last
+write, with no fill or write-back since) must be written back before the
+answer.
 
 3.2 Top-level tests
 ~~~~~~~~~~~~~~~~~~~
