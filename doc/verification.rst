@@ -48,16 +48,18 @@ watchdog ends a hung test as a failure. Every test ends with a line of the form
 
 The targets of the following table run in CI through ``.ci/run``.
 
-=============== ==================================================================
-Target          What it runs
-=============== ==================================================================
-``make lint``   Verilator ``-Wall`` and slang on both builds
-``make test``   The code-table checks, every unit test and every top-level test
-``make elab``   Yosys ``read_slang`` on both builds, with no latch and no problem
-                reported by ``check -assert``
-``make formal`` The SymbiYosys proofs and cover runs of section 3.4 (not in
-                ``.ci/run``)
-=============== ==================================================================
+================= ================================================================
+Target            What it runs
+================= ================================================================
+``make lint``     Verilator ``-Wall`` and slang on both builds
+``make test``     The code-table checks, every unit test and every top-level test
+``make mutants``  The 30 mutants of section 3.5, each against its test. In CI
+                  they run beside ``make test`` at a lower priority and take
+                  each test's baseline from its result
+``make elab``     Yosys ``read_slang`` on both builds, with no latch and no
+                  problem reported by ``check -assert``
+``make formal``   The SymbiYosys proofs and cover runs of section 3.4
+================= ================================================================
 
 ``make model`` runs the two Murphi models of the record cache outside CI. It
 needs the Debian package ``rumur``. ``make accuracy`` runs the min-sum
@@ -577,6 +579,57 @@ record client, which are checked only where they reach the server port.
 
 All eighteen runs (nine proofs, nine cover tasks) passed in ``make formal``,
 which took 44 s of wall time on the shared 8-core machine.
+
+3.5 Mutants
+~~~~~~~~~~~
+
+``make mutants`` plants 30 one-line faults in the RTL, each in its own copy of
+the tracked files under ``$(BUILD)/mutants``, and runs the test named for it.
+These are deliberate test bugs and never enter the product. A mutant is killed
+when its test fails (a bench check, an assertion, the scoreboard or a cycle
+watchdog). A build error, a fault that cannot be applied and a run past the
+wall-clock limit of one hour are errors, never kills. Each test first runs
+once without a fault and must pass. The run fails on a survivor that is
+neither proved equivalent by an eqy proof (``dv/mutants/eqy/<id>.eqy``) nor
+waived, on an error and on a failing baseline, and at most two mutants may be
+waived, each with its reason in the table.
+
+The lines were drawn once by ``dv/mutants/draw.py`` with ``shuf`` on the RTL
+of commit 802e9e7, and are never drawn again. The units are the RTL folders
+of ``eu_ingress``, ``eu_precheck``, ``eu_out``, ``eu_enc``, ``eu_bf``,
+``eu_seq``, ``eu_rec``, ``eu_regs``, ``eu_llr``, ``eu_ms``, ``eu_xor``,
+``eu_patrol`` and the library (``rtl/lib``). Checkers, packages, the
+generated edge table, the macro simulation models and the top-level wiring
+are left out. A candidate line is an assign, a procedural assignment, an if
+or a ternary, other than a reset branch header. Every candidate of
+``eu_seq``, ``eu_rec``, ``eu_regs`` and ``eu_patrol`` is control logic, and
+in the other units a candidate is control logic when it names a handshake,
+state, count, pointer, ownership or timing signal. The 30 lines were shared
+among the units by their candidate counts, and the 15 control lines were
+filled first from the control units and then from the datapath units by
+their control candidates. The shares are ``eu_ingress`` 3, ``eu_out`` 3,
+``eu_enc`` 1, ``eu_bf`` 3, ``eu_seq`` 4, ``eu_rec`` 3, ``eu_regs`` 3,
+``eu_llr`` 1, ``eu_ms`` 3, ``eu_xor`` 2, ``eu_patrol`` 1 and the library 3.
+``eu_precheck`` has 68 of the 3,924 candidates, which gives it a share of
+none, so no unit's share is still to come.
+
+The fault on a drawn line is the first of the following rules that applies,
+leftmost first. Operators and literals of widths, part-select bounds and
+parameters are never changed. A drawn line without an operand (the opening
+line of a multi-line assignment pattern) takes its fault on the next line of
+the same statement.
+
+1. Swap a comparison (``==`` and ``!=``, ``<`` and ``<=``, ``>`` and ``>=``).
+2. Swap a logical, bitwise or arithmetic operator (``&&`` and ``||``, ``&``
+   and ``|``, ``+`` and ``-``).
+3. Negate an if condition or a ternary select that is a single signal.
+4. Change a literal or a literal element index (0 and 1, ``'0`` and ``'1``,
+   an enumeration name to the next).
+5. Tie the right-hand side to zero.
+
+Each mutant runs against the unit's own bench. The ``eu_rec`` mutants run
+against ``rec_unit`` and the ``eu_bulk_share`` mutant against
+``llr_smoke``, whose bench contains that module.
 
 4 Cover Points
 --------------
