@@ -6,11 +6,12 @@ module eu_ms
   import eu_pkg::*;
   import eu_ms_pkg::*;
 (
-    input logic             clk,
-    input logic             rst_n,
-    input eu_ms_cfg_t       cfg,
-          eu_llr_if.dst     llr,
-          eu_dec_res_if.src res
+    input logic                            clk,
+    input logic                            rst_n,
+    input eu_ms_cfg_t                      cfg,
+    input logic             [MAX_JOBS-1:0] ended,
+          eu_llr_if.dst                    llr,
+          eu_dec_res_if.src                res
 );
 
   localparam logic [BEAT_IDX_W-1:0] LAST_CW_BEAT = BEAT_IDX_W'(LAST_BEAT);
@@ -34,6 +35,7 @@ module eu_ms
   logic                                         load_started;
   logic       [     JOB_W-1:0]                  job;
   logic       [     JOB_W-1:0]                  dec_job;
+  logic                                         job_ended;
   logic       [ITER_CNT_W-1:0]                  limit;
   logic       [ MSG_MAG_W-1:0]                  offset;
   logic       [    ITER_W-1:0]                  cfg_iter;
@@ -127,12 +129,17 @@ module eu_ms
       offset       <= '0;
       iterations   <= '0;
       ok           <= 1'b0;
+      job_ended    <= 1'b0;
       dec_abort    <= 1'b0;
       release_iter <= 1'b0;
       drain_active <= 1'b0;
       drain_beat   <= '0;
     end else begin
       load_open    <= 1'b1;
+      // The ended flag is registered to keep the job table off the control
+      // path. It is current by ST_BEGIN, because the job is taken at the first
+      // of 73 beats.
+      job_ended    <= ended[job];
       dec_abort    <= 1'b0;
       release_iter <= 1'b0;
       case (state)
@@ -153,12 +160,13 @@ module eu_ms
           offset     <= cfg.offset;
           iterations <= '0;
           ok         <= 1'b0;
-          state      <= (cfg_iter == '0) ? ST_WAIT_OUT : ST_DECODE;
+          state      <= (cfg_iter == '0 || job_ended) ? ST_WAIT_OUT : ST_DECODE;
         end
+        // An ended job stops at the next zero test as if it reached the limit
         ST_DECODE: begin
           if (check_valid) begin
             iterations <= iterations_next;
-            if (check_zero || iterations_next == limit) begin
+            if (check_zero || iterations_next == limit || job_ended) begin
               ok        <= check_zero;
               dec_abort <= 1'b1;
               state     <= ST_WAIT_OUT;
@@ -186,7 +194,7 @@ module eu_ms
     end
   end
 
-  assign dec_start   = (state == ST_BEGIN) && (cfg_iter != '0);
+  assign dec_start   = (state == ST_BEGIN) && (cfg_iter != '0) && !job_ended;
   // The next codeword loads behind the read-out of the last one. Beat b is
   // read out one cycle or more before the load can write it.
   assign llr.ready   = load_open && (state == ST_LOAD) && !(drain_active && drain_beat == '0);

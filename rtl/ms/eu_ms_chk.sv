@@ -40,8 +40,13 @@ module eu_ms_chk
     input logic                      token,
     input logic  [              1:0] tokens,
     input logic                      check_valid,
+    input logic                      check_zero,
     input logic  [   ITER_CNT_W-1:0] iterations,
-    input logic  [   ITER_CNT_W-1:0] limit
+    input logic  [   ITER_CNT_W-1:0] limit,
+    input logic                      job_ended,
+    input logic                      beginning,
+    input logic                      decoding,
+    input logic                      ok
 );
 
   localparam logic [BEAT_IDX_W-1:0] LAST_CW_BEAT = BEAT_IDX_W'(LAST_BEAT);
@@ -218,6 +223,35 @@ module eu_ms_chk
   a_iteration_limit :
   assert property (@(posedge clk) disable iff (!rst_n) check_valid |-> iterations < limit);
 
+  // ---------------------------------------------------------------------------
+  // Ended jobs
+  // ---------------------------------------------------------------------------
+  // The bound is the first iteration, the longest, and the zero-test pipeline.
+  localparam int ENDED_STOP_MAX = eu_code_pkg::MS_CYCLES_1 + 16;
+  localparam int ENDED_AGE_W = $clog2(ENDED_STOP_MAX + 2);
+
+  logic [ENDED_AGE_W-1:0] ended_age;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || !(decoding && job_ended)) begin
+      ended_age <= '0;
+    end else if (int'(ended_age) <= ENDED_STOP_MAX) begin
+      ended_age <= ended_age + 1'b1;
+    end
+  end
+
+  a_ended_not_started :
+  assert property (@(posedge clk) disable iff (!rst_n) beginning && job_ended |-> !dec_start);
+
+  a_ended_stops :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      decoding && job_ended && check_valid |=> !decoding && ok == $past(
+      check_zero
+  ));
+
+  a_ended_stop_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) int'(ended_age) <= ENDED_STOP_MAX);
+
 endmodule
 
 bind eu_ms eu_ms_chk #(
@@ -255,6 +289,11 @@ bind eu_ms eu_ms_chk #(
     .token         (token),
     .tokens        (u_write.tokens),
     .check_valid   (check_valid),
+    .check_zero    (check_zero),
     .iterations    (iterations),
-    .limit         (limit)
+    .limit         (limit),
+    .job_ended     (job_ended),
+    .beginning     (state == ST_BEGIN),
+    .decoding      (state == ST_DECODE),
+    .ok            (ok)
 );

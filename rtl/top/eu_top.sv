@@ -301,6 +301,7 @@ module eu_top
       .clk  (clk),
       .rst_n(rst_n),
       .cfg  (ms_cfg),
+      .ended(rebuild.ended),
       .llr  (llr_link[i]),
       .res  (dec_src[i+1])
     );
