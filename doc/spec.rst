@@ -443,6 +443,11 @@ the 65 systematic beats of the hard decisions in the layout of section 6.5. A
 failed decode sends a failure header with its iterations, zero corrected bits
 and no beats. The decoder configuration is sampled when a decode starts.
 
+The decode of a job that has ended stops after the iteration in progress and
+fails with the iterations done, as it would at the limit, unless that iteration
+satisfies every check. A codeword whose job has ended before its decode starts
+fails at once with zero iterations.
+
 Soft decodes are dispatched from their own queue in ``eu_seq`` to ``eu_llr``,
 which streams each codeword to the first idle ``eu_ms`` in arrival order. An
 ended job at the head of the queue is discarded and its slot released.

@@ -13,6 +13,12 @@ module tb_ms;
   localparam int RESET_NONE = 0;
   localparam int RESET_DECODE = 1;
   localparam int RESET_STREAM = 2;
+  localparam int END_NONE = 0;
+  localparam int END_BEFORE = 1;
+  localparam int END_LOAD = 2;
+  localparam int END_DECODE = 3;
+  localparam int ITER_CYCLES = (eu_code_pkg::MS_CYCLES_20 - eu_code_pkg::MS_CYCLES_5) / 15;
+  localparam longint STOP_WAIT = eu_code_pkg::MS_CYCLES_1 + 128;
 
   // One codeword, its stimulus and the model prediction
   class ms_item;
@@ -27,7 +33,12 @@ module tb_ms;
     int         corrected;
     eu_cw_t     decisions;
     longint     first_cycle;
+    longint     last_cycle;
     longint     end_cycle;
+    int         end_mode       = END_NONE;
+    int         end_beat;
+    int         end_iteration;
+    longint     ended_cycle;
   endclass
 
   // Codewords that share one configuration and one traffic setting
@@ -40,6 +51,7 @@ module tb_ms;
     bit     isolated       = 1'b0;
     int     reset_mode     = RESET_NONE;
     bit     timed          = 1'b0;
+    bit     others_ended   = 1'b0;
   endclass
 
   // ---------------------------------------------------------------------------
@@ -111,6 +123,29 @@ module tb_ms;
     function void predict(ms_item item);
       model.set_cfg(item.cfg);
       model.decode(item.llr, item.ok, item.iterations, item.corrected, item.decisions);
+    endfunction
+
+    // An ended job stops after its iteration K like a decode with a limit of K
+    function void predict_stop(ms_item item, int mode, int iteration);
+      eu_ms_cfg_t stop_cfg = item.cfg;
+      item.end_mode      = mode;
+      item.end_iteration = (mode == END_DECODE) ? iteration : 0;
+      if (item.end_iteration < int'(stop_cfg.max_iter)) stop_cfg.max_iter = ITER_W'(item.end_iteration);
+      model.set_cfg(stop_cfg);
+      model.decode(item.llr, item.ok, item.iterations, item.corrected, item.decisions);
+    endfunction
+
+    // A codeword that the model does not decode within the given iterations
+    function ms_item ended_item(int mode, int iteration, real sigma, eu_ms_cfg_t cfg);
+      ms_item item;
+      string  kind = (mode == END_BEFORE) ? "ended before load" : "ended in load";
+      if (mode == END_DECODE) kind = $sformatf("ended in iteration %0d", iteration);
+      for (int tried = 0; tried < 40; tried++) begin
+        item = noisy(kind, sigma, cfg);
+        if (!item.ok || item.iterations > iteration) break;
+      end
+      predict_stop(item, mode, iteration);
+      return item;
     endfunction
 
     function ms_item noisy(string kind, real sigma, eu_ms_cfg_t cfg);
@@ -279,6 +314,21 @@ module tb_ms;
           next.ready_pct = 100;
           void'(exact_iterations(next.items, 20, 2 * scale, 0.53, cfg));
         end
+        18: begin
+          int late = $urandom_range(19, 7);
+          next.name         = "ended jobs";
+          next.others_ended = 1'b1;
+          next.items.push_back(ended_item(END_DECODE, 1, 0.56, cfg));
+          next.items.push_back(noisy("after ended", 0.45, cfg));
+          next.items.push_back(ended_item(END_DECODE, $urandom_range(6, 2), 0.56, cfg));
+          next.items.push_back(ended_item(END_BEFORE, 0, 0.40, cfg));
+          next.items.push_back(noisy("after ended", 0.46, cfg));
+          next.items.push_back(ended_item(END_LOAD, 0, 0.40, cfg));
+          next.items[$].end_beat = $urandom_range(CW_BEATS - 8, 1);
+          next.items.push_back(ended_item(END_DECODE, 3, 0.49, cfg));
+          next.items.push_back(ended_item(END_DECODE, late, 0.56, cfg));
+          next.items.push_back(noisy("after ended", 0.47, cfg));
+        end
         default: return null;
       endcase
       return next;
@@ -389,6 +439,7 @@ module tb_ms;
     int                   completed;
     int                   ready_pct;
     bit                   aborted;
+    logic [MAX_JOBS-1:0]  ended_jobs;
 
     function new(virtual tb_ms_clk_if clock_vif, virtual eu_llr_if llr_vif,
                  virtual eu_dec_res_if res_vif);
@@ -435,6 +486,21 @@ module tb_ms;
       return lanes;
     endfunction
 
+    task end_job(ms_item item);
+      ended_jobs[item.job] = 1'b1;
+      clock.ended <= ended_jobs;
+      item.ended_cycle = clock.cycle;
+    endtask
+
+    // The decode starts in the cycle after the last beat, and the last write of
+    // iteration K follows by MS_CYCLES_K. The end is placed half an iteration
+    // from both boundaries, so stall counts that vary by iteration cannot move it.
+    task end_in_decode(ms_item item);
+      int boundary = eu_code_pkg::MS_CYCLES_1 + (item.end_iteration - 1) * ITER_CYCLES;
+      repeat (boundary - ITER_CYCLES / 2) @(posedge clock.clk);
+      if (!aborted) end_job(item);
+    endtask
+
     // Returns early when reset is asserted in mid-stream
     task send(ms_item item, int gap_max, int gap_pct);
       int     beat = 0;
@@ -465,9 +531,16 @@ module tb_ms;
         if (llr.ready !== 1'b1) continue;
 
         if (beat == 0) item.first_cycle = clock.cycle;
+        if (item.end_mode == END_LOAD && beat == item.end_beat) end_job(item);
         beat++;
         if (beat == CW_BEATS) begin
+          item.last_cycle = clock.cycle;
           llr.valid <= 1'b0;
+          if (item.end_mode == END_DECODE) begin
+            fork
+              end_in_decode(item);
+            join_none
+          end
           return;
         end
         gap = (gap_max > 0 && $urandom_range(99) < gap_pct) ? $urandom_range(gap_max, 1) : 0;
@@ -556,6 +629,16 @@ module tb_ms;
                   ));
               check(res.last === !res.ok, $sformatf(
                     "%s: header last %0d with ok %0d", describe(item), res.last, res.ok));
+              if (item.end_mode != END_NONE) begin
+                longint late = clock.cycle - item.last_cycle;
+                if (item.ended_cycle > item.last_cycle) late = clock.cycle - item.ended_cycle;
+                check(item.ended_cycle != 0 || (item.end_mode == END_DECODE && res.ok === 1'b1),
+                      $sformatf("%s: result before the job ended", describe(item)));
+                check(late <= STOP_WAIT, $sformatf(
+                      "%s: result %0d cycles after the job ended", describe(item), late));
+                $display("%s: ok %0d, %0d iterations, header %0d cycles after the end", describe(item),
+                         res.ok, res.iterations, late);
+              end
               if (res.ok === 1'b1 && res.last !== 1'b1) begin
                 current = item;
                 beat    = 0;
@@ -643,6 +726,11 @@ module tb_ms;
       end
       clock.cfg <= next.items[0].cfg;
       ready_pct = next.ready_pct;
+
+      // Every job outside the case is marked ended, so only the decoder's own bit counts
+      ended_jobs = next.others_ended ? '1 : '0;
+      foreach (next.items[n]) ended_jobs[(next_job+n)%MAX_JOBS] = 1'b0;
+      clock.ended <= ended_jobs;
       repeat (4) @(posedge clock.clk);
 
       foreach (next.items[n]) begin
@@ -652,6 +740,7 @@ module tb_ms;
         iteration_sum += item.iterations;
         item.job = next_job;
         next_job = (next_job + 1) % MAX_JOBS;
+        if (item.end_mode == END_BEFORE) end_job(item);
         if (final_item && next.reset_mode == RESET_STREAM) begin
           int delay = $urandom_range(60, 8);
           fork
@@ -685,6 +774,8 @@ module tb_ms;
         wait_results(next.name);
       end
       repeat (10) @(posedge clock.clk);
+      ended_jobs = '0;
+      clock.ended <= ended_jobs;
       $display(
           "case %-13s %3d codewords, %3d ok, model average %5.2f iterations, %0d failed so far",
           next.name, next.items.size(), ok_count, real'(iteration_sum) / next.items.size(), failed);
@@ -721,6 +812,8 @@ module tb_ms;
       model       = new();
       stimulus    = new(model, long_mode);
       clock.cfg   = model.get_cfg();
+      ended_jobs  = '0;
+      clock.ended = '0;
 
       llr.valid   = 1'b0;
       llr.job     = '0;
@@ -805,6 +898,7 @@ module tb_ms;
       .clk  (clk),
       .rst_n(clock_bus.rst_n),
       .cfg  (clock_bus.cfg),
+      .ended(clock_bus.ended),
       .llr  (llr_bus),
       .res  (res_bus)
   );

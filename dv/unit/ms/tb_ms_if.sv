@@ -12,6 +12,7 @@ interface tb_ms_clk_if (
 
   logic       rst_n;
   eu_ms_cfg_t cfg;
+  logic [MAX_JOBS-1:0] ended;
   longint     cycle;
 endinterface
 /* verilator lint_on UNUSEDSIGNAL */
