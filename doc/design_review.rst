@@ -71,9 +71,10 @@ R16 from a review of the landed control logic.
      - An expired job is marked ended, every structure discards ended jobs
        when it reaches them, and the entry is freed only when nothing
        references the job.
-     - ``top_*_deadline`` (expiry in each waiting place, then reuse) and
+     - ``top_*_deadline`` (expiry in each waiting place, then reuse),
        ``top_*_deadline_blocked`` (expiry of queued jobs while the channel
-       holds ``desc_ready`` low)
+       holds ``desc_ready`` low) and ``ms_unit`` (jobs ended during an
+       ``eu_ms`` decode, during their load and before it)
    * - R6
      - Soft reads reserved a soft slot at descriptor issue, blocking the die
        queue and capping soft reads near 160 k a second.

@@ -478,14 +478,19 @@ fail the run (``KNOWN_FAIL`` of the Makefile).
    * - Item
      - Reason
    * - Drain of ended jobs behind ``eu_ms``
-     - A job ended by its deadline while its soft decode runs or waits keeps
-       its entry and soft slot until ``eu_ms`` reaches the iteration limit on
-       it (11,240 cycles a decode), which section 8 of the functional
-       specification allows but does not bound. On the small build, with one
-       ``eu_ms``, ``top_small_deadline_bound`` measured the job table empty
-       11,572 cycles (seed 1) and 31,692 cycles (seed 2) after every job had
-       completed, so the test waits up to 60,000 cycles for it before its idle
-       check. ``eu_ms`` does not abandon the decode of an ended job.
+     - The decode of an ended job stops after the iteration in progress
+       (section 7.3 of the functional specification), so ``eu_ms`` holds its
+       entry for one more iteration at most. The ``eu_ms`` checker asserts the
+       stop within 604 cycles (the first iteration and the zero test), and
+       ``ms_unit`` saw the failure header 293 cycles after an end placed in
+       the middle of an iteration. ``eu_llr`` does not
+       read the ended flags, and a codeword whose job ended while it waited
+       in the two-entry dispatch FIFO of ``eu_llr`` is still streamed to
+       ``eu_ms`` in 73 cycles before ``eu_ms`` fails it without a decode.
+       ``top_small_deadline_bound`` measured the job table empty 506 cycles
+       after every job had completed (seeds 1 and 2), against 11,572 and
+       31,692 cycles while ``eu_ms`` ran every ended decode to its limit. The
+       test still allows 60,000 cycles before its idle check.
    * - Patrol checks at the ports
      - A cursor checks DIE_IDLE when it requests, which the ports do not show.
        The patrol model therefore only requires an idle cycle of the die at
