@@ -512,14 +512,16 @@ fail the run (``KNOWN_FAIL`` of the Makefile).
    * - ``top_large_backpressure``, ``top_small_backpressure``
      - Known failing. The test was written before the Soft rung joined the
        ladder and expects its heavy jobs to end uncorrectable within a 60 us
-       deadline. They now also take the Soft rung, and 83 of 800 jobs (large)
-       end by their deadline instead, the latest 483 cycles after it with the
-       guard register at zero. The idle check then reads 2 job entries in use
-       (1 on the small build). A probe run that kept polling JOBS saw them
-       freed about 10,500 cycles later, which matches an ``eu_ms`` decode of
-       an ended job running to its 20-iteration limit before its result is
-       dropped, so the entries drain as section 8 of the functional
-       specification allows, later than the idle check waits.
+       deadline. They now also take the Soft rung, where a failing decode
+       runs 20 iterations (11,240 cycles), and 68 of 800 jobs (large) and 51
+       of 400 (small) end by their deadline instead. On the small build these
+       include clean and corrected jobs. The idle check reads JOBS once,
+       right after the last completion, and finds 1 job entry in use on both
+       builds. A probe run of the small build that kept polling JOBS saw the
+       table empty 348 cycles after the drain, which fits an ended decode
+       stopping at the end of its iteration. The large build had no probe.
+       Before ``eu_ms`` stopped the decodes of ended jobs, 83 of 800 jobs
+       (large) ended by their deadline and the idle check found 2 entries.
    * - ``top_small_upfront_soft``
      - Known failing. The scoreboard agrees with the block on every
        completion, but one page that the test expects ``eu_ms`` to correct
