@@ -856,6 +856,12 @@ module tb_ms;
             end
           end
           if (next.timed) check(next.items.size() > 0, $sformatf("%s: codewords found", next.name));
+          foreach (next.items[n]) begin
+            ms_item item = next.items[n];
+            if (item.end_mode == END_DECODE)
+              check(!item.ok && item.iterations == item.end_iteration, $sformatf(
+                    "%s: codeword still undecoded at its end", item.kind));
+          end
           if (next.name == "r8 columns") begin
             int longest = 0;
             foreach (next.items[n]) begin
