@@ -44,14 +44,14 @@ module tb_ms;
   // Codewords that share one configuration and one traffic setting
   class ms_case;
     string  name;
-    ms_item items     [$];
-    int     gap_max        = 3;
-    int     gap_pct        = 30;
-    int     ready_pct      = 80;
-    bit     isolated       = 1'b0;
-    int     reset_mode     = RESET_NONE;
-    bit     timed          = 1'b0;
-    bit     others_ended   = 1'b0;
+    ms_item items       [$];
+    int     gap_max          = 3;
+    int     gap_pct          = 30;
+    int     ready_pct        = 80;
+    bit     isolated         = 1'b0;
+    int     reset_mode       = RESET_NONE;
+    bit     timed            = 1'b0;
+    bit     others_ended     = 1'b0;
   endclass
 
   // ---------------------------------------------------------------------------
@@ -130,7 +130,8 @@ module tb_ms;
       eu_ms_cfg_t stop_cfg = item.cfg;
       item.end_mode      = mode;
       item.end_iteration = (mode == END_DECODE) ? iteration : 0;
-      if (item.end_iteration < int'(stop_cfg.max_iter)) stop_cfg.max_iter = ITER_W'(item.end_iteration);
+      if (item.end_iteration < int'(stop_cfg.max_iter))
+        stop_cfg.max_iter = ITER_W'(item.end_iteration);
       model.set_cfg(stop_cfg);
       model.decode(item.llr, item.ok, item.iterations, item.corrected, item.decisions);
     endfunction
@@ -426,20 +427,20 @@ module tb_ms;
   // Kept in a class so that the timed tasks are compiled apart rather than inlined
   // into one coroutine, which the C++ compiler takes minutes and gigabytes to build.
   class ms_bench;
-    virtual tb_ms_clk_if  clock;
-    virtual eu_llr_if     llr;
-    virtual eu_dec_res_if res;
+    virtual tb_ms_clk_if                 clock;
+    virtual eu_llr_if                    llr;
+    virtual eu_dec_res_if                res;
 
-    int                   passed;
-    int                   failed;
-    eu_ref_ms             model;
-    ms_stimulus           stimulus;
-    ms_item               pending   [$];
-    int                   next_job;
-    int                   completed;
-    int                   ready_pct;
-    bit                   aborted;
-    logic [MAX_JOBS-1:0]  ended_jobs;
+    int                                  passed;
+    int                                  failed;
+    eu_ref_ms                            model;
+    ms_stimulus                          stimulus;
+    ms_item                              pending    [$];
+    int                                  next_job;
+    int                                  completed;
+    int                                  ready_pct;
+    bit                                  aborted;
+    logic                 [MAX_JOBS-1:0] ended_jobs;
 
     function new(virtual tb_ms_clk_if clock_vif, virtual eu_llr_if llr_vif,
                  virtual eu_dec_res_if res_vif);
@@ -636,8 +637,8 @@ module tb_ms;
                       $sformatf("%s: result before the job ended", describe(item)));
                 check(late <= STOP_WAIT, $sformatf(
                       "%s: result %0d cycles after the job ended", describe(item), late));
-                $display("%s: ok %0d, %0d iterations, header %0d cycles after the end", describe(item),
-                         res.ok, res.iterations, late);
+                $display("%s: ok %0d, %0d iterations, header %0d cycles after the end", describe(
+                         item), res.ok, res.iterations, late);
               end
               if (res.ok === 1'b1 && res.last !== 1'b1) begin
                 current = item;
@@ -725,7 +726,7 @@ module tb_ms;
         return;
       end
       clock.cfg <= next.items[0].cfg;
-      ready_pct = next.ready_pct;
+      ready_pct  = next.ready_pct;
 
       // Every job outside the case is marked ended, so only the decoder's own bit counts
       ended_jobs = next.others_ended ? '1 : '0;

@@ -10,10 +10,10 @@ interface tb_ms_clk_if (
 );
   import eu_pkg::*;
 
-  logic       rst_n;
-  eu_ms_cfg_t cfg;
-  logic [MAX_JOBS-1:0] ended;
-  longint     cycle;
+  logic                      rst_n;
+  eu_ms_cfg_t                cfg;
+  logic       [MAX_JOBS-1:0] ended;
+  longint                    cycle;
 endinterface
 /* verilator lint_on UNUSEDSIGNAL */
 /* verilator lint_on UNDRIVEN */
