@@ -681,14 +681,19 @@ fail the run (``KNOWN_FAIL`` of the Makefile).
    * - Item
      - Reason
    * - Drain of ended jobs behind ``eu_ms``
-     - A job ended by its deadline while its soft decode runs or waits keeps
-       its entry and soft slot until ``eu_ms`` reaches the iteration limit on
-       it (11,240 cycles a decode), which section 8 of the functional
-       specification allows but does not bound. On the small build, with one
-       ``eu_ms``, ``top_small_deadline_bound`` measured the job table empty
-       11,572 cycles (seed 1) and 31,692 cycles (seed 2) after every job had
-       completed, so the test waits up to 60,000 cycles for it before its idle
-       check. ``eu_ms`` does not abandon the decode of an ended job.
+     - The decode of an ended job stops after the iteration in progress
+       (section 7.3 of the functional specification), so ``eu_ms`` holds its
+       entry for one more iteration at most. The ``eu_ms`` checker asserts the
+       stop within 604 cycles (the first iteration and the zero test), and
+       ``ms_unit`` saw the failure header 293 cycles after an end placed in
+       the middle of an iteration. ``eu_llr`` does not
+       read the ended flags, and a codeword whose job ended while it waited
+       in the two-entry dispatch FIFO of ``eu_llr`` is still streamed to
+       ``eu_ms`` in 73 cycles before ``eu_ms`` fails it without a decode.
+       ``top_small_deadline_bound`` measured the job table empty 506 cycles
+       after every job had completed (seeds 1 and 2), against 11,572 and
+       31,692 cycles while ``eu_ms`` ran every ended decode to its limit. The
+       test still allows 60,000 cycles before its idle check.
    * - Patrol checks at the ports
      - A cursor checks DIE_IDLE when it requests, which the ports do not show.
        The patrol model therefore only requires an idle cycle of the die at
@@ -710,14 +715,16 @@ fail the run (``KNOWN_FAIL`` of the Makefile).
    * - ``top_large_backpressure``, ``top_small_backpressure``
      - Known failing. The test was written before the Soft rung joined the
        ladder and expects its heavy jobs to end uncorrectable within a 60 us
-       deadline. They now also take the Soft rung, and 83 of 800 jobs (large)
-       end by their deadline instead, the latest 483 cycles after it with the
-       guard register at zero. The idle check then reads 2 job entries in use
-       (1 on the small build). A probe run that kept polling JOBS saw them
-       freed about 10,500 cycles later, which matches an ``eu_ms`` decode of
-       an ended job running to its 20-iteration limit before its result is
-       dropped, so the entries drain as section 8 of the functional
-       specification allows, later than the idle check waits.
+       deadline. They now also take the Soft rung, where a failing decode
+       runs 20 iterations (11,240 cycles), and 68 of 800 jobs (large) and 51
+       of 400 (small) end by their deadline instead. On the small build these
+       include clean and corrected jobs. The idle check reads JOBS once,
+       right after the last completion, and finds 1 job entry in use on both
+       builds. A probe run of the small build that kept polling JOBS saw the
+       table empty 348 cycles after the drain, which fits an ended decode
+       stopping at the end of its iteration. The large build had no probe.
+       Before ``eu_ms`` stopped the decodes of ended jobs, 83 of 800 jobs
+       (large) ended by their deadline and the idle check found 2 entries.
    * - ``top_small_upfront_soft``
      - Known failing. The scoreboard agrees with the block on every
        completion, but one page that the test expects ``eu_ms`` to correct
@@ -734,7 +741,7 @@ fail the run (``KNOWN_FAIL`` of the Makefile).
        save CI time.
    * - Timing of eu_rec and eu_ms
      - Negative setup slack before placement after two attempts or more
-       (eu_rec -160.2 ps, eu_ms as a whole -1,831.2 ps on unbuffered
+       (eu_rec -160.2 ps, eu_ms as a whole -1,932.2 ps on unbuffered
        high-fanout nets at its macro pins), and input-to-output paths kept in
        eu_ingress (read-port grants), eu_rec (request readies), eu_patrol
        (``die_idle`` to ``req_valid``) and eu_rec_arb (unbuffered requests).
