@@ -78,21 +78,22 @@ The two shipped builds are `eu_top_large` (eight channels) and `eu_top_small`
 
 ## Use
 
-CI runs `bash .ci/run`, which runs `make lint`, `make test` and `make elab`
-(about 24 minutes on an 8-core machine).
+CI runs `bash .ci/run`, which runs `make lint`, `make test` with `make mutants`
+beside it, `make elab` and `make formal` (CI_TIME on an 8-core machine).
 
 | Target      | Runs |
 |-------------|------|
 | `make lint` | Verilator `-Wall` and slang on both builds |
 | `make test` | Code-table checks, unit tests and top-level tests; ends with `N passed, M failed` |
 | `make elab` | Yosys elaboration of both builds, failing on latches and netlist problems |
-| `make formal` | SymbiYosys proofs at reduced sizes, each with a cover run (outside CI) |
+| `make mutants` | 30 one-line RTL faults, each in a copy of the tree against its test; fails on a survivor that is neither proved equivalent nor waived |
+| `make formal` | SymbiYosys proofs at reduced sizes, each with a cover run |
 | `make model`| Record-cache Murphi models (outside CI, needs the `rumur` package) |
 | `make accuracy` | Min-sum accuracy against a floating-point sum-product decoder, 2,000 codewords at each of two points (outside CI, NumPy) |
 | `make synth UNIT=eu_bf` | ASAP7 synthesis and slow-corner timing of one unit (outside CI) |
 
 The tools are the ones of the machine image: Verilator 5.052, slang, Yosys with
-`read_slang`, OpenSTA and the OpenROAD flow scripts with ASAP7. The accuracy
+`read_slang`, SymbiYosys, eqy, OpenSTA and the OpenROAD flow scripts with ASAP7. The accuracy
 scripts use NumPy (Debian package `python3-numpy`, installed by `.ci/run`).
 
 ## Measured Results
