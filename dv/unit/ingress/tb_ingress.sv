@@ -10,6 +10,8 @@ module tb_ingress;
   localparam int SOFT_SLOTS = 2;
   localparam int REBUILD_SLOTS = 4;
   localparam int ERASED_ZEROS = 1000;
+  localparam int SLOT_BANKS = 4;
+  localparam int BUSY_TAIL = 6;
   localparam int POOL_SIZE[NUM_POOLS] = '{NORMAL_SLOTS, SOFT_SLOTS, REBUILD_SLOTS};
 
   typedef logic [BEAT_W-1:0] plane_t[CW_BEATS];
@@ -297,28 +299,30 @@ module tb_ingress;
     end
   endtask
 
-  // Reads beats 0 to count - 1 through one port, rel with the last
+  // Reads count beats through one port from beat first on, rel with the last
   task automatic read_slot(input bit bulk, input int slot, input plane_e plane, input int count,
-                           input plane_t cw, input string what);
+                           input plane_t cw, input string what, input int first = 0);
     int errors;
     int got;
+    int beat;
     bit granted_now;
     errors = 0;
     got    = 0;
     for (int b = 0; b < count; b++) begin
+      beat = (first + b) % count;
       @(negedge clk);
       if (bulk) begin
         bulk_link.req   = 1'b1;
         bulk_link.slot  = SLOT_W'(slot);
         bulk_link.plane = plane;
-        bulk_link.beat  = BEAT_IDX_W'(b);
+        bulk_link.beat  = BEAT_IDX_W'(beat);
         bulk_link.last  = (b == count - 1);
         bulk_link.rel   = (b == count - 1) && (plane == PLANE_HARD);
       end else begin
         clean_link.req   = 1'b1;
         clean_link.slot  = SLOT_W'(slot);
         clean_link.plane = plane;
-        clean_link.beat  = BEAT_IDX_W'(b);
+        clean_link.beat  = BEAT_IDX_W'(beat);
         clean_link.last  = (b == count - 1);
         clean_link.rel   = (b == count - 1);
       end
@@ -331,7 +335,7 @@ module tb_ingress;
       end
       fork
         begin
-          automatic int beat_index = b;
+          automatic int beat_index = beat;
           repeat (SLOT_RD_LAT) @(negedge clk);
           #(SAMPLE);
           if (!(bulk ? bulk_link.rvalid : clean_link.rvalid)) errors++;
@@ -346,6 +350,60 @@ module tb_ingress;
     wait_cycles(SLOT_RD_LAT + 2);
     check(errors == 0 && got == count, $sformatf(
           "%s: %0d of %0d beats read back", what, got - errors, count));
+  endtask
+
+  // Full-rate plane while the bulk port reads the bank of the last beat in
+  // another slot. The reads start with beat 71 and go on for BUSY_TAIL cycles
+  // after the last beat is accepted, so that beat still waits in its bank
+  // queue when the plane is read back at once, last beat first.
+  task automatic send_plane_busy(input int job, input int slot, input plane_e plane,
+                                 input plane_t cw, input int busy_slot, input plane_t busy_cw,
+                                 input string what);
+    int sent;
+    int after;
+    int busy_beat;
+    int errors;
+    int reads;
+    sent      = 0;
+    after     = 0;
+    busy_beat = LAST_BEAT % SLOT_BANKS;
+    errors    = 0;
+    reads     = 0;
+    while (after < BUSY_TAIL) begin
+      @(negedge clk);
+      rd_tvalid           = (sent < CW_BEATS);
+      rd_tdata            = cw[sent%CW_BEATS];
+      rd_tuser.job        = JOB_W'(job);
+      rd_tuser.plane      = plane;
+      rd_tuser.read_error = 1'b0;
+      rd_tlast            = (sent == LAST_BEAT);
+      bulk_link.req       = (sent >= LAST_BEAT - 1);
+      bulk_link.slot      = SLOT_W'(busy_slot);
+      bulk_link.plane     = plane;
+      bulk_link.beat      = BEAT_IDX_W'(busy_beat);
+      bulk_link.last      = (after == BUSY_TAIL - 1);
+      bulk_link.rel       = 1'b0;
+      #(SAMPLE);
+      if (bulk_link.req && bulk_link.gnt) begin
+        fork
+          begin
+            automatic int beat_index = busy_beat;
+            repeat (SLOT_RD_LAT) @(negedge clk);
+            #(SAMPLE);
+            if (!bulk_link.rvalid || bulk_link.rdata != busy_cw[beat_index]) errors++;
+          end
+        join_none
+        reads++;
+        busy_beat = (busy_beat + SLOT_BANKS) % (CW_BEATS + SLOT_BANKS - 1);
+      end
+      if (sent == CW_BEATS) after++;
+      else if (rd_tready) sent++;
+    end
+    read_slot(1'b1, slot, plane, CW_BEATS, cw, what, LAST_BEAT);
+    check(
+        errors == 0 && reads > BUSY_TAIL, $sformatf(
+        "%s: %0d of %0d reads of slot %0d during the plane", what, reads - errors, reads, busy_slot
+        ));
   endtask
 
   task automatic release_slot(input int slot);
@@ -429,6 +487,8 @@ module tb_ingress;
   plane_t cw_b;
   plane_t cw_hi;
   plane_t cw_lo;
+  plane_t cw_held[3];
+  plane_t cw_busy[3];
   int     slot_a;
   int     slot_b;
 
@@ -545,6 +605,32 @@ module tb_ingress;
     read_slot(1'b1, slot_b, PLANE_HARD, CW_BEATS, cw_b, "soft hard read");
     wait_cycles(6);
     check(credits(POOL_SOFT) == SOFT_SLOTS, "soft: credit returned after release");
+
+    // Soft planes read back at once while the bulk port keeps their banks busy
+    for (int p = 0; p < 3; p++) begin
+      random_plane(cw_held[p]);
+      random_plane(cw_busy[p]);
+    end
+    send_ctx(11, POOL_SOFT, 1'b1, 1'b0);
+    spend_credit(POOL_SOFT);
+    send_plane(11, PLANE_HARD, cw_held[PLANE_HARD], CW_BEATS, -1, 1'b0);
+    expect_verdict(11, cw_held[PLANE_HARD], "held soft hard plane", slot_a);
+    send_plane(11, PLANE_SOFT_HI, cw_held[PLANE_SOFT_HI], CW_BEATS, -1, 1'b0);
+    send_plane(11, PLANE_SOFT_LO, cw_held[PLANE_SOFT_LO], CW_BEATS, -1, 1'b0);
+    expect_arrival(11, ARRIVAL_SOFT_DONE, "held sensing pair");
+    send_ctx(12, POOL_SOFT, 1'b1, 1'b0);
+    spend_credit(POOL_SOFT);
+    send_plane(12, PLANE_HARD, cw_busy[PLANE_HARD], CW_BEATS, -1, 1'b0);
+    expect_verdict(12, cw_busy[PLANE_HARD], "busy soft hard plane", slot_b);
+    send_plane_busy(12, slot_b, PLANE_SOFT_HI, cw_busy[PLANE_SOFT_HI], slot_a,
+                    cw_held[PLANE_SOFT_HI], "busy soft hi");
+    send_plane_busy(12, slot_b, PLANE_SOFT_LO, cw_busy[PLANE_SOFT_LO], slot_a,
+                    cw_held[PLANE_SOFT_LO], "busy soft lo");
+    expect_arrival(12, ARRIVAL_SOFT_DONE, "busy sensing pair");
+    read_slot(1'b1, slot_a, PLANE_HARD, CW_BEATS, cw_held[PLANE_HARD], "held soft hard read");
+    read_slot(1'b1, slot_b, PLANE_HARD, CW_BEATS, cw_busy[PLANE_HARD], "busy soft hard read");
+    wait_cycles(6);
+    check(credits(POOL_SOFT) == SOFT_SLOTS, "busy soft: credits returned after release");
 
     // Back-to-back clean planes
     random_plane(cw_b);
