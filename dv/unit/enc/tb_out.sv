@@ -102,6 +102,7 @@ module tb_out
   int                         errors = 0;
   int                         cycle = 0;
   int                         gnt_pct = 100;
+  int                         dec_gap_pct = 20;
   int                         ready_pct = 100;
   int                         slot_rels = 0;
   int                         out_rels = 0;
@@ -393,7 +394,7 @@ module tb_out
                           input bit last);
     while ($urandom_range(
         99
-    ) < 20) begin
+    ) < dec_gap_pct) begin
       @(negedge clk);
     end
     @(negedge clk);
@@ -779,6 +780,27 @@ module tb_out
     drain(20000);
     ready_pct  = 100;
     member_pct = 100;
+
+    // Decoder results with no gap between a last beat and the next header.
+    // Guard failures and decoder failures sit between successes, both ways.
+    begin
+      int kinds[] = '{0, 0, 2, 0, 0, 1, 0, 2, 2, 0, 1, 1, 0, 0, 2, 0, 1, 0, 0, 0};
+      int ready_pcts[] = '{100, 60};
+      dec_gap_pct = 0;
+      foreach (ready_pcts[round]) begin
+        ready_pct = ready_pcts[round];
+        for (int job = 130; job < 150; job++) begin
+          clear_gate(job);
+          write_ctx(job, DEST_HOST);
+        end
+        foreach (kinds[i]) begin
+          send_result(130 + i, kinds[i], 1'b1);
+        end
+        drain(20000);
+      end
+      dec_gap_pct = 20;
+      ready_pct   = 100;
+    end
 
     check(errors == 0, $sformatf("host beats and notices match (%0d errors)", errors));
     check(member_packets == expect_member_packets, $sformatf(
