@@ -63,6 +63,11 @@ module tb_seq;
     rebuild_evt_e kind;
   } event_item_t;
 
+  typedef struct {
+    int offset;
+    bit sensings;
+  } issued_t;
+
   // Completion seen by the host side for one tag
   typedef struct {
     bit       done;
@@ -130,6 +135,9 @@ module tb_seq;
   int                                frees;
   int                                admitted;
   int                                member_status;
+  int                                weight_plan   [int]        [$];
+  int                                weights_sent  [int];
+  issued_t                           issued        [int]        [$];
 
   verdict_item_t                     vq            [         $];
   arrival_item_t                     aq            [         $];
@@ -304,6 +312,10 @@ module tb_seq;
               ));
         patrol_offered[cursor]++;
       end
+      if (ctx.info.dest == DEST_HOST) begin
+        automatic issued_t read_issued = '{offset: int'(desc.offset), sensings: desc.sensings};
+        issued[int'(ctx.info.tag)].push_back(read_issued);
+      end
       if (ctx.info.dest == DEST_MEMBER) begin
         check(desc.pool == (desc.sensings ? POOL_SOFT : POOL_REBUILD), $sformatf(
               "member read of job %0d from pool %0d", job, desc.pool));
@@ -334,6 +346,18 @@ module tb_seq;
     end
   end
 
+  // Syndrome weight of a host read from its tag's plan, 100 without one
+  function automatic int read_weight(input int job);
+    int tag = int'(job_tag[job]);
+    int weight = 100;
+    if (job_dest[job] == DEST_HOST && weight_plan.exists(tag)) begin
+      if (!weights_sent.exists(tag)) weights_sent[tag] = 0;
+      if (weights_sent[tag] < weight_plan[tag].size()) weight = weight_plan[tag][weights_sent[tag]];
+      weights_sent[tag]++;
+    end
+    return weight;
+  endfunction
+
   // Pulses, at most one of each kind a cycle
   always @(posedge clk) begin
     verdict.valid    <= 1'b0;
@@ -355,7 +379,7 @@ module tb_seq;
           verdict.job     <= JOB_W'(item.job);
           verdict.slot    <= SLOT_W'(item.slot);
           verdict.verdict <= item.verdict;
-          verdict.weight  <= WEIGHT_W'(100);
+          verdict.weight  <= WEIGHT_W'(read_weight(item.job));
           if (item.verdict == VERDICT_CLEAN && job_dest[item.job] == DEST_HOST) begin
             automatic bit won = claim(item.job);
             if (won) complete(item.job, OUTCOME_CLEAN, PATH_BYPASS, 1'b0, 1'b1);
@@ -673,6 +697,36 @@ module tb_seq;
     end
   end
 
+  // Hard and Retry reads at their table offsets, then the Soft rung around
+  // the offset of the first lowest weight among them
+  task automatic check_soft_offset(input int tag);
+    int reads = weight_plan[tag].size();
+    int lowest = 0;
+    int offset[$];
+    bit ladder = issued.exists(tag) && issued[tag].size() == reads + 1;
+    for (int i = 0; i < reads; i++) begin
+      offset.push_back((i == 0) ? 0 : int'(cfg.retry_offset[PTYPE_W'(tag)][i-1]));
+      if (weight_plan[tag][i] < weight_plan[tag][lowest]) lowest = i;
+    end
+    if (ladder) begin
+      for (int i = 0; i < reads; i++) begin
+        ladder &= !issued[tag][i].sensings && issued[tag][i].offset == offset[i];
+      end
+    end
+    check(ladder, $sformatf("job of tag %0d reads at offsets 0 and the retry table", tag));
+    check(ladder && issued[tag][reads].sensings && issued[tag][reads].offset == offset[lowest],
+          $sformatf(
+          "soft rung of tag %0d at offset %0d of read %0d (weight %0d), issued at %0d",
+          tag,
+          offset[lowest],
+          lowest,
+          weight_plan[tag][lowest],
+          ladder ? issued[tag][reads].offset : -1
+          ));
+    check(done_as(tag, OUTCOME_UNCORRECTABLE, PATH_MS), $sformatf(
+          "tag %0d uncorrectable with the min-sum path after its soft rung", tag));
+  endtask
+
   function automatic bit done_as(input int tag, input outcome_e outcome, input path_e path);
     return host_done.exists(tag) && host_done[tag].done && host_done[tag].count == 1 &&
         host_done[tag].outcome == outcome && host_done[tag].path == path;
@@ -801,6 +855,22 @@ module tb_seq;
     check(patrol_seen[6].size() == 1 && patrol_seen[6][0] == PATROL_CLEAN,
           "patrol read while the host limit is reached");
     cfg.host_limit <= (JOB_W + 1)'(NUM_JOBS);
+
+    // The Soft rung reads around the lowest weight seen, the first on a tie
+    cfg.retry_count <= 4'd3;
+    repeat (4) @(posedge clk);
+    weight_plan[12] = '{90, 70, 40, 80};
+    weight_plan[13] = '{30, 70, 50, 80};
+    weight_plan[14] = '{90, 40, 60, 40};
+    weight_plan[15] = '{90, 70, 60, 20};
+    for (int tag = 12; tag < 16; tag++) begin
+      die_mode[tag+4] = MODE_FAIL;
+      host(tag, tag + 4, 30);
+    end
+    idle(20000);
+    for (int tag = 12; tag < 16; tag++) check_soft_offset(tag);
+    cfg.retry_count <= 4'd1;
+    repeat (4) @(posedge clk);
 
     // The configuration reaches the default deadline two cycles after a write
     cfg.deadline_default <= 32'd40;
