@@ -93,15 +93,19 @@ bf_array_single     One eu_bf against the model, bit for bit, with backpressure,
                     its throughput
 bf_array            Four eu_bf instances against the model, bit for bit, with and
                     without the dispatch keep bit
-ingress_smoke       Slot store, credits, failed and drained planes, precheck verdicts
+ingress_smoke       Slot store, credits, failed and drained planes, precheck verdicts,
+                    and soft planes read back last beat first while bulk reads of
+                    another soft slot hold their last beat in its bank queue
 seq_kinds           ``eu_seq`` (64 jobs, 32 dies, 1 accumulator) against bench models of
                     the read channel, the decoders, ``eu_out``, the record cache,
                     ``eu_xor`` and ``eu_patrol``: host ladder outcomes, a rebuild from
                     clean and decoded members, an aborted rebuild whose held member is
                     ended by the sweep, a guard failure of the rebuilt codeword, patrol
                     results, a patrol read waiting while a host read holds its die, a
-                    patrol request beside a host request held at the host limit, and
-                    host and patrol deadlines, with every slot released exactly once
+                    patrol request beside a host request held at the host limit, the
+                    Soft rung offset at the lowest verdict weight of the earlier reads
+                    (the first on a tie), and host and patrol deadlines, with every
+                    slot released exactly once
 xor_unit            eu_xor with 2 accumulators against models of the sequencer, of the
                     member sections of eu_out and of the slot store: stripes of 2 to
                     32 members, failed members, ended parents, groups without another
@@ -112,8 +116,9 @@ enc_smoke           Encoder against a serial encoder, wrong lengths, full rate
 out_smoke           Completion gate, clean path, guard, status beats, and decoded and
                     status completions against clean traffic at a 90 % host (4
                     sections). Member results on the member port, also while it
-                    stalls, end pulses of member and patrol jobs, and rebuilt
-                    codewords with the rebuild path
+                    stalls, end pulses of member and patrol jobs, rebuilt codewords
+                    with the rebuild path, and decoder results back to back (guard
+                    and decoder failures between successes) with their own counts
 out_smoke_small     The same with 2 sections
 regs_large          Register reset values, access types, counters, interrupts and
                     the record error address
