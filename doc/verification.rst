@@ -761,12 +761,14 @@ fail the run (``KNOWN_FAIL`` of the Makefile).
        ``eu_patrol`` withdraws a patrol request when its die stops being idle
        before the handshake, which ``eu_seq`` accepts but the valid and ready
        rule of the top-level ports would not.
-   * - Coverage, formal and mutation targets
-     - Coverage and mutation targets are not built. Every unit now runs at
-       the top level, so they are due. ``make formal`` (section 3.4) is built
-       but is not in ``.ci/run``, and proves its properties at reduced sizes
-       only. ``eu_res_merge``, ``eu_bulk_share`` and ``eu_rec_wait`` have no
-       proof.
+   * - Coverage target
+     - Not built. Every unit now runs at the top level, so it is due. Line
+       and branch coverage of the RTL are not measured, and the cover points
+       of section 4 are reached by the tests named there but not counted.
+   * - Formal and mutant limits
+     - ``make formal`` (section 3.4) proves its properties at reduced sizes
+       only, and ``eu_res_merge``, ``eu_bulk_share`` and ``eu_rec_wait`` have
+       no proof. Mutant m12 is waived (section 3.5).
    * - Layout (``make pnr``) and synthesis of the whole top
      - Not run. Units are synthesized one at a time (``make synth UNIT=...``),
        with the results in the README.
