@@ -22,7 +22,7 @@ BUILDS     = large small
 UNIT_TESTS =
 TOP_TESTS  =
 
-.PHONY: all lint test elab model code-check synth clean
+.PHONY: all lint test elab model code-check synth pnr clean
 
 all: lint test elab
 
@@ -49,6 +49,7 @@ lint-%:
 -include dv/top.mk
 -include dv/accuracy/accuracy.mk
 -include dv/xinit.mk
+-include dv/gate/gate.mk
 TEST_BINARIES += $(if $(TOP_TESTS),$(foreach b,$(BUILDS),$(BUILD)/top_$(b)/Veu_tb))
 -include model/model.mk
 
@@ -97,12 +98,16 @@ elab-%:
 	  select -assert-none t:\$$dlatch t:\$$adlatch t:\$$dlatchsr"
 
 # -----------------------------------------------------------------------------
-# Synthesis and timing of one unit (outside CI)
+# Synthesis, timing and layout of one unit (outside CI)
 # -----------------------------------------------------------------------------
 UNIT ?= eu_bf
 
 synth:
 	sh syn/run.sh $(UNIT) $(BUILD)/syn/$(UNIT)
+
+# Layout of one unit, with a summary that fails on any miss (outside CI)
+pnr:
+	sh syn/pnr.sh $(UNIT) $(BUILD)/pnr/$(UNIT)
 
 clean:
 	rm -rf $(BUILD)

@@ -24,5 +24,11 @@ set_load 4 [all_outputs]
 
 group_path -name feedthrough -from $data_inputs -to [all_outputs]
 
-# The reset is buffered only after placement, so it is not timed here
-set_false_path -from [get_ports rst_n]
+# The reset is buffered only after placement, so synthesis leaves it untimed
+# and the layout run (EU_RESET_TIMED) gives it the data input budget
+if {[info exists ::env(EU_RESET_TIMED)]} {
+  set_input_delay  $io_delay -clock clk [get_ports rst_n]
+  set_driving_cell -lib_cell BUFx2_ASAP7_75t_R [get_ports rst_n]
+} else {
+  set_false_path -from [get_ports rst_n]
+}

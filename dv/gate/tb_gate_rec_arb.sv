@@ -1,0 +1,283 @@
+// =============================================================================
+// tb_gate_rec_arb.sv : eu_rec_arb netlist from unknown state
+// =============================================================================
+
+`timescale 1ns / 10ps
+
+module tb_gate_rec_arb;
+  import eu_pkg::*;
+
+  localparam int RESET_CYCLES = 8;
+  localparam int IDLE_CYCLES = 10;
+  localparam int BUSY_CYCLES = 200;
+  localparam int ROUTE_BIT = JOB_W - 1;
+
+  // ---------------------------------------------------------------------------
+  // Bench signals
+  // ---------------------------------------------------------------------------
+  logic                         clk;
+  logic                         rst_n;
+
+  // Client requests and responses, index 0 for first and 1 for second
+  logic       [            1:0] req_valid;
+  logic       [            1:0] req_ready;
+  rec_op_e                      req_op         [2];
+  logic       [      JOB_W-1:0] req_id         [2];
+  logic       [      DIE_W-1:0] req_die        [2];
+  logic       [    BLOCK_W-1:0] req_block      [2];
+  eu_record_t                   req_record     [2];
+  logic       [            1:0] rsp_valid;
+  logic       [      JOB_W-1:0] rsp_id         [2];
+  rec_op_e                      rsp_op         [2];
+  eu_record_t                   rsp_record     [2];
+  logic       [            1:0] rsp_err;
+
+  logic                         srv_req_valid;
+  logic                         srv_req_ready;
+  rec_op_e                      srv_req_op;
+  logic       [      JOB_W-1:0] srv_req_id;
+  logic       [      DIE_W-1:0] srv_req_die;
+  logic       [    BLOCK_W-1:0] srv_req_block;
+  eu_record_t                   srv_req_record;
+  logic                         srv_rsp_valid;
+  logic       [      JOB_W-1:0] srv_rsp_id;
+  rec_op_e                      srv_rsp_op;
+  eu_record_t                   srv_rsp_record;
+  logic                         srv_rsp_err;
+
+  integer                       cycle;
+  integer                       passed;
+  integer                       failed;
+  int unsigned                  rng;
+
+  // ---------------------------------------------------------------------------
+  // Routed netlist
+  // ---------------------------------------------------------------------------
+  eu_rec_arb u_rec_arb (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .\first.req_valid    (req_valid[0]),
+      .\first.req_ready    (req_ready[0]),
+      .\first.req_op       (req_op[0]),
+      .\first.req_id       (req_id[0]),
+      .\first.req_die      (req_die[0]),
+      .\first.req_block    (req_block[0]),
+      .\first.req_record   (req_record[0]),
+      .\first.rsp_valid    (rsp_valid[0]),
+      .\first.rsp_id       (rsp_id[0]),
+      .\first.rsp_op       (rsp_op[0]),
+      .\first.rsp_record   (rsp_record[0]),
+      .\first.rsp_err      (rsp_err[0]),
+      .\second.req_valid   (req_valid[1]),
+      .\second.req_ready   (req_ready[1]),
+      .\second.req_op      (req_op[1]),
+      .\second.req_id      (req_id[1]),
+      .\second.req_die     (req_die[1]),
+      .\second.req_block   (req_block[1]),
+      .\second.req_record  (req_record[1]),
+      .\second.rsp_valid   (rsp_valid[1]),
+      .\second.rsp_id      (rsp_id[1]),
+      .\second.rsp_op      (rsp_op[1]),
+      .\second.rsp_record  (rsp_record[1]),
+      .\second.rsp_err     (rsp_err[1]),
+      .\server.req_valid   (srv_req_valid),
+      .\server.req_ready   (srv_req_ready),
+      .\server.req_op      (srv_req_op),
+      .\server.req_id      (srv_req_id),
+      .\server.req_die     (srv_req_die),
+      .\server.req_block   (srv_req_block),
+      .\server.req_record  (srv_req_record),
+      .\server.rsp_valid   (srv_rsp_valid),
+      .\server.rsp_id      (srv_rsp_id),
+      .\server.rsp_op      (srv_rsp_op),
+      .\server.rsp_record  (srv_rsp_record),
+      .\server.rsp_err     (srv_rsp_err)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Helpers
+  // ---------------------------------------------------------------------------
+  initial begin
+    clk = 1'b0;
+    forever #5 clk = !clk;
+  end
+
+  function automatic int unsigned next_rand();
+    rng = rng * 32'd1664525 + 32'd1013904223;
+    return rng >> 8;
+  endfunction
+
+  task automatic check(input bit ok, input string what);
+    if (ok) begin
+      passed = passed + 1;
+    end else begin
+      failed = failed + 1;
+      if (failed <= 20) begin
+        $display("FAIL cycle %0d: %s", cycle, what);
+      end
+    end
+  endtask
+
+  task automatic check_known(input string phase);
+    check(!$isunknown(srv_req_valid) && !$isunknown(req_ready) && !$isunknown(rsp_valid),
+          $sformatf("%s: server valid %b, client readies %b, response valids %b", phase,
+                    srv_req_valid, req_ready, rsp_valid));
+  endtask
+
+  // Payload of a client request, tagged with its client and a count
+  task automatic drive_request(input int client, input int count);
+    req_op[client]     <= (client == 0) ? REC_FW_READ : REC_SET_PATROL;
+    req_id[client]     <= JOB_W'(count % (1 << ROUTE_BIT));
+    req_die[client]    <= DIE_W'(client * 32 + count % 32);
+    req_block[client]  <= BLOCK_W'(client * 16'h8000 + count);
+    req_record[client] <= eu_record_t'(next_rand());
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Request and response rules
+  // ---------------------------------------------------------------------------
+  bit         watch;
+  bit         shown_before;
+  int         shown_client;
+  logic [JOB_W-1:0] shown_id;
+  int         served          [2];
+  int         last_served;
+  int         passed_over     [2];
+  int         count           [2];
+
+  always @(posedge clk) begin
+    if (watch) begin
+      int client;
+      check_known("traffic");
+
+      // The shown client is the one whose ready follows the server ready
+      client = srv_req_id[ROUTE_BIT];
+      check(srv_req_valid === req_valid[client], "server valid is not the shown client's");
+      check(req_ready[client] === srv_req_ready && req_ready[1-client] === 1'b0,
+            $sformatf("readies %b for client %0d with server ready %b", req_ready, client,
+                      srv_req_ready));
+      if (srv_req_valid === 1'b1) begin
+        check((srv_req_op == req_op[client]) &&
+              (srv_req_id[ROUTE_BIT-1:0] == req_id[client][ROUTE_BIT-1:0]) &&
+              (srv_req_die == req_die[client]) && (srv_req_block == req_block[client]) &&
+              (srv_req_record == req_record[client]), $sformatf(
+              "server request is not client %0d's", client));
+        if (shown_before) begin
+          check((client == shown_client) && (srv_req_id == shown_id),
+                "a request shown and not taken changed");
+        end
+      end
+
+      // A handshake ends the showing, and the other client goes next when it waits
+      if ((srv_req_valid === 1'b1) && srv_req_ready) begin
+        served[client] = served[client] + 1;
+        if (req_valid[1-client] && (last_served == client)) begin
+          passed_over[1-client] = passed_over[1-client] + 1;
+        end
+        last_served  = client;
+        shown_before = 1'b0;
+        count[client] = count[client] + 1;
+        drive_request(client, count[client]);
+      end else begin
+        shown_before = (srv_req_valid === 1'b1);
+        shown_client = client;
+        shown_id     = srv_req_id;
+      end
+
+      // Responses go by the route bit, with that bit cleared
+      if (srv_rsp_valid) begin
+        int target;
+        target = srv_rsp_id[ROUTE_BIT];
+        check((rsp_valid[target] === 1'b1) && (rsp_valid[1-target] === 1'b0), $sformatf(
+              "response with id %h reached clients %b", srv_rsp_id, rsp_valid));
+        check((rsp_id[target] == {1'b0, srv_rsp_id[ROUTE_BIT-1:0]}) &&
+              (rsp_op[target] == srv_rsp_op) && (rsp_record[target] == srv_rsp_record) &&
+              (rsp_err[target] == srv_rsp_err), "response fields");
+      end else begin
+        check(rsp_valid === 2'b00, "response valid without a server response");
+      end
+
+      srv_req_ready  <= (next_rand() % 100) < 60;
+      srv_rsp_valid  <= (next_rand() % 100) < 40;
+      srv_rsp_id     <= JOB_W'(next_rand());
+      srv_rsp_op     <= rec_op_e'(next_rand() % 7);
+      srv_rsp_record <= eu_record_t'(next_rand());
+      srv_rsp_err    <= next_rand() % 2;
+    end
+  end
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Sequence
+  // ---------------------------------------------------------------------------
+  initial begin
+    int served_start;
+    cycle        = 0;
+    passed       = 0;
+    failed       = 0;
+    rng          = 1;
+    watch        = 1'b0;
+    shown_before = 1'b0;
+    last_served  = -1;
+    for (int c = 0; c < 2; c++) begin
+      served[c]      = 0;
+      passed_over[c] = 0;
+      count[c]       = 0;
+    end
+
+    // Reset with unknown inputs for the first half, as at power-up
+    rst_n          = 1'b0;
+    req_valid      = 'x;
+    srv_req_ready  = 1'bx;
+    srv_rsp_valid  = 1'bx;
+    srv_rsp_id     = 'x;
+    srv_rsp_op     = rec_op_e'('x);
+    srv_rsp_record = 'x;
+    srv_rsp_err    = 1'bx;
+    repeat (RESET_CYCLES / 2) @(posedge clk);
+    req_valid     <= '0;
+    srv_req_ready <= 1'b0;
+    srv_rsp_valid <= 1'b0;
+    for (int c = 0; c < 2; c++) begin
+      drive_request(c, 0);
+    end
+    repeat (RESET_CYCLES / 2) @(posedge clk);
+    rst_n <= 1'b1;
+
+    // Idle after reset
+    repeat (IDLE_CYCLES) begin
+      @(posedge clk);
+      check_known("after reset");
+      check((srv_req_valid === 1'b0) && (rsp_valid === 2'b00), "valid after reset");
+    end
+
+    // Both clients always requesting, then one at a time
+    req_valid <= 2'b11;
+    watch     <= 1'b1;
+    repeat (BUSY_CYCLES) @(posedge clk);
+    check((served[0] > 10) && (served[1] > 10), $sformatf("served %0d and %0d", served[0],
+                                                          served[1]));
+    check((passed_over[0] == 0) && (passed_over[1] == 0), $sformatf(
+          "a waiting client was passed over (%0d, %0d)", passed_over[0], passed_over[1]));
+    for (int c = 0; c < 2; c++) begin
+      served_start = served[c];
+      @(posedge clk);
+      while (srv_req_valid === 1'b1 && !srv_req_ready) @(posedge clk);
+      req_valid <= 2'b01 << c;
+      repeat (BUSY_CYCLES / 2) @(posedge clk);
+      check(served[c] > served_start + 10, $sformatf("client %0d alone served %0d", c,
+                                                served[c] - served_start));
+    end
+
+    $display("served %0d and %0d", served[0], served[1]);
+    $display("%0d passed, %0d failed", passed, failed);
+    if (failed != 0) begin
+      $fatal(1, "tb_gate_rec_arb failed");
+    end
+    $finish;
+  end
+
+endmodule

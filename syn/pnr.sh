@@ -1,0 +1,27 @@
+#!/bin/sh
+# =============================================================================
+# pnr.sh : ORFS layout and sign-off summary of one unit
+# =============================================================================
+set -e
+
+UNIT=${1:?usage: syn/pnr.sh UNIT [OUT]}
+OUT=$(mkdir -p "${2:-build/pnr/$UNIT}" && cd "${2:-build/pnr/$UNIT}" && pwd)
+
+. syn/flow.sh
+
+# The machine is shared, so the router and the resizer get half of it
+export NUM_CORES=${NUM_CORES:-4}
+
+# -----------------------------------------------------------------------------
+# Synthesis to final report
+# -----------------------------------------------------------------------------
+# Every run starts clean, because the flow does not track the hook scripts
+rm -rf "$OUT/results" "$OUT/logs" "$OUT/reports" "$OUT/objects" "$OUT/summary.txt"
+EU_RESET_TIMED=1 orfs syn/pnr.mk finish
+
+# -----------------------------------------------------------------------------
+# Summary
+# -----------------------------------------------------------------------------
+EU_RESET_TIMED=1 EU_FIGURES="$OUT/figures.txt" \
+  orfs syn/pnr.mk run RUN_SCRIPT="$ROOT/syn/pnr_report.tcl" RUN_LOG_NAME_STEM=7_summary
+python3 syn/pnr_summary.py "$OUT" | tee "$OUT/summary.txt"
