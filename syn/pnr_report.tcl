@@ -83,8 +83,8 @@ foreach clock [all_clocks] {
   figure clock "[get_full_name $clock] [get_property $clock period]"
 }
 
-foreach scene [sta::scenes] {
-  set name [$scene name]
+foreach name [sta::scenes] {
+  set scene [sta::find_scene $name]
   figure "setup_wns_$name"               [worst_slack $name max]
   figure "setup_wns_${name}_clk"         [worst_slack $name max -path_group clk]
   figure "setup_wns_${name}_feedthrough" [worst_slack $name max -path_group feedthrough]
@@ -102,8 +102,12 @@ set reset_net [[$block findBTerm rst_n] getNet]
 figure reset_port_loads [llength [$reset_net getITerms]]
 figure registers [llength [all_registers]]
 
-foreach port [get_ports *] {
-  figure port "[get_property $port direction] [get_full_name $port]"
+# Supply pins of the final netlist take no delay
+foreach bterm [$block getBTerms] {
+  if {[lsearch -exact {POWER GROUND} [$bterm getSigType]] >= 0} {
+    continue
+  }
+  figure port "[string tolower [$bterm getIoType]] [$bterm getName]"
 }
 
 close $out
