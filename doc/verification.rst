@@ -60,6 +60,8 @@ Target          What it runs
 ``make model`` runs the two Murphi models of the record cache outside CI. It
 needs the Debian package ``rumur``. ``make accuracy`` runs the min-sum
 accuracy comparison of section 3.3, also outside CI.
+``make pnr UNIT=<unit>`` lays out one unit and ``make gate UNIT=<unit>``
+simulates its routed netlist (section 3.4), both outside CI.
 
 3 Tests
 -------
@@ -428,6 +430,45 @@ check-node degree of 34 and 35. The floating FER rises from 0 to 0.06 between
 sigma 0.4725 and 0.478 (about 0.1 dB), so a loss of a few hundredths of a dB
 already costs more than the allowed factor of 2.
 
+3.4 Gate-Level Checks
+~~~~~~~~~~~~~~~~~~~~~
+
+``make gate UNIT=<unit>`` simulates the routed netlist that ``make pnr`` leaves
+for the unit. Icarus runs it with the ASAP7 RVT cell models of the flow, whose
+UDP flops start unknown, in the bench ``dv/gate/tb_gate_<unit>.sv``. Reset is
+held for 8 cycles with unknown inputs in the first four. After reset every
+valid, ready, event and status output must be known, with the valids and
+events low, and it must stay known through a short directed sequence. The benches of the
+following table are set up.
+
+============== ================================================================
+Bench          Directed sequence after reset
+============== ================================================================
+``eu_patrol``  A pass over an empty list, which must end at once with one pass
+               event, PASSES at one and no request. The request fields are
+               checked for known values whenever a request is valid.
+``eu_rec_arb`` Random traffic from both clients and from the server port, where
+               a shown request must hold until taken, the readies and the route
+               bit must follow the shown client, neither waiting client may be
+               served twice in a row while the other waits, and responses must
+               reach the client named by the route bit with that bit cleared
+============== ================================================================
+
+For eu_patrol ``make gate`` also runs the unit bench ``tb_patrol`` (large
+parameters, seed 1) against the routed netlist in Verilator. A shell with the
+unit's own ports (``dv/gate/eu_patrol_shell.sv``) holds the netlist, whose top
+is renamed, and ``dv/gate/asap7_dff.v`` models the flops, because Verilator
+takes no UDP table. Every flop starts from a seeded random value in this run.
+
+The gate-level checks are unit-level checks. They are not the top-level test
+on a synthesized netlist that the release requires, which has not been run.
+A longer sequence from unknown state cannot be run in Icarus, because the
+cursor fields of eu_patrol are not reset and the cell models carry an unknown
+value through the load logic of a cursor (a reconverging select), so a
+cursor stays unknown after it takes an entry. The Verilator run covers those
+sequences from random initial values, and it cannot show an unknown value.
+No timing is simulated (the cell models are run without delays).
+
 4 Cover Points
 --------------
 
@@ -550,5 +591,13 @@ fail the run (``KNOWN_FAIL`` of the Makefile).
      - Not built. Every unit now runs at the top level, so these targets are
        due, and none is built yet.
    * - Layout (``make pnr``) and synthesis of the whole top
-     - Not run. Units are synthesized one at a time (``make synth UNIT=...``),
-       with the results in the README.
+     - The whole top is neither synthesized nor laid out. Units are
+       synthesized one at a time (``make synth UNIT=...``) and laid out one
+       at a time (``make pnr UNIT=...``), and only units under 35,000 cells
+       can be laid out on the build machine, so eu_regs and every larger unit
+       have no layout. eu_rec_arb is routed with no DRC violation and fails
+       its summary on input-to-output paths (-769.7 ps at WC, -628.4 ps at
+       BC), which carry 3000 ps of boundary delay in a 2500 ps cycle. No
+       synthesized netlist has run a top-level test. The gate-level checks
+       of section 3.4 are unit-level only. The README gives the figures
+       (Place and Route).

@@ -17,7 +17,7 @@ export PLACE_DENSITY    ?= 0.60
 # -----------------------------------------------------------------------------
 # eu_rec_arb is pin-limited (338 ports around 256 cells). Every path it fails
 # runs from an input to an output, which no resizing can close, and the repair
-# after global route spent over 20 minutes on them, so that repair is skipped.
+# after global route worked on them for many minutes, so that repair is skipped.
 ifeq ($(UNIT),eu_rec_arb)
   export CORE_UTILIZATION        = 30
   export SKIP_INCREMENTAL_REPAIR = 1

@@ -69,10 +69,10 @@ The two shipped builds are `eu_top_large` (eight channels) and `eu_top_small`
 | Folder     | Contents |
 |------------|----------|
 | `rtl/`     | Design, one folder a unit, with `.f` file lists (`rtl/eu_large.f`, `rtl/eu_small.f`, `rtl/eu_checkers.f`) |
-| `dv/`      | Reference model, top-level environment and tests, unit benches |
+| `dv/`      | Reference model, top-level environment and tests, unit and gate-level benches |
 | `doc/`     | Functional specification, interface description, design review, verification plan |
 | `model/`   | Murphi models of the record cache |
-| `syn/`     | Synthesis and timing scripts |
+| `syn/`     | Synthesis, layout and timing scripts |
 | `scripts/` | Code-table generator |
 | `include/` | Register header |
 
@@ -89,6 +89,8 @@ CI runs `bash .ci/run`, which runs `make lint`, `make test` and `make elab`
 | `make model`| Record-cache Murphi models (outside CI, needs the `rumur` package) |
 | `make accuracy` | Min-sum accuracy against a floating-point sum-product decoder, 2,000 codewords at each of two points (outside CI, NumPy) |
 | `make synth UNIT=eu_bf` | ASAP7 synthesis and slow-corner timing of one unit (outside CI) |
+| `make pnr UNIT=eu_patrol` | ASAP7 layout of one unit with a pass or fail summary (outside CI) |
+| `make gate UNIT=eu_patrol` | Routed netlist of one unit in Icarus from unknown state, and against its unit bench where one is set up (outside CI) |
 
 The tools are the ones of the machine image: Verilator 5.052, slang, Yosys with
 `read_slang`, OpenSTA and the OpenROAD flow scripts with ASAP7. The accuracy
@@ -216,12 +218,48 @@ eu_ms, so they are register-bounded in context. `SYNTH_MEMORY_MAX_BITS` lets
 the two hold registers of eu_ms_write (2 x 4,352 bits) pass the flow's memory
 check in the engine run.
 
+### Place and Route
+
+`make pnr UNIT=<unit>` runs the stock OpenROAD flow scripts on one unit with
+the configuration (`syn/config.mk`) and constraints (`syn/constraint.sdc`) of
+`make synth`, through floorplan, placement, clock tree synthesis, global and
+detailed routing and the final report. The layout settings are in
+`syn/pnr.mk`, each with its reason. The run leaves the routed design and
+`summary.txt` in `build/pnr/<unit>`. Timing is read from the RCX parasitics of
+the routed design at the slow (WC) and fast (BC) corners. The summary fails
+when a figure cannot be read from the reports or when a net is unrouted, the
+router reports a DRC violation, any setup or hold slack is negative, a port
+has no delay or the clock is not the 2500 ps of the constraints. In layout the
+reset takes the 1500 ps input delay of a data input, because the flow buffers
+it (`EU_RESET_TIMED`), and synthesis still leaves it untimed.
+
+The block is far past 40,000 cells, so layout goes unit by unit. A run on
+this machine is limited to 35,000 cells, so eu_regs (42,757 cells) and every
+larger unit have not been laid out, and no unit has been laid out at a
+reduced size.
+
+The table below gives the result of each `make pnr UNIT=<unit>` run. Slacks
+are in ps and cells are counted after layout, without fill and tap cells.
+
+| Unit | Cells | Utilization | Setup WNS WC | Hold WNS WC | Setup WNS BC | Hold WNS BC | DRC | Routed nets | Summary | Measured by |
+|------|-------|-------------|--------------|-------------|--------------|-------------|-----|-------------|---------|-------------|
+| eu_rec_arb | 379 | 47.5 % | -769.7 | +97.6 | -628.4 | +49.1 | 0 | 556 of 556 | fail | `make pnr UNIT=eu_rec_arb` |
+
+eu_rec_arb fails on its input-to-output paths only. They carry 3000 ps of
+boundary delay in a 2500 ps cycle, so no layout can meet them, and its
+register-bounded paths meet (+595.5 ps at WC, +807.9 ps at BC). Its core is
+set to 30 % utilization because the 338 ports do not fit around a 40 % core,
+and the repair after global routing is skipped, because in a first run it
+worked on these paths for many minutes without closing any and was stopped.
+
 ## Known Issues
 
 The min-sum accuracy target is missed by a factor of 8 to 12 against the
 allowed 2 (`make accuracy`). eu_rec (-160.2 ps) and eu_ms as a whole
 (-1,831.2 ps) do not meet 400 MHz before placement, eu_ingress, eu_rec,
-eu_patrol and eu_rec_arb keep input-to-output paths, and no layout has been
-run. The tests `top_*_backpressure` and `top_small_upfront_soft` fail and are
+eu_patrol and eu_rec_arb keep input-to-output paths, and eu_rec_arb fails
+its layout summary on them (Place and Route). Only units under 35,000 cells
+have been laid out, and no synthesized netlist has run a top-level test. The
+tests `top_*_backpressure` and `top_small_upfront_soft` fail and are
 listed. The full list is in the verification plan (`doc/verification.rst`,
 section 5).
