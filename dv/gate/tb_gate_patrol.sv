@@ -15,73 +15,73 @@ module tb_gate_patrol;
   // ---------------------------------------------------------------------------
   // Bench signals
   // ---------------------------------------------------------------------------
-  logic                                clk;
-  logic                                rst_n;
-  eu_patrol_cfg_t                      cfg;
-  eu_patrol_evt_t                      evt;
-  eu_patrol_stat_t                     stat;
+  logic                           clk;
+  logic                           rst_n;
+  eu_patrol_cfg_t                 cfg;
+  eu_patrol_evt_t                 evt;
+  eu_patrol_stat_t                stat;
 
-  logic                                seq_req_valid;
-  logic                                seq_req_ready;
-  logic            [     CURSOR_W-1:0] seq_req_cursor;
-  logic            [        DIE_W-1:0] seq_req_die;
-  logic            [      BLOCK_W-1:0] seq_req_block;
-  logic            [       PAGE_W-1:0] seq_req_page;
-  logic            [        CWI_W-1:0] seq_req_cw;
-  logic                                seq_rpt_valid;
-  logic            [     CURSOR_W-1:0] seq_rpt_cursor;
-  patrol_result_e                      seq_rpt_result;
-  logic            [     MAX_DIES-1:0] seq_die_idle;
+  logic                           seq_req_valid;
+  logic                           seq_req_ready;
+  logic            [CURSOR_W-1:0] seq_req_cursor;
+  logic            [   DIE_W-1:0] seq_req_die;
+  logic            [ BLOCK_W-1:0] seq_req_block;
+  logic            [  PAGE_W-1:0] seq_req_page;
+  logic            [   CWI_W-1:0] seq_req_cw;
+  logic                           seq_rpt_valid;
+  logic            [CURSOR_W-1:0] seq_rpt_cursor;
+  patrol_result_e                 seq_rpt_result;
+  logic            [MAX_DIES-1:0] seq_die_idle;
 
-  logic                                rec_req_valid;
-  logic                                rec_req_ready;
-  rec_op_e                             rec_req_op;
-  logic            [        JOB_W-1:0] rec_req_id;
-  logic            [        DIE_W-1:0] rec_req_die;
-  logic            [      BLOCK_W-1:0] rec_req_block;
-  eu_record_t                          rec_req_record;
-  logic                                rec_rsp_valid;
-  logic            [        JOB_W-1:0] rec_rsp_id;
-  rec_op_e                             rec_rsp_op;
-  eu_record_t                          rec_rsp_record;
-  logic                                rec_rsp_err;
+  logic                           rec_req_valid;
+  logic                           rec_req_ready;
+  rec_op_e                        rec_req_op;
+  logic            [   JOB_W-1:0] rec_req_id;
+  logic            [   DIE_W-1:0] rec_req_die;
+  logic            [ BLOCK_W-1:0] rec_req_block;
+  eu_record_t                     rec_req_record;
+  logic                           rec_rsp_valid;
+  logic            [   JOB_W-1:0] rec_rsp_id;
+  rec_op_e                        rec_rsp_op;
+  eu_record_t                     rec_rsp_record;
+  logic                           rec_rsp_err;
 
-  integer                              cycle;
-  integer                              passed;
-  integer                              failed;
+  integer                         cycle;
+  integer                         passed;
+  integer                         failed;
 
   // ---------------------------------------------------------------------------
   // Routed netlist
   // ---------------------------------------------------------------------------
   eu_patrol u_patrol (
-      .clk                (clk),
-      .rst_n              (rst_n),
-      .cfg                (cfg),
-      .\seq.req_valid     (seq_req_valid),
-      .\seq.req_ready     (seq_req_ready),
-      .\seq.req_cursor    (seq_req_cursor),
-      .\seq.req_die       (seq_req_die),
-      .\seq.req_block     (seq_req_block),
-      .\seq.req_page      (seq_req_page),
-      .\seq.req_cw        (seq_req_cw),
-      .\seq.rpt_valid     (seq_rpt_valid),
-      .\seq.rpt_cursor    (seq_rpt_cursor),
-      .\seq.rpt_result    (seq_rpt_result),
-      .\seq.die_idle      (seq_die_idle),
-      .\rec.req_valid     (rec_req_valid),
-      .\rec.req_ready     (rec_req_ready),
-      .\rec.req_op        (rec_req_op),
-      .\rec.req_id        (rec_req_id),
-      .\rec.req_die       (rec_req_die),
-      .\rec.req_block     (rec_req_block),
-      .\rec.req_record    (rec_req_record),
-      .\rec.rsp_valid     (rec_rsp_valid),
-      .\rec.rsp_id        (rec_rsp_id),
-      .\rec.rsp_op        (rec_rsp_op),
-      .\rec.rsp_record    (rec_rsp_record),
-      .\rec.rsp_err       (rec_rsp_err),
-      .evt                (evt),
-      .stat               (stat)
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .cfg             (cfg),
+      .\seq.req_valid  (seq_req_valid),
+      .\seq.req_ready  (seq_req_ready),
+      .\seq.req_cursor (seq_req_cursor),
+      .\seq.req_die    (seq_req_die),
+      .\seq.req_block  (seq_req_block),
+      .\seq.req_page   (seq_req_page),
+      .\seq.req_cw     (seq_req_cw),
+      .\seq.rpt_valid  (seq_rpt_valid),
+      .\seq.rpt_cursor (seq_rpt_cursor),
+      .\seq.rpt_result (seq_rpt_result),
+      .\seq.die_idle   (seq_die_idle),
+      .\rec.req_valid  (rec_req_valid),
+      .\rec.req_ready  (rec_req_ready),
+      .\rec.req_op     (rec_req_op),
+      .\rec.req_id     (rec_req_id),
+      .\rec.req_die    (rec_req_die),
+      .\rec.req_block  (rec_req_block),
+      .\rec.req_record (rec_req_record),
+      .\rec.rsp_valid  (rec_rsp_valid),
+      .\rec.rsp_id     (rec_rsp_id),
+      .\rec.rsp_op     (rec_rsp_op),
+      .\rec.rsp_record (rec_rsp_record),
+      .\rec.rsp_err    (rec_rsp_err),
+      .evt             (evt),
+      .stat            (stat)
   );
 
   // ---------------------------------------------------------------------------
@@ -110,14 +110,14 @@ module tb_gate_patrol;
     check(!$isunknown(evt), $sformatf("%s: evt %b", phase, evt));
     check(!$isunknown(stat), $sformatf("%s: stat %b", phase, stat));
     if (seq_req_valid === 1'b1) begin
-      check(!$isunknown(seq_req_cursor) && !$isunknown(seq_req_die) &&
-            !$isunknown(seq_req_block) && !$isunknown(seq_req_page) && !$isunknown(seq_req_cw),
-            {phase, ": patrol request fields unknown"});
+      check(!$isunknown(seq_req_cursor) && !$isunknown(seq_req_die) && !$isunknown(seq_req_block
+            ) && !$isunknown(seq_req_page) && !$isunknown(seq_req_cw), {
+            phase, ": patrol request fields unknown"});
     end
     if (rec_req_valid === 1'b1) begin
-      check(!$isunknown(rec_req_op) && !$isunknown(rec_req_id) && !$isunknown(rec_req_die) &&
-            !$isunknown(rec_req_block) && !$isunknown(rec_req_record),
-            {phase, ": record request fields unknown"});
+      check(!$isunknown(rec_req_op) && !$isunknown(rec_req_id) && !$isunknown(rec_req_die
+            ) && !$isunknown(rec_req_block) && !$isunknown(rec_req_record), {
+            phase, ": record request fields unknown"});
     end
   endtask
 
@@ -151,13 +151,13 @@ module tb_gate_patrol;
   // Sequence
   // ---------------------------------------------------------------------------
   initial begin
-    cycle      = 0;
-    passed     = 0;
-    failed     = 0;
-    watch      = 1'b0;
-    evt_reads  = 0;
-    evt_blocks = 0;
-    evt_passes = 0;
+    cycle          = 0;
+    passed         = 0;
+    failed         = 0;
+    watch          = 1'b0;
+    evt_reads      = 0;
+    evt_blocks     = 0;
+    evt_passes     = 0;
 
     // Reset with unknown inputs for the first half, as at power-up
     rst_n          = 1'b0;
@@ -195,8 +195,7 @@ module tb_gate_patrol;
       check_known("after reset");
       check((seq_req_valid === 1'b0) && (rec_req_valid === 1'b0), "request after reset");
       check(evt === '0, $sformatf("event %b after reset", evt));
-      check((stat.busy === 1'b0) && (stat.passes === '0), $sformatf("stat %h after reset", stat
-            ));
+      check((stat.busy === 1'b0) && (stat.passes === '0), $sformatf("stat %h after reset", stat));
     end
 
     // A pass over an empty list ends at once and counts

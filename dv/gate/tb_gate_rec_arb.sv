@@ -15,83 +15,83 @@ module tb_gate_rec_arb;
   // ---------------------------------------------------------------------------
   // Bench signals
   // ---------------------------------------------------------------------------
-  logic                         clk;
-  logic                         rst_n;
+  logic                      clk;
+  logic                      rst_n;
 
   // Client requests and responses, index 0 for first and 1 for second
-  logic       [            1:0] req_valid;
-  logic       [            1:0] req_ready;
-  rec_op_e                      req_op         [2];
-  logic       [      JOB_W-1:0] req_id         [2];
-  logic       [      DIE_W-1:0] req_die        [2];
-  logic       [    BLOCK_W-1:0] req_block      [2];
-  eu_record_t                   req_record     [2];
-  logic       [            1:0] rsp_valid;
-  logic       [      JOB_W-1:0] rsp_id         [2];
-  rec_op_e                      rsp_op         [2];
-  eu_record_t                   rsp_record     [2];
-  logic       [            1:0] rsp_err;
+  logic        [        1:0] req_valid;
+  logic        [        1:0] req_ready;
+  rec_op_e                   req_op         [2];
+  logic        [  JOB_W-1:0] req_id         [2];
+  logic        [  DIE_W-1:0] req_die        [2];
+  logic        [BLOCK_W-1:0] req_block      [2];
+  eu_record_t                req_record     [2];
+  logic        [        1:0] rsp_valid;
+  logic        [  JOB_W-1:0] rsp_id         [2];
+  rec_op_e                   rsp_op         [2];
+  eu_record_t                rsp_record     [2];
+  logic        [        1:0] rsp_err;
 
-  logic                         srv_req_valid;
-  logic                         srv_req_ready;
-  rec_op_e                      srv_req_op;
-  logic       [      JOB_W-1:0] srv_req_id;
-  logic       [      DIE_W-1:0] srv_req_die;
-  logic       [    BLOCK_W-1:0] srv_req_block;
-  eu_record_t                   srv_req_record;
-  logic                         srv_rsp_valid;
-  logic       [      JOB_W-1:0] srv_rsp_id;
-  rec_op_e                      srv_rsp_op;
-  eu_record_t                   srv_rsp_record;
-  logic                         srv_rsp_err;
+  logic                      srv_req_valid;
+  logic                      srv_req_ready;
+  rec_op_e                   srv_req_op;
+  logic        [  JOB_W-1:0] srv_req_id;
+  logic        [  DIE_W-1:0] srv_req_die;
+  logic        [BLOCK_W-1:0] srv_req_block;
+  eu_record_t                srv_req_record;
+  logic                      srv_rsp_valid;
+  logic        [  JOB_W-1:0] srv_rsp_id;
+  rec_op_e                   srv_rsp_op;
+  eu_record_t                srv_rsp_record;
+  logic                      srv_rsp_err;
 
-  integer                       cycle;
-  integer                       passed;
-  integer                       failed;
-  int unsigned                  rng;
+  integer                    cycle;
+  integer                    passed;
+  integer                    failed;
+  int unsigned               rng;
 
   // ---------------------------------------------------------------------------
   // Routed netlist
   // ---------------------------------------------------------------------------
   eu_rec_arb u_rec_arb (
-      .clk                 (clk),
-      .rst_n               (rst_n),
-      .\first.req_valid    (req_valid[0]),
-      .\first.req_ready    (req_ready[0]),
-      .\first.req_op       (req_op[0]),
-      .\first.req_id       (req_id[0]),
-      .\first.req_die      (req_die[0]),
-      .\first.req_block    (req_block[0]),
-      .\first.req_record   (req_record[0]),
-      .\first.rsp_valid    (rsp_valid[0]),
-      .\first.rsp_id       (rsp_id[0]),
-      .\first.rsp_op       (rsp_op[0]),
-      .\first.rsp_record   (rsp_record[0]),
-      .\first.rsp_err      (rsp_err[0]),
-      .\second.req_valid   (req_valid[1]),
-      .\second.req_ready   (req_ready[1]),
-      .\second.req_op      (req_op[1]),
-      .\second.req_id      (req_id[1]),
-      .\second.req_die     (req_die[1]),
-      .\second.req_block   (req_block[1]),
-      .\second.req_record  (req_record[1]),
-      .\second.rsp_valid   (rsp_valid[1]),
-      .\second.rsp_id      (rsp_id[1]),
-      .\second.rsp_op      (rsp_op[1]),
-      .\second.rsp_record  (rsp_record[1]),
-      .\second.rsp_err     (rsp_err[1]),
-      .\server.req_valid   (srv_req_valid),
-      .\server.req_ready   (srv_req_ready),
-      .\server.req_op      (srv_req_op),
-      .\server.req_id      (srv_req_id),
-      .\server.req_die     (srv_req_die),
-      .\server.req_block   (srv_req_block),
-      .\server.req_record  (srv_req_record),
-      .\server.rsp_valid   (srv_rsp_valid),
-      .\server.rsp_id      (srv_rsp_id),
-      .\server.rsp_op      (srv_rsp_op),
-      .\server.rsp_record  (srv_rsp_record),
-      .\server.rsp_err     (srv_rsp_err)
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .\first.req_valid   (req_valid[0]),
+      .\first.req_ready   (req_ready[0]),
+      .\first.req_op      (req_op[0]),
+      .\first.req_id      (req_id[0]),
+      .\first.req_die     (req_die[0]),
+      .\first.req_block   (req_block[0]),
+      .\first.req_record  (req_record[0]),
+      .\first.rsp_valid   (rsp_valid[0]),
+      .\first.rsp_id      (rsp_id[0]),
+      .\first.rsp_op      (rsp_op[0]),
+      .\first.rsp_record  (rsp_record[0]),
+      .\first.rsp_err     (rsp_err[0]),
+      .\second.req_valid  (req_valid[1]),
+      .\second.req_ready  (req_ready[1]),
+      .\second.req_op     (req_op[1]),
+      .\second.req_id     (req_id[1]),
+      .\second.req_die    (req_die[1]),
+      .\second.req_block  (req_block[1]),
+      .\second.req_record (req_record[1]),
+      .\second.rsp_valid  (rsp_valid[1]),
+      .\second.rsp_id     (rsp_id[1]),
+      .\second.rsp_op     (rsp_op[1]),
+      .\second.rsp_record (rsp_record[1]),
+      .\second.rsp_err    (rsp_err[1]),
+      .\server.req_valid  (srv_req_valid),
+      .\server.req_ready  (srv_req_ready),
+      .\server.req_op     (srv_req_op),
+      .\server.req_id     (srv_req_id),
+      .\server.req_die    (srv_req_die),
+      .\server.req_block  (srv_req_block),
+      .\server.req_record (srv_req_record),
+      .\server.rsp_valid  (srv_rsp_valid),
+      .\server.rsp_id     (srv_rsp_id),
+      .\server.rsp_op     (srv_rsp_op),
+      .\server.rsp_record (srv_rsp_record),
+      .\server.rsp_err    (srv_rsp_err)
   );
 
   // ---------------------------------------------------------------------------
@@ -119,9 +119,13 @@ module tb_gate_rec_arb;
   endtask
 
   task automatic check_known(input string phase);
-    check(!$isunknown(srv_req_valid) && !$isunknown(req_ready) && !$isunknown(rsp_valid),
-          $sformatf("%s: server valid %b, client readies %b, response valids %b", phase,
-                    srv_req_valid, req_ready, rsp_valid));
+    check(!$isunknown(srv_req_valid) && !$isunknown(req_ready) && !$isunknown(rsp_valid), $sformatf(
+          "%s: server valid %b, client readies %b, response valids %b",
+          phase,
+          srv_req_valid,
+          req_ready,
+          rsp_valid
+          ));
   endtask
 
   // Payload of a client request, tagged with its client and a count
@@ -136,14 +140,14 @@ module tb_gate_rec_arb;
   // ---------------------------------------------------------------------------
   // Request and response rules
   // ---------------------------------------------------------------------------
-  bit         watch;
-  bit         shown_before;
-  int         shown_client;
+  bit               watch;
+  bit               shown_before;
+  int               shown_client;
   logic [JOB_W-1:0] shown_id;
-  int         served          [2];
-  int         last_served;
-  int         passed_over     [2];
-  int         count           [2];
+  int               served       [2];
+  int               last_served;
+  int               passed_over  [2];
+  int               count        [2];
 
   always @(posedge clk) begin
     if (watch) begin
@@ -153,15 +157,15 @@ module tb_gate_rec_arb;
       // The shown client is the one whose ready follows the server ready
       client = srv_req_id[ROUTE_BIT];
       check(srv_req_valid === req_valid[client], "server valid is not the shown client's");
-      check(req_ready[client] === srv_req_ready && req_ready[1-client] === 1'b0,
-            $sformatf("readies %b for client %0d with server ready %b", req_ready, client,
-                      srv_req_ready));
+      check(req_ready[client] === srv_req_ready && req_ready[1-client] === 1'b0, $sformatf(
+            "readies %b for client %0d with server ready %b", req_ready, client, srv_req_ready));
       if (srv_req_valid === 1'b1) begin
-        check((srv_req_op == req_op[client]) &&
+        check(
+            (srv_req_op == req_op[client]) &&
               (srv_req_id[ROUTE_BIT-1:0] == req_id[client][ROUTE_BIT-1:0]) &&
               (srv_req_die == req_die[client]) && (srv_req_block == req_block[client]) &&
-              (srv_req_record == req_record[client]), $sformatf(
-              "server request is not client %0d's", client));
+              (srv_req_record == req_record[client]),
+            $sformatf("server request is not client %0d's", client));
         if (shown_before) begin
           check((client == shown_client) && (srv_req_id == shown_id),
                 "a request shown and not taken changed");
@@ -174,8 +178,8 @@ module tb_gate_rec_arb;
         if (req_valid[1-client] && (last_served == client)) begin
           passed_over[1-client] = passed_over[1-client] + 1;
         end
-        last_served  = client;
-        shown_before = 1'b0;
+        last_served   = client;
+        shown_before  = 1'b0;
         count[client] = count[client] + 1;
         drive_request(client, count[client]);
       end else begin
@@ -190,9 +194,11 @@ module tb_gate_rec_arb;
         target = srv_rsp_id[ROUTE_BIT];
         check((rsp_valid[target] === 1'b1) && (rsp_valid[1-target] === 1'b0), $sformatf(
               "response with id %h reached clients %b", srv_rsp_id, rsp_valid));
-        check((rsp_id[target] == {1'b0, srv_rsp_id[ROUTE_BIT-1:0]}) &&
+        check(
+            (rsp_id[target] == {1'b0, srv_rsp_id[ROUTE_BIT-1:0]}) &&
               (rsp_op[target] == srv_rsp_op) && (rsp_record[target] == srv_rsp_record) &&
-              (rsp_err[target] == srv_rsp_err), "response fields");
+              (rsp_err[target] == srv_rsp_err),
+            "response fields");
       end else begin
         check(rsp_valid === 2'b00, "response valid without a server response");
       end
@@ -258,8 +264,8 @@ module tb_gate_rec_arb;
     req_valid <= 2'b11;
     watch     <= 1'b1;
     repeat (BUSY_CYCLES) @(posedge clk);
-    check((served[0] > 10) && (served[1] > 10), $sformatf("served %0d and %0d", served[0],
-                                                          served[1]));
+    check((served[0] > 10) && (served[1] > 10), $sformatf("served %0d and %0d", served[0], served[1]
+          ));
     check((passed_over[0] == 0) && (passed_over[1] == 0), $sformatf(
           "a waiting client was passed over (%0d, %0d)", passed_over[0], passed_over[1]));
     for (int c = 0; c < 2; c++) begin
@@ -268,8 +274,8 @@ module tb_gate_rec_arb;
       while (srv_req_valid === 1'b1 && !srv_req_ready) @(posedge clk);
       req_valid <= 2'b01 << c;
       repeat (BUSY_CYCLES / 2) @(posedge clk);
-      check(served[c] > served_start + 10, $sformatf("client %0d alone served %0d", c,
-                                                served[c] - served_start));
+      check(served[c] > served_start + 10, $sformatf(
+            "client %0d alone served %0d", c, served[c] - served_start));
     end
 
     $display("served %0d and %0d", served[0], served[1]);
