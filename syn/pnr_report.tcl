@@ -95,6 +95,10 @@ foreach name [sta::scenes] {
   figure "reset_hold_wns_$name"  [worst_slack $name min -from [get_ports rst_n]]
 }
 
+# An unbuffered net, the reset among them, shows as a slew or load violation
+figure max_slew_violations [sta::max_slew_violation_count]
+figure max_cap_violations  [sta::max_capacitance_violation_count]
+
 # -----------------------------------------------------------------------------
 # Reset tree and ports
 # -----------------------------------------------------------------------------

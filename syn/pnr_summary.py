@@ -135,6 +135,17 @@ def check_timing(figures, summary):
                 summary.row(f"setup WNS {corner}, group {group} (ps)", value)
 
 
+def check_electrical(figures, summary):
+    for key, label in (("max_slew_violations", "max slew violations"),
+                       ("max_cap_violations", "max capacitance violations")):
+        value = number(figures, key, summary)
+        if value is None:
+            continue
+        summary.row(label, f"{value:g}")
+        if value != 0:
+            summary.miss(f"{value:g} {label}")
+
+
 def check_reset(figures, summary):
     loads = number(figures, "reset_port_loads", summary)
     if loads is not None:
@@ -190,6 +201,7 @@ def main():
         check_routing(figures, results, logs, summary)
         check_port_delays(ports, results, summary)
     check_timing(figures, summary)
+    check_electrical(figures, summary)
     check_reset(figures, summary)
 
     width = max(len(name) for name, _ in summary.rows) if summary.rows else 0
