@@ -15,8 +15,12 @@ export NUM_CORES=${NUM_CORES:-4}
 # -----------------------------------------------------------------------------
 # Synthesis to final report
 # -----------------------------------------------------------------------------
-# Every run starts clean, because the flow does not track the hook scripts
-rm -rf "$OUT/results" "$OUT/logs" "$OUT/reports" "$OUT/objects" "$OUT/summary.txt"
+# Every run starts clean, because the flow does not track the hook scripts.
+# EU_PNR_RESUME=1 keeps the finished steps of a run that was stopped.
+rm -f "$OUT/figures.txt" "$OUT/summary.txt"
+if [ -z "$EU_PNR_RESUME" ]; then
+  rm -rf "$OUT/results" "$OUT/logs" "$OUT/reports" "$OUT/objects"
+fi
 EU_RESET_TIMED=1 orfs syn/pnr.mk finish
 
 # -----------------------------------------------------------------------------
@@ -24,4 +28,7 @@ EU_RESET_TIMED=1 orfs syn/pnr.mk finish
 # -----------------------------------------------------------------------------
 EU_RESET_TIMED=1 EU_FIGURES="$OUT/figures.txt" \
   orfs syn/pnr.mk run RUN_SCRIPT="$ROOT/syn/pnr_report.tcl" RUN_LOG_NAME_STEM=7_summary
-python3 syn/pnr_summary.py "$OUT" | tee "$OUT/summary.txt"
+status=0
+python3 syn/pnr_summary.py "$OUT" > "$OUT/summary.txt" || status=$?
+cat "$OUT/summary.txt"
+exit $status
