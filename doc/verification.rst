@@ -595,9 +595,12 @@ fail the run (``KNOWN_FAIL`` of the Makefile).
        synthesized one at a time (``make synth UNIT=...``) and laid out one
        at a time (``make pnr UNIT=...``), and only units under 35,000 cells
        can be laid out on the build machine, so eu_regs and every larger unit
-       have no layout. eu_rec_arb is routed with no DRC violation and fails
-       its summary on input-to-output paths (-769.7 ps at WC, -628.4 ps at
-       BC), which carry 3000 ps of boundary delay in a 2500 ps cycle. No
-       synthesized netlist has run a top-level test. The gate-level checks
+       have no layout. eu_rec_arb and eu_patrol are routed with no DRC
+       violation and fail their summaries on input-to-output paths only,
+       which carry 3000 ps of boundary delay in a 2500 ps cycle (eu_rec_arb
+       -769.7 ps at WC and -628.4 ps at BC, eu_patrol ``die_idle`` to
+       ``req_valid`` -844.5 ps at WC and -663.9 ps at BC). No layout can
+       close these paths under the unit constraints. No synthesized netlist
+       has run a top-level test. The gate-level checks
        of section 3.4 are unit-level only. The README gives the figures
        (Place and Route).

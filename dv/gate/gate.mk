@@ -48,8 +48,8 @@ gate-x:
 gate-2s:
 	@test -f $(GATE_NETLIST) || { echo "no routed netlist $(GATE_NETLIST), run make pnr" >&2; exit 1; }
 	mkdir -p $(GATE_DIR)
-	sed 's/^module $(UNIT)(/module $(UNIT)_netlist(/' $(GATE_NETLIST) > $(GATE_DIR)/netlist.v
-	@grep -q "^module $(UNIT)_netlist(" $(GATE_DIR)/netlist.v
+	sed -E 's/^module $(UNIT) ?\(/module $(UNIT)_netlist (/' $(GATE_NETLIST) > $(GATE_DIR)/netlist.v
+	@grep -q "^module $(UNIT)_netlist (" $(GATE_DIR)/netlist.v
 	$(VERILATOR) $(VFLAGS) $(GATE_2S_FLAGS) --top-module $(GATE_2S_TOP_$(UNIT)) \
 	  -Mdir $(GATE_DIR)/obj $(GATE_2S_PARAMS_$(UNIT)) $(GATE_2S_MODELS) $(GATE_DIR)/netlist.v \
 	  $(GATE_2S_FILES_$(UNIT))

@@ -231,7 +231,9 @@ when a figure cannot be read from the reports or when a net is unrouted, the
 router reports a DRC violation, any setup or hold slack is negative, a port
 has no delay or the clock is not the 2500 ps of the constraints. In layout the
 reset takes the 1500 ps input delay of a data input, because the flow buffers
-it (`EU_RESET_TIMED`), and synthesis still leaves it untimed.
+it (`EU_RESET_TIMED`), and synthesis still leaves it untimed. A run that was
+stopped is taken up at its first unfinished step with
+`EU_PNR_RESUME=1 make pnr UNIT=<unit>`.
 
 The block is far past 40,000 cells, so layout goes unit by unit. A run on
 this machine is limited to 35,000 cells, so eu_regs (42,757 cells) and every
@@ -244,6 +246,16 @@ are in ps and cells are counted after layout, without fill and tap cells.
 | Unit | Cells | Utilization | Setup WNS WC | Hold WNS WC | Setup WNS BC | Hold WNS BC | DRC | Routed nets | Summary | Measured by |
 |------|-------|-------------|--------------|-------------|--------------|-------------|-----|-------------|---------|-------------|
 | eu_rec_arb | 379 | 47.5 % | -769.7 | +97.6 | -628.4 | +49.1 | 0 | 556 of 556 | fail | `make pnr UNIT=eu_rec_arb` |
+| eu_patrol | 12,107 | 42.9 % | -844.5 | +102.3 | -663.9 | +49.1 | 0 | 13,580 of 13,580 | fail | `make pnr UNIT=eu_patrol` |
+
+eu_patrol fails on one endpoint only, `seq.req_valid`, which is reached from
+`seq.die_idle` in the same cycle because a request is withdrawn while its die
+is busy (functional specification, section 10.1.1). That path carries the
+same 3000 ps of boundary delay. Its register-bounded paths meet (+64.8 ps at
+WC, +566.9 ps at BC), every reset path meets (+549.2 ps setup at WC) and the
+reset port drives a single buffer of the tree the flow built. The detailed
+route of this run was stopped by the machine (out of memory while other
+builds ran) and taken up again from the global route result.
 
 eu_rec_arb fails on its input-to-output paths only. They carry 3000 ps of
 boundary delay in a 2500 ps cycle, so no layout can meet them, and its
