@@ -598,7 +598,7 @@ fail the run (``KNOWN_FAIL`` of the Makefile).
        have no layout. eu_rec_arb and eu_patrol are routed with no DRC
        violation and fail their summaries on input-to-output paths only,
        which carry 3000 ps of boundary delay in a 2500 ps cycle (eu_rec_arb
-       -769.7 ps at WC and -628.4 ps at BC, eu_patrol ``die_idle`` to
+       -768.8 ps at WC and -629.8 ps at BC, eu_patrol ``die_idle`` to
        ``req_valid`` -844.5 ps at WC and -663.9 ps at BC). No layout can
        close these paths under the unit constraints. No synthesized netlist
        has run a top-level test. The gate-level checks

@@ -245,24 +245,28 @@ are in ps and cells are counted after layout, without fill and tap cells.
 
 | Unit | Cells | Utilization | Setup WNS WC | Hold WNS WC | Setup WNS BC | Hold WNS BC | DRC | Routed nets | Summary | Measured by |
 |------|-------|-------------|--------------|-------------|--------------|-------------|-----|-------------|---------|-------------|
-| eu_rec_arb | 379 | 47.5 % | -769.7 | +97.6 | -628.4 | +49.1 | 0 | 556 of 556 | fail | `make pnr UNIT=eu_rec_arb` |
+| eu_rec_arb | 379 | 48.6 % | -768.8 | +97.6 | -629.8 | +49.1 | 0 | 556 of 556 | fail | `make pnr UNIT=eu_rec_arb` |
 | eu_patrol | 12,107 | 42.9 % | -844.5 | +102.3 | -663.9 | +49.1 | 0 | 13,580 of 13,580 | fail | `make pnr UNIT=eu_patrol` |
 
-eu_patrol fails on one endpoint only, `seq.req_valid`, which is reached from
-`seq.die_idle` in the same cycle because a request is withdrawn while its die
-is busy (functional specification, section 10.1.1). That path carries the
-same 3000 ps of boundary delay. Its register-bounded paths meet (+64.8 ps at
-WC, +566.9 ps at BC), every reset path meets (+549.2 ps setup at WC) and the
-reset port drives a single buffer of the tree the flow built. The detailed
-route of this run was stopped by the machine (out of memory while other
-builds ran) and taken up again from the global route result.
+Both units fail on input-to-output paths only, which carry 3000 ps of
+boundary delay in a 2500 ps cycle, so no layout can meet them under the unit
+constraints. Every net is routed with no router DRC violation and no slew or
+load violation, and every hold slack is positive. The reset port drives one
+input buffer in each unit, and in eu_patrol the flow spreads the reset from
+it through further buffers to the 655 registers.
 
-eu_rec_arb fails on its input-to-output paths only. They carry 3000 ps of
-boundary delay in a 2500 ps cycle, so no layout can meet them, and its
-register-bounded paths meet (+595.5 ps at WC, +807.9 ps at BC). Its core is
-set to 30 % utilization because the 338 ports do not fit around a 40 % core,
-and the repair after global routing is skipped, because in a first run it
-worked on these paths for many minutes without closing any and was stopped.
+eu_rec_arb passes its requests and responses through without a register, and
+its register-bounded paths meet (+594.2 ps at WC, +806.4 ps at BC). Its core
+is set to 30 % utilization, because its 338 ports do not fit around a 40 %
+core.
+
+eu_patrol fails on one endpoint, `seq.req_valid`, which is reached from
+`seq.die_idle` in the same cycle because a request is withdrawn while its die
+is busy (functional specification, section 10.1.1). Its register-bounded
+paths meet (+64.8 ps at WC, +566.9 ps at BC), and every reset path meets
+(+549.2 ps setup at WC). The detailed route of this run was stopped by the
+machine (out of memory while other builds ran) and was taken up again from
+the global route result.
 
 ## Known Issues
 
