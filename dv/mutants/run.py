@@ -1,30 +1,16 @@
 #!/usr/bin/env python3
 # =============================================================================
-# run.py : apply each mutant of the table to a copy of the tree and run its test
+# run.py : mutants against their tests
 # =============================================================================
-# The mutants are deliberate test bugs. Each is applied to its own copy of the
-# tracked files under BUILD/mutants/<id>/tree, never to the tree itself, and
-# the copy runs the make target test-<test> of the table.
-#
-#   killed    the test fails on the mutant (its exit status is not zero; an
-#             assertion, a checker, a scoreboard error or the cycle watchdog)
-#   survived  the test passes on the mutant
-#   error     the mutant cannot be applied, its build fails, or the run passes
-#             the wall-clock limit: none of these is a kill
-#
-# A survivor passes only when the table marks it proved (its eqy proof, run
-# here, shows the mutated module equivalent to the original) or waived (at
-# most two, each with a reason). Before the mutants, each test of the table
-# runs once on an unmutated copy and must pass; a test whose status a prior
-# make test left in BUILD/results is not run again.
-#
-# Usage: python3 dv/mutants/run.py [--build BUILD] [--only ID,ID] [--jobs N]
+# The mutants are deliberate test bugs. Each is applied to its own copy of
+# the tracked files, never to the tree itself.
 import argparse
 import concurrent.futures
 import os
 import shutil
 import subprocess
 import sys
+import threading
 import time
 
 HERE = os.path.dirname(os.path.abspath(__file__))
@@ -33,6 +19,7 @@ TABLE = os.path.join(HERE, "mutants.tsv")
 COLUMNS = ("id", "unit", "kind", "file", "old", "new", "test", "status", "note")
 MAX_WAIVED = 2
 RUN_LIMIT_S = 3600
+SLOTS = threading.Semaphore(1)
 
 
 def read_table():
@@ -69,13 +56,13 @@ def tracked_files():
     return [path for path in listing if path and os.path.isfile(os.path.join(ROOT, path))]
 
 
-def make_copy(dest, files):
+def make_copy(dest, files, source):
     if os.path.isdir(dest):
         shutil.rmtree(dest)
     for path in files:
         target = os.path.join(dest, path)
         os.makedirs(os.path.dirname(target), exist_ok=True)
-        shutil.copy2(os.path.join(ROOT, path), target)
+        shutil.copy2(os.path.join(source, path), target)
 
 
 def apply_mutant(tree, row):
@@ -100,6 +87,11 @@ def apply_mutant(tree, row):
 
 
 def run_test(tree, test, log_path):
+    with SLOTS:
+        return run_make(tree, test, log_path)
+
+
+def run_make(tree, test, log_path):
     start = time.time()
     with open(log_path, "w") as log:
         try:
@@ -123,22 +115,35 @@ def binary_built(tree, since):
     return False
 
 
-def baseline(test, out, files, results):
-    status_path = os.path.join(results, "%s.status" % test) if results else None
-    if status_path and os.path.isfile(status_path):
+def wait_for_status(status_path, done_path, since):
+    """Wait for a make test running beside this one to finish the test."""
+    while True:
+        if os.path.isfile(status_path) and os.path.getmtime(status_path) >= since:
+            return True
+        if os.path.isfile(done_path) and os.path.getmtime(done_path) >= since:
+            return os.path.isfile(status_path) and os.path.getmtime(status_path) >= since
+        time.sleep(5)
+
+
+def baseline(test, out, files, source, results, wait_since):
+    status_path = os.path.join(results, "%s.status" % test)
+    if wait_since is not None:
+        wait_for_status(status_path, os.path.join(results, "..", "test.done"), wait_since)
+    if os.path.isfile(status_path) and (wait_since is None or
+                                        os.path.getmtime(status_path) >= wait_since):
         with open(status_path) as handle:
             return handle.read().strip() == "0", "from %s" % status_path
     tree = os.path.join(out, "base_%s" % test, "tree")
-    make_copy(tree, files)
+    make_copy(tree, files, source)
     log = os.path.join(out, "base_%s.log" % test)
     code, took = run_test(tree, test, log)
     shutil.rmtree(os.path.dirname(tree), ignore_errors=True)
     return code == 0, "ran in %.0f s, log %s" % (took, log)
 
 
-def run_mutant(row, out, files):
+def run_mutant(row, out, files, source):
     tree = os.path.join(out, row["id"], "tree")
-    make_copy(tree, files)
+    make_copy(tree, files, source)
     problem = apply_mutant(tree, row)
     log = os.path.join(out, "%s.log" % row["id"])
     if problem:
@@ -154,8 +159,6 @@ def run_mutant(row, out, files):
         result = ("error", "build failed, see %s" % log)
     else:
         result = ("killed", "test failed, see %s" % log)
-    if result[0] != "error":
-        shutil.rmtree(os.path.dirname(tree), ignore_errors=True)
     return result[0], result[1], took
 
 
@@ -187,6 +190,8 @@ def main():
     parser.add_argument("--build", default="build")
     parser.add_argument("--only", default="")
     parser.add_argument("--jobs", type=int, default=max(1, (os.cpu_count() or 2) // 2))
+    parser.add_argument("--beside-test", action="store_true",
+                        help="take each baseline from a make test started beside this run")
     args = parser.parse_args()
 
     rows = read_table()
@@ -196,25 +201,41 @@ def main():
     build = os.path.join(ROOT, args.build) if not os.path.isabs(args.build) else args.build
     out = os.path.join(build, "mutants")
     os.makedirs(out, exist_ok=True)
+    # Every copy is taken from one snapshot, so a change to the tree during
+    # the run reaches none of them
     files = tracked_files()
+    source = os.path.join(out, "source")
+    make_copy(source, files, ROOT)
     results = os.path.join(build, "results")
 
     print("mutants: %d in the table, %d jobs at a time" % (len(rows), args.jobs), flush=True)
     failures = []
 
-    tests = sorted({row["test"] for row in rows})
-    with concurrent.futures.ThreadPoolExecutor(args.jobs) as pool:
-        base = dict(zip(tests, pool.map(lambda t: baseline(t, out, files, results), tests)))
-    for test in tests:
-        ok, how = base[test]
-        print("baseline %-32s %s (%s)" % (test, "passes" if ok else "FAILS", how), flush=True)
-        if not ok:
-            failures.append("baseline %s fails without a fault" % test)
+    # Top-level builds take longest, so they start first. Every make run holds
+    # one of the job slots; a mutant waits for its test's baseline without one.
+    global SLOTS
+    SLOTS = threading.Semaphore(args.jobs)
+    tests = sorted({row["test"] for row in rows}, key=lambda t: (not t.startswith("top_"), t))
+    live = sorted(rows, key=lambda row: (not row["test"].startswith("top_"), row["id"]))
+    with concurrent.futures.ThreadPoolExecutor(len(tests) + len(live)) as pool:
+        since = time.time() - 5 if args.beside_test else None
+        base = {t: pool.submit(baseline, t, out, files, source, results, since) for t in tests}
 
-    live = [row for row in rows if base[row["test"]][0]]
-    with concurrent.futures.ThreadPoolExecutor(args.jobs) as pool:
-        outcome = dict(zip([row["id"] for row in live],
-                           pool.map(lambda row: run_mutant(row, out, files), live)))
+        def after_baseline(row):
+            if not base[row["test"]].result()[0]:
+                return None
+            return run_mutant(row, out, files, source)
+
+        pending = {row["id"]: pool.submit(after_baseline, row) for row in live}
+        for test in tests:
+            ok, how = base[test].result()
+            print("baseline %-32s %s (%s)" % (test, "passes" if ok else "FAILS", how), flush=True)
+            if not ok:
+                failures.append("baseline %s fails without a fault" % test)
+        outcome = {}
+        for key, future in pending.items():
+            if future.result() is not None:
+                outcome[key] = future.result()
 
     counts = {"killed": 0, "proved": 0, "waived": 0, "survived": 0, "error": 0, "not run": 0}
     for row in rows:
@@ -238,7 +259,8 @@ def main():
         print("%-4s %-11s %-8s %-9s %5.0f s  %s  [%s]" % (
             row["id"], row["unit"], row["kind"], verdict.upper(), took, row["test"], why),
             flush=True)
-        shutil.rmtree(os.path.join(out, row["id"]), ignore_errors=True) if verdict != "error" else None
+        if verdict != "error":
+            shutil.rmtree(os.path.join(out, row["id"]), ignore_errors=True)
 
     print("mutants: %d killed, %d proved equivalent, %d waived, %d survived, %d errors, "
           "%d not run" % (counts["killed"], counts["proved"], counts["waived"],

@@ -11,27 +11,32 @@ module eu_ingress_pool_chk
     parameter int HARD_SLOTS    = 64,
     parameter int OWED_W        = 7
 ) (
-    input logic                              clk,
-    input logic                              rst_n,
-    input logic                              bind_valid,
-    input logic                              bind_ok,
-    input logic [    SLOT_W-1:0]             bind_slot,
-    input logic [HARD_SLOTS-1:0]             free_q,
-    input logic [SOFT_SLOTS-1:0]             free_pending,
-    input logic [HARD_SLOTS-1:0]             free_req,
-    input logic                              clean_free,
-    input logic [    SLOT_W-1:0]             clean_free_slot,
-    input logic                              bulk_free,
-    input logic [    SLOT_W-1:0]             bulk_free_slot,
-    input logic                              seq_free,
-    input logic [    SLOT_W-1:0]             seq_free_slot,
-    input logic                              out_free,
-    input logic [    SLOT_W-1:0]             out_free_slot,
-    input logic                              fail_free,
-    input logic [    SLOT_W-1:0]             fail_free_slot,
-    input logic [ NUM_POOLS-1:0][OWED_W-1:0] owed,
-    input logic [ NUM_POOLS-1:0][OWED_W-1:0] freed_count,
-    input logic [ NUM_POOLS-1:0]             slot_credit
+    input logic                               clk,
+    input logic                               rst_n,
+    input logic                               bind_valid,
+    input pool_e                              bind_pool,
+    input logic                               open_valid,
+    input logic                               close_valid,
+    input logic  [    SLOT_W-1:0]             close_slot,
+    input logic  [SOFT_SLOTS-1:0]             pair_open,
+    input logic                               bind_ok,
+    input logic  [    SLOT_W-1:0]             bind_slot,
+    input logic  [HARD_SLOTS-1:0]             free_q,
+    input logic  [SOFT_SLOTS-1:0]             free_pending,
+    input logic  [HARD_SLOTS-1:0]             free_req,
+    input logic                               clean_free,
+    input logic  [    SLOT_W-1:0]             clean_free_slot,
+    input logic                               bulk_free,
+    input logic  [    SLOT_W-1:0]             bulk_free_slot,
+    input logic                               seq_free,
+    input logic  [    SLOT_W-1:0]             seq_free_slot,
+    input logic                               out_free,
+    input logic  [    SLOT_W-1:0]             out_free_slot,
+    input logic                               fail_free,
+    input logic  [    SLOT_W-1:0]             fail_free_slot,
+    input logic  [ NUM_POOLS-1:0][OWED_W-1:0] owed,
+    input logic  [ NUM_POOLS-1:0][OWED_W-1:0] freed_count,
+    input logic  [ NUM_POOLS-1:0]             slot_credit
 );
 
   localparam int BASE[NUM_POOLS] = '{0, NORMAL_SLOTS, NORMAL_SLOTS + SOFT_SLOTS};
@@ -136,6 +141,74 @@ module eu_ingress_pool_chk
       free_q, free_pending, fail_free_slot
   ) || (bind_valid && bind_ok && bind_slot == fail_free_slot));
 
+  // ---------------------------------------------------------------------------
+  // Each slot is free, held or waiting for its pair to close, never two
+  // ---------------------------------------------------------------------------
+  localparam int FREES = 5;
+
+  logic [     FREES-1:0]             arrived;
+  logic [     FREES-1:0][SLOT_W-1:0] arrived_slot;
+  logic [HARD_SLOTS-1:0]             held;
+  logic [HARD_SLOTS-1:0]             waiting;
+  logic                              bind_was_free;
+
+  assign arrived = {fail_free, out_free, seq_free, bulk_free, clean_free};
+  assign arrived_slot = {
+    fail_free_slot, out_free_slot, seq_free_slot, bulk_free_slot, clean_free_slot
+  };
+
+  always_comb begin
+    bind_was_free = 1'b0;
+    for (int s = 0; s < HARD_SLOTS; s++) begin
+      bind_was_free = bind_was_free || (free_q[s] && int'(bind_slot) == s);
+    end
+  end
+
+  always_comb begin
+    waiting = '0;
+    waiting[NORMAL_SLOTS+:SOFT_SLOTS] = free_pending;
+  end
+
+  eu_ingress_held #(
+      .HARD_SLOTS(HARD_SLOTS),
+      .FREES     (FREES)
+  ) u_held (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .bind_valid(bind_valid),
+      .bind_ok   (bind_ok),
+      .bind_slot (bind_slot),
+      .free      (arrived),
+      .free_slot (arrived_slot),
+      .held      (held)
+  );
+
+  // Rules of the ingress pipeline, taken as assumptions by the proof
+  logic close_paired;
+
+  always_comb begin
+    close_paired = 1'b0;
+    for (int k = 0; k < SOFT_SLOTS; k++) begin
+      close_paired = close_paired || (pair_open[k] && int'(close_slot) == NORMAL_SLOTS + k);
+    end
+  end
+
+  a_open_soft_bind :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      open_valid |-> bind_valid && bind_pool == POOL_SOFT);
+
+  a_close_paired :
+  assert property (@(posedge clk) disable iff (!rst_n) close_valid |-> close_paired);
+
+  a_bind_free :
+  assert property (@(posedge clk) disable iff (!rst_n) bind_valid && bind_ok |-> bind_was_free);
+
+  for (genvar s = 0; s < HARD_SLOTS; s++) begin : g_slot
+    a_slot_once :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        int'(free_q[s]) + int'(held[s]) + int'(waiting[s]) == 1);
+  end
+
 endmodule
 
 bind eu_ingress_pool eu_ingress_pool_chk #(
@@ -148,6 +221,11 @@ bind eu_ingress_pool eu_ingress_pool_chk #(
     .clk            (clk),
     .rst_n          (rst_n),
     .bind_valid     (bind_valid),
+    .bind_pool      (bind_pool),
+    .open_valid     (open_valid),
+    .close_valid    (close_valid),
+    .close_slot     (close_slot),
+    .pair_open      (pair_open),
     .bind_ok        (bind_ok),
     .bind_slot      (bind_slot),
     .free_q         (free_q),

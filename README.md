@@ -78,14 +78,16 @@ The two shipped builds are `eu_top_large` (eight channels) and `eu_top_small`
 
 ## Use
 
-CI runs `bash .ci/run`, which runs `make lint`, `make test` and `make elab`
-(about 24 minutes on an 8-core machine).
+CI runs `bash .ci/run`, which runs `make lint`, `make test` with `make mutants`
+beside it, `make elab` and `make formal` (CI_TIME on an 8-core machine).
 
 | Target      | Runs |
 |-------------|------|
 | `make lint` | Verilator `-Wall` and slang on both builds |
 | `make test` | Code-table checks, unit tests and top-level tests; ends with `N passed, M failed` |
 | `make elab` | Yosys elaboration of both builds, failing on latches and netlist problems |
+| `make mutants` | 30 one-line RTL faults, each in a copy of the tree against its test; fails on a survivor that is neither proved equivalent nor waived |
+| `make formal` | SymbiYosys proofs at reduced sizes, each with a cover run |
 | `make model`| Record-cache Murphi models (outside CI, needs the `rumur` package) |
 | `make accuracy` | Min-sum accuracy against a floating-point sum-product decoder, 2,000 codewords at each of two points (outside CI, NumPy) |
 | `make synth UNIT=eu_bf` | ASAP7 synthesis and slow-corner timing of one unit (outside CI) |
@@ -93,7 +95,7 @@ CI runs `bash .ci/run`, which runs `make lint`, `make test` and `make elab`
 | `make gate UNIT=eu_patrol` | Routed netlist of one unit in Icarus from unknown state, and against its unit bench where one is set up (outside CI) |
 
 The tools are the ones of the machine image: Verilator 5.052, slang, Yosys with
-`read_slang`, OpenSTA and the OpenROAD flow scripts with ASAP7. The accuracy
+`read_slang`, SymbiYosys, eqy, OpenSTA and the OpenROAD flow scripts with ASAP7. The accuracy
 scripts use NumPy (Debian package `python3-numpy`, installed by `.ci/run`).
 
 ## Measured Results
@@ -141,7 +143,7 @@ setup slack of the register-bounded paths, each from one run of
 | eu_rec | 47,334 | 16 fakeregfile_128x64 | -160.2 ps | `seq_port.req_die[0]` to `p1` (set bits), 24 cells | 16 pairs, every `req_*` field of both ports to both `req_ready` | `make synth UNIT=eu_rec` |
 | eu_seq | 115,613 | 14 fakeregfile_128x64 | +193.1 ps | `time_us[1]` to `guard_time[30]`, 24 cells | `desc_ready` to `ctx.ended`, `ctx.info`, `ctx.job` and `ctx.valid` (4 to 7 cells) | `make synth UNIT=eu_seq` |
 | eu_regs | 42,757 | none | +308.0 ps | `paddr[3]` to `u_cfg/patrol_cap[6]`, 17 cells | none | `make synth UNIT=eu_regs` |
-| eu_ms | 515,233 | 128 fakeregfile_128x64 and 90 fakeregfile_32x46 | -1,831.2 ps | `u_read/sign_raddr[4]` to `u_read/s1[10]`, 11 cells | none | `make synth UNIT=eu_ms` |
+| eu_ms | 512,500 | 128 fakeregfile_128x64 and 90 fakeregfile_32x46 | -1,932.2 ps | `u_read/sign_raddr[4]` to `u_read/s1[11]`, 12 cells | none | `make synth UNIT=eu_ms` |
 | eu_xor | 33,919 | 20 fakeregfile_128x64 | +131.1 ps | `stripes[679]` to the output register of the request queue, 32 cells | none | `make synth UNIT=eu_xor` |
 | eu_llr | 72,048 | none | +510.1 ps | `llr[0].ready` to `u_code_fifo.mem[0][1455]`, 14 cells | none | `make synth UNIT=eu_llr` |
 | eu_patrol | 11,235 | none | +295.7 ps | `seq.die_idle[10]` to a cursor state flop, 20 cells | `seq.die_idle` to `seq.req_valid` (11 cells), `cfg` to `seq.req_valid` (3 cells) | `make synth UNIT=eu_patrol` |
@@ -195,7 +197,7 @@ tag and record array addresses through an unbuffered 17-load net, and the
 fix (a registered array address) would add a pipeline stage and change the
 model-checked hold rule.
 
-The whole eu_ms run took 24 minutes in Yosys and misses by 1,831.2 ps. Every
+The whole eu_ms run took 24 minutes in Yosys and misses by 1,932.2 ps. Every
 failing path is an unbuffered high-fanout net at the macro pins (a 91-load
 net in `u_read`, the posterior write addresses from `llr.beat` and the check
 state read addresses), which placement buffers, and every path that starts
@@ -272,7 +274,7 @@ the global route result.
 
 The min-sum accuracy target is missed by a factor of 8 to 12 against the
 allowed 2 (`make accuracy`). eu_rec (-160.2 ps) and eu_ms as a whole
-(-1,831.2 ps) do not meet 400 MHz before placement, eu_ingress, eu_rec,
+(-1,932.2 ps) do not meet 400 MHz before placement, eu_ingress, eu_rec,
 eu_patrol and eu_rec_arb keep input-to-output paths, and eu_rec_arb fails
 its layout summary on them (Place and Route). Only units under 35,000 cells
 have been laid out, and no synthesized netlist has run a top-level test. The
