@@ -275,8 +275,8 @@ the global route result.
 The min-sum accuracy target is missed by a factor of 8 to 12 against the
 allowed 2 (`make accuracy`). eu_rec (-160.2 ps) and eu_ms as a whole
 (-1,932.2 ps) do not meet 400 MHz before placement, eu_ingress, eu_rec,
-eu_patrol and eu_rec_arb keep input-to-output paths, and eu_rec_arb fails
-its layout summary on them (Place and Route). Only units under 35,000 cells
+eu_patrol and eu_rec_arb keep input-to-output paths, and eu_patrol and
+eu_rec_arb fail their layout summaries on them (Place and Route). Only units under 35,000 cells
 have been laid out, and no synthesized netlist has run a top-level test. The
 tests `top_*_backpressure` and `top_small_upfront_soft` fail and are
 listed. The full list is in the verification plan (`doc/verification.rst`,
