@@ -1,0 +1,19 @@
+# =============================================================================
+# pnr.mk : layout settings on top of the synthesis configuration
+# =============================================================================
+
+include $(EU_ROOT)/syn/config.mk
+
+# -----------------------------------------------------------------------------
+# Floorplan
+# -----------------------------------------------------------------------------
+# Room for the resizer and clock buffers, and for pin access on M2 and M3
+export CORE_UTILIZATION ?= 40
+
+# -----------------------------------------------------------------------------
+# Unit exceptions
+# -----------------------------------------------------------------------------
+# eu_rec_arb is pin-limited, 338 ports around 256 cells
+ifeq ($(UNIT),eu_rec_arb)
+  export CORE_UTILIZATION = 30
+endif
