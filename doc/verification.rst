@@ -809,7 +809,16 @@ fail the run (``KNOWN_FAIL`` of the Makefile).
    * - Formal and mutant limits
      - ``make formal`` (section 3.4) proves its properties at reduced sizes
        only, and ``eu_res_merge``, ``eu_bulk_share`` and ``eu_rec_wait`` have
-       no proof. Mutant m12 is waived (section 3.5).
+       no proof. Mutant m12 is waived (section 3.5). Of 18 further one-line
+       faults planted outside the table in ``eu_rec``, ``eu_rec_mshr`` and
+       ``eu_rec_wait`` while ``rec_unit`` was written, four pass it: the
+       default of the lowest free MSHR index, the OR of the waiter valid
+       bits, the ready flag cleared with an answered waiter, and the reset
+       value of the registered MSHR allocation flag. By reading, the first
+       three change nothing at the ports (the index is used only with a free
+       entry, the OR is covered in ``stat.busy`` by the busy MSHRs, and an
+       allocation sets the ready flag again), and the fourth changes the
+       first cycle after reset. None has a proof.
    * - Layout (``make pnr``) and synthesis of the whole top
      - The whole top is neither synthesized nor laid out. Units are
        synthesized one at a time (``make synth UNIT=...``) and laid out one
