@@ -22,6 +22,7 @@ module eu_ms
   typedef enum logic [2:0] {
     ST_LOAD,
     ST_BEGIN,
+    ST_SKIP,
     ST_DECODE,
     ST_WAIT_OUT
   } state_e;
@@ -136,9 +137,8 @@ module eu_ms
       drain_beat   <= '0;
     end else begin
       load_open    <= 1'b1;
-      // The ended flag is registered to keep the job table off the control
-      // path. It is current by ST_BEGIN, because the job is taken at the first
-      // of 73 beats.
+      // The ended flag is registered to keep the job table off the decode
+      // path. The job is taken at the first of 73 beats.
       job_ended    <= ended[job];
       dec_abort    <= 1'b0;
       release_iter <= 1'b0;
@@ -149,18 +149,20 @@ module eu_ms
             if (!load_started) begin
               job <= llr.job;
             end
+            // A job ended by the last beat is sent around the decode here, so
+            // the start strobe depends on the state and the limit only.
             if (llr.last) begin
-              state <= ST_BEGIN;
+              state <= ended[job] ? ST_SKIP : ST_BEGIN;
             end
           end
         end
-        ST_BEGIN: begin
+        ST_BEGIN, ST_SKIP: begin
           dec_job    <= job;
           limit      <= ITER_CNT_W'(cfg_iter);
           offset     <= cfg.offset;
           iterations <= '0;
           ok         <= 1'b0;
-          state      <= (cfg_iter == '0 || job_ended) ? ST_WAIT_OUT : ST_DECODE;
+          state      <= dec_start ? ST_DECODE : ST_WAIT_OUT;
         end
         // An ended job stops at the next zero test as if it reached the limit
         ST_DECODE: begin
@@ -194,7 +196,7 @@ module eu_ms
     end
   end
 
-  assign dec_start   = (state == ST_BEGIN) && (cfg_iter != '0) && !job_ended;
+  assign dec_start   = (state == ST_BEGIN) && (cfg_iter != '0);
   // The next codeword loads behind the read-out of the last one. Beat b is
   // read out one cycle or more before the load can write it.
   assign llr.ready   = load_open && (state == ST_LOAD) && !(drain_active && drain_beat == '0);

@@ -45,6 +45,7 @@ module eu_ms_chk
     input logic  [   ITER_CNT_W-1:0] limit,
     input logic                      job_ended,
     input logic                      beginning,
+    input logic                      skipping,
     input logic                      decoding,
     input logic                      ok
 );
@@ -243,6 +244,9 @@ module eu_ms_chk
   a_ended_not_started :
   assert property (@(posedge clk) disable iff (!rst_n) beginning && job_ended |-> !dec_start);
 
+  a_ended_skipped :
+  assert property (@(posedge clk) disable iff (!rst_n) skipping |-> job_ended ##1 !decoding);
+
   a_ended_stops :
   assert property (@(posedge clk) disable iff (!rst_n)
       decoding && job_ended && check_valid |=> !decoding && ok == $past(
@@ -294,6 +298,7 @@ bind eu_ms eu_ms_chk #(
     .limit         (limit),
     .job_ended     (job_ended),
     .beginning     (state == ST_BEGIN),
+    .skipping      (state == ST_SKIP),
     .decoding      (state == ST_DECODE),
     .ok            (ok)
 );
