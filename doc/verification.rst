@@ -741,7 +741,7 @@ fail the run (``KNOWN_FAIL`` of the Makefile).
        save CI time.
    * - Timing of eu_rec and eu_ms
      - Negative setup slack before placement after two attempts or more
-       (eu_rec -160.2 ps, eu_ms as a whole -1,932.2 ps on unbuffered
+       (eu_rec -160.2 ps, eu_ms as a whole -1,877.7 ps on unbuffered
        high-fanout nets at its macro pins), and input-to-output paths kept in
        eu_ingress (read-port grants), eu_rec (request readies), eu_patrol
        (``die_idle`` to ``req_valid``) and eu_rec_arb (unbuffered requests).

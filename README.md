@@ -140,7 +140,7 @@ setup slack of the register-bounded paths, each from one run of
 | eu_rec | 47,334 | 16 fakeregfile_128x64 | -160.2 ps | `seq_port.req_die[0]` to `p1` (set bits), 24 cells | 16 pairs, every `req_*` field of both ports to both `req_ready` | `make synth UNIT=eu_rec` |
 | eu_seq | 115,613 | 14 fakeregfile_128x64 | +193.1 ps | `time_us[1]` to `guard_time[30]`, 24 cells | `desc_ready` to `ctx.ended`, `ctx.info`, `ctx.job` and `ctx.valid` (4 to 7 cells) | `make synth UNIT=eu_seq` |
 | eu_regs | 42,757 | none | +308.0 ps | `paddr[3]` to `u_cfg/patrol_cap[6]`, 17 cells | none | `make synth UNIT=eu_regs` |
-| eu_ms | 512,500 | 128 fakeregfile_128x64 and 90 fakeregfile_32x46 | -1,932.2 ps | `u_read/sign_raddr[4]` to `u_read/s1[11]`, 12 cells | none | `make synth UNIT=eu_ms` |
+| eu_ms | 510,092 | 128 fakeregfile_128x64 and 90 fakeregfile_32x46 | -1,877.7 ps | `u_read/sign_raddr[4]` to `u_read/s1[11]`, 11 cells | none | `make synth UNIT=eu_ms` |
 | eu_xor | 33,919 | 20 fakeregfile_128x64 | +131.1 ps | `stripes[679]` to the output register of the request queue, 32 cells | none | `make synth UNIT=eu_xor` |
 | eu_llr | 72,048 | none | +510.1 ps | `llr[0].ready` to `u_code_fifo.mem[0][1455]`, 14 cells | none | `make synth UNIT=eu_llr` |
 | eu_patrol | 11,235 | none | +295.7 ps | `seq.die_idle[10]` to a cursor state flop, 20 cells | `seq.die_idle` to `seq.req_valid` (11 cells), `cfg` to `seq.req_valid` (3 cells) | `make synth UNIT=eu_patrol` |
@@ -194,11 +194,12 @@ tag and record array addresses through an unbuffered 17-load net, and the
 fix (a registered array address) would add a pipeline stage and change the
 model-checked hold rule.
 
-The whole eu_ms run took 24 minutes in Yosys and misses by 1,932.2 ps. Every
+The whole eu_ms run took 21 minutes in Yosys and misses by 1,877.7 ps. Every
 failing path is an unbuffered high-fanout net at the macro pins (a 91-load
-net in `u_read`, the posterior write addresses from `llr.beat` and the check
-state read addresses), which placement buffers, and every path that starts
-or ends at a `u_write` register meets (worst +271.7 ps). The engines were also
+net in `u_read`, the posterior write addresses and enables selected by
+`llr.valid`, and the posterior and check state read addresses), which
+placement buffers, and every path that starts or ends at a `u_write` register
+meets (worst +271.7 ps). The engines were also
 synthesized on their own. Their RAM and engine-to-engine signals are unit
 ports in these runs and get the 1500 ps boundary budget, which is tighter
 than a register or a macro pin in context.
@@ -221,7 +222,7 @@ check in the engine run.
 
 The min-sum accuracy target is missed by a factor of 8 to 12 against the
 allowed 2 (`make accuracy`). eu_rec (-160.2 ps) and eu_ms as a whole
-(-1,932.2 ps) do not meet 400 MHz before placement, eu_ingress, eu_rec,
+(-1,877.7 ps) do not meet 400 MHz before placement, eu_ingress, eu_rec,
 eu_patrol and eu_rec_arb keep input-to-output paths, and no layout has been
 run. The tests `top_*_backpressure` and `top_small_upfront_soft` fail and are
 listed. The full list is in the verification plan (`doc/verification.rst`,
