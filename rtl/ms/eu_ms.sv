@@ -137,8 +137,8 @@ module eu_ms
       drain_beat   <= '0;
     end else begin
       load_open    <= 1'b1;
-      // The ended flag is registered to keep the job table off the decode
-      // path. The job is taken at the first of 73 beats.
+      // The ended flag is registered to keep the job table off the stop path
+      // of a running decode. The job is taken at the first of 73 beats.
       job_ended    <= ended[job];
       dec_abort    <= 1'b0;
       release_iter <= 1'b0;
@@ -149,8 +149,9 @@ module eu_ms
             if (!load_started) begin
               job <= llr.job;
             end
-            // A job ended by the last beat is sent around the decode here, so
-            // the start strobe depends on the state and the limit only.
+            // A job ended by the last beat goes around the decode through
+            // ST_SKIP, so dec_start depends on the state and the limit only.
+            // This is the same sample of ended[job] that job_ended takes.
             if (llr.last) begin
               state <= ended[job] ? ST_SKIP : ST_BEGIN;
             end
