@@ -146,7 +146,7 @@ setup slack of the register-bounded paths, each from one run of
 | eu_ms | 510,092 | 128 fakeregfile_128x64 and 90 fakeregfile_32x46 | -1,877.7 ps | `u_read/sign_raddr[4]` to `u_read/s1[11]`, 11 cells | none | `make synth UNIT=eu_ms` |
 | eu_xor | 33,919 | 20 fakeregfile_128x64 | +131.1 ps | `stripes[679]` to the output register of the request queue, 32 cells | none | `make synth UNIT=eu_xor` |
 | eu_llr | 72,048 | none | +510.1 ps | `llr[0].ready` to `u_code_fifo.mem[0][1455]`, 14 cells | none | `make synth UNIT=eu_llr` |
-| eu_patrol | 11,235 | none | +295.7 ps | `seq.die_idle[10]` to a cursor state flop, 20 cells | `seq.die_idle` to `seq.req_valid` (11 cells), `cfg` to `seq.req_valid` (3 cells) | `make synth UNIT=eu_patrol` |
+| eu_patrol | 11,232 | none | +300.5 ps | `seq.die_idle[10]` to a die claim flop, 22 cells | `seq.die_idle` to `seq.req_valid` (11 cells), `cfg` to `seq.req_valid` (3 cells) | `make synth UNIT=eu_patrol` |
 | eu_rec_arb | 256 | none | +680.7 ps | `locked` to the `server.req_die[2]` output, 7 cells | 40 port pairs, every client request field to the server port and the server ready to the client readies (1 to 7 cells), because requests are not buffered | `make synth UNIT=eu_rec_arb` |
 
 The RAM wrappers tile an array over 4,096 bits with the macro kind of least
