@@ -122,7 +122,9 @@ out_smoke           Completion gate, clean path, guard, status beats, and decode
                     sections). Member results on the member port, also while it
                     stalls, end pulses of member and patrol jobs, rebuilt codewords
                     with the rebuild path, and decoder results back to back (guard
-                    and decoder failures between successes) with their own counts
+                    and decoder failures between successes, header gaps of 0 to 5
+                    cycles, a held-off notice port, random iterations and corrected
+                    bits on data beats) with their own counts
 out_smoke_small     The same with 2 sections
 regs_large          Register reset values, access types, counters, interrupts and
                     the record error address

@@ -103,6 +103,9 @@ module tb_out
   int                         cycle = 0;
   int                         gnt_pct = 100;
   int                         dec_gap_pct = 20;
+  int                         header_wait = 0;
+  bit                         header_fields_once = 1'b0;
+  int                         note_pct = -1;
   int                         ready_pct = 100;
   int                         slot_rels = 0;
   int                         out_rels = 0;
@@ -252,7 +255,7 @@ module tb_out
       @(negedge clk);
       cycle++;
       host_tready  = ($urandom_range(99) < ready_pct);
-      note.ready   = ($urandom_range(99) < ready_pct);
+      note.ready   = ($urandom_range(99) < ((note_pct >= 0) ? note_pct : ready_pct));
       member.ready = ($urandom_range(99) < member_pct);
       #1;
       if (rst_n && member.valid && member.ready) begin
@@ -397,6 +400,7 @@ module tb_out
     ) < dec_gap_pct) begin
       @(negedge clk);
     end
+    if (hdr) repeat (header_wait) @(negedge clk);
     @(negedge clk);
     dec.valid      = 1'b1;
     dec.hdr        = hdr;
@@ -407,6 +411,11 @@ module tb_out
     dec.corrected  = CORR_W'(corrected);
     dec.data       = data;
     dec.last       = last;
+    // Only the header carries iterations and corrected bits
+    if (header_fields_once && !hdr) begin
+      dec.iterations = ITER_W'($urandom());
+      dec.corrected  = CORR_W'($urandom());
+    end
     #1;
     while (!dec.ready) begin
       @(negedge clk);
@@ -782,24 +791,73 @@ module tb_out
     member_pct = 100;
 
     // Decoder results with no gap between a last beat and the next header.
-    // Guard failures and decoder failures sit between successes, both ways.
+    // Guard failures and decoder failures sit between successes, both ways,
+    // with member and rebuilt results and lost repeats of earlier jobs.
     begin
       int kinds[] = '{0, 0, 2, 0, 0, 1, 0, 2, 2, 0, 1, 1, 0, 0, 2, 0, 1, 0, 0, 0};
-      int ready_pcts[] = '{100, 60};
-      dec_gap_pct = 0;
+      int ready_pcts[] = '{100, 60, 10};
+      path_e path;
+      dec_gap_pct        = 0;
+      header_fields_once = 1'b1;
       foreach (ready_pcts[round]) begin
         ready_pct = ready_pcts[round];
         for (int job = 130; job < 150; job++) begin
           clear_gate(job);
-          write_ctx(job, DEST_HOST);
+          write_ctx(job, (job % 4 == 3) ? DEST_MEMBER : DEST_HOST);
         end
         foreach (kinds[i]) begin
-          send_result(130 + i, kinds[i], 1'b1);
+          path = (i % 2 == 1) ? PATH_MS : PATH_BF;
+          if (i % 5 == 4 && kinds[i] != 2) path = PATH_REBUILD;
+          send_result(130 + i, kinds[i], 1'b1, path);
+          if (i >= 2 && kinds[i-2] == 0) send_result(130 + i - 2, 0, 1'b0);
         end
         drain(20000);
       end
-      dec_gap_pct = 20;
-      ready_pct   = 100;
+
+      // Notice port held off while the results stream in
+      for (int round = 0; round < 3; round++) begin
+        for (int job = 130; job < 150; job++) begin
+          clear_gate(job);
+          write_ctx(job, DEST_HOST);
+        end
+        note_pct  = 0;
+        ready_pct = (round == 1) ? 20 : 100;
+        fork
+          foreach (kinds[i]) send_result(130 + i, kinds[(i+round)%20], 1'b1);
+          begin
+            repeat (300 + 400 * round) @(posedge clk);
+            note_pct = (round == 2) ? 5 : 100;
+          end
+        join
+        drain(40000);
+        note_pct = -1;
+      end
+
+      // Header gaps of 0 to 5 cycles after a success, and a second result
+      // of the same job right after its failure
+      ready_pct = 100;
+      for (int kind = 0; kind < 3; kind++) begin
+        for (int gap = 0; gap < 6; gap++) begin
+          for (int job = 130; job < 134; job++) begin
+            clear_gate(job);
+            write_ctx(job, DEST_HOST);
+          end
+          send_result(130, 0, 1'b1);
+          header_wait = gap;
+          send_result(131, kind, 1'b1);
+          header_wait = 0;
+          send_result(132, 0, 1'b1);
+          if (kind != 0) begin
+            send_result(133, kind, 1'b1);
+            header_wait = gap;
+            send_result(133, 0, 1'b1);
+            header_wait = 0;
+          end
+          drain(20000);
+        end
+      end
+      dec_gap_pct        = 20;
+      header_fields_once = 1'b0;
     end
 
     check(errors == 0, $sformatf("host beats and notices match (%0d errors)", errors));
