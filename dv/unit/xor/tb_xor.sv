@@ -120,6 +120,8 @@ module tb_xor #(
   int                      expect_streamed;
   int                      expect_fail_events;
   int                      head_drops_possible;
+  int                      strays_left;
+  int                      strays_sent;
 
   // Handshake controls, in percent
   int                      req_ready_pct;
@@ -590,6 +592,32 @@ module tb_xor #(
     end
   end
 
+  function automatic bit running_rebuild(int parent);
+    if (!active.exists(parent) || active[parent].mode != MODE_NORMAL) return 1'b0;
+    return live_members(parent) > 1 || active[parent].next < active[parent].dies.size();
+  endfunction
+
+  // A section of a job that owns no accumulator, or of the owner on an
+  // accumulator that the build lacks, sent right after a section of a running
+  // rebuild. Its beats must never reach the rebuilt codeword.
+  function automatic member_c stray_section(member_c after);
+    member_c stray;
+    stray        = new();
+    stray.parent = after.parent;
+    stray.acc    = NUM_ACC;
+    stray.job    = next_member_job;
+    stray.slot   = -1;
+    if (strays_left % 2 == 0 || NUM_ACC >= (1 << ACC_W)) begin
+      stray.acc = after.acc;
+      stray.parent = roll(NUM_JOBS - 1);
+      while (active.exists(stray.parent)) stray.parent = (stray.parent + 1) % NUM_JOBS;
+    end
+    for (int b = 0; b < HOST_BEATS; b++) begin
+      stray.data[b] = random_beat();
+    end
+    return stray;
+  endfunction
+
   // ---------------------------------------------------------------------------
   // eu_out model: released sections on member_beat, one after another
   // ---------------------------------------------------------------------------
@@ -601,6 +629,11 @@ module tb_xor #(
     end else begin
       if (member_beat.valid && member_beat.ready) begin
         if (send_beat == HOST_BEATS - 1) begin
+          if (strays_left > 0 && running_rebuild(sending.parent)) begin
+            sections.push_front(stray_section(sending));
+            strays_left--;
+            strays_sent++;
+          end
           sending.section_done = 1'b1;
           if (sending.after_section) begin
             sending.after_section = 1'b0;
@@ -932,6 +965,8 @@ module tb_xor #(
     failed          = 0;
     printed         = 0;
     next_member_job = MEMBER_JOB_FIRST;
+    strays_left     = 0;
+    strays_sent     = 0;
     for (int s = 0; s < MAX_SLOTS; s++) begin
       for (int b = 0; b < CW_BEATS; b++) begin
         planes[s][b] = random_beat();
@@ -984,6 +1019,21 @@ module tb_xor #(
     end
     wait_idle("ended then full");
     check_counts("ended then full", rebuilds);
+
+    // Sections of other parents in the middle of running rebuilds
+    clear_counts();
+    rebuilds    = 0;
+    strays_left = 6;
+    strays_sent = 0;
+    while (strays_left > 0 && rebuilds < 40) begin
+      queue_rebuild(MODE_NORMAL);
+      rebuilds++;
+      wait_idle("stray sections");
+    end
+    strays_left = 0;
+    check_counts("stray sections", rebuilds);
+    check(strays_sent == 6, $sformatf(
+          "%0d stray sections sent in %0d rebuilds", strays_sent, rebuilds));
 
     // Reset with rebuilds under way, then a clean run
     for (int k = 0; k < 4; k++) begin
