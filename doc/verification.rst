@@ -113,8 +113,11 @@ seq_kinds           ``eu_seq`` (64 jobs, 32 dies, 1 accumulator) against bench m
 xor_unit            eu_xor with 2 accumulators against models of the sequencer, of the
                     member sections of eu_out and of the slot store: stripes of 2 to
                     32 members, failed members, ended parents, groups without another
-                    member, bursts of queued rebuilds and reset mid-rebuild, with the
-                    rebuilt beats against the bench XOR of the members and the K rule
+                    member, bursts of queued rebuilds, member sections of a parent
+                    that owns no accumulator (and, with 1 accumulator, of an
+                    accumulator the build lacks) sent into running rebuilds, and
+                    reset mid-rebuild, with the rebuilt beats against the bench XOR of
+                    the members and the K rule
 xor_unit_small      The same with 1 accumulator and 64 jobs
 enc_smoke           Encoder against a serial encoder, wrong lengths, full rate
 out_smoke           Completion gate, clean path, guard, status beats, and decoded and
