@@ -794,8 +794,8 @@ module tb_out
     // Guard failures and decoder failures sit between successes, both ways,
     // with member and rebuilt results and lost repeats of earlier jobs.
     begin
-      int kinds[] = '{0, 0, 2, 0, 0, 1, 0, 2, 2, 0, 1, 1, 0, 0, 2, 0, 1, 0, 0, 0};
-      int ready_pcts[] = '{100, 60, 10};
+      automatic int kinds[] = '{0, 0, 2, 0, 0, 1, 0, 2, 2, 0, 1, 1, 0, 0, 2, 0, 1, 0, 0, 0};
+      automatic int ready_pcts[] = '{100, 60, 10};
       path_e path;
       dec_gap_pct        = 0;
       header_fields_once = 1'b1;
