@@ -814,7 +814,7 @@ fail the run (``KNOWN_FAIL`` of the Makefile).
    * - Formal and mutant limits
      - ``make formal`` (section 3.4) proves its properties at reduced sizes
        only, and ``eu_res_merge``, ``eu_bulk_share`` and ``eu_rec_wait`` have
-       no proof. Mutant m12 is waived (section 3.5). Of 18 further one-line
+       no proof. Mutants m04 and m12 are waived (section 3.5). Of 18 further one-line
        faults planted outside the table in ``eu_rec``, ``eu_rec_mshr`` and
        ``eu_rec_wait`` while ``rec_unit`` was written, four pass it: the
        default of the lowest free MSHR index, the OR of the waiter valid

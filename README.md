@@ -279,7 +279,7 @@ allowed 2 (`make accuracy`). eu_rec (-160.2 ps) and eu_ms as a whole
 eu_patrol and eu_rec_arb keep input-to-output paths, and eu_patrol and
 eu_rec_arb fail their layout summaries on them (Place and Route). Only units
 under 35,000 cells have been laid out, and no synthesized netlist has run a
-top-level test. Coverage is not measured. Mutant m12 is waived. The tests
+top-level test. Coverage is not measured. Mutants m04 and m12 are waived. The tests
 `top_*_backpressure` and `top_small_upfront_soft` fail and are
 listed. The full list is in the verification plan (`doc/verification.rst`,
 section 5).
