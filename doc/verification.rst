@@ -639,6 +639,13 @@ the same statement.
    an enumeration name to the next).
 5. Tie the right-hand side to zero.
 
+In the CI run of commit e4799c3 (``bash .ci/run`` in a fresh clone), 28
+mutants were killed, m04 and m12 survived and are waived with the reasons of
+the table, and none survived otherwise. Five mutants survived the benches as
+they stood when the table was drawn. m01, m14 and m26 are now killed by new
+cases of ``ingress_smoke``, ``seq_kinds`` and ``xor_unit``, and m04 and m12
+were waived after cases written for them could not reach a port.
+
 Each mutant runs against the unit's own bench. The ``eu_rec`` mutants run
 against ``rec_unit`` and the ``eu_bulk_share`` mutant against
 ``llr_smoke``, whose bench contains that module.
@@ -807,6 +814,12 @@ fail the run (``KNOWN_FAIL`` of the Makefile).
        ``eu_patrol`` withdraws a patrol request when its die stops being idle
        before the handshake, which ``eu_seq`` accepts but the valid and ready
        rule of the top-level ports would not.
+   * - CI time
+     - ``bash .ci/run`` in a fresh clone took 37 min 52 s on the 8-core
+       build machine, against an aim of 30 minutes. The three top-level
+       builds take the first 9.5 minutes while the unit tests wait for them,
+       the top-level tests end at 22 minutes, and the mutants, which wait for
+       each unit test's result before they start, end at 34.5 minutes.
    * - Coverage target
      - Not built. Every unit now runs at the top level, so it is due. Line
        and branch coverage of the RTL are not measured, and the cover points

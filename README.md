@@ -79,7 +79,8 @@ The two shipped builds are `eu_top_large` (eight channels) and `eu_top_small`
 ## Use
 
 CI runs `bash .ci/run`, which runs `make lint`, `make test` with `make mutants`
-beside it, `make elab` and `make formal` (CI_TIME on an 8-core machine).
+beside it, `make elab` and `make formal`. A fresh clone took 37 min 52 s on the
+8-core build machine, over the 30-minute aim (see Known Issues).
 
 | Target      | Runs |
 |-------------|------|
@@ -279,7 +280,8 @@ allowed 2 (`make accuracy`). eu_rec (-160.2 ps) and eu_ms as a whole
 eu_patrol and eu_rec_arb keep input-to-output paths, and eu_patrol and
 eu_rec_arb fail their layout summaries on them (Place and Route). Only units
 under 35,000 cells have been laid out, and no synthesized netlist has run a
-top-level test. Coverage is not measured. Mutants m04 and m12 are waived. The tests
+top-level test. Coverage is not measured. Mutants m04 and m12 are waived.
+CI takes 37 min 52 s against an aim of 30 minutes. The tests
 `top_*_backpressure` and `top_small_upfront_soft` fail and are
 listed. The full list is in the verification plan (`doc/verification.rst`,
 section 5).
