@@ -643,8 +643,9 @@ In the CI run of commit e4799c3 (``bash .ci/run`` in a fresh clone), 28
 mutants were killed, m04 and m12 survived and are waived with the reasons of
 the table, and none survived otherwise. Five mutants survived the benches as
 they stood when the table was drawn. m01, m14 and m26 are now killed by new
-cases of ``ingress_smoke``, ``seq_kinds`` and ``xor_unit``, and m04 and m12
-were waived after cases written for them could not reach a port.
+cases of ``ingress_smoke``, ``seq_kinds`` and ``xor_unit``. m04 was waived after the
+cases written for it gave the same outputs with and without the fault, and
+m12 because no test drawn from the specification can fail on it.
 
 Each mutant runs against the unit's own bench. The ``eu_rec`` mutants run
 against ``rec_unit`` and the ``eu_bulk_share`` mutant against
