@@ -820,7 +820,12 @@ fail the run (``KNOWN_FAIL`` of the Makefile).
        build machine, against an aim of 30 minutes. The three top-level
        builds take the first 9.5 minutes while the unit tests wait for them,
        the top-level tests end at 22 minutes, and the mutants, which wait for
-       each unit test's result before they start, end at 34.5 minutes.
+       each unit test's result before they start, end at 34.5 minutes. A
+       trial that ran the unit tests beside the top-level builds and started
+       every mutant at once ended its tests at the same 22.5 minutes, with
+       the mutants still running after 33 minutes, because the tests keep
+       every core busy and the mutants rebuild their benches from scratch.
+       That trial was not merged.
    * - Coverage target
      - Not built. Every unit now runs at the top level, so it is due. Line
        and branch coverage of the RTL are not measured, and the cover points
