@@ -646,7 +646,7 @@ module tb_bf_array #(
     waited = cycle;
     while (outstanding.size() != 0) begin
       @(posedge clk);
-      if (cycle - waited > 400_000) begin
+      if (cycle - waited > STALL_LIMIT) begin
         foreach (outstanding[job]) begin
           $display("missing result: job %0d slot %0d (%s, %0d errors), slot released %0d", job,
                    outstanding[job].slot, outstanding[job].kind, outstanding[job].errors,
