@@ -2,6 +2,8 @@
 // eu_ingress_pool_formal.sv : eu_ingress_pool proof harness
 // =============================================================================
 
+`include "eu_formal_common.svh"
+
 module eu_ingress_pool_formal
   import eu_pkg::*;
 #(
@@ -38,7 +40,6 @@ module eu_ingress_pool_formal
   localparam int BASE[NUM_POOLS] = '{0, NORMAL_SLOTS, NORMAL_SLOTS + SOFT_SLOTS};
   localparam int SIZE[NUM_POOLS] = '{NORMAL_SLOTS, SOFT_SLOTS, REBUILD_SLOTS};
 
-  logic                                            started;
   logic                                            bind_ok;
   logic [    SLOT_W-1:0]                           bind_slot;
   logic                                            find_hit;
@@ -58,11 +59,7 @@ module eu_ingress_pool_formal
   logic [ NUM_POOLS-1:0][$clog2(HARD_SLOTS+1)-1:0] free_count;
   logic                                            bound;
 
-  eu_formal_reset u_reset (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .started(started)
-  );
+  `EU_FORMAL_RESET
 
   eu_ingress_pool #(
       .NORMAL_SLOTS (NORMAL_SLOTS),

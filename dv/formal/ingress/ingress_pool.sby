@@ -18,6 +18,7 @@ memory_map
 
 [files]
 ../../../rtl/pkg/eu_pkg.sv
+../eu_formal_common.svh
 ../eu_formal_reset.sv
 ../../../rtl/lib/eu_popcount.sv
 ../../../rtl/ingress/eu_ingress_held.sv

@@ -2,6 +2,8 @@
 // eu_owner_lock_formal.sv : eu_owner_lock proof harness
 // =============================================================================
 
+`include "eu_formal_common.svh"
+
 module eu_owner_lock_formal #(
     parameter int N = 3
 ) (
@@ -14,7 +16,6 @@ module eu_owner_lock_formal #(
   localparam int IDX_W = ($clog2(N) > 0) ? $clog2(N) : 1;
   localparam int WAIT_W = $clog2(N + 1) + 1;
 
-  logic                         started;
   logic [    N-1:0]             sel;
   logic [IDX_W-1:0]             sel_idx;
   logic                         any;
@@ -22,11 +23,7 @@ module eu_owner_lock_formal #(
   logic [IDX_W-1:0]             owner;
   logic [    N-1:0][WAIT_W-1:0] passed_over;
 
-  eu_formal_reset u_reset (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .started(started)
-  );
+  `EU_FORMAL_RESET
 
   eu_owner_lock #(
       .N(N)

@@ -2,6 +2,8 @@
 // eu_queue_formal.sv : eu_fifo, eu_fifo_ram and eu_skid harness
 // =============================================================================
 
+`include "eu_formal_common.svh"
+
 module eu_queue_formal #(
     parameter int WIDTH = 4,
     parameter int DEPTH = 3,
@@ -32,15 +34,10 @@ module eu_queue_formal #(
   logic              tracking;
   logic              due;
   logic              match;
-  logic              started;
   logic              stalled;
   logic [ WIDTH-1:0] stalled_data;
 
-  eu_formal_reset u_reset (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .started(started)
-  );
+  `EU_FORMAL_RESET
 
   // ---------------------------------------------------------------------------
   // Design
@@ -114,10 +111,7 @@ module eu_queue_formal #(
       .match   (match)
   );
 
-  always_ff @(posedge clk) begin
-    stalled      <= rst_n && out_valid && !out_ready;
-    stalled_data <= out_data;
-  end
+  `EU_FORMAL_STALL(stalled, stalled_data, out_valid, out_ready, out_data)
 
   // ---------------------------------------------------------------------------
   // Properties

@@ -2,6 +2,8 @@
 // eu_rec_arb_formal.sv : eu_rec_arb proof harness
 // =============================================================================
 
+`include "eu_formal_common.svh"
+
 module eu_rec_arb_formal
   import eu_pkg::*;
 (
@@ -21,7 +23,6 @@ module eu_rec_arb_formal
 
   localparam int ROUTE_BIT = JOB_W - 1;
 
-  logic started;
   logic [1:0] req_ready;
   logic [1:0] req_fire;
   logic [1:0] rsp_valid;
@@ -45,11 +46,7 @@ module eu_rec_arb_formal
   eu_rec_if second ();
   eu_rec_if server ();
 
-  eu_formal_reset u_reset (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .started(started)
-  );
+  `EU_FORMAL_RESET
 
   eu_rec_arb u_dut (
       .clk   (clk),
@@ -126,12 +123,8 @@ module eu_rec_arb_formal
       .waits    (server_waits)
   );
 
-  always_ff @(posedge clk) begin
-    server_stalled   <= rst_n && server.req_valid && !server_ready;
-    stalled_word     <= server_word;
-    req_stalled      <= rst_n ? (req_valid & ~req_ready) : '0;
-    req_stalled_word <= req_word;
-  end
+  `EU_FORMAL_STALL(server_stalled, stalled_word, server.req_valid, server_ready, server_word)
+  `EU_FORMAL_STALL(req_stalled, req_stalled_word, req_valid, req_ready, req_word)
 
   // ---------------------------------------------------------------------------
   // Environment

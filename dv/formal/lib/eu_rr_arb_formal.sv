@@ -2,6 +2,8 @@
 // eu_rr_arb_formal.sv : eu_rr_arb proof harness
 // =============================================================================
 
+`include "eu_formal_common.svh"
+
 module eu_rr_arb_formal #(
     parameter int N = 4
 ) (
@@ -14,17 +16,12 @@ module eu_rr_arb_formal #(
   localparam int IDX_W = ($clog2(N) > 0) ? $clog2(N) : 1;
   localparam int WAIT_W = $clog2(N + 1) + 1;
 
-  logic                         started;
   logic [    N-1:0]             gnt;
   logic [IDX_W-1:0]             gnt_idx;
   logic                         any;
   logic [    N-1:0][WAIT_W-1:0] waits;
 
-  eu_formal_reset u_reset (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .started(started)
-  );
+  `EU_FORMAL_RESET
 
   eu_rr_arb #(
       .N(N)

@@ -17,6 +17,7 @@ prep -top eu_owner_lock_formal
 memory_map
 
 [files]
+../eu_formal_common.svh
 ../eu_formal_reset.sv
 ../../../rtl/lib/eu_pass_count.sv
 ../../../rtl/lib/eu_owner_track.sv

@@ -19,6 +19,7 @@ memory_map
 [files]
 ../../../rtl/pkg/eu_pkg.sv
 ../../../rtl/if/eu_rec_if.sv
+../eu_formal_common.svh
 ../eu_formal_reset.sv
 ../../../rtl/lib/eu_rec_arb_track.sv
 ../../../rtl/lib/eu_rec_arb.sv

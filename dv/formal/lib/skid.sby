@@ -17,6 +17,7 @@ prep -top eu_queue_formal
 memory_map
 
 [files]
+../eu_formal_common.svh
 ../eu_formal_reset.sv
 ../../../rtl/lib/eu_order_track.sv
 ../../../rtl/lib/eu_fifo_ram.sv

@@ -2,6 +2,8 @@
 // eu_rec_mshr_formal.sv : eu_rec_mshr proof harness
 // =============================================================================
 
+`include "eu_formal_common.svh"
+
 module eu_rec_mshr_formal
   import eu_pkg::*;
 #(
@@ -46,7 +48,6 @@ module eu_rec_mshr_formal
     input logic                  m_axi_rvalid
 );
 
-  logic                                  started;
   logic [          MSHRS-1:0]            cam_match;
   logic [          MSHRS-1:0]            busy;
   logic [          IDX_W-1:0]            free_idx;
@@ -94,11 +95,7 @@ module eu_rec_mshr_formal
   logic [          MSHRS-1:0]            rereads;
   logic [          MSHRS-1:0]            rereads_due;
 
-  eu_formal_reset u_reset (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .started(started)
-  );
+  `EU_FORMAL_RESET
 
   eu_rec_mshr #(
       .MSHRS(MSHRS),
@@ -221,12 +218,11 @@ module eu_rec_mshr_formal
   );
 
   always_ff @(posedge clk) begin
-    rereads_due  <= rst_n ? rereads : '0;
-    ar_stalled   <= rst_n && m_axi_arvalid && !m_axi_arready;
-    aw_stalled   <= rst_n && m_axi_awvalid && !m_axi_awready;
-    stalled_arid <= m_axi_arid;
-    stalled_awid <= m_axi_awid;
+    rereads_due <= rst_n ? rereads : '0;
   end
+
+  `EU_FORMAL_STALL(ar_stalled, stalled_arid, m_axi_arvalid, m_axi_arready, m_axi_arid)
+  `EU_FORMAL_STALL(aw_stalled, stalled_awid, m_axi_awvalid, m_axi_awready, m_axi_awid)
 
   // ---------------------------------------------------------------------------
   // Environment

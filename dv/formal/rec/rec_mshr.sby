@@ -18,6 +18,7 @@ memory_map
 
 [files]
 ../../../rtl/pkg/eu_pkg.sv
+../eu_formal_common.svh
 ../eu_formal_reset.sv
 ../../../rtl/rec/eu_rec_mshr_out.sv
 ../../../rtl/rec/eu_rec_mshr_join.sv

@@ -2,6 +2,8 @@
 // eu_seq_disp_formal.sv : eu_seq_disp proof harness
 // =============================================================================
 
+`include "eu_formal_common.svh"
+
 module eu_seq_disp_formal
   import eu_pkg::*;
 #(
@@ -25,7 +27,6 @@ module eu_seq_disp_formal
   localparam int QUEUE_W = $clog2(QUEUE_LIMIT + 2);
   localparam int OUT_W = $clog2(1 + 2);
 
-  logic                       started;
   logic                       in_ready;
   logic [$clog2(DEPTH+1)-1:0] count;
   logic [          WIDTH-1:0] head_data;
@@ -46,11 +47,7 @@ module eu_seq_disp_formal
   logic                       stalled;
   logic [          WIDTH-1:0] stalled_data;
 
-  eu_formal_reset u_reset (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .started(started)
-  );
+  `EU_FORMAL_RESET
 
   eu_seq_disp #(
       .NUM_JOBS(NUM_JOBS),
@@ -125,10 +122,7 @@ module eu_seq_disp_formal
       .match   (out_match)
   );
 
-  always_ff @(posedge clk) begin
-    stalled      <= rst_n && out_valid && !out_ready;
-    stalled_data <= out_data;
-  end
+  `EU_FORMAL_STALL(stalled, stalled_data, out_valid, out_ready, out_data)
 
   // ---------------------------------------------------------------------------
   // Properties

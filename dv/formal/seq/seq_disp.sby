@@ -18,6 +18,7 @@ memory_map
 
 [files]
 ../../../rtl/pkg/eu_pkg.sv
+../eu_formal_common.svh
 ../eu_formal_reset.sv
 ../../../rtl/lib/eu_order_track.sv
 ../../../rtl/lib/eu_fifo_ram.sv
