@@ -8,23 +8,33 @@ module eu_bulk_share_chk
     parameter int N     = 2,
     parameter int IDX_W = 1
 ) (
-    input logic             clk,
-    input logic             rst_n,
-    input logic [    N-1:0] req,
-    input logic [    N-1:0] last,
-    input logic [    N-1:0] sel,
-    input logic [IDX_W-1:0] sel_idx,
-    input logic             fire,
-    input logic             store_req,
-    input logic             store_gnt,
-    input logic             store_last,
-    input logic             store_rvalid,
-    input logic [    N-1:0] client_gnt,
-    input logic [    N-1:0] client_rvalid
+    input logic                                 clk,
+    input logic                                 rst_n,
+    input logic [     N-1:0]                    req,
+    input logic [     N-1:0]                    last,
+    input logic [     N-1:0][    SLOT_W-1:0]    slot,
+    input logic [     N-1:0][BEAT_IDX_W-1:0]    beat,
+    input logic [     N-1:0]                    rel,
+    input logic [    SLOT_W-1:0]                store_slot,
+    input logic [BEAT_IDX_W-1:0]                store_beat,
+    input logic                                 store_rel,
+    input logic [     N-1:0]                    sel,
+    input logic [ IDX_W-1:0]                    sel_idx,
+    input logic                                 fire,
+    input logic                                 store_req,
+    input logic                                 store_gnt,
+    input logic                                 store_last,
+    input logic                                 store_rvalid,
+    input logic [     N-1:0]                    client_gnt,
+    input logic [     N-1:0]                    client_rvalid
 );
 
-  logic             in_transfer;
-  logic [IDX_W-1:0] transfer_idx;
+  localparam int WAIT_W = $clog2(N + 1) + 1;
+
+  logic                         in_transfer;
+  logic [IDX_W-1:0]             transfer_idx;
+  logic [    N-1:0]             open;
+  logic [    N-1:0][WAIT_W-1:0] passed_over;
 
   // Transfer in progress, from the first grant to the read marked last
   always_ff @(posedge clk) begin
@@ -36,6 +46,32 @@ module eu_bulk_share_chk
       transfer_idx <= sel_idx;
     end
   end
+
+  // Transfer open at each client, from its first grant to its last
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      open <= '0;
+    end else begin
+      for (int i = 0; i < N; i++) begin
+        if (client_gnt[i]) begin
+          open[i] <= !last[i];
+        end
+      end
+    end
+  end
+
+  // Transfers started while a client waited for its first read
+  eu_pass_count #(
+      .N     (N),
+      .WAIT_W(WAIT_W)
+  ) u_passed_over (
+      .clk   (clk),
+      .rst_n (rst_n),
+      .req   (req & ~open),
+      .take  (fire && !in_transfer),
+      .gnt   (sel),
+      .passed(passed_over)
+  );
 
   a_gnt_onehot :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(client_gnt));
@@ -73,6 +109,19 @@ module eu_bulk_share_chk
       store_last
   ) && store_last == last[sel_idx]);
 
+  a_open_owner :
+  assert property (@(posedge clk) disable iff (!rst_n) (open & ~sel) == '0);
+
+  a_fields_owner :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      store_req |-> {store_slot, store_beat, store_rel} ==
+      {slot[sel_idx], beat[sel_idx], rel[sel_idx]});
+
+  for (genvar i = 0; i < N; i++) begin : g_fair
+    a_fair :
+    assert property (@(posedge clk) disable iff (!rst_n) int'(passed_over[i]) < N);
+  end
+
 endmodule
 
 bind eu_bulk_share eu_bulk_share_chk #(
@@ -83,6 +132,12 @@ bind eu_bulk_share eu_bulk_share_chk #(
     .rst_n        (rst_n),
     .req          (req),
     .last         (last),
+    .slot         (slot),
+    .beat         (beat),
+    .rel          (rel),
+    .store_slot   (store.slot),
+    .store_beat   (store.beat),
+    .store_rel    (store.rel),
     .sel          (sel),
     .sel_idx      (sel_idx),
     .fire         (fire),

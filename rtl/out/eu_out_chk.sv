@@ -79,6 +79,8 @@ module eu_out_chk
     input logic                                             host_read_gnt,
     input logic                                             member_read_gnt,
     input logic       [                     2:0]            dup_backlog,
+    input logic                                             dup_event,
+    input logic       [            NUM_JOBS-1:0]            gate_completed,
     // Output arbiter
     input logic                                             clean_fire,
     input logic                                             clean_beat_last,
@@ -111,6 +113,9 @@ module eu_out_chk
   logic [NUM_JOBS-1:0] won_seen;
   logic [NUM_JOBS-1:0] won_after_clear;
   logic                second_win;
+  logic [         2:0] claim_free;
+  logic [         2:0] lost_claims;
+  int                  dup_open;
 
   always_comb begin
     won_after_clear = won_seen;
@@ -118,24 +123,50 @@ module eu_out_chk
       won_after_clear[clr_job[ADDR_W-1:0]] = 1'b0;
     end
     second_win = 1'b0;
+    claim_free = '0;
     for (int port = 0; port < 3; port++) begin
+      claim_free[port] = !won_after_clear[claim_job[port][ADDR_W-1:0]];
       if (claim_valid[port] && claim_won[port]) begin
         second_win = second_win || won_after_clear[claim_job[port][ADDR_W-1:0]];
+      end
+      if (claim_valid[port]) begin
         won_after_clear[claim_job[port][ADDR_W-1:0]] = 1'b1;
       end
     end
   end
 
+  assign lost_claims = claim_valid & ~claim_won;
+
+  // Dropped claims not yet reported by a dup_claim event
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       won_seen <= '0;
+      dup_open <= 0;
     end else begin
       won_seen <= won_after_clear;
+      dup_open <= dup_open + $countones(lost_claims) - int'(dup_event);
     end
   end
 
   a_one_win :
   assert property (@(posedge clk) disable iff (!rst_n) !second_win);
+
+  // The first claim of a job since its clear wins, and every other is dropped
+  a_first_claim_wins :
+  assert property (@(posedge clk) disable iff (!rst_n) claim_won == (claim_valid & claim_free));
+
+  // A won completion stays recorded until its job is cleared
+  a_completion_held :
+  assert property (@(posedge clk) disable iff (!rst_n) gate_completed == won_seen);
+
+  // Each dropped claim raises exactly one dup_claim event
+  a_dup_counted :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      dup_open == int'(dup_backlog) + int'(dup_event));
+
+  a_dup_reported :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      lost_claims != '0 |=> dup_event);
 
   // ---------------------------------------------------------------------------
   // Section conservation
@@ -536,6 +567,8 @@ bind eu_out eu_out_chk #(
     .host_read_gnt      (host_buf_gnt),
     .member_read_gnt    (u_member.read_gnt),
     .dup_backlog        (dup_backlog),
+    .dup_event          (evt.dup_claim),
+    .gate_completed     (u_gate.completed),
     .clean_fire         (clean_fire),
     .clean_beat_last    (clean_beat_last),
     .clean_next_waiting (clean_next_waiting),
