@@ -92,6 +92,9 @@ module eu_seq_chk
     input logic         [             JOB_W-1:0] ms_skid_job,
     input logic         [             JOB_W-1:0] sweep_ptr,
     input logic                                  end_space,
+    input logic         [                   1:0] sweep_hold,
+    input logic                                  sweep_want,
+    input logic                                  take_sweep,
     input logic                                  reend_valid,
     input logic         [          NUM_JOBS-1:0] ended_jobs,
 
@@ -607,6 +610,18 @@ module eu_seq_chk
   a_sweep_share :
   assert property (@(posedge clk) disable iff (!rst_n) sweep_gap < 3'd4);
 
+  a_sweep_hold_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) int'(sweep_hold) <= SWEEP_HOLD);
+
+  // After SWEEP_HOLD cycles held off, a wanted sweep takes the table
+  a_sweep_forced :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      int'(sweep_hold) == SWEEP_HOLD && sweep_want && end_space |-> take_sweep);
+
+  a_sweep_moves :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (take_sweep || !sweep_want) |=> sweep_hold == '0 && sweep_ptr != $past(sweep_ptr));
+
   a_reend_after_issue :
   assert property (@(posedge clk) disable iff (!rst_n)
       desc_valid && desc_ready && ended_jobs[desc.job[JOB_IDX_W-1:0]] |=>
@@ -770,6 +785,9 @@ bind eu_seq eu_seq_chk #(
     .ms_skid_job(ms_head.job),
     .sweep_ptr(sweep_ptr),
     .end_space(end_space),
+    .sweep_hold(sweep_hold),
+    .sweep_want(sweep_want),
+    .take_sweep(take_sweep),
     .reend_valid(reend_valid),
     .ended_jobs(ended_jobs),
     .nonempty(u_dies.nonempty),
