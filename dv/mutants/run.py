@@ -8,6 +8,7 @@ import argparse
 import concurrent.futures
 import os
 import shutil
+import string
 import subprocess
 import sys
 import threading
@@ -19,6 +20,7 @@ TABLE = os.path.join(HERE, "mutants.tsv")
 COLUMNS = ("id", "unit", "kind", "file", "old", "new", "test", "status", "note")
 MAX_WAIVED = 2
 RUN_LIMIT_S = 3600
+FAILING = ("survived", "error", "contradicted")
 SLOTS = threading.Semaphore(1)
 
 
@@ -162,7 +164,7 @@ def run_mutant(row, out, files, source):
     return result[0], result[1], took
 
 
-def run_proof(row, out):
+def run_proof(row, out, source):
     config = os.path.join(HERE, "eqy", "%s.eqy" % row["id"])
     if not os.path.isfile(config):
         return False, "no proof %s" % os.path.relpath(config, ROOT)
@@ -170,12 +172,20 @@ def run_proof(row, out):
     shutil.rmtree(work, ignore_errors=True)
     os.makedirs(work)
     log = os.path.join(out, "eqy_%s.log" % row["id"])
-    env = dict(os.environ, EU_ROOT=ROOT, EU_MUTANT_TREE=os.path.join(out, row["id"], "tree"))
+    # The config names the unchanged snapshot and the mutant copy by these
+    # variables, so the two designs are read from the trees the test ran on
+    trees = {"EU_ROOT": ROOT, "EU_SOURCE_TREE": source,
+             "EU_MUTANT_TREE": os.path.join(out, row["id"], "tree")}
+    with open(config) as handle:
+        text = string.Template(handle.read()).safe_substitute(trees)
+    expanded = os.path.join(work, os.path.basename(config))
+    with open(expanded, "w") as handle:
+        handle.write(text)
     with open(log, "w") as handle:
         try:
-            proc = subprocess.run(["eqy", "-f", "-d", os.path.join(work, "run"), config],
-                                  cwd=work, env=env, stdout=handle, stderr=subprocess.STDOUT,
-                                  timeout=RUN_LIMIT_S)
+            proc = subprocess.run(["eqy", "-f", "-d", os.path.join(work, "run"), expanded],
+                                  cwd=work, env=dict(os.environ, **trees), stdout=handle,
+                                  stderr=subprocess.STDOUT, timeout=RUN_LIMIT_S)
         except subprocess.TimeoutExpired:
             return False, "proof passed the wall-clock limit"
     with open(log, errors="replace") as handle:
@@ -183,6 +193,42 @@ def run_proof(row, out):
     if proc.returncode == 0 and "Successfully proved designs equivalent" in text:
         return True, "eqy proved equivalent, log %s" % log
     return False, "eqy did not prove equivalence, log %s" % log
+
+
+def judge(result, status, prove):
+    """Verdict of one mutant from its test result and its table status.
+
+    A surviving mutant passes only with a waiver or a proof of equivalence,
+    and a mutant whose test kills it contradicts a proof of equivalence.
+    prove() runs the proof and returns (ok, how)."""
+    if result == "survived" and status == "proved":
+        ok, how = prove()
+        return ("proved" if ok else "survived"), how
+    if result == "survived" and status == "waived":
+        return "waived", None
+    if result == "killed" and status == "proved":
+        return "contradicted", "test kills a mutant marked proved equivalent"
+    return result, None
+
+
+def check_judge():
+    """Verdict table, checked before every run."""
+    cases = [
+        ("killed", "killed", None, "killed", False),
+        ("survived", "killed", None, "survived", True),
+        ("error", "killed", None, "error", True),
+        ("survived", "waived", None, "waived", False),
+        ("killed", "waived", None, "killed", False),
+        ("survived", "proved", True, "proved", False),
+        ("survived", "proved", False, "survived", True),
+        ("killed", "proved", True, "contradicted", True),
+        ("error", "proved", True, "error", True),
+    ]
+    for result, status, proof, wanted, fails in cases:
+        got, _ = judge(result, status, lambda: (proof, "-"))
+        if got != wanted or (got in FAILING) != fails:
+            raise SystemExit("verdict of a %s mutant marked %s is %s, %s expected" % (
+                result, status, got, wanted))
 
 
 def main():
@@ -194,6 +240,7 @@ def main():
                         help="take each baseline from a make test started beside this run")
     args = parser.parse_args()
 
+    check_judge()
     rows = read_table()
     if args.only:
         wanted = set(args.only.split(","))
@@ -237,7 +284,8 @@ def main():
             if future.result() is not None:
                 outcome[key] = future.result()
 
-    counts = {"killed": 0, "proved": 0, "waived": 0, "survived": 0, "error": 0, "not run": 0}
+    counts = {"killed": 0, "proved": 0, "waived": 0, "survived": 0, "error": 0,
+              "contradicted": 0, "not run": 0}
     for row in rows:
         if row["id"] not in outcome:
             counts["not run"] += 1
@@ -245,16 +293,13 @@ def main():
                 row["id"], row["unit"], row["kind"], row["test"]))
             continue
         result, why, took = outcome[row["id"]]
-        verdict = result
-        if result == "survived" and row["status"] == "proved":
-            ok, how = run_proof(row, out)
-            verdict = "proved" if ok else "survived"
-            why = how
-        elif result == "survived" and row["status"] == "waived":
-            verdict = "waived"
+        verdict, how = judge(result, row["status"], lambda: run_proof(row, out, source))
+        if verdict == "waived":
             why = row["note"]
+        elif how:
+            why = how
         counts[verdict] += 1
-        if verdict in ("survived", "error"):
+        if verdict in FAILING:
             failures.append("%s %s" % (row["id"], verdict))
         print("%-4s %-11s %-8s %-9s %5.0f s  %s  [%s]" % (
             row["id"], row["unit"], row["kind"], verdict.upper(), took, row["test"], why),
@@ -263,8 +308,9 @@ def main():
             shutil.rmtree(os.path.join(out, row["id"]), ignore_errors=True)
 
     print("mutants: %d killed, %d proved equivalent, %d waived, %d survived, %d errors, "
-          "%d not run" % (counts["killed"], counts["proved"], counts["waived"],
-                          counts["survived"], counts["error"], counts["not run"]))
+          "%d killed against their proof, %d not run" % (
+              counts["killed"], counts["proved"], counts["waived"], counts["survived"],
+              counts["error"], counts["contradicted"], counts["not run"]))
     for line in failures:
         print("FAIL  %s" % line)
     return 1 if failures or counts["not run"] else 0
