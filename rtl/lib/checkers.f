@@ -1,6 +1,7 @@
 rtl/lib/eu_rec_arb_track.sv
 rtl/lib/eu_owner_track.sv
 rtl/lib/eu_pass_count.sv
+rtl/lib/eu_open_wait.sv
 rtl/lib/eu_order_track.sv
 rtl/lib/eu_order_chk.sv
 rtl/lib/eu_ram_1rw_chk.sv

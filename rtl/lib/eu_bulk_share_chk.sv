@@ -47,29 +47,19 @@ module eu_bulk_share_chk
     end
   end
 
-  // Transfer open at each client, from its first grant to its last
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      open <= '0;
-    end else begin
-      for (int i = 0; i < N; i++) begin
-        if (client_gnt[i]) begin
-          open[i] <= !last[i];
-        end
-      end
-    end
-  end
-
-  // Transfers started while a client waited for its first read
-  eu_pass_count #(
+  // Transfers open at the clients, and transfers started while one waited
+  eu_open_wait #(
       .N     (N),
       .WAIT_W(WAIT_W)
-  ) u_passed_over (
+  ) u_open (
       .clk   (clk),
       .rst_n (rst_n),
-      .req   (req & ~open),
-      .take  (fire && !in_transfer),
-      .gnt   (sel),
+      .req   (req),
+      .fire  (client_gnt),
+      .last  (last),
+      .start (fire && !in_transfer),
+      .sel   (sel),
+      .open  (open),
       .passed(passed_over)
   );
 

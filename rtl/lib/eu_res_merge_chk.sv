@@ -47,29 +47,20 @@ module eu_res_merge_chk
     end
   end
 
-  // Result in progress at each source
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      mid <= '0;
-    end else begin
-      for (int i = 0; i < N; i++) begin
-        if (fire[i]) begin
-          mid[i] <= !last[i];
-        end
-      end
-    end
-  end
-
-  // Results started on the merged link while a source waited with a header
-  eu_pass_count #(
+  // Results in progress at the sources, and results started on the merged
+  // link while a source waited with a header
+  eu_open_wait #(
       .N     (N),
       .WAIT_W(WAIT_W)
-  ) u_passed_over (
+  ) u_open (
       .clk   (clk),
       .rst_n (rst_n),
-      .req   (valid & ~mid),
-      .take  (dst_valid && dst_ready && dst_hdr),
-      .gnt   (sel),
+      .req   (valid),
+      .fire  (fire),
+      .last  (last),
+      .start (dst_valid && dst_ready && dst_hdr),
+      .sel   (sel),
+      .open  (mid),
       .passed(passed_over)
   );
 

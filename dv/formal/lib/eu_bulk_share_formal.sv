@@ -70,14 +70,13 @@ module eu_bulk_share_formal
   assign sel_idx     = u_dut.sel_idx;
 
   // ---------------------------------------------------------------------------
-  // Reads in flight by client, and transfers open at the clients
+  // Reads in flight by client, and the transfer in progress
   // ---------------------------------------------------------------------------
   // The store answers every granted read exactly SLOT_RD_LAT cycles later.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       read_due     <= '0;
       read_client  <= '0;
-      open         <= '0;
       in_transfer  <= 1'b0;
       transfer_idx <= '0;
     end else begin
@@ -85,11 +84,6 @@ module eu_bulk_share_formal
       read_client[0] <= gnt;
       for (int p = 1; p < SLOT_RD_LAT; p++) begin
         read_client[p] <= read_client[p-1];
-      end
-      for (int i = 0; i < N; i++) begin
-        if (gnt[i]) begin
-          open[i] <= !last[i];
-        end
       end
       if (fire) begin
         in_transfer  <= !store.last;
@@ -100,16 +94,19 @@ module eu_bulk_share_formal
 
   assign store.rvalid = read_due[SLOT_RD_LAT-1];
 
-  // Transfers started while a client waited for its first read
-  eu_pass_count #(
+  // Transfers open at the clients, and transfers started while one waited
+  eu_open_wait #(
       .N     (N),
       .WAIT_W(WAIT_W)
-  ) u_passed_over (
+  ) u_open (
       .clk   (clk),
       .rst_n (rst_n),
-      .req   (req & ~open),
-      .take  (fire && !in_transfer),
-      .gnt   (sel),
+      .req   (req),
+      .fire  (gnt),
+      .last  (last),
+      .start (fire && !in_transfer),
+      .sel   (sel),
+      .open  (open),
       .passed(passed_over)
   );
 

@@ -73,21 +73,15 @@ module eu_res_merge_formal
   assign sel_idx   = u_dut.sel_idx;
 
   // ---------------------------------------------------------------------------
-  // Results in progress, at each source and at the merged link
+  // Result in progress at the merged link
   // ---------------------------------------------------------------------------
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      mid        <= '0;
       in_result  <= 1'b0;
       just_ended <= 1'b0;
       result_idx <= '0;
     end else begin
       just_ended <= dst_fire && dst.last;
-      for (int i = 0; i < N; i++) begin
-        if (src_fire[i]) begin
-          mid[i] <= !src_last[i];
-        end
-      end
       if (dst_fire) begin
         in_result  <= !dst.last;
         result_idx <= sel_idx;
@@ -95,16 +89,20 @@ module eu_res_merge_formal
     end
   end
 
-  // Results started on the link while a source waited
-  eu_pass_count #(
+  // Results in progress at the sources, and results started on the link
+  // while a source waited
+  eu_open_wait #(
       .N     (N),
       .WAIT_W(WAIT_W)
-  ) u_passed_over (
+  ) u_open (
       .clk   (clk),
       .rst_n (rst_n),
-      .req   (src_valid & ~mid),
-      .take  (dst_start),
-      .gnt   (sel),
+      .req   (src_valid),
+      .fire  (src_fire),
+      .last  (src_last),
+      .start (dst_start),
+      .sel   (sel),
+      .open  (mid),
       .passed(passed_over)
   );
 

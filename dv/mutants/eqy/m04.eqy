@@ -1,5 +1,8 @@
-# eu_out_dec with the corrected count taken from finish[0], against the
-# original, both fed a well-formed result stream.
+# =============================================================================
+# m04.eqy : mutant m04 against the original eu_out_dec
+# =============================================================================
+# The fault takes the corrected count from finish[0]. Both designs are fed a
+# well-formed result stream by m04_env.sv.
 
 [gold]
 read_slang --top eu_out_dec_equiv ${EU_SOURCE_TREE}/rtl/pkg/eu_pkg.sv ${EU_SOURCE_TREE}/rtl/if/eu_dec_res_if.sv ${EU_SOURCE_TREE}/rtl/lib/eu_crc16_step.sv ${EU_SOURCE_TREE}/rtl/lib/eu_crc16_adv.sv ${EU_SOURCE_TREE}/rtl/lib/eu_crc16_data.sv ${EU_SOURCE_TREE}/rtl/lib/eu_crc16_cw.sv ${EU_SOURCE_TREE}/rtl/out/eu_out_crc.sv ${EU_SOURCE_TREE}/rtl/out/eu_out_dec.sv ${EU_SOURCE_TREE}/dv/mutants/eqy/m04_env.sv
