@@ -507,15 +507,16 @@ nothing lost, duplicated or reordered.
 
 Every ``.sby`` file also has a cover task of depth 24, which must reach every
 cover statement of its harness (a full queue, the longest wait, a deferred
-free, a re-read after a write-back), so that a proof cannot pass on an
-environment that never reaches its cases. The summary fails on a failed,
-errored, timed-out or undecided run, on a proof without assertions and on an
-unreached cover statement. Each property is also asserted as concurrent SVA
-in the bound checker of the module, and the environment rules are asserted
-there too, so simulation checks both the properties and the assumptions
-against the real neighbours. Simulation leaves out the quiet inputs during
-reset, the reset length, and the die, block and record fields of a waiting
-record client, which are checked only where they reach the server port.
+free, a re-read after a write-back, a tie of two claims, a forced sweep), so
+that a proof cannot pass on an environment that never reaches its cases. The
+summary fails on a failed, errored, timed-out or undecided run, on a proof
+without assertions and on an unreached cover statement. Each property is also
+asserted as concurrent SVA in the bound checker of the module, and the
+environment rules are asserted there too, so simulation checks both the
+properties and the assumptions against the real neighbours. Simulation leaves
+out the quiet inputs during reset, the reset length, and the die, block and
+record fields of a waiting record client, which are checked only where they
+reach the server port.
 
 .. list-table::
    :header-rows: 1
@@ -588,9 +589,72 @@ record client, which are checked only where they reach the server port.
      - Allocation only with a free entry and of one kind, merges only into
        busy entries, fills taken only when offered and ended only when
        taken, responses only for bursts in flight
+   * - ``rec_wait``
+     - ``eu_rec_wait``, 4 waiters, 4 MSHRs
+     - Free and live waiters add up to the waiter count. One waiter, picked
+       at its allocation by a free input, keeps its fields until it is
+       answered exactly once, on its own port, with its record (the update
+       composed before it arrived applied to the fill of its miss) and its
+       error flag. A fill makes every waiter of its miss ready. A ready
+       waiter sees at most WAITERS - 1 answers to others on its port, a
+       port with a ready waiter answers in every cycle without a flush
+       answer, and a flush answer leaves in the cycle after its flush ends.
+     - Allocation only with a free waiter and only for reads, and never for
+       a miss in the cycle it is filled
+   * - ``out_gate``
+     - ``eu_out_gate``, 4 jobs, 3 claim ports
+     - A claim wins exactly when no earlier claim of its job since the last
+       clear and no lower port of the same cycle holds the job, so every
+       job has exactly one winning claim between clears once it is claimed.
+       A clear takes effect ahead of a claim of the same cycle, and the
+       completed bits equal the jobs claimed since their clears.
+     - None
+   * - ``res_merge``
+     - ``eu_res_merge``, 3 sources
+     - Ready goes only to the owner, and every merged transfer is exactly
+       one transfer of the owner with its header, data and last bit. A
+       source keeps the link from its header to its last beat, so results
+       never interleave and the merged stream opens every result with a
+       header. A waiting source sees at most N - 1 other results start.
+     - A source opens every result with a header, a failure header being
+       its own last beat
+   * - ``bulk_share``
+     - ``eu_bulk_share``, 3 clients
+     - The grant is one-hot, goes only to the requesting owner and equals
+       the store grant, and the store sees exactly the owner's request. A
+       client keeps the port from its first read to the one marked last.
+       Read data returns to exactly the client granted SLOT_RD_LAT cycles
+       before, once a read. A waiting client sees at most N - 1 other
+       transfers start.
+     - The store answers every granted read exactly SLOT_RD_LAT cycles later
+   * - ``seq_sweep``
+     - ``eu_seq``, 4 jobs, 2 dies, 1 accumulator
+     - The sweep pointer moves at least once in every four cycles with room
+       in the end queue, the hold count stays within SWEEP_HOLD, and a
+       sweep held off for SWEEP_HOLD cycles takes the job table.
+     - None, with the sources named below cut free
 
-All eighteen runs (nine proofs, nine cover tasks) passed in ``make formal``,
-which took 44 s of wall time on the shared 8-core machine.
+The ``seq_sweep`` proof elaborates the whole of ``eu_seq`` and cuts the sweep
+logic out with Yosys cut points. The wanted flag of the job under the pointer,
+the end-queue room, the pulse and head-of-queue busy flag, and the note,
+rebuild and admission takes become free signals, so the proof covers every
+traffic these can show, including traffic the job table cannot produce. The
+interval is therefore proved for the sweep pointer, hold count and arbiter
+terms of the RTL as they stand, and the rest of ``eu_seq`` is not proved
+by it.
+
+The ``out_gate`` proof covers the gate alone. The count of dropped claims
+(``dup_claim``) is kept in ``eu_out`` next to the gate, so it is checked only
+by the ``eu_out`` checker in simulation, which asserts that every dropped claim
+raises exactly one ``dup_claim`` event. The environment rule of ``rec_wait``
+holds in ``eu_rec`` because a fill and a lookup are both operations of the
+same pipeline stage, and the ``eu_rec_wait`` checker asserts it.
+
+All 28 runs (fourteen proofs, fourteen cover tasks) passed in ``make formal``
+with JOBS=2. The longest proofs, ``res_merge`` and ``rec_wait``, took 74 s
+and 64 s with the shared 8-core machine fully loaded, within the limit of
+180 s a run. The harnesses take their reset and stall blocks from
+``dv/formal/eu_formal_common.svh``.
 
 3.5 Mutants
 ~~~~~~~~~~~
@@ -604,7 +668,14 @@ wall-clock limit of one hour are errors, never kills. Each test first runs
 once without a fault and must pass. The run fails on a survivor that is
 neither proved equivalent by an eqy proof (``dv/mutants/eqy/<id>.eqy``) nor
 waived, on an error and on a failing baseline, and at most two mutants may be
-waived, each with its reason in the table.
+waived, each with its reason in the table. A mutant marked proved that its
+test kills also fails the run, because the kill contradicts the proof.
+``run.py`` checks its verdict rules against a table of every test result and
+status before each run.
+
+An eqy proof reads the unchanged snapshot and the mutant copy of the run, named
+in its config as ``${EU_SOURCE_TREE}`` and ``${EU_MUTANT_TREE}``, and is run
+only when the mutant survives its test.
 
 The lines were drawn once by ``dv/mutants/draw.py`` with ``shuf`` on the RTL
 of commit 802e9e7, and are never drawn again. The units are the RTL folders
@@ -646,6 +717,23 @@ they stood when the table was drawn. m01, m14 and m26 are now killed by new
 cases of ``ingress_smoke``, ``seq_kinds`` and ``xor_unit``. m04 was waived after the
 cases written for it gave the same outputs with and without the fault, and
 m12 because no test drawn from the specification can fail on it.
+
+m04 has since been proved equivalent by ``dv/mutants/eqy/m04.eqy`` and is
+marked proved, so m12 is the only waiver. The proof compares ``eu_out_dec``
+with and without the fault inside a wrapper (``m04_env.sv``) that feeds it a
+well-formed result stream, in which a header opens every result and a failure
+header is its own last beat, and that shows each output field only while its
+valid is high, as ``eu_out`` reads them. The registers the fault cannot reach
+are matched, and one partition holding every output keeps the stream state,
+the header and the check and corrected bits of the current and finishing
+results, which ``abc pdr`` proves equal under x-propagation from an unknown
+start. Every partition is proved, so the proof is complete for that stream.
+A control run with the corrected count taken from the header register instead
+was found not equivalent in the output partition. The proof does not cover a
+stream that breaks the rule, for which the fault is visible. The rule is the
+one the ``res_merge`` proof assumes of each decoder and proves of the merged
+link that feeds ``eu_out``, and the ``eu_res_merge`` checker asserts it in
+simulation.
 
 Each mutant runs against the unit's own bench. The ``eu_rec`` mutants run
 against ``rec_unit`` and the ``eu_bulk_share`` mutant against

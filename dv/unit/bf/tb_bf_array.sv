@@ -2,6 +2,8 @@
 // tb_bf_array.sv : eu_bf_array against the bit-flipping reference model
 // =============================================================================
 
+`include "dv/unit/lib/eu_unit_common.svh"
+
 module tb_bf_array #(
     parameter int NUM_BF = 4
 );
@@ -346,10 +348,7 @@ module tb_bf_array #(
   // ---------------------------------------------------------------------------
   // Clock, cycle count and watchdog
   // ---------------------------------------------------------------------------
-  initial begin
-    clk = 1'b0;
-    forever #5 clk = ~clk;
-  end
+  `EU_UNIT_CLOCK(clk)
 
   initial begin
     cycle = 0;

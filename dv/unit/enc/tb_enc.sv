@@ -2,6 +2,8 @@
 // tb_enc.sv : eu_enc against a bit-serial encoder model
 // =============================================================================
 
+`include "dv/unit/lib/eu_unit_common.svh"
+
 module tb_enc;
   import eu_pkg::*;
 
@@ -71,8 +73,7 @@ module tb_enc;
       .evt           (evt)
   );
 
-  initial clk = 1'b0;
-  always #5 clk = !clk;
+  `EU_UNIT_CLOCK(clk)
 
   // ---------------------------------------------------------------------------
   // Reference encoder
@@ -339,11 +340,7 @@ module tb_enc;
 
     $display("%0d cycles, %0d codewords, %0d with a wrong length", cycle, cw_expected,
              bad_expected);
-    $display("%0d passed, %0d failed", passed, failed);
-    if (failed != 0) begin
-      $fatal(1, "tb_enc failed");
-    end
-    $finish;
+    `EU_UNIT_SUMMARY("tb_enc", passed, failed)
   end
 
 endmodule

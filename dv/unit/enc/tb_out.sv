@@ -2,6 +2,8 @@
 // tb_out.sv : eu_out completions against a transaction scoreboard
 // =============================================================================
 
+`include "dv/unit/lib/eu_unit_common.svh"
+
 module tb_out
   import eu_pkg::*;
 #(
@@ -81,8 +83,7 @@ module tb_out
       .stat       (stat)
   );
 
-  initial clk = 1'b0;
-  always #5 clk = !clk;
+  `EU_UNIT_CLOCK(clk)
 
   // ---------------------------------------------------------------------------
   // Scoreboard state
@@ -879,11 +880,7 @@ module tb_out
     check(int'(stat.sections_free) == NUM_SECTIONS, "every section is free at the end");
 
     $display("%0d cycles, %0d completions, %0d notices", cycle, completions, notes_seen);
-    $display("%0d passed, %0d failed", passed, failed);
-    if (failed != 0) begin
-      $fatal(1, "tb_out failed");
-    end
-    $finish;
+    `EU_UNIT_SUMMARY("tb_out", passed, failed)
   end
 
 endmodule

@@ -2,6 +2,8 @@
 // tb_ingress.sv : eu_ingress and eu_precheck smoke testbench
 // =============================================================================
 
+`include "dv/unit/lib/eu_unit_common.svh"
+
 module tb_ingress;
   import eu_pkg::*;
 
@@ -28,8 +30,7 @@ module tb_ingress;
   int   passed;
   int   failed;
 
-  initial clk = 1'b0;
-  always #(HALF_PERIOD) clk = ~clk;
+  `EU_UNIT_CLOCK(clk, HALF_PERIOD)
 
   // ---------------------------------------------------------------------------
   // Devices under test
@@ -665,9 +666,7 @@ module tb_ingress;
           int'(stat.free_rebuild) == REBUILD_SLOTS,
         "free slot levels at the end");
 
-    $display("%0d passed, %0d failed", passed, failed);
-    if (failed != 0) $fatal(1, "tb_ingress failed");
-    $finish;
+    `EU_UNIT_SUMMARY("tb_ingress", passed, failed)
   end
 
   initial begin

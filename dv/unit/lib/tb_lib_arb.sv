@@ -2,6 +2,8 @@
 // tb_lib_arb.sv : eu_rr_arb against a pointer model
 // =============================================================================
 
+`include "dv/unit/lib/eu_unit_common.svh"
+
 // -----------------------------------------------------------------------------
 // One arbiter width under random requests
 // -----------------------------------------------------------------------------
@@ -170,10 +172,7 @@ module tb_lib_arb;
       .failed  (failed[4])
   );
 
-  initial begin
-    clk = 1'b0;
-    forever #5 clk = ~clk;
-  end
+  `EU_UNIT_CLOCK(clk)
 
   initial begin
     rst_n = 1'b0;
@@ -196,11 +195,7 @@ module tb_lib_arb;
       $display("watchdog expired");
       total_failed++;
     end
-    $display("%0d passed, %0d failed", total_passed, total_failed);
-    if (total_failed != 0) begin
-      $fatal(1, "tb_lib_arb failed");
-    end
-    $finish;
+    `EU_UNIT_SUMMARY("tb_lib_arb", total_passed, total_failed)
   end
 
 endmodule

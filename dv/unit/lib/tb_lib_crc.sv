@@ -2,6 +2,8 @@
 // tb_lib_crc.sv : CRC-16 matrices against a bit-serial register
 // =============================================================================
 
+`include "dv/unit/lib/eu_unit_common.svh"
+
 // -----------------------------------------------------------------------------
 // Bit-serial reference
 // -----------------------------------------------------------------------------
@@ -291,11 +293,7 @@ module tb_lib_crc;
       $display("watchdog expired");
       total_failed++;
     end
-    $display("%0d passed, %0d failed", total_passed, total_failed);
-    if (total_failed != 0) begin
-      $fatal(1, "tb_lib_crc failed");
-    end
-    $finish;
+    `EU_UNIT_SUMMARY("tb_lib_crc", total_passed, total_failed)
   end
 
 endmodule

@@ -2,6 +2,8 @@
 // tb_lib_fifo.sv : eu_fifo and eu_skid against a queue model
 // =============================================================================
 
+`include "dv/unit/lib/eu_unit_common.svh"
+
 // -----------------------------------------------------------------------------
 // One handshake buffer under random traffic
 // -----------------------------------------------------------------------------
@@ -258,10 +260,7 @@ module tb_lib_fifo;
       .failed  (failed[5])
   );
 
-  initial begin
-    clk = 1'b0;
-    forever #5 clk = ~clk;
-  end
+  `EU_UNIT_CLOCK(clk)
 
   initial begin
     rst_n = 1'b0;
@@ -284,11 +283,7 @@ module tb_lib_fifo;
       $display("watchdog expired");
       total_failed++;
     end
-    $display("%0d passed, %0d failed", total_passed, total_failed);
-    if (total_failed != 0) begin
-      $fatal(1, "tb_lib_fifo failed");
-    end
-    $finish;
+    `EU_UNIT_SUMMARY("tb_lib_fifo", total_passed, total_failed)
   end
 
 endmodule

@@ -2,6 +2,8 @@
 // tb_lib_popcount.sv : eu_popcount and eu_or_tree against $countones
 // =============================================================================
 
+`include "dv/unit/lib/eu_unit_common.svh"
+
 // -----------------------------------------------------------------------------
 // One reduction shape, new word every cycle
 // -----------------------------------------------------------------------------
@@ -218,10 +220,7 @@ module tb_lib_popcount;
       .failed  (failed[9])
   );
 
-  initial begin
-    clk = 1'b0;
-    forever #5 clk = ~clk;
-  end
+  `EU_UNIT_CLOCK(clk)
 
   initial begin
     fork
@@ -238,11 +237,7 @@ module tb_lib_popcount;
       $display("watchdog expired");
       total_failed++;
     end
-    $display("%0d passed, %0d failed", total_passed, total_failed);
-    if (total_failed != 0) begin
-      $fatal(1, "tb_lib_popcount failed");
-    end
-    $finish;
+    `EU_UNIT_SUMMARY("tb_lib_popcount", total_passed, total_failed)
   end
 
 endmodule

@@ -2,6 +2,8 @@
 // tb_lib_ram.sv : RAM wrappers against an associative-array model
 // =============================================================================
 
+`include "dv/unit/lib/eu_unit_common.svh"
+
 // -----------------------------------------------------------------------------
 // One RAM shape under random accesses
 // -----------------------------------------------------------------------------
@@ -306,10 +308,7 @@ module tb_lib_ram;
       .failed  (failed[8])
   );
 
-  initial begin
-    clk = 1'b0;
-    forever #5 clk = ~clk;
-  end
+  `EU_UNIT_CLOCK(clk)
 
   initial begin
     fork
@@ -326,11 +325,7 @@ module tb_lib_ram;
       $display("watchdog expired");
       total_failed++;
     end
-    $display("%0d passed, %0d failed", total_passed, total_failed);
-    if (total_failed != 0) begin
-      $fatal(1, "tb_lib_ram failed");
-    end
-    $finish;
+    `EU_UNIT_SUMMARY("tb_lib_ram", total_passed, total_failed)
   end
 
 endmodule

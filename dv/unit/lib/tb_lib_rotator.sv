@@ -2,6 +2,8 @@
 // tb_lib_rotator.sv : eu_rotator against modulo indexing
 // =============================================================================
 
+`include "dv/unit/lib/eu_unit_common.svh"
+
 // -----------------------------------------------------------------------------
 // One rotator shape, new word every cycle
 // -----------------------------------------------------------------------------
@@ -175,10 +177,7 @@ module tb_lib_rotator;
       .failed  (failed[6])
   );
 
-  initial begin
-    clk = 1'b0;
-    forever #5 clk = ~clk;
-  end
+  `EU_UNIT_CLOCK(clk)
 
   initial begin
     fork
@@ -195,11 +194,7 @@ module tb_lib_rotator;
       $display("watchdog expired");
       total_failed++;
     end
-    $display("%0d passed, %0d failed", total_passed, total_failed);
-    if (total_failed != 0) begin
-      $fatal(1, "tb_lib_rotator failed");
-    end
-    $finish;
+    `EU_UNIT_SUMMARY("tb_lib_rotator", total_passed, total_failed)
   end
 
 endmodule

@@ -2,6 +2,8 @@
 // tb_lib_syn.sv : syndrome contribution and accumulator against the code tables
 // =============================================================================
 
+`include "dv/unit/lib/eu_unit_common.svh"
+
 // -----------------------------------------------------------------------------
 // Shared stimulus and reference helpers
 // -----------------------------------------------------------------------------
@@ -387,10 +389,7 @@ module tb_lib_syn;
       .failed  (failed[5])
   );
 
-  initial begin
-    clk = 1'b0;
-    forever #5 clk = ~clk;
-  end
+  `EU_UNIT_CLOCK(clk)
 
   initial begin
     rst_n = 1'b0;
@@ -413,11 +412,7 @@ module tb_lib_syn;
       $display("watchdog expired");
       total_failed++;
     end
-    $display("%0d passed, %0d failed", total_passed, total_failed);
-    if (total_failed != 0) begin
-      $fatal(1, "tb_lib_syn failed");
-    end
-    $finish;
+    `EU_UNIT_SUMMARY("tb_lib_syn", total_passed, total_failed)
   end
 
 endmodule

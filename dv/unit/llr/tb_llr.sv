@@ -2,6 +2,8 @@
 // tb_llr.sv : eu_llr and eu_bulk_share against a slot store model
 // =============================================================================
 
+`include "dv/unit/lib/eu_unit_common.svh"
+
 module tb_llr #(
     parameter int unsigned SEED   = 1,
     parameter int          NUM_MS = 2
@@ -74,18 +76,11 @@ module tb_llr #(
   // ---------------------------------------------------------------------------
   // Clock and checks
   // ---------------------------------------------------------------------------
-  initial begin
-    clk = 1'b0;
-    forever #5 clk = ~clk;
-  end
+  `EU_UNIT_CLOCK(clk)
 
-  always @(posedge clk) begin
-    cycle <= cycle + 1;
-    if (cycle > WATCHDOG) begin
-      $fatal(1, "tb_llr watchdog at cycle %0d: %0d started, %0d finished, %0d released, %0d loads",
-             cycle, started, finished, releases, loads_done);
-    end
-  end
+  `EU_UNIT_WATCHDOG(clk, cycle, WATCHDOG, passed, failed, $sformatf(
+                    "tb_llr watchdog at cycle %0d: %0d started, %0d finished, %0d released, %0d loads",
+                    cycle, started, finished, releases, loads_done))
 
   task automatic check(input bit ok, input string what);
     if (ok) begin
@@ -479,11 +474,7 @@ module tb_llr #(
     check(table_written, "a table was written during a stream");
     check(sent.size() == 0, "no dispatch left over");
 
-    $display("%0d passed, %0d failed", passed, failed);
-    if (failed != 0) begin
-      $fatal(1, "tb_llr failed");
-    end
-    $finish;
+    `EU_UNIT_SUMMARY("tb_llr", passed, failed)
   end
 
 endmodule

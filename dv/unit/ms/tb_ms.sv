@@ -2,6 +2,8 @@
 // tb_ms.sv : eu_ms against the min-sum reference model
 // =============================================================================
 
+`include "dv/unit/lib/eu_unit_common.svh"
+
 module tb_ms;
   import eu_pkg::*;
   import eu_model_pkg::*;
@@ -915,10 +917,7 @@ module tb_ms;
   // ---------------------------------------------------------------------------
   ms_bench bench;
 
-  initial begin
-    clk = 1'b0;
-    forever #5 clk = ~clk;
-  end
+  `EU_UNIT_CLOCK(clk)
 
   initial begin
     clock_bus.cycle = 0;

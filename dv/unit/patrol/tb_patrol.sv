@@ -2,6 +2,8 @@
 // tb_patrol.sv : eu_patrol and eu_rec_arb against cursor models
 // =============================================================================
 
+`include "dv/unit/lib/eu_unit_common.svh"
+
 module tb_patrol #(
     parameter int          NUM_CURSORS = 8,
     parameter int          NUM_DIES    = 64,
@@ -112,18 +114,10 @@ module tb_patrol #(
     return eu_record_t'(32'h9e37_79b9 * 32'(die * 65536 + block + 1));
   endfunction
 
-  initial begin
-    clk = 1'b0;
-    forever #5 clk = !clk;
-  end
+  `EU_UNIT_CLOCK(clk)
 
-  always @(posedge clk) begin
-    cycle <= cycle + 1;
-    if (cycle > WATCHDOG) begin
-      $display("%0d passed, %0d failed", passed, failed + 1);
-      $fatal(1, "tb_patrol watchdog at cycle %0d", cycle);
-    end
-  end
+  `EU_UNIT_WATCHDOG(clk, cycle, WATCHDOG, passed, failed,
+                    $sformatf("tb_patrol watchdog at cycle %0d", cycle))
 
   // ---------------------------------------------------------------------------
   // Scenario controls
@@ -742,11 +736,7 @@ module tb_patrol #(
     check(!fw_rec.req_valid, "firmware operation still waiting");
     $display("firmware answers %0d", fw_answers);
 
-    $display("%0d passed, %0d failed", passed, failed);
-    if (failed != 0) begin
-      $fatal(1, "tb_patrol failed");
-    end
-    $finish;
+    `EU_UNIT_SUMMARY("tb_patrol", passed, failed)
   end
 
 endmodule

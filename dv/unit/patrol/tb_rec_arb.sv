@@ -2,6 +2,8 @@
 // tb_rec_arb.sv : eu_rec_arb with two random clients
 // =============================================================================
 
+`include "dv/unit/lib/eu_unit_common.svh"
+
 module tb_rec_arb #(
     parameter int unsigned SEED = 3
 );
@@ -82,10 +84,7 @@ module tb_rec_arb #(
     return (op == REC_FLUSH) ? '0 : eu_record_t'(32'h9e37_79b9 * {10'd0, die, block});
   endfunction
 
-  initial begin
-    clk = 1'b0;
-    forever #5 clk = !clk;
-  end
+  `EU_UNIT_CLOCK(clk)
 
   // ---------------------------------------------------------------------------
   // Client state, indexed by client
@@ -268,11 +267,7 @@ module tb_rec_arb #(
     check((fires[0] > 1000) && (fires[1] > 1000), "a client was hardly served");
     $display("requests %0d first, %0d second, %0d cycles with both asking", fires[0], fires[1],
              both_cycles);
-    $display("%0d passed, %0d failed", passed, failed);
-    if (failed != 0) begin
-      $fatal(1, "tb_rec_arb failed");
-    end
-    $finish;
+    `EU_UNIT_SUMMARY("tb_rec_arb", passed, failed)
   end
 
 endmodule

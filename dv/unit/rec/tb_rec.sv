@@ -2,6 +2,8 @@
 // tb_rec.sv : eu_rec against a record model and AXI memory
 // =============================================================================
 
+`include "dv/unit/lib/eu_unit_common.svh"
+
 module tb_rec #(
     parameter int ENTRIES = 2048,
     parameter int MSHRS   = 16
@@ -277,10 +279,7 @@ module tb_rec #(
   // ---------------------------------------------------------------------------
   // Clock, watchdogs and checks
   // ---------------------------------------------------------------------------
-  initial begin
-    clk = 1'b0;
-    forever #5 clk = ~clk;
-  end
+  `EU_UNIT_CLOCK(clk)
 
   function automatic void check(input bit ok, input string what);
     if (ok) begin
@@ -1427,11 +1426,7 @@ module tb_rec #(
     print_phase("end");
 
     $display("tb_rec ENTRIES=%0d MSHRS=%0d seed %0d, %0d cycles", ENTRIES, MSHRS, seed, cycle);
-    $display("%0d passed, %0d failed", passed, failed);
-    if (failed != 0) begin
-      $fatal(1, "tb_rec failed");
-    end
-    $finish;
+    `EU_UNIT_SUMMARY("tb_rec", passed, failed)
   end
 
 endmodule

@@ -2,6 +2,8 @@
 // tb_regs.sv : eu_regs against the register map document
 // =============================================================================
 
+`include "dv/unit/lib/eu_unit_common.svh"
+
 module tb_regs #(
     parameter bit          SMALL = 1'b0,
     parameter int unsigned SEED  = 7
@@ -266,10 +268,7 @@ module tb_regs #(
   // ---------------------------------------------------------------------------
   // Clock, cycle count and checks
   // ---------------------------------------------------------------------------
-  initial begin
-    clk = 1'b0;
-    forever #5 clk = ~clk;
-  end
+  `EU_UNIT_CLOCK(clk)
 
   always @(posedge clk) cycle <= cycle + 1;
 
@@ -1494,11 +1493,7 @@ module tb_regs #(
           stop_pulses
           ));
 
-    $display("%0d passed, %0d failed", passed, failed);
-    if (failed != 0) begin
-      $fatal(1, "tb_regs failed");
-    end
-    $finish;
+    `EU_UNIT_SUMMARY("tb_regs", passed, failed)
   end
 
 endmodule

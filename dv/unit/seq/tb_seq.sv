@@ -2,6 +2,8 @@
 // tb_seq.sv : eu_seq job kinds against neighbour models
 // =============================================================================
 
+`include "dv/unit/lib/eu_unit_common.svh"
+
 module tb_seq;
   import eu_pkg::*;
 
@@ -204,17 +206,11 @@ module tb_seq;
       .stat            (stat)
   );
 
-  initial begin
-    clk = 1'b0;
-    forever #5 clk = ~clk;
-  end
+  `EU_UNIT_CLOCK(clk)
 
-  always @(posedge clk) begin
-    cycle <= cycle + 1;
-    if (cycle > WATCHDOG) begin
-      $fatal(1, "tb_seq watchdog at cycle %0d: %0d jobs in use", cycle, stat.jobs_used);
-    end
-  end
+  `EU_UNIT_WATCHDOG(clk, cycle, WATCHDOG, passed, failed, $sformatf(
+                    "tb_seq watchdog at cycle %0d: %0d jobs in use",
+                    cycle, stat.jobs_used))
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -893,11 +889,7 @@ module tb_seq;
     check(held.size() == 0 && vq.size() == 0 && aq.size() == 0, "every read delivered");
     check(frees == admitted, $sformatf("%0d entries freed for %0d jobs admitted", frees, admitted));
 
-    $display("%0d passed, %0d failed", passed, failed);
-    if (failed != 0) begin
-      $fatal(1, "tb_seq failed");
-    end
-    $finish;
+    `EU_UNIT_SUMMARY("tb_seq", passed, failed)
   end
 
 endmodule

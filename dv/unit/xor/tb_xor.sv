@@ -2,6 +2,8 @@
 // tb_xor.sv : eu_xor against sequencer, eu_out and slot store models
 // =============================================================================
 
+`include "dv/unit/lib/eu_unit_common.svh"
+
 module tb_xor #(
     parameter int NUM_ACC  = 2,
     parameter int NUM_JOBS = 256
@@ -162,19 +164,11 @@ module tb_xor #(
   // ---------------------------------------------------------------------------
   // Clock, watchdog and checks
   // ---------------------------------------------------------------------------
-  initial begin
-    clk = 1'b0;
-    forever #5 clk = ~clk;
-  end
+  `EU_UNIT_CLOCK(clk)
 
-  always @(posedge clk) begin
-    cycle <= cycle + 1;
-    if (cycle > WATCHDOG) begin
-      $display("%0d passed, %0d failed", passed, failed + 1);
-      $fatal(1, "tb_xor watchdog at cycle %0d: %0d requests, %0d finals, %0d in queue, %0d live",
-             cycle, requests_sent, finals_seen, req_queue.size(), live.size());
-    end
-  end
+  `EU_UNIT_WATCHDOG(clk, cycle, WATCHDOG, passed, failed, $sformatf(
+                    "tb_xor watchdog at cycle %0d: %0d requests, %0d finals, %0d in queue, %0d live",
+                    cycle, requests_sent, finals_seen, req_queue.size(), live.size()))
 
   task automatic check(input bit ok, input string what);
     if (ok) begin
@@ -1054,11 +1048,7 @@ module tb_xor #(
 
     $display("tb_xor NUM_ACC=%0d NUM_JOBS=%0d seed %0d, %0d cycles", NUM_ACC, NUM_JOBS, seed,
              cycle);
-    $display("%0d passed, %0d failed", passed, failed);
-    if (failed != 0) begin
-      $fatal(1, "tb_xor failed");
-    end
-    $finish;
+    `EU_UNIT_SUMMARY("tb_xor", passed, failed)
   end
   // verilator lint_on MULTIDRIVENPROC
   // verilator lint_on BLKSEQ
