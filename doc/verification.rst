@@ -651,9 +651,9 @@ holds in ``eu_rec`` because a fill and a lookup are both operations of the
 same pipeline stage, and the ``eu_rec_wait`` checker asserts it.
 
 All 28 runs (fourteen proofs, fourteen cover tasks) passed in ``make formal``
-with JOBS=2. The longest proofs, ``res_merge`` and ``rec_wait``, took 74 s
-and 64 s with the shared 8-core machine fully loaded, within the limit of
-180 s a run. The harnesses take their reset and stall blocks from
+with JOBS=2, which took 51 s of wall time on the shared 8-core machine. The
+longest proofs, ``res_merge`` and ``rec_wait``, took 74 s and 64 s in an
+earlier run with the machine fully loaded, within the limit of 180 s a run. The harnesses take their reset and stall blocks from
 ``dv/formal/eu_formal_common.svh``.
 
 3.5 Mutants
