@@ -648,7 +648,12 @@ The ``out_gate`` proof covers the gate alone. The count of dropped claims
 by the ``eu_out`` checker in simulation, which asserts that every dropped claim
 raises exactly one ``dup_claim`` event. The environment rule of ``rec_wait``
 holds in ``eu_rec`` because a fill and a lookup are both operations of the
-same pipeline stage, and the ``eu_rec_wait`` checker asserts it.
+same pipeline stage, and the ``eu_rec_wait`` checker asserts it. The checker
+assertions of these five proofs held in the unit tests of their modules
+(``out_smoke``, ``out_smoke_small``, ``llr_smoke``, ``xor_unit``, ``rec_unit``,
+``rec_unit_small``, ``seq_kinds``) and in ``top_small_random_s1``,
+``top_small_decode`` and ``top_small_deadline``, the only runs in which
+``eu_res_merge`` is checked so far. The large build has not been run with them.
 
 All 28 runs (fourteen proofs, fourteen cover tasks) passed in ``make formal``
 with JOBS=2, which took 51 s of wall time on the shared 8-core machine. The
