@@ -35,10 +35,7 @@ module eu_bf
 
   localparam int BUFFERS = 2;
   localparam int WORD_W = 2 * BEAT_W;
-  localparam int OUT_DEPTH = 3;
-  localparam int OUT_CNT_W = $clog2(OUT_DEPTH + 1);
   localparam logic [BEAT_IDX_W-1:0] LAST_CW_BEAT = BEAT_IDX_W'(LAST_BEAT);
-  localparam logic [BEAT_IDX_W-1:0] LAST_OUT_BEAT = BEAT_IDX_W'(HOST_BEATS - 1);
 
   typedef enum logic [2:0] {
     BUF_IDLE,
@@ -48,18 +45,6 @@ module eu_bf
     BUF_DONE,
     BUF_UNLOADING
   } buf_state_e;
-
-  typedef struct packed {
-    logic              hdr;
-    logic              last;
-    logic [JOB_W-1:0]  job;
-    logic              ok;
-    logic [ITER_W-1:0] iterations;
-    logic [CORR_W-1:0] corrected;
-    logic [BEAT_W-1:0] data;
-  } res_entry_t;
-
-  localparam int ENTRY_W = $bits(res_entry_t);
 
   // ---------------------------------------------------------------------------
   // Declarations
@@ -112,27 +97,15 @@ module eu_bf
   logic                                        unload_start;
   logic                                        unload_active;
   logic                                        unload_buf;
-  logic                                        need_header;
   logic       [BEAT_IDX_W-1:0]                 unload_beat;
   logic       [     JOB_W-1:0]                 unload_job;
   logic                                        unload_ok;
   logic       [    ITER_W-1:0]                 unload_iterations;
   logic       [    CORR_W-1:0]                 unload_corrected;
-  logic                                        read_inflight;
+  logic                                        unload_read;
+  logic                                        unload_done;
   logic                                        inflight_buf;
   logic                                        inflight_last;
-  logic                                        out_space;
-  logic                                        push_header;
-  logic                                        unload_read;
-  logic                                        out_push;
-  // The unload issues only into free FIFO entries, so in_ready is left to
-  // the checker.
-  // verilator lint_off UNUSEDSIGNAL
-  logic                                        out_push_ready;
-  // verilator lint_on UNUSEDSIGNAL
-  res_entry_t                                  out_in;
-  res_entry_t                                  out_head;
-  logic       [ OUT_CNT_W-1:0]                 out_count;
   logic       [    BEAT_W-1:0]                 unload_data;
 
   // ---------------------------------------------------------------------------
@@ -202,8 +175,7 @@ module eu_bf
             end
           end
           BUF_UNLOADING: begin
-            if (int'(unload_buf) == b && ((push_header && !unload_ok) ||
-                (unload_read && unload_beat == LAST_OUT_BEAT))) begin
+            if (unload_done && int'(unload_buf) == b) begin
               buf_state[b] <= BUF_IDLE;
             end
           end
@@ -359,49 +331,24 @@ module eu_bf
   // ---------------------------------------------------------------------------
   // Unload: header, then the 65 systematic beats of a successful decode
   // ---------------------------------------------------------------------------
-  assign out_space   = (int'(out_count) + int'(read_inflight)) < OUT_DEPTH;
-  assign push_header = unload_active && need_header && !read_inflight && out_space;
-  assign unload_read = unload_active && !need_header && out_space;
-
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      unload_active     <= 1'b0;
       unload_buf        <= 1'b0;
-      need_header       <= 1'b0;
-      unload_beat       <= '0;
       unload_job        <= '0;
       unload_ok         <= 1'b0;
       unload_iterations <= '0;
       unload_corrected  <= '0;
-      read_inflight     <= 1'b0;
       inflight_buf      <= 1'b0;
-      inflight_last     <= 1'b0;
     end else begin
-      read_inflight <= unload_read;
       if (unload_read) begin
-        inflight_buf  <= unload_buf;
-        inflight_last <= (unload_beat == LAST_OUT_BEAT);
+        inflight_buf <= unload_buf;
       end
       if (unload_start) begin
-        unload_active     <= 1'b1;
         unload_buf        <= done_buf;
-        need_header       <= 1'b1;
-        unload_beat       <= '0;
         unload_job        <= buf_job[done_buf];
         unload_ok         <= buf_ok[done_buf];
         unload_iterations <= buf_iterations[done_buf];
         unload_corrected  <= buf_corrected[done_buf];
-      end else if (push_header) begin
-        need_header <= 1'b0;
-        if (!unload_ok) begin
-          unload_active <= 1'b0;
-        end
-      end else if (unload_read) begin
-        if (unload_beat == LAST_OUT_BEAT) begin
-          unload_active <= 1'b0;
-        end else begin
-          unload_beat <= unload_beat + 1'b1;
-        end
       end
     end
   end
@@ -414,40 +361,29 @@ module eu_bf
     end
   end
 
-  assign out_push = push_header || read_inflight;
-
-  always_comb begin
-    out_in            = '0;
-    out_in.hdr        = push_header;
-    out_in.last       = push_header ? !unload_ok : inflight_last;
-    out_in.job        = unload_job;
-    out_in.ok         = unload_ok;
-    out_in.iterations = unload_iterations;
-    out_in.corrected  = unload_corrected;
-    out_in.data       = push_header ? '0 : unload_data;
-  end
-
-  eu_fifo #(
-      .WIDTH(ENTRY_W),
-      .DEPTH(OUT_DEPTH)
-  ) u_out_fifo (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (out_push),
-      .in_ready (out_push_ready),
-      .in_data  (out_in),
-      .out_valid(res_valid),
-      .out_ready(res_ready),
-      .out_data (out_head),
-      .count    (out_count)
+  eu_res_out u_res_out (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .start         (unload_start),
+      .hdr_job       (unload_job),
+      .hdr_ok        (unload_ok),
+      .hdr_iterations(unload_iterations),
+      .hdr_corrected (unload_corrected),
+      .active        (unload_active),
+      .read          (unload_read),
+      .beat          (unload_beat),
+      .done          (unload_done),
+      .rdata_last    (inflight_last),
+      .rdata         (unload_data),
+      .res_valid     (res_valid),
+      .res_ready     (res_ready),
+      .res_hdr       (res_hdr),
+      .res_job       (res_job),
+      .res_ok        (res_ok),
+      .res_iterations(res_iterations),
+      .res_corrected (res_corrected),
+      .res_data      (res_data),
+      .res_last      (res_last)
   );
-
-  assign res_hdr        = out_head.hdr;
-  assign res_job        = out_head.job;
-  assign res_ok         = out_head.ok;
-  assign res_iterations = out_head.iterations;
-  assign res_corrected  = out_head.corrected;
-  assign res_data       = out_head.data;
-  assign res_last       = out_head.last;
 
 endmodule

@@ -34,11 +34,9 @@ module eu_bf_chk
     input logic                  unload_active,
     input logic                  unload_buf,
     input logic                  unload_read,
-    input logic                  push_header,
+    input logic                  unload_done,
     input logic [           1:0] ram_we,
-    input logic [           1:0] ram_re,
-    input logic                  out_push,
-    input logic                  out_push_ready
+    input logic [           1:0] ram_re
 );
 
   localparam int BUFFERS = 2;
@@ -85,7 +83,7 @@ module eu_bf_chk
       end else if (core_done && int'(dec_buf) == b) begin
         unload_owed[b]  <= 1'b1;
         unload_reads[b] <= '0;
-      end else if (unloading[b] && push_header && !core_ok_q[b]) begin
+      end else if (unloading[b] && unload_done && !core_ok_q[b]) begin
         unload_owed[b] <= 1'b0;
       end else if (unloading[b] && unload_read) begin
         unload_reads[b] <= unload_reads[b] + 1'b1;
@@ -149,9 +147,6 @@ module eu_bf_chk
       res_valid && !res_ready |=> res_valid && $stable(
       {res_hdr, res_job, res_ok, res_iterations, res_corrected, res_data, res_last}
   ));
-
-  a_fifo_room :
-  assert property (@(posedge clk) disable iff (!rst_n) out_push |-> out_push_ready);
 
   // Headers leave in dispatch order, one for every accepted job. Failure
   // headers can wait in the output FIFO after their buffers have taken new
@@ -236,9 +231,7 @@ bind eu_bf eu_bf_chk u_eu_bf_chk (
     .unload_active (unload_active),
     .unload_buf    (unload_buf),
     .unload_read   (unload_read),
-    .push_header   (push_header),
+    .unload_done   (unload_done),
     .ram_we        (ram_we),
-    .ram_re        (ram_re),
-    .out_push      (out_push),
-    .out_push_ready(out_push_ready)
+    .ram_re        (ram_re)
 );

@@ -14,4 +14,5 @@ rtl/lib/eu_syn_acc_chk.sv
 rtl/lib/eu_owner_lock_chk.sv
 rtl/lib/eu_bulk_share_chk.sv
 rtl/lib/eu_res_merge_chk.sv
+rtl/lib/eu_res_out_chk.sv
 rtl/lib/eu_rec_arb_chk.sv

@@ -23,4 +23,5 @@ rtl/lib/eu_syn_acc.sv
 rtl/lib/eu_owner_lock.sv
 rtl/lib/eu_bulk_share.sv
 rtl/lib/eu_res_merge.sv
+rtl/lib/eu_res_out.sv
 rtl/lib/eu_rec_arb.sv

@@ -35,8 +35,6 @@ module eu_xor_data
 );
 
   localparam int TAG_DEPTH = SLOT_RD_LAT + 2;
-  localparam int OUT_DEPTH = 3;
-  localparam int OUT_CNT_W = $clog2(OUT_DEPTH + 1);
   localparam logic [BEAT_IDX_W-1:0] LAST_OUT_BEAT = BEAT_IDX_W'(HOST_BEATS - 1);
 
   typedef struct packed {
@@ -62,88 +60,75 @@ module eu_xor_data
     logic [BEAT_W-1:0]     data;
   } beat_t;
 
-  typedef struct packed {
-    logic              hdr;
-    logic              last;
-    logic [JOB_W-1:0]  job;
-    logic [BEAT_W-1:0] data;
-  } res_entry_t;
-
   // ---------------------------------------------------------------------------
   // Declarations
   // ---------------------------------------------------------------------------
-  clean_t                                                 clean_in;
-  clean_t                                                 clean_head;
-  logic                                                   clean_head_valid;
-  logic                                                   clean_pop;
+  clean_t                                             clean_in;
+  clean_t                                             clean_head;
+  logic                                               clean_head_valid;
+  logic                                               clean_pop;
   // The clean queue holds at most the members allowed in flight, and its
   // count is left to the checker.
   // verilator lint_off UNUSEDSIGNAL
-  logic       [$clog2(CLEAN_DEPTH+1)-1:0]                 clean_count;
+  logic   [$clog2(CLEAN_DEPTH+1)-1:0]                 clean_count;
   // verilator lint_on UNUSEDSIGNAL
-  logic       [           BEAT_IDX_W-1:0]                 read_beat;
-  logic                                                   read_fire;
+  logic   [           BEAT_IDX_W-1:0]                 read_beat;
+  logic                                               read_fire;
 
-  tag_t                                                   tag_in;
-  tag_t                                                   tag_head;
+  tag_t                                               tag_in;
+  tag_t                                               tag_head;
   // Reads issue only on a grant and every grant returns data, so the tag
   // queue never fills and its flags are left to the checker.
   // verilator lint_off UNUSEDSIGNAL
-  logic                                                   tag_in_ready;
-  logic                                                   tag_head_valid;
-  logic       [  $clog2(TAG_DEPTH+1)-1:0]                 tag_count;
+  logic                                               tag_in_ready;
+  logic                                               tag_head_valid;
+  logic   [  $clog2(TAG_DEPTH+1)-1:0]                 tag_count;
   // verilator lint_on UNUSEDSIGNAL
 
-  logic                                                   member_fire;
-  logic       [          SLOT_RD_LAT-1:0]                 granted;
-  logic       [           BEAT_IDX_W-1:0]                 member_index;
-  logic       [            ACC_IDX_W-1:0]                 member_acc;
-  logic                                                   member_counted;
+  logic                                               member_fire;
+  logic   [          SLOT_RD_LAT-1:0]                 granted;
+  logic   [           BEAT_IDX_W-1:0]                 member_index;
+  logic   [            ACC_IDX_W-1:0]                 member_acc;
+  logic                                               member_counted;
 
-  beat_t                                                  beat_in;
-  beat_t                                                  stage_a;
-  beat_t                                                  stage_b;
-  logic                                                   stage_a_written;
-  logic                                                   stage_b_written;
-  logic                                                   rmw_read;
-  logic                                                   collision;
-  logic       [               BEAT_W-1:0]                 old_data;
-  logic       [               BEAT_W-1:0]                 new_data;
-  logic                                                   last_write;
-  logic       [            ACC_IDX_W-1:0]                 last_acc;
-  logic       [           BEAT_IDX_W-1:0]                 last_beat;
-  logic       [               BEAT_W-1:0]                 last_data;
-  logic       [              NUM_ACC-1:0][HOST_BEATS-1:0] written;
+  beat_t                                              beat_in;
+  beat_t                                              stage_a;
+  beat_t                                              stage_b;
+  logic                                               stage_a_written;
+  logic                                               stage_b_written;
+  logic                                               rmw_read;
+  logic                                               collision;
+  logic   [               BEAT_W-1:0]                 old_data;
+  logic   [               BEAT_W-1:0]                 new_data;
+  logic                                               last_write;
+  logic   [            ACC_IDX_W-1:0]                 last_acc;
+  logic   [           BEAT_IDX_W-1:0]                 last_beat;
+  logic   [               BEAT_W-1:0]                 last_data;
+  logic   [              NUM_ACC-1:0][HOST_BEATS-1:0] written;
 
-  logic       [              NUM_ACC-1:0]                 ram_re;
-  logic       [              NUM_ACC-1:0][BEAT_IDX_W-1:0] ram_raddr;
-  logic       [              NUM_ACC-1:0][    BEAT_W-1:0] ram_rdata;
-  logic       [              NUM_ACC-1:0]                 ram_we;
+  logic   [              NUM_ACC-1:0]                 ram_re;
+  logic   [              NUM_ACC-1:0][BEAT_IDX_W-1:0] ram_raddr;
+  logic   [              NUM_ACC-1:0][    BEAT_W-1:0] ram_rdata;
+  logic   [              NUM_ACC-1:0]                 ram_we;
 
-  logic                                                   stream_ready;
-  logic                                                   stream_take;
-  logic                                                   stream_active;
-  logic       [            ACC_IDX_W-1:0]                 stream_idx;
-  logic       [                JOB_W-1:0]                 stream_owner;
-  logic                                                   stream_fix;
-  logic                                                   need_header;
-  logic       [           BEAT_IDX_W-1:0]                 stream_beat;
-  logic                                                   stream_read;
-  logic                                                   push_header;
-  logic                                                   read_inflight;
-  logic       [            ACC_IDX_W-1:0]                 inflight_acc;
-  logic                                                   inflight_last;
-  logic                                                   out_space;
-  logic                                                   out_push;
-  // The stream issues only into free FIFO entries, so in_ready is left to
-  // the checker.
+  logic                                               stream_ready;
+  logic                                               stream_take;
+  logic                                               stream_active;
+  logic   [            ACC_IDX_W-1:0]                 stream_idx;
+  logic   [                JOB_W-1:0]                 stream_owner;
+  logic                                               stream_fix;
+  logic   [           BEAT_IDX_W-1:0]                 stream_beat;
+  logic                                               stream_read;
+  logic   [            ACC_IDX_W-1:0]                 inflight_acc;
+  logic                                               inflight_last;
+  logic   [               BEAT_W-1:0]                 stream_data;
+  // A rebuild always succeeds with no iterations, so the link carries
+  // constants for these fields.
   // verilator lint_off UNUSEDSIGNAL
-  logic                                                   out_push_ready;
+  logic                                               stream_ok;
+  logic   [               ITER_W-1:0]                 stream_iterations;
+  logic   [               CORR_W-1:0]                 stream_corrected;
   // verilator lint_on UNUSEDSIGNAL
-  res_entry_t                                             out_in;
-  res_entry_t                                             out_head;
-  logic       [            OUT_CNT_W-1:0]                 out_count;
-  logic       [               BEAT_W-1:0]                 stream_data;
 
   // ---------------------------------------------------------------------------
   // Clean members: beats 0 to 64 of the hard plane, slot released at the last
@@ -360,48 +345,26 @@ module eu_xor_data
   // ---------------------------------------------------------------------------
   assign stream_ready = !stream_active;
   assign stream_take  = stream_valid && stream_ready;
-  assign out_space    = (int'(out_count) + int'(read_inflight)) < OUT_DEPTH;
-  assign push_header  = stream_active && need_header && !read_inflight && out_space;
-  assign stream_read  = stream_active && !need_header && out_space;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      stream_active <= 1'b0;
-      stream_idx    <= '0;
-      stream_owner  <= '0;
-      stream_fix    <= 1'b0;
-      need_header   <= 1'b0;
-      stream_beat   <= '0;
-      read_inflight <= 1'b0;
-      inflight_acc  <= '0;
-      inflight_last <= 1'b0;
+      stream_idx   <= '0;
+      stream_owner <= '0;
+      stream_fix   <= 1'b0;
+      inflight_acc <= '0;
     end else begin
-      read_inflight <= stream_read;
       if (stream_read) begin
-        inflight_acc  <= stream_idx;
-        inflight_last <= (stream_beat == LAST_OUT_BEAT);
+        inflight_acc <= stream_idx;
       end
       if (stream_take) begin
-        stream_active <= 1'b1;
-        stream_idx    <= stream_acc;
-        stream_owner  <= stream_job;
-        stream_fix    <= stream_flip;
-        need_header   <= 1'b1;
-        stream_beat   <= '0;
-      end else if (push_header) begin
-        need_header <= 1'b0;
-      end else if (stream_read) begin
-        if (stream_beat == LAST_OUT_BEAT) begin
-          stream_active <= 1'b0;
-        end else begin
-          stream_beat <= stream_beat + 1'b1;
-        end
+        stream_idx   <= stream_acc;
+        stream_owner <= stream_job;
+        stream_fix   <= stream_flip;
       end
     end
   end
 
   // The RAM is free once its last beat has been read
-  assign stream_done     = stream_read && (stream_beat == LAST_OUT_BEAT);
   assign stream_done_acc = stream_idx;
 
   always_comb begin
@@ -412,38 +375,34 @@ module eu_xor_data
     end
   end
 
-  assign out_push = push_header || read_inflight;
-
-  always_comb begin
-    out_in      = '0;
-    out_in.hdr  = push_header;
-    out_in.last = !push_header && inflight_last;
-    out_in.job  = stream_owner;
-    out_in.data = push_header ? '0 : stream_data;
-  end
-
-  eu_fifo #(
-      .WIDTH($bits(res_entry_t)),
-      .DEPTH(OUT_DEPTH)
-  ) u_out_fifo (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (out_push),
-      .in_ready (out_push_ready),
-      .in_data  (out_in),
-      .out_valid(res.valid),
-      .out_ready(res.ready),
-      .out_data (out_head),
-      .count    (out_count)
+  eu_res_out u_res_out (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .start         (stream_take),
+      .hdr_job       (stream_owner),
+      .hdr_ok        (1'b1),
+      .hdr_iterations('0),
+      .hdr_corrected ('0),
+      .active        (stream_active),
+      .read          (stream_read),
+      .beat          (stream_beat),
+      .done          (stream_done),
+      .rdata_last    (inflight_last),
+      .rdata         (stream_data),
+      .res_valid     (res.valid),
+      .res_ready     (res.ready),
+      .res_hdr       (res.hdr),
+      .res_job       (res.job),
+      .res_ok        (stream_ok),
+      .res_iterations(stream_iterations),
+      .res_corrected (stream_corrected),
+      .res_data      (res.data),
+      .res_last      (res.last)
   );
 
-  assign res.hdr        = out_head.hdr;
-  assign res.job        = out_head.job;
   assign res.ok         = 1'b1;
   assign res.path       = PATH_REBUILD;
   assign res.iterations = '0;
   assign res.corrected  = '0;
-  assign res.data       = out_head.data;
-  assign res.last       = out_head.last;
 
 endmodule
