@@ -381,13 +381,30 @@ failure header and no beats.
 The decoder configuration is sampled when a decode starts, so a register
 write reaches the decodes that start after it.
 
-6.6 Throughput
-~~~~~~~~~~~~~~
+6.6 Throughput and buffers
+~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 Each eu_bf instance must finish a codeword in at most 457 cycles on average in
-the large build and 400 in the small build at five iterations on average. The
-next codeword loads into the idle buffer while the current one decodes, and
-iterations follow each other with no bubble.
+the large build and 400 in the small build at five iterations on average. This
+applies to any mix with that average, for example half the codewords at one
+iteration and half at nine.
+
+An instance has one decoding core and two codeword buffers. Each buffer is
+loaded from the bulk port, decoded and unloaded in turn, and the next
+codeword loads into the other buffer while the current one decodes, so
+iterations follow each other with no bubble. A load takes 73 cycles and the
+unload of a success 66 (header and 65 beats).
+
+A buffer being unloaded takes its next job once 4 of its beats have been
+read. By then the header and the first beat have left the output FIFO, so
+the result link is already carrying the result. The load then follows the
+unload word by word: word w of the new codeword is requested from the slot
+store only after the unload has read word w of the result, so the load never
+overtakes the unload. A buffer therefore turns round in about 85 cycles (4
+reads, 73 loads, the bulk read latency and the syndrome accumulator) instead
+of about 140 for an unload followed by a load. If the result link
+stalls, the load stalls with it while it owns the bulk port. A failed decode
+unloads only its header, and its buffer is free once the header is queued.
 
 7 Soft Read and Min-Sum Decoder
 -------------------------------

@@ -36,6 +36,7 @@ module eu_bf
   localparam int BUFFERS = 2;
   localparam int WORD_W = 2 * BEAT_W;
   localparam logic [BEAT_IDX_W-1:0] LAST_CW_BEAT = BEAT_IDX_W'(LAST_BEAT);
+  localparam logic [BEAT_IDX_W-1:0] TURN_READS = BEAT_IDX_W'(4);
 
   typedef enum logic [2:0] {
     BUF_IDLE,
@@ -43,7 +44,8 @@ module eu_bf
     BUF_LOADED,
     BUF_DECODING,
     BUF_DONE,
-    BUF_UNLOADING
+    BUF_UNLOADING,
+    BUF_TURNING
   } buf_state_e;
 
   // ---------------------------------------------------------------------------
@@ -68,8 +70,18 @@ module eu_bf
   logic                                        loaded_buf;
   logic                                        done_any;
   logic                                        done_buf;
+  logic                                        turn_any;
+  logic       [   BUFFERS-1:0]                 buf_loading;
+  logic       [   BUFFERS-1:0]                 buf_unloading;
 
   logic                                        job_take;
+  logic                                        take_buf;
+  logic                                        take_turn;
+  logic                                        turn_next;
+  logic                                        issue_open;
+  logic                                        issue_step;
+  logic                                        read_ahead;
+  logic                                        read_ahead_two;
   logic                                        load_active;
   logic                                        load_buf;
   logic       [    SLOT_W-1:0]                 load_slot;
@@ -134,11 +146,20 @@ module eu_bf
     end
   end
 
+  // A buffer being unloaded takes its next job once TURN_READS beats have
+  // been read. The header and first beat have then left the output FIFO, so
+  // the result link is streaming and the load seldom waits for it while it
+  // holds the bulk port.
+  assign turn_any = unload_active && buf_state[unload_buf] == BUF_UNLOADING &&
+      unload_beat >= TURN_READS;
+
   // A new load waits while the accumulator still holds the syndrome of a
   // loaded buffer that has not started decoding.
-  assign job_ready    = !load_active && !loaded_any && idle_any;
-  assign job_take     = job_valid && job_ready;
-  assign core_start   = !core_busy && loaded_any;
+  assign job_ready = !load_active && !loaded_any && (idle_any || turn_any);
+  assign job_take = job_valid && job_ready;
+  assign take_turn = !idle_any;
+  assign take_buf = idle_any ? idle_buf : unload_buf;
+  assign core_start = !core_busy && loaded_any;
   assign unload_start = !unload_active && done_any;
 
   always_ff @(posedge clk) begin
@@ -150,7 +171,7 @@ module eu_bf
       for (int b = 0; b < BUFFERS; b++) begin
         case (buf_state[b])
           BUF_IDLE: begin
-            if (job_take && int'(idle_buf) == b) begin
+            if (job_take && int'(take_buf) == b) begin
               buf_state[b] <= BUF_LOADING;
             end
           end
@@ -175,8 +196,15 @@ module eu_bf
             end
           end
           BUF_UNLOADING: begin
-            if (unload_done && int'(unload_buf) == b) begin
+            if (job_take && int'(take_buf) == b) begin
+              buf_state[b] <= unload_done ? BUF_LOADING : BUF_TURNING;
+            end else if (unload_done && int'(unload_buf) == b) begin
               buf_state[b] <= BUF_IDLE;
+            end
+          end
+          BUF_TURNING: begin
+            if (unload_done && int'(unload_buf) == b) begin
+              buf_state[b] <= BUF_LOADING;
             end
           end
           default: begin
@@ -190,7 +218,7 @@ module eu_bf
   // Per-buffer job and result
   always_ff @(posedge clk) begin
     for (int b = 0; b < BUFFERS; b++) begin
-      if (job_take && int'(idle_buf) == b) begin
+      if (job_take && int'(take_buf) == b) begin
         buf_job[b] <= job_id;
       end
       if (core_done && int'(dec_buf) == b) begin
@@ -206,6 +234,8 @@ module eu_bf
   // ---------------------------------------------------------------------------
   always_comb begin
     for (int b = 0; b < BUFFERS; b++) begin
+      buf_loading[b]   = buf_state[b] == BUF_LOADING || buf_state[b] == BUF_TURNING;
+      buf_unloading[b] = buf_state[b] == BUF_UNLOADING || buf_state[b] == BUF_TURNING;
       if (buf_state[b] == BUF_DECODING) begin
         ram_re[b]    = core_re;
         ram_raddr[b] = core_raddr;
@@ -213,9 +243,9 @@ module eu_bf
         ram_waddr[b] = core_waddr;
         ram_wdata[b] = core_wdata;
       end else begin
-        ram_re[b]    = unload_read && (buf_state[b] == BUF_UNLOADING);
+        ram_re[b]    = unload_read && buf_unloading[b];
         ram_raddr[b] = unload_beat;
-        ram_we[b]    = load_write && (buf_state[b] == BUF_LOADING);
+        ram_we[b]    = load_write && buf_loading[b];
         ram_waddr[b] = load_recv;
         ram_wdata[b] = {{BEAT_W{1'b0}}, rd_rdata};
       end
@@ -242,7 +272,7 @@ module eu_bf
   // ---------------------------------------------------------------------------
   // Load: hard plane through the bulk port, syndrome on the way in
   // ---------------------------------------------------------------------------
-  assign rd_req     = load_active && !load_issue_done;
+  assign rd_req     = load_active && !load_issue_done && issue_open;
   assign rd_slot    = load_slot;
   assign rd_plane   = PLANE_HARD;
   assign rd_beat    = load_issue;
@@ -261,7 +291,7 @@ module eu_bf
       load_recv       <= '0;
     end else if (job_take) begin
       load_active     <= 1'b1;
-      load_buf        <= idle_buf;
+      load_buf        <= take_buf;
       load_slot       <= job_slot;
       load_keep       <= job_keep;
       load_issue      <= '0;
@@ -281,6 +311,24 @@ module eu_bf
       if (load_done) begin
         load_active <= 1'b0;
       end
+    end
+  end
+
+  // A turning buffer requests word w only once the unload has read it. The
+  // gate is a register so that rd_req leaves from flops, and the two compares
+  // cover a grant in this cycle or none.
+  assign issue_step     = rd_req && rd_gnt && !rd_last;
+  assign read_ahead     = unload_beat > load_issue;
+  assign read_ahead_two = int'(unload_beat) > int'(load_issue) + 1;
+  assign turn_next      = buf_state[load_buf] == BUF_TURNING && !unload_done;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      issue_open <= 1'b0;
+    end else if (job_take) begin
+      issue_open <= !take_turn || unload_beat != '0;
+    end else begin
+      issue_open <= !turn_next || (issue_step ? read_ahead_two : read_ahead);
     end
   end
 

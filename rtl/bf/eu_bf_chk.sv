@@ -5,38 +5,40 @@
 module eu_bf_chk
   import eu_pkg::*;
 (
-    input logic                  clk,
-    input logic                  rst_n,
-    input logic                  job_valid,
-    input logic                  job_ready,
-    input logic [     JOB_W-1:0] job_id,
-    input logic                  rd_req,
-    input logic                  rd_gnt,
-    input logic                  rd_rvalid,
-    input logic                  rd_last,
-    input logic [    SLOT_W-1:0] rd_slot,
-    input logic [BEAT_IDX_W-1:0] rd_beat,
-    input logic                  res_valid,
-    input logic                  res_ready,
-    input logic                  res_hdr,
-    input logic [     JOB_W-1:0] res_job,
-    input logic                  res_ok,
-    input logic [    ITER_W-1:0] res_iterations,
-    input logic [    CORR_W-1:0] res_corrected,
-    input logic [    BEAT_W-1:0] res_data,
-    input logic                  res_last,
-    input logic                  load_active,
-    input logic                  load_buf,
-    input logic                  core_busy,
-    input logic                  dec_buf,
-    input logic                  core_done,
-    input logic                  core_ok,
-    input logic                  unload_active,
-    input logic                  unload_buf,
-    input logic                  unload_read,
-    input logic                  unload_done,
-    input logic [           1:0] ram_we,
-    input logic [           1:0] ram_re
+    input logic                                  clk,
+    input logic                                  rst_n,
+    input logic                                  job_valid,
+    input logic                                  job_ready,
+    input logic [     JOB_W-1:0]                 job_id,
+    input logic                                  rd_req,
+    input logic                                  rd_gnt,
+    input logic                                  rd_rvalid,
+    input logic                                  rd_last,
+    input logic [    SLOT_W-1:0]                 rd_slot,
+    input logic [BEAT_IDX_W-1:0]                 rd_beat,
+    input logic                                  res_valid,
+    input logic                                  res_ready,
+    input logic                                  res_hdr,
+    input logic [     JOB_W-1:0]                 res_job,
+    input logic                                  res_ok,
+    input logic [    ITER_W-1:0]                 res_iterations,
+    input logic [    CORR_W-1:0]                 res_corrected,
+    input logic [    BEAT_W-1:0]                 res_data,
+    input logic                                  res_last,
+    input logic                                  load_active,
+    input logic                                  load_buf,
+    input logic                                  core_busy,
+    input logic                                  dec_buf,
+    input logic                                  core_done,
+    input logic                                  core_ok,
+    input logic                                  unload_active,
+    input logic                                  unload_buf,
+    input logic                                  unload_read,
+    input logic                                  unload_done,
+    input logic [           1:0]                 ram_we,
+    input logic [           1:0]                 ram_re,
+    input logic [           1:0][BEAT_IDX_W-1:0] ram_waddr,
+    input logic [           1:0][BEAT_IDX_W-1:0] ram_raddr
 );
 
   localparam int BUFFERS = 2;
@@ -53,6 +55,7 @@ module eu_bf_chk
   logic [BUFFERS-1:0] unload_owed;
   logic [BUFFERS-1:0][BEAT_IDX_W-1:0] unload_reads;
   logic [BUFFERS-1:0] core_ok_q;
+  logic [BUFFERS-1:0][HOST_BEATS-1:0] held_words;
 
   always_comb begin
     for (int b = 0; b < BUFFERS; b++) begin
@@ -63,9 +66,10 @@ module eu_bf_chk
   end
 
   for (genvar b = 0; b < BUFFERS; b++) begin : g_buf
+    // A buffer may load while it unloads, never while it decodes
     a_one_role :
     assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
-        {loading[b], decoding[b], unloading[b]}
+        {loading[b] || unloading[b], decoding[b]}
     ));
 
     a_write_owner :
@@ -93,8 +97,31 @@ module eu_bf_chk
       end
     end
 
-    a_load_after_unload :
-    assert property (@(posedge clk) disable iff (!rst_n) loading[b] |-> !unload_owed[b]);
+    a_load_while_owed :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        loading[b] && unload_owed[b] |-> unloading[b]);
+
+    // The systematic words of a success are held from the end of the decode
+    // until the unload has read each one, and the load never requests or
+    // writes a held word.
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        held_words[b] <= '0;
+      end else if (core_done && int'(dec_buf) == b) begin
+        held_words[b] <= core_ok ? '1 : '0;
+      end else if (ram_re[b] && unloading[b] && int'(ram_raddr[b]) < HOST_BEATS) begin
+        held_words[b][ram_raddr[b]] <= 1'b0;
+      end
+    end
+
+    a_request_after_read :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        rd_req && loading[b] && int'(rd_beat) < HOST_BEATS |-> !held_words[b][rd_beat]);
+
+    a_write_after_read :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        ram_we[b] && loading[b] && int'(ram_waddr[b]) < HOST_BEATS |->
+        !held_words[b][ram_waddr[b]]);
 
     a_decode_owed :
     assert property (@(posedge clk) disable iff (!rst_n) unload_owed[b] |-> !decoding[b]);
@@ -233,5 +260,7 @@ bind eu_bf eu_bf_chk u_eu_bf_chk (
     .unload_read   (unload_read),
     .unload_done   (unload_done),
     .ram_we        (ram_we),
-    .ram_re        (ram_re)
+    .ram_re        (ram_re),
+    .ram_waddr     (ram_waddr),
+    .ram_raddr     (ram_raddr)
 );

@@ -14,6 +14,10 @@ module tb_bf_array #(
   localparam int PRINT_MAX = 40;
   localparam int SMALL_LIMIT = 400;
   localparam int LARGE_LIMIT = 457;
+  localparam int BIMODAL_EACH = 30;
+  localparam int BIMODAL_TRIES = 400;
+  localparam int BIMODAL_LOW = 1;
+  localparam int BIMODAL_HIGH = 9;
 
   // One decode, stimulus and predicted result
   class bf_item;
@@ -40,6 +44,7 @@ module tb_bf_array #(
     int     ready_pct      = 80;
     bit     stalls         = 1'b0;
     bit     throughput     = 1'b0;
+    bit     bimodal        = 1'b0;
     real    average;
     int     errors;
   endclass
@@ -171,6 +176,31 @@ module tb_bf_array #(
       end while (average > 5.0);
       return average;
     endfunction
+    // Codewords the model decodes in exactly one and exactly nine iterations,
+    // in pairs of each. Few errors converge in the first iteration, and many
+    // run to the iteration limit of nine. Two one-iteration decodes in a row
+    // leave the core waiting if a buffer turns round slowly.
+    function void bimodal(ref bf_item items[$], input int wanted);
+      bf_item item;
+      bf_item low      [$];
+      bf_item high     [$];
+      for (int tried = 0; tried < BIMODAL_TRIES && (low.size() < wanted || high.size() < wanted);
+           tried++) begin
+        if (low.size() < wanted) begin
+          item = with_errors("one iteration", $urandom_range(12, 1));
+          if (item.iterations == BIMODAL_LOW) low.push_back(item);
+        end
+        if (high.size() < wanted) begin
+          item = with_errors("nine iterations", $urandom_range(130, 110));
+          if (item.iterations == BIMODAL_HIGH) high.push_back(item);
+        end
+      end
+      while (low.size() != 0 || high.size() != 0) begin
+        repeat (2) if (low.size() != 0) items.push_back(low.pop_front());
+        repeat (2) if (high.size() != 0) items.push_back(high.pop_front());
+      end
+    endfunction
+
     function void reset_config();
       model.max_iter     = 40;
       model.stall_limit  = 4;
@@ -263,6 +293,20 @@ module tb_bf_array #(
           next.ready_pct = 75;
           uniform(next.items, "keep mixed", 32, 0, 60);
           set_keep(next.items, 1'b1);
+        end
+        13: begin
+          // Measured with one instance only, as the throughput case. The stall
+          // rule is off, so a codeword that does not converge ends at the
+          // limit of nine iterations.
+          next.name = "bimodal";
+          if (num_bf != 1) return next;
+          next.gap_max      = 0;
+          next.gnt_pct      = 100;
+          next.ready_pct    = 100;
+          next.bimodal      = 1'b1;
+          model.max_iter    = BIMODAL_HIGH;
+          model.stall_limit = 0;
+          bimodal(next.items, BIMODAL_EACH);
         end
         default: return null;
       endcase
@@ -677,6 +721,30 @@ module tb_bf_array #(
       check(next.average <= 5.0, "throughput traffic averages at most five iterations");
       check(header_cycles.size() == next.items.size(), "throughput results counted");
       check(steady <= real'(SMALL_LIMIT), $sformatf("throughput %0.1f cycles a codeword", steady));
+    end
+
+    // Continuous dispatch, half the codewords at one model iteration and half at nine
+    if (next.bimodal) begin
+      int low = 0;
+      int high = 0;
+      int high_ok = 0;
+      foreach (next.items[n]) begin
+        low += (next.items[n].iterations == BIMODAL_LOW);
+        high += (next.items[n].iterations == BIMODAL_HIGH);
+        high_ok += (next.items[n].iterations == BIMODAL_HIGH && next.items[n].ok);
+      end
+      steady  = real'(header_cycles[$] - header_cycles[0]) / (header_cycles.size() - 1);
+      overall = real'(last_beat_cycle - start) / next.items.size();
+      $display("bimodal: %0d codewords at %0d model iteration, %0d at %0d (%0d of them ok)", low,
+               BIMODAL_LOW, high, BIMODAL_HIGH, high_ok);
+      $display("bimodal: model average %0.2f iterations", real'(iteration_sum) / next.items.size());
+      $display("bimodal: %0.1f cycles a codeword between headers, %0.1f from first dispatch",
+               steady, overall);
+      $display("bimodal: limit %0d cycles in the small build, %0d in the large build",
+               SMALL_LIMIT, LARGE_LIMIT);
+      check(low == BIMODAL_EACH && high == BIMODAL_EACH, "bimodal codewords found");
+      check(header_cycles.size() == next.items.size(), "bimodal results counted");
+      check(steady <= real'(SMALL_LIMIT), $sformatf("bimodal %0.1f cycles a codeword", steady));
     end
   endtask
 

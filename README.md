@@ -34,8 +34,9 @@ Correction Method for SSD to Improve the Read Performance".
   queues, slot pools for normal, soft and rebuild reads, and per-pool transfer
   credits to the channel sequencer.
 * Four bit-flipping decoders (one in the small build), bit-exact to the
-  reference model, with double buffering so that the next codeword loads while
-  one decodes.
+  reference model, with two buffers each so that the next codeword loads while
+  one decodes. The load into a buffer follows its unload word by word, so the
+  next codeword is loading while the last result is still leaving.
 * Soft reads with two extra sensings, combined into 3-bit codes and mapped to
   5-bit LLRs through 64 programmable tables chosen by page type and block
   record.
@@ -107,7 +108,8 @@ scripts use NumPy (Debian package `python3-numpy`, installed by `.ci/run`).
 | Clean bypass, worst last host beat after the last input beat, 32 jobs in recovery (large and small) | 74 cycles | 80 | `make test-top_large_bypass_latency`, `make test-top_small_bypass_latency` |
 | Large build, every codeword in error, 4.34 model iterations on average | 5.367 M codewords/s | 3.5 M | `make test-top_large_throughput` |
 | Small build, every codeword in error, 4.15 model iterations on average | 1.395 M codewords/s | 1 M | `make test-top_small_throughput` |
-| eu_bf cycles a codeword at 4.88 model iterations | 352.7 | 400 (small), 457 (large) | `make test-bf_array_single` |
+| eu_bf cycles a codeword at 4.93 model iterations | 355.1 | 400 (small), 457 (large) | `make test-bf_array_single` |
+| eu_bf cycles a codeword, 30 codewords at 1 model iteration and 30 at 9 (iteration limit 9, every one a failure), two of each in turn | 381.8 | 400 (small), 457 (large) | `make test-bf_array_single` |
 | Large build simulation speed, 16,146 cycles on a shared 8-core machine | 785 cycles/s | | `make test-top_large_throughput` |
 | eu_ms cycles a codeword at 5 and at 20 model iterations, one codeword at a time | 3,040 and 11,240 | | `make test-ms_unit` |
 | Host reads of blocks over the break-even threshold, 4 us a sensing (large and small) | 1.83 M codewords/s | 1.8 M (input bound) | `make test-top_large_soft_rate`, `make test-top_small_soft_rate` |
