@@ -35,10 +35,8 @@ module eu_bf
 
   localparam int BUFFERS = 2;
   localparam int WORD_W = 2 * BEAT_W;
-  localparam int OUT_DEPTH = 3;
-  localparam int OUT_CNT_W = $clog2(OUT_DEPTH + 1);
   localparam logic [BEAT_IDX_W-1:0] LAST_CW_BEAT = BEAT_IDX_W'(LAST_BEAT);
-  localparam logic [BEAT_IDX_W-1:0] LAST_OUT_BEAT = BEAT_IDX_W'(HOST_BEATS - 1);
+  localparam logic [BEAT_IDX_W-1:0] TURN_READS = BEAT_IDX_W'(4);
 
   typedef enum logic [2:0] {
     BUF_IDLE,
@@ -46,20 +44,9 @@ module eu_bf
     BUF_LOADED,
     BUF_DECODING,
     BUF_DONE,
-    BUF_UNLOADING
+    BUF_UNLOADING,
+    BUF_TURNING
   } buf_state_e;
-
-  typedef struct packed {
-    logic              hdr;
-    logic              last;
-    logic [JOB_W-1:0]  job;
-    logic              ok;
-    logic [ITER_W-1:0] iterations;
-    logic [CORR_W-1:0] corrected;
-    logic [BEAT_W-1:0] data;
-  } res_entry_t;
-
-  localparam int ENTRY_W = $bits(res_entry_t);
 
   // ---------------------------------------------------------------------------
   // Declarations
@@ -83,8 +70,18 @@ module eu_bf
   logic                                        loaded_buf;
   logic                                        done_any;
   logic                                        done_buf;
+  logic                                        turn_any;
+  logic       [   BUFFERS-1:0]                 buf_loading;
+  logic       [   BUFFERS-1:0]                 buf_unloading;
 
   logic                                        job_take;
+  logic                                        take_buf;
+  logic                                        take_turn;
+  logic                                        turn_next;
+  logic                                        issue_open;
+  logic                                        issue_step;
+  logic                                        read_ahead;
+  logic                                        read_ahead_two;
   logic                                        load_active;
   logic                                        load_buf;
   logic       [    SLOT_W-1:0]                 load_slot;
@@ -112,27 +109,15 @@ module eu_bf
   logic                                        unload_start;
   logic                                        unload_active;
   logic                                        unload_buf;
-  logic                                        need_header;
   logic       [BEAT_IDX_W-1:0]                 unload_beat;
   logic       [     JOB_W-1:0]                 unload_job;
   logic                                        unload_ok;
   logic       [    ITER_W-1:0]                 unload_iterations;
   logic       [    CORR_W-1:0]                 unload_corrected;
-  logic                                        read_inflight;
+  logic                                        unload_read;
+  logic                                        unload_done;
   logic                                        inflight_buf;
   logic                                        inflight_last;
-  logic                                        out_space;
-  logic                                        push_header;
-  logic                                        unload_read;
-  logic                                        out_push;
-  // The unload issues only into free FIFO entries, so in_ready is left to
-  // the checker.
-  // verilator lint_off UNUSEDSIGNAL
-  logic                                        out_push_ready;
-  // verilator lint_on UNUSEDSIGNAL
-  res_entry_t                                  out_in;
-  res_entry_t                                  out_head;
-  logic       [ OUT_CNT_W-1:0]                 out_count;
   logic       [    BEAT_W-1:0]                 unload_data;
 
   // ---------------------------------------------------------------------------
@@ -161,11 +146,20 @@ module eu_bf
     end
   end
 
+  // A buffer being unloaded takes its next job once TURN_READS beats have
+  // been read. The header and first beat have then left the output FIFO, so
+  // the result link is streaming and the load seldom waits for it while it
+  // holds the bulk port.
+  assign turn_any = unload_active && buf_state[unload_buf] == BUF_UNLOADING &&
+      unload_beat >= TURN_READS;
+
   // A new load waits while the accumulator still holds the syndrome of a
   // loaded buffer that has not started decoding.
-  assign job_ready    = !load_active && !loaded_any && idle_any;
-  assign job_take     = job_valid && job_ready;
-  assign core_start   = !core_busy && loaded_any;
+  assign job_ready = !load_active && !loaded_any && (idle_any || turn_any);
+  assign job_take = job_valid && job_ready;
+  assign take_turn = !idle_any;
+  assign take_buf = idle_any ? idle_buf : unload_buf;
+  assign core_start = !core_busy && loaded_any;
   assign unload_start = !unload_active && done_any;
 
   always_ff @(posedge clk) begin
@@ -177,7 +171,7 @@ module eu_bf
       for (int b = 0; b < BUFFERS; b++) begin
         case (buf_state[b])
           BUF_IDLE: begin
-            if (job_take && int'(idle_buf) == b) begin
+            if (job_take && int'(take_buf) == b) begin
               buf_state[b] <= BUF_LOADING;
             end
           end
@@ -202,9 +196,15 @@ module eu_bf
             end
           end
           BUF_UNLOADING: begin
-            if (int'(unload_buf) == b && ((push_header && !unload_ok) ||
-                (unload_read && unload_beat == LAST_OUT_BEAT))) begin
+            if (job_take && int'(take_buf) == b) begin
+              buf_state[b] <= unload_done ? BUF_LOADING : BUF_TURNING;
+            end else if (unload_done && int'(unload_buf) == b) begin
               buf_state[b] <= BUF_IDLE;
+            end
+          end
+          BUF_TURNING: begin
+            if (unload_done && int'(unload_buf) == b) begin
+              buf_state[b] <= BUF_LOADING;
             end
           end
           default: begin
@@ -218,7 +218,7 @@ module eu_bf
   // Per-buffer job and result
   always_ff @(posedge clk) begin
     for (int b = 0; b < BUFFERS; b++) begin
-      if (job_take && int'(idle_buf) == b) begin
+      if (job_take && int'(take_buf) == b) begin
         buf_job[b] <= job_id;
       end
       if (core_done && int'(dec_buf) == b) begin
@@ -234,6 +234,8 @@ module eu_bf
   // ---------------------------------------------------------------------------
   always_comb begin
     for (int b = 0; b < BUFFERS; b++) begin
+      buf_loading[b]   = buf_state[b] == BUF_LOADING || buf_state[b] == BUF_TURNING;
+      buf_unloading[b] = buf_state[b] == BUF_UNLOADING || buf_state[b] == BUF_TURNING;
       if (buf_state[b] == BUF_DECODING) begin
         ram_re[b]    = core_re;
         ram_raddr[b] = core_raddr;
@@ -241,9 +243,9 @@ module eu_bf
         ram_waddr[b] = core_waddr;
         ram_wdata[b] = core_wdata;
       end else begin
-        ram_re[b]    = unload_read && (buf_state[b] == BUF_UNLOADING);
+        ram_re[b]    = unload_read && buf_unloading[b];
         ram_raddr[b] = unload_beat;
-        ram_we[b]    = load_write && (buf_state[b] == BUF_LOADING);
+        ram_we[b]    = load_write && buf_loading[b];
         ram_waddr[b] = load_recv;
         ram_wdata[b] = {{BEAT_W{1'b0}}, rd_rdata};
       end
@@ -270,7 +272,7 @@ module eu_bf
   // ---------------------------------------------------------------------------
   // Load: hard plane through the bulk port, syndrome on the way in
   // ---------------------------------------------------------------------------
-  assign rd_req     = load_active && !load_issue_done;
+  assign rd_req     = load_active && !load_issue_done && issue_open;
   assign rd_slot    = load_slot;
   assign rd_plane   = PLANE_HARD;
   assign rd_beat    = load_issue;
@@ -289,7 +291,7 @@ module eu_bf
       load_recv       <= '0;
     end else if (job_take) begin
       load_active     <= 1'b1;
-      load_buf        <= idle_buf;
+      load_buf        <= take_buf;
       load_slot       <= job_slot;
       load_keep       <= job_keep;
       load_issue      <= '0;
@@ -309,6 +311,24 @@ module eu_bf
       if (load_done) begin
         load_active <= 1'b0;
       end
+    end
+  end
+
+  // A turning buffer requests word w only once the unload has read it. The
+  // gate is a register so that rd_req leaves from flops, and the two compares
+  // cover a grant in this cycle or none.
+  assign issue_step     = rd_req && rd_gnt && !rd_last;
+  assign read_ahead     = unload_beat > load_issue;
+  assign read_ahead_two = int'(unload_beat) > int'(load_issue) + 1;
+  assign turn_next      = buf_state[load_buf] == BUF_TURNING && !unload_done;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      issue_open <= 1'b0;
+    end else if (job_take) begin
+      issue_open <= !take_turn || unload_beat != '0;
+    end else begin
+      issue_open <= !turn_next || (issue_step ? read_ahead_two : read_ahead);
     end
   end
 
@@ -359,49 +379,24 @@ module eu_bf
   // ---------------------------------------------------------------------------
   // Unload: header, then the 65 systematic beats of a successful decode
   // ---------------------------------------------------------------------------
-  assign out_space   = (int'(out_count) + int'(read_inflight)) < OUT_DEPTH;
-  assign push_header = unload_active && need_header && !read_inflight && out_space;
-  assign unload_read = unload_active && !need_header && out_space;
-
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      unload_active     <= 1'b0;
       unload_buf        <= 1'b0;
-      need_header       <= 1'b0;
-      unload_beat       <= '0;
       unload_job        <= '0;
       unload_ok         <= 1'b0;
       unload_iterations <= '0;
       unload_corrected  <= '0;
-      read_inflight     <= 1'b0;
       inflight_buf      <= 1'b0;
-      inflight_last     <= 1'b0;
     end else begin
-      read_inflight <= unload_read;
       if (unload_read) begin
-        inflight_buf  <= unload_buf;
-        inflight_last <= (unload_beat == LAST_OUT_BEAT);
+        inflight_buf <= unload_buf;
       end
       if (unload_start) begin
-        unload_active     <= 1'b1;
         unload_buf        <= done_buf;
-        need_header       <= 1'b1;
-        unload_beat       <= '0;
         unload_job        <= buf_job[done_buf];
         unload_ok         <= buf_ok[done_buf];
         unload_iterations <= buf_iterations[done_buf];
         unload_corrected  <= buf_corrected[done_buf];
-      end else if (push_header) begin
-        need_header <= 1'b0;
-        if (!unload_ok) begin
-          unload_active <= 1'b0;
-        end
-      end else if (unload_read) begin
-        if (unload_beat == LAST_OUT_BEAT) begin
-          unload_active <= 1'b0;
-        end else begin
-          unload_beat <= unload_beat + 1'b1;
-        end
       end
     end
   end
@@ -414,40 +409,29 @@ module eu_bf
     end
   end
 
-  assign out_push = push_header || read_inflight;
-
-  always_comb begin
-    out_in            = '0;
-    out_in.hdr        = push_header;
-    out_in.last       = push_header ? !unload_ok : inflight_last;
-    out_in.job        = unload_job;
-    out_in.ok         = unload_ok;
-    out_in.iterations = unload_iterations;
-    out_in.corrected  = unload_corrected;
-    out_in.data       = push_header ? '0 : unload_data;
-  end
-
-  eu_fifo #(
-      .WIDTH(ENTRY_W),
-      .DEPTH(OUT_DEPTH)
-  ) u_out_fifo (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (out_push),
-      .in_ready (out_push_ready),
-      .in_data  (out_in),
-      .out_valid(res_valid),
-      .out_ready(res_ready),
-      .out_data (out_head),
-      .count    (out_count)
+  eu_res_out u_res_out (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .start         (unload_start),
+      .hdr_job       (unload_job),
+      .hdr_ok        (unload_ok),
+      .hdr_iterations(unload_iterations),
+      .hdr_corrected (unload_corrected),
+      .active        (unload_active),
+      .read          (unload_read),
+      .beat          (unload_beat),
+      .done          (unload_done),
+      .rdata_last    (inflight_last),
+      .rdata         (unload_data),
+      .res_valid     (res_valid),
+      .res_ready     (res_ready),
+      .res_hdr       (res_hdr),
+      .res_job       (res_job),
+      .res_ok        (res_ok),
+      .res_iterations(res_iterations),
+      .res_corrected (res_corrected),
+      .res_data      (res_data),
+      .res_last      (res_last)
   );
-
-  assign res_hdr        = out_head.hdr;
-  assign res_job        = out_head.job;
-  assign res_ok         = out_head.ok;
-  assign res_iterations = out_head.iterations;
-  assign res_corrected  = out_head.corrected;
-  assign res_data       = out_head.data;
-  assign res_last       = out_head.last;
 
 endmodule
