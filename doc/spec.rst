@@ -412,19 +412,45 @@ starts after the write. Lanes 256 to 511 of beat 72 carry LLR zero.
 ~~~~~~~~~~~~
 
 This section defines ``eu_ms`` exactly, and the reference model follows it bit
-for bit. The channel LLR L of a bit lies in -15 to 15. Messages are sign and
-5-bit magnitude (-31 to 31), and posteriors are 8-bit two's complement
-saturated to -127 to 127. Check-node messages R start at zero and posteriors P
-at L. Layers are the base rows 0 to 15 in order, and an iteration is one pass
-over all layers. Each column has at most one circulant in a layer, so the
-order of the circulants within a layer does not change the result.
+for bit. The channel LLR L of a bit lies in -15 to 15. Check messages R are
+sign and 5-bit magnitude (-31 to 31), and posteriors are 8-bit two's
+complement saturated to -127 to 127. Check messages start at zero and
+posteriors P at L. Layers are the base rows 0 to 15 in order, and an
+iteration is one pass over all layers.
 
-For every circulant (r, c, s) of the layer and check m, the variable message
-is q = sat31(P[c][(m + s) mod 256] - R[r][c][m]). The new check message to
-each edge is the product of the signs of the other edges' q (a q of zero
-counts as positive) times max(min of the other edges' |q| - offset, 0), and
-the posterior becomes P = sat127(q + R_new). The offset is the register field
-``MS_LIMITS.OFFSET``.
+For every circulant (r, c, s) of the layer and check m, the extrinsic value is
+x = sat127(P[c][(m + s) mod 256] - R[r][c][m]) and the variable message is
+q = sat31(x). The edges of a check are numbered in ascending column order.
+The first edge is the edge of smallest |q|, the lower-numbered one of equal
+values, and the second edge is the edge of smallest |q| among the others,
+chosen the same way. Their magnitudes are m1 and m2. Every input adds the
+weight T(|q|) = floor(2^((39 - |q|) / 2) + 1/2) to the check sum S, whose
+values are listed in the table below. A sum is 25 bits at most (35 x 741,455).
+
+=========== ======================================================================
+\|q\|       T(\|q\|)
+=========== ======================================================================
+0 to 7      741,455  524,288  370,728  262,144  185,364  131,072  92,682  65,536
+8 to 15     46,341   32,768   23,170   16,384   11,585   8,192    5,793   4,096
+16 to 23    2,896    2,048    1,448    1,024    724      512      362     256
+24 to 31    181      128      91       64       45       32       23      16
+=========== ======================================================================
+
+For a sum v >= 1, let p be the position of its leading one and f the four
+bits below it (bits p - 1 to p - 4, zero below bit 0). The half log of v is
+H(v) = 2 p + [f >= 3] + [f >= 11], close to 2 log2 v, and the magnitude of v is G(v) = min(max(39 - H(v) - offset, 0), 31).
+The first edge receives G(S - T(m1)), the second edge G(S - T(m2)), and every
+other edge G(S). The sign of a new message is the product of the signs of the
+other edges' q, a q of zero counting as positive. The posterior becomes
+P = sat127(x + R_new). The offset is the register field ``MS_LIMITS.OFFSET``
+(reset 0).
+
+Note that the magnitude of an edge is a log-sum over the weights of the other
+edges, in steps of half a bit, and that only the first and second edges have
+their own weight left out. G never exceeds 21, because every check has at least 34
+edges, so S - T(m) is at least 33 x 16. A check keeps three magnitudes, the first and second edge numbers
+and the signs, so the order in which circulants are read within a layer does
+not change the result.
 
 The hard decision of a bit is 1 when its posterior is negative. After each
 iteration the hard decisions are checked against every parity check. The

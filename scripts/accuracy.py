@@ -10,6 +10,7 @@ import os
 import subprocess
 import sys
 import time
+import zlib
 
 import numpy as np
 
@@ -35,8 +36,8 @@ MSG_LIMIT      = 31
 POST_LIMIT     = 127
 
 # Table scale (LSB per nat of exact LLR) and min-sum offset
-SCALE  = 1.5
-OFFSET = 1
+SCALE  = 2.885
+OFFSET = 0
 
 TARGET_RATIO = 2.0
 FER_LOW      = 0.01
@@ -56,6 +57,7 @@ class Code:
             cols = [c for c in range(COLS) if base[r][c] >= 0]
             self.row_cols.append(cols)
             self.row_index.append(np.array([c * Z + (m + base[r][c]) % Z for c in cols]))
+        self.row_lanes = [np.ascontiguousarray(index.T) for index in self.row_index]
 
         # Rows of equal degree stacked for the flooding decoder
         self.groups = []
@@ -158,48 +160,287 @@ def decode_float(code, llr):
 
 
 # -----------------------------------------------------------------------------
-# Fixed-point layered offset min-sum, integer port of eu_ms
+# Fixed-point layered min-sum, integer port of eu_ms
 # -----------------------------------------------------------------------------
 # A cap above FIXED_MAX_ITER, other limits or a float type are for analysis
 # only, because eu_ms stops at 20 and saturates as below.
 SPEC_LIMITS = (LLR_LIMIT, MSG_LIMIT, POST_LIMIT)
 
 
-def decode_fixed(code, channel, offset, max_iter, cap=FIXED_MAX_ITER, trace=None,
-                 limits=SPEC_LIMITS, dtype=np.int32):
+# The specified rule, of which a case file carries the offset alone
+SPEC_RULE = ["linear", "39", "wide", "1", "second", "2"]
+
+
+class Rule:
+    """Check-node magnitudes from the minima of a check.
+
+    A check sends low = f(min1) to every edge but the first minimum and
+    high = f(min2) to that edge, where f(m) = max(m - (m >> shift)
+    - (m >> shift2) - offset - extra, 0), a shift of 0 taking no part. The extra offset of low is gap0 when min2 = min1 and gap1
+    when min2 = min1 + 1, and that of high the same of min3 - min2 when
+    third is set. Before iteration early_iters, early is added to both.
+    A check with near or more inputs at min1 or min1 + 1 adds near_extra to
+    low.
+    """
+    FIELDS = ("offset", "shift", "shift2", "gap0", "gap1", "third", "early", "early_iters", "near",
+              "near_extra", "count", "frac", "round", "half", "exclude",
+              "ideal", "wide", "single", "linear", "tie", "second")
+
+    def __init__(self, offset=OFFSET, shift=0, shift2=0, gap0=0, gap1=0, third=0, early=0, early_iters=0,
+                 near=0, near_extra=0, count=0, frac=0, round=0, half=0, exclude=0,
+                 ideal=0, wide=0, single=0, linear=0, tie=0, second=0):
+        self.offset = offset
+        self.shift = shift
+        self.shift2 = shift2
+        self.gap0 = gap0
+        self.gap1 = gap1
+        self.third = third
+        self.early = early
+        self.early_iters = early_iters
+        self.near = near
+        self.near_extra = near_extra
+        self.count = count
+        self.frac = frac
+        self.round = round
+        self.half = half
+        self.exclude = exclude
+        self.ideal = ideal
+        self.wide = wide
+        self.single = single
+        self.linear = linear
+        self.tie = tie
+        self.second = second
+
+    @classmethod
+    def spec(cls, offset=OFFSET):
+        return cls.parse(SPEC_RULE + ["offset", str(offset)])
+
+    def header(self):
+        if self.values() != Rule.spec(self.offset).values():
+            raise SystemExit("the model bench decodes with the specified rule only, not %s" % self.text())
+        return "offset %d" % self.offset
+
+    def values(self):
+        return [getattr(self, name) for name in self.FIELDS]
+
+    def text(self):
+        return " ".join("%s %s" % (name, value) for name, value in zip(self.FIELDS, self.values()))
+
+    @classmethod
+    def parse(cls, words):
+        rule = cls()
+        for name, value in zip(words[::2], words[1::2]):
+            if name not in cls.FIELDS:
+                raise SystemExit("unknown rule field %s" % name)
+            setattr(rule, name, int(value))
+        return rule
+
+    def gap_extra(self, gap):
+        return np.where(gap == 0, self.gap0, np.where(gap == 1, self.gap1, 0))
+
+    def scaled(self, m):
+        if self.shift:
+            m = m - (m >> self.shift) - ((m >> self.shift2) if self.shift2 else 0)
+        return m
+
+    def magnitudes(self, min1, min2, min3, near, iteration):
+        offset = self.offset + (self.early if iteration < self.early_iters else 0)
+        low = self.scaled(min1) - offset
+        high = self.scaled(min2) - offset
+        low = low - self.gap_extra(min2 - min1)
+        if self.third:
+            high = high - self.gap_extra(min3 - min2)
+        if self.near:
+            low = low - np.where(near >= self.near, self.near_extra, 0)
+        if self.count:
+            low = low - self.log_count(near[0])
+            high = high - self.log_count(near[1])
+        return np.maximum(low, 0), np.maximum(high, 0)
+
+    def steps(self):
+        return 2 if self.half else 1
+
+    def weight_table(self):
+        k = self.steps()
+        return [int(math.floor(2.0 ** (self.frac - d / k) + 0.5)) for d in range(self.frac * k + 1)]
+
+    def thresholds(self):
+        k = self.steps()
+        bias = 0.5 if self.round else 0.0
+        return [int(math.ceil(2.0 ** (self.frac + (j - bias) / k) - 1e-9)) for j in range(1, 8 * k)]
+
+    def log_count(self, weight):
+        value = np.zeros(weight.shape, dtype=weight.dtype)
+        for threshold in self.thresholds():
+            value += weight >= threshold
+        return value
+
+
+    def edge_magnitudes(self, magnitude, min1, min2, near, iteration):
+        # Each edge's own weight left out of the first weight
+        table = np.array(self.weight_table() + [0] * 64)
+        own = table[np.minimum(magnitude - min1[:, :, None], 63)]
+        low = min1[:, :, None] - self.offset - self.log_count(near[0][:, :, None] - own)
+        high = min2 - self.offset - self.log_count(near[1])
+        return np.maximum(low, 0), np.maximum(high, 0)
+
+
+class FloatRule(Rule):
+    # Float offset min-sum for analysis
+    def magnitudes(self, min1, min2, min3, near, iteration):
+        return np.maximum(min1 - self.offset, 0), np.maximum(min2 - self.offset, 0)
+
+
+def ideal_magnitudes(magnitude, rule):
+    # Analysis only: exact sum-product of the other inputs at ideal / 1000 LSB
+    # per nat, rounded, less the offset
+    scale = rule.ideal / 1000.0
+    t = np.tanh(magnitude / (2.0 * scale))
+    zero = t == 0
+    logs = np.log(np.where(zero, 1.0, t))
+    total = logs.sum(axis=2, keepdims=True)
+    zeros = zero.sum(axis=2, keepdims=True)
+    product = np.exp(total - logs)
+    product = np.where((zeros - zero) > 0, 0.0, product)
+    value = np.floor(2.0 * scale * np.arctanh(np.minimum(product, 1 - 1e-15)) + 0.5).astype(magnitude.dtype)
+    return np.maximum(value - rule.offset, 0)
+
+
+def half_log(weight):
+    # round(2 log2(weight)) from the leading one and four bits below it
+    lead = np.zeros(weight.shape, dtype=weight.dtype)
+    for k in range(1, 40):
+        lead += weight >= (1 << k)
+    mantissa = np.where(lead >= 4, weight >> np.maximum(lead - 4, 0), weight << np.maximum(4 - lead, 0)) & 15
+    return 2 * lead + (mantissa >= 3) + (mantissa >= 11)
+
+
+def check_weights(base):
+    return np.array([int(math.floor(2.0 ** ((base - m) / 2.0) + 0.5)) for m in range(MSG_LIMIT + 1)],
+                    dtype=np.int64)
+
+
+def linear_magnitudes(magnitude, min1, min2, rule):
+    # Log-sum of the weights round(2^((linear - m) / 2)), without one edge's own
+    # weight as the rule says
+    table = check_weights(rule.linear)
+    terms = table[magnitude]
+    total = terms.sum(axis=2)
+
+    def value(sum_):
+        return np.clip(rule.linear - half_log(sum_) - rule.offset, 0, MSG_LIMIT).astype(magnitude.dtype)
+
+    high = value(total - table[min1])
+    if rule.exclude:
+        return value(total[:, :, None] - terms), high
+    if rule.second == 1:
+        return value(total - table[min2]), high
+    if rule.second == 2:
+        # The second minimum's edge, the lower of two equal ones
+        position = np.arange(magnitude.shape[2])[None, None, :]
+        first = np.argmin(magnitude, axis=2)[:, :, None]
+        masked = np.where(position == first, MSG_LIMIT + 1, magnitude)
+        second = np.argmin(masked, axis=2)[:, :, None]
+        return np.where(position == second, value(total - table[min2])[:, :, None],
+                        value(total)[:, :, None]), high
+    low = value(total)
+    if rule.tie:
+        low = np.where(min1 == min2, high, low)
+    return low, high
+
+
+def weights(magnitude, min1, min2, table, single=0):
+    # Inputs at min + d weighted table[d]. The second weight leaves out the
+    # first minimum. With single set, the second weight is taken from the
+    # counts of the first, so levels beyond min1 + len(table) - 1 are lost.
+    first = np.zeros(min1.shape, dtype=magnitude.dtype)
+    second = np.zeros(min1.shape, dtype=magnitude.dtype)
+    counts = [np.count_nonzero(magnitude == (min1 + d)[:, :, None], axis=2) for d in range(len(table))]
+    gap = min2 - min1
+    for d, w in enumerate(table):
+        first += counts[d] * w
+        if single:
+            level = gap + d
+            for e in range(d, len(table)):
+                second += np.where(level == e, counts[e] * w, 0)
+        else:
+            second += np.count_nonzero(magnitude == (min2 + d)[:, :, None], axis=2) * w
+    second -= (min1 == min2) * table[0]
+    return first, second
+
+
+def decode_batch(code, channels, rule, max_iter, cap=FIXED_MAX_ITER, traces=None, limits=SPEC_LIMITS,
+                 dtype=np.int32):
+    # Codewords in rows, each stopping at its own first zero syndrome
     llr_limit, msg_limit, post_limit = limits
     limit = min(max_iter, cap)
-    posterior = np.clip(channel.astype(dtype), -llr_limit, llr_limit)
-    check = [np.zeros(index.shape, dtype=dtype) for index in code.row_index]
+    count = channels.shape[0]
+    channels = np.clip(channels.astype(dtype), -llr_limit, llr_limit)
+    posterior = channels.copy()
+    check = [np.zeros((count,) + index.shape, dtype=dtype) for index in code.row_lanes]
+    ids = np.arange(count)
+    ok = np.zeros(count, dtype=bool)
+    iterations = np.zeros(count, dtype=int)
     hard = (posterior < 0).astype(np.uint8)
-    lanes = np.arange(Z)
-    ok = False
-    iterations = 0
-    while iterations < limit and not ok:
-        for r, index in enumerate(code.row_index):
-            q = np.clip(posterior[index] - check[r], -msg_limit, msg_limit)
+    iteration = 0
+    while iteration < limit and ids.size:
+        for r, index in enumerate(code.row_lanes):
+            extrinsic = np.clip(posterior[:, index] - check[r], -post_limit, post_limit)
+            q = np.clip(extrinsic, -msg_limit, msg_limit)
             magnitude = np.abs(q)
             negative = q < 0
-            where = np.argmin(magnitude, axis=0)
-            min1 = magnitude[where, lanes]
-            masked = magnitude.copy()
-            masked[where, lanes] = msg_limit + 1
-            min2 = masked.min(axis=0)
-            edge = np.arange(index.shape[0])[:, None]
-            others = np.maximum(np.where(edge == where, min2, min1) - offset, 0)
-            parity = np.bitwise_xor.reduce(negative, axis=0)
-            message = np.where(parity ^ negative, -others, others)
+            where = np.argmin(magnitude, axis=2)
+            order = np.partition(magnitude, 2, axis=2)
+            min1, min2, min3 = order[:, :, 0], order[:, :, 1], order[:, :, 2]
+            near = None
+            if rule.near:
+                near = np.count_nonzero(magnitude <= min1[:, :, None] + 1, axis=2)
+            if rule.count:
+                near = weights(magnitude, min1, min2, rule.weight_table(), rule.single)
+            edge = np.arange(index.shape[1])[None, None, :]
+            if rule.ideal:
+                others = ideal_magnitudes(magnitude, rule)
+            elif rule.linear:
+                low, high = linear_magnitudes(magnitude, min1, min2, rule)
+                others = np.where(edge == where[:, :, None], high[:, :, None],
+                                  low if low.ndim == 3 else low[:, :, None])
+            elif rule.exclude:
+                low, high = rule.edge_magnitudes(magnitude, min1, min2, near, iteration)
+                others = np.where(edge == where[:, :, None], high[:, :, None], low)
+            else:
+                low, high = rule.magnitudes(min1, min2, min3, near, iteration)
+                others = np.where(edge == where[:, :, None], high[:, :, None], low[:, :, None])
+            parity = (np.count_nonzero(negative, axis=2) & 1).astype(bool)
+            message = np.where(parity[:, :, None] ^ negative, -others, others).astype(dtype)
             check[r] = message
-            posterior[index] = np.clip(q + message, -post_limit, post_limit)
-        iterations += 1
-        hard = (posterior < 0).astype(np.uint8)
-        if trace is None:
-            ok = code.syndrome_zero(hard)
-        else:
-            trace.append(code.syndrome_weight(hard))
-            ok = trace[-1] == 0
-    corrected = int(np.count_nonzero(hard != (channel < 0))) if ok else 0
+            posterior[:, index] = np.clip((extrinsic if rule.wide else q) + message, -post_limit, post_limit)
+        iteration += 1
+        now = (posterior < 0).astype(np.uint8)
+        weight = np.zeros(ids.size, dtype=int)
+        for index in code.groups:
+            weight += np.count_nonzero(np.bitwise_xor.reduce(now[:, index], axis=2), axis=(1, 2))
+        if traces is not None:
+            for i, w in zip(ids, weight):
+                traces[i].append(int(w))
+        hard[ids] = now
+        iterations[ids] = iteration
+        done = weight == 0
+        ok[ids[done]] = True
+        if done.any():
+            keep = ~done
+            ids = ids[keep]
+            posterior = posterior[keep]
+            check = [c[keep] for c in check]
+    corrected = np.where(ok, np.count_nonzero(hard != (channels < 0), axis=1), 0)
     return ok, iterations, corrected, hard
+
+
+def decode_fixed(code, channel, rule, max_iter, cap=FIXED_MAX_ITER, trace=None, limits=SPEC_LIMITS,
+                 dtype=np.int32):
+    traces = None if trace is None else [trace]
+    ok, iterations, corrected, hard = decode_batch(code, channel[None, :], rule, max_iter, cap, traces,
+                                                   limits, dtype)
+    return bool(ok[0]), int(iterations[0]), int(corrected[0]), hard[0]
 
 
 # -----------------------------------------------------------------------------
@@ -215,9 +456,9 @@ def from_hex(text):
     return ((nibbles[:, None] >> np.arange(4)) & 1).astype(np.uint8).ravel()
 
 
-def write_cases(path, table, offset, max_iter, cases):
+def write_cases(path, table, rule, max_iter, cases):
     with open(path, "w") as f:
-        f.write("table %s offset %d max_iter %d\n" % (" ".join(str(v) for v in table), offset, max_iter))
+        f.write("table %s %s max_iter %d\n" % (" ".join(str(v) for v in table), rule.header(), max_iter))
         for number, codes, bits in cases:
             f.write("cw %d %s %s\n" % (number, (codes + ord("0")).tobytes().decode(), to_hex(bits)))
 
@@ -269,7 +510,10 @@ class Point:
             self.table = table_of_magnitudes(*args.table)
         else:
             self.table = fixed_table(self.llr, args.scale)
-        self.offset = args.offset
+        if args.rule:
+            self.rule = Rule.parse(["offset", str(args.offset)] + args.rule[0])
+        else:
+            self.rule = Rule.spec(args.offset)
 
     def tag(self):
         return "s%04d" % round(self.sigma * 1000)
@@ -285,6 +529,12 @@ def generate(code, point, strict=True):
         codes = soft_codes(bits, point.sigma, point.delta, rng)
         cases.append((number, codes, bits))
     return cases
+
+
+def read_header(path):
+    with open(path) as f:
+        header = f.readline().split()
+    return np.array([int(v) for v in header[1:9]]), Rule.spec(int(header[10]))
 
 
 def read_cases(path):
@@ -318,11 +568,81 @@ def read_floats(path):
     with open(path) as f:
         for line in f:
             fields = line.split()
-            floats[int(fields[1])] = tuple(int(v) for v in fields[2:])
+            floats[int(fields[1])] = tuple(int(v) for v in fields[2:6])
     return floats
 
 
-def compare(code, table, offset, cases, results):
+# -----------------------------------------------------------------------------
+# Floating results kept between runs
+# -----------------------------------------------------------------------------
+# The floating decoder does not depend on the min-sum settings, so its result
+# of each codeword is kept with a CRC of the codes and bits, and a cached line
+# is used only for the very same codeword.
+def case_crc(codes, bits):
+    return zlib.crc32(codes.tobytes() + bits.tobytes())
+
+
+def cache_path(cache, point):
+    return os.path.join(cache, "s%04d_d%04d_r%d.float" % (round(point.sigma * 1000),
+                                                         round(point.delta * 1000), point.seed))
+
+
+def read_cache(cache, point, cases):
+    path = cache_path(cache, point)
+    crcs = {number: case_crc(codes, bits) for number, codes, bits in cases}
+    floats = {}
+    if os.path.exists(path):
+        with open(path) as f:
+            for line in f:
+                fields = line.split()
+                if len(fields) == 7 and fields[0] == "cw" and crcs.get(int(fields[1])) == int(fields[6]):
+                    floats[int(fields[1])] = tuple(int(v) for v in fields[2:6])
+    return floats
+
+
+def add_to_cache(cache, point, cases, floats):
+    os.makedirs(cache, exist_ok=True)
+    known = read_cache(cache, point, cases)
+    with open(cache_path(cache, point), "a") as f:
+        for number, codes, bits in cases:
+            if number in floats and number not in known:
+                f.write("cw %d %d %d %d %d %d\n" % ((number,) + tuple(floats[number])
+                                                     + (case_crc(codes, bits),)))
+
+
+def write_floats(path, cases, floats):
+    with open(path, "w") as f:
+        for number, _, _ in cases:
+            f.write("cw %d %d %d %d %d\n" % ((number,) + tuple(floats[number])))
+
+
+def float_result(number):
+    code, cases, llr = SHARED["code"], SHARED["cases"], SHARED["llr"]
+    _, codes, bits = cases[number]
+    ok, iterations, hard = decode_float(code, llr[codes])
+    good = ok and np.array_equal(hard, bits)
+    return number, (int(ok), iterations, int(good), int(np.count_nonzero((codes & 1) != bits)))
+
+
+def cached_floats(code, point, cases, cache, jobs):
+    floats = read_cache(cache, point, cases)
+    missing = [i for i, (number, _, _) in enumerate(cases) if number not in floats]
+    if not missing:
+        return floats
+
+    # Lines are appended as they come, so a stopped fill keeps its work
+    os.makedirs(cache, exist_ok=True)
+    SHARED.update(code=code, cases=cases, llr=point.llr)
+    with multiprocessing.get_context("fork").Pool(jobs) as pool, open(cache_path(cache, point), "a") as f:
+        for number, result in pool.imap(float_result, missing, chunksize=4):
+            f.write("cw %d %d %d %d %d %d\n" % ((number,) + result
+                                                 + (case_crc(*cases[number][1:]),)))
+            f.flush()
+            floats[number] = result
+    return floats
+
+
+def compare(code, table, rule, cases, results):
     mismatches = 0
     for number, codes, bits in cases:
         if number not in results:
@@ -330,7 +650,7 @@ def compare(code, table, offset, cases, results):
             mismatches += 1
             continue
         ok, iterations, corrected, match, decisions = results[number]
-        port = decode_fixed(code, table[codes], offset, FIXED_MAX_ITER)
+        port = decode_fixed(code, table[codes], rule, FIXED_MAX_ITER)
         port_match = int(np.array_equal(port[3], bits))
         same = (ok, iterations, corrected, match) == (int(port[0]), port[1], port[2], port_match) \
             and np.array_equal(decisions, port[3])
@@ -351,7 +671,7 @@ def shard_jobs(out, point, cases, shards):
         if not part:
             continue
         path = os.path.join(out, "%s_%d.cases" % (point.tag(), s))
-        write_cases(path, point.table, point.offset, FIXED_MAX_ITER, part)
+        write_cases(path, point.table, point.rule, FIXED_MAX_ITER, part)
         jobs.append((path, path.replace(".cases", ".results")))
     return jobs
 
@@ -359,8 +679,8 @@ def shard_jobs(out, point, cases, shards):
 def print_setup(point):
     print("channel      mu %.2f, reads at 0 and +-%.3f" % (MU, point.delta))
     print("sigma %.3f   exact LLR %s" % (point.sigma, " ".join("%.3f" % v for v in point.llr)))
-    print("             table %s, offset %d, max_iter %d"
-          % (" ".join(str(v) for v in point.table), point.offset, FIXED_MAX_ITER))
+    print("             table %s, %s, max_iter %d"
+          % (" ".join(str(v) for v in point.table), point.rule.text(), FIXED_MAX_ITER))
 
 
 # -----------------------------------------------------------------------------
@@ -377,7 +697,7 @@ def cmd_sweep(args, code):
             errors[0] += not (ok and np.array_equal(hard, bits))
             iterations += used
             if args.fixed:
-                ok, _, _, hard = decode_fixed(code, point.table[codes], point.offset, FIXED_MAX_ITER)
+                ok, _, _, hard = decode_fixed(code, point.table[codes], point.rule, FIXED_MAX_ITER)
                 errors[1] += not (ok and np.array_equal(hard, bits))
         print("%-7.3f %-6d %-9.4f %-9s %-9.1f" % (sigma, point.count, errors[0] / point.count,
                                                   "%.4f" % (errors[1] / point.count) if args.fixed else "-",
@@ -392,60 +712,71 @@ def cmd_sweep(args, code):
 SHARED = {}
 
 
-def float_error(number):
-    code, cases, llr = SHARED["code"], SHARED["cases"], SHARED["llr"]
-    _, codes, bits = cases[number]
-    ok, _, hard = decode_float(code, llr[codes])
-    return not (ok and np.array_equal(hard, bits))
+BATCH = 8
 
 
-def fixed_errors(candidate):
-    strong, weak, offset = candidate
-    code, cases, stop = SHARED["code"], SHARED["cases"], SHARED["stop"]
-    table = table_of_magnitudes(strong, weak)
-    errors = 0
-    decoded = 0
-    for _, codes, bits in cases:
-        ok, _, _, hard = decode_fixed(code, table[codes], offset, FIXED_MAX_ITER)
-        errors += not (ok and np.array_equal(hard, bits))
-        decoded += 1
-        if stop and errors >= stop:
-            break
-    return candidate, errors, decoded
+def chunk_errors(task):
+    number, start = task
+    table, rule = SHARED["candidates"][number]
+    part = SHARED["cases"][start:start + BATCH]
+    channels = np.stack([table[codes] for _, codes, _ in part])
+    bits = np.stack([sent for _, _, sent in part])
+    ok, _, _, hard = decode_batch(SHARED["code"], channels, rule, SHARED["cap"], cap=SHARED["cap"],
+                                  limits=SHARED["limits"])
+    return number, int(np.count_nonzero(~(ok & np.all(hard == bits, axis=1))))
+
+
+def candidate_errors(code, cases, candidates, jobs, cap=FIXED_MAX_ITER, limits=SPEC_LIMITS):
+    SHARED.update(code=code, cases=cases, candidates=candidates, cap=cap, limits=limits)
+    tasks = [(n, start) for n in range(len(candidates)) for start in range(0, len(cases), BATCH)]
+    errors = [0] * len(candidates)
+    with multiprocessing.get_context("fork").Pool(jobs) as pool:
+        for number, count in pool.imap_unordered(chunk_errors, tasks):
+            errors[number] += count
+    return errors
 
 
 def cmd_search(args, code):
-    candidates = [(strong, weak, offset) for strong in args.strong for weak in args.weak
-                  for offset in args.offsets if weak <= strong]
-    context = multiprocessing.get_context("fork")
-    print("%-7s %-6s %-5s %-9s %-7s %-5s %-7s %-9s %s"
-          % ("sigma", "delta", "cw", "float", "strong", "weak", "offset", "fixed", "ratio"), flush=True)
+    rules = args.rule or [[]]
+    candidates = [(strong, weak, offset, words) for strong in args.strong for weak in args.weak
+                  for offset in args.offsets for words in rules if weak <= strong]
+    print("%-7s %-6s %-5s %-6s %-6s %-5s %-6s %-7s %s"
+          % ("sigma", "delta", "cw", "float", "strong", "weak", "fixed", "ratio", "rule"), flush=True)
     for sigma in args.sigma:
         for delta in args.deltas:
             args.delta = delta
             point = Point(sigma, args.codewords, args.seed, args)
-            SHARED.update(code=code, cases=generate(code, point), llr=point.llr, stop=args.stop)
-            with context.Pool(args.jobs) as pool:
-                float_count = sum(pool.map(float_error, range(point.count)))
-                rows = pool.map(fixed_errors, candidates, chunksize=1)
-            for (strong, weak, offset), errors, decoded in sorted(rows, key=lambda row: row[1] / row[2]):
-                fixed = "%d/%d" % (errors, decoded)
-                ratio = (errors / decoded) / (float_count / point.count) if float_count else math.inf
-                print("%-7.4f %-6.3f %-5d %-9.4f %-7d %-5d %-7d %-9s %.2f"
-                      % (sigma, delta, point.count, float_count / point.count, strong, weak, offset,
-                         fixed, ratio), flush=True)
+            cases = generate(code, point)
+            floats = cached_floats(code, point, cases, args.cache, args.jobs)
+            float_count = sum(1 for v in floats.values() if not v[2])
+            built = [(table_of_magnitudes(strong, weak), Rule.parse(["offset", str(offset)] + words))
+                     for strong, weak, offset, words in candidates]
+            if (args.msg_limit, args.post_limit, args.cap) != (MSG_LIMIT, POST_LIMIT, 40):
+                print("analysis: message limit %d, posterior limit %d, %d iterations"
+                      % (args.msg_limit, args.post_limit, args.cap))
+                errors = candidate_errors(code, cases, built, args.jobs, args.cap,
+                                          (LLR_LIMIT, args.msg_limit, args.post_limit))
+            else:
+                errors = candidate_errors(code, cases, built, args.jobs)
+            rows = sorted(zip(errors, candidates, built), key=lambda row: row[0])
+            for count, (strong, weak, _, _), (_, rule) in rows:
+                ratio = count / float_count if float_count else math.inf
+                print("%-7.3f %-6.3f %-5d %-6d %-6d %-5d %-6d %-7.2f %s"
+                      % (sigma, delta, point.count, float_count, strong, weak, count, ratio, rule.text()),
+                      flush=True)
     return 0
 
 
 def frame_fate(number):
-    code, cases, table, offset, cap = (SHARED[k] for k in ("code", "cases", "table", "offset", "cap"))
+    code, cases, table, rule, cap = (SHARED[k] for k in ("code", "cases", "table", "rule", "cap"))
     _, codes, bits = cases[number]
     trace = []
     if SHARED["float_offset"] is None:
-        ok, iterations, _, hard = decode_fixed(code, table[codes], offset, cap, cap=cap, trace=trace,
+        ok, iterations, _, hard = decode_fixed(code, table[codes], rule, cap, cap=cap, trace=trace,
                                                limits=SHARED["limits"])
     else:
-        ok, iterations, _, hard = decode_fixed(code, SHARED["llr"][codes], SHARED["float_offset"], cap,
+        ok, iterations, _, hard = decode_fixed(code, SHARED["llr"][codes],
+                                               FloatRule(offset=SHARED["float_offset"]), cap,
                                                cap=cap, trace=trace, limits=(math.inf,) * 3,
                                                dtype=np.float64)
     good = ok and np.array_equal(hard, bits)
@@ -465,7 +796,7 @@ def cmd_diagnose(args, code):
     print_setup(point)
     cap = max(args.cap, FIXED_MAX_ITER)
     SHARED.update(code=code, cases=generate(code, point), llr=point.llr, table=point.table,
-                  offset=point.offset, cap=cap, float_offset=args.float_offset,
+                  rule=point.rule, cap=cap, float_offset=args.float_offset,
                   limits=(LLR_LIMIT, args.msg_limit, args.post_limit))
     if args.float_offset is not None:
         print("analysis: float layered min-sum, offset %.3f, no saturation" % args.float_offset)
@@ -517,7 +848,7 @@ def cmd_check(args, code):
     jobs = shard_jobs(args.out, point, cases, 1)
     failures = finish_bench(start_bench(args.bench, jobs))
     results = read_results(jobs[0][1]) if os.path.exists(jobs[0][1]) else {}
-    mismatches = compare(code, point.table, point.offset, cases, results)
+    mismatches = compare(code, point.table, point.rule, cases, results)
     float_file(args.package, point.sigma, point.delta, jobs[0][0])
     floats = read_floats(jobs[0][0].replace(".cases", ".float"))
     recovered = sum(1 for v in floats.values() if v[2] and v[3] > 0)
@@ -545,27 +876,41 @@ def cmd_check(args, code):
 
 def cmd_run(args, code):
     os.makedirs(args.out, exist_ok=True)
-    points = [Point(sigma, args.codewords, args.seed + i, args)
-              for i, sigma in enumerate(args.sigma)]
+    points = run_points(args)
     jobs = []
     for point in points:
         print_setup(point)
         cases = generate(code, point)
-        write_cases(os.path.join(args.out, "%s_sample.cases" % point.tag()), point.table, point.offset,
+        write_cases(os.path.join(args.out, "%s_sample.cases" % point.tag()), point.table, point.rule,
                     FIXED_MAX_ITER, cases[:args.sample])
-        jobs += [(point.sigma, job) for job in shard_jobs(args.out, point, cases, args.shards)]
+        jobs += [(point, job) for job in shard_jobs(args.out, point, cases, args.shards)]
 
     # Model and floating shards share a limit on processes, so a run never
-    # takes more than --jobs cores of the shared machine
+    # takes more than --jobs cores of the shared machine. A shard whose
+    # floating results are all cached takes them from the cache.
     tasks = []
-    for sigma, (cases, results) in jobs:
-        tasks.append(([args.bench, "+CASES=" + cases, "+RESULTS=" + results], results + ".log"))
+    fresh = []
+    for point, (case_path, results) in jobs:
+        tasks.append(([args.bench, "+CASES=" + case_path, "+RESULTS=" + results], results + ".log"))
+        part = read_cases(case_path)
+        cached = read_cache(args.cache, point, part)
+        float_path = case_path.replace(".cases", ".float")
+        if len(cached) == len(part):
+            write_floats(float_path, part, cached)
+            continue
+        if os.path.exists(float_path):
+            os.remove(float_path)
+        fresh.append((point, part, float_path))
         tasks.append(([sys.executable, os.path.abspath(__file__), "float", "--package", args.package,
-                       "--sigma", str(sigma), "--delta", str(args.delta), "--cases", cases],
-                      cases.replace(".cases", ".float.log")))
+                       "--sigma", str(point.sigma), "--delta", str(point.delta), "--cases", case_path],
+                      case_path.replace(".cases", ".float.log")))
+    print("%d of %d shards take floating results from the cache" % (len(jobs) - len(fresh), len(jobs)))
     start = time.time()
     failed = run_limited(tasks, args.jobs) > 0
     print("floating decoder and model %.0f s" % (time.time() - start))
+    for point, part, float_path in fresh:
+        if os.path.exists(float_path):
+            add_to_cache(args.cache, point, part, read_floats(float_path))
     return cmd_summary(args, code) or failed
 
 
@@ -591,12 +936,23 @@ def run_limited(tasks, limit):
     return failures
 
 
+def run_points(args):
+    return [Point(sigma, args.codewords, args.seed + i, args) for i, sigma in enumerate(args.sigma)]
+
+
+def cmd_floats(args, code):
+    for point in run_points(args):
+        floats = cached_floats(code, point, generate(code, point), args.cache, args.jobs)
+        errors = sum(1 for v in floats.values() if not v[2])
+        print("sigma %.3f seed %d: float frame errors %d of %d" % (point.sigma, point.seed, errors,
+                                                                  len(floats)), flush=True)
+    return 0
+
+
 def cmd_compare(args, code):
-    with open(args.cases) as f:
-        header = f.readline().split()
-    table = np.array([int(v) for v in header[1:9]])
+    table, rule = read_header(args.cases)
     cases = read_cases(args.cases)
-    mismatches = compare(code, table, int(header[10]), cases,
+    mismatches = compare(code, table, rule, cases,
                          read_results(args.cases.replace(".cases", ".results")))
     print("%s: %d codewords, %d mismatches" % (args.cases, len(cases), mismatches))
     return 1 if mismatches else 0
@@ -624,10 +980,8 @@ def cmd_summary(args, code):
                 if os.path.exists(path.replace(".cases", name)):
                     store.update(reader(path.replace(".cases", name)))
         sample_path = os.path.join(args.out, tag + "_sample.cases")
-        with open(sample_path) as f:
-            header = f.readline().split()
-        table = np.array([int(v) for v in header[1:9]])
-        mismatches = compare(code, table, int(header[10]), read_cases(sample_path), results)
+        table, rule = read_header(sample_path)
+        mismatches = compare(code, table, rule, read_cases(sample_path), results)
 
         float_fer = sum(1 for v in floats.values() if not v[2]) / max(len(floats), 1)
         fixed_fer = sum(1 for v in results.values() if not (v[0] and v[3])) / max(len(results), 1)
@@ -650,7 +1004,7 @@ def cmd_summary(args, code):
 def main():
     ap = argparse.ArgumentParser()
     ap.add_argument("command", choices=["sweep", "search", "diagnose", "check", "run", "float", "compare",
-                                           "summary"])
+                                           "summary", "floats"])
     ap.add_argument("--package", default="rtl/pkg/eu_code_pkg.sv")
     ap.add_argument("--bench", default="build/accuracy/Vtb_accuracy")
     ap.add_argument("--out", default="build/accuracy")
@@ -668,7 +1022,6 @@ def main():
     ap.add_argument("--strong", type=int, nargs="+", default=[8, 10, 12, 15])
     ap.add_argument("--weak", type=int, nargs="+", default=[1, 2, 3, 4])
     ap.add_argument("--offsets", type=int, nargs="+", default=[0, 1, 2, 3])
-    ap.add_argument("--stop", type=int, default=0)
     ap.add_argument("--cap", type=int, default=40)
     ap.add_argument("--traces", type=int, default=0)
     ap.add_argument("--jobs", type=int, default=3)
@@ -676,11 +1029,13 @@ def main():
     ap.add_argument("--post-limit", type=int, default=POST_LIMIT)
     ap.add_argument("--float-offset", type=float)
     ap.add_argument("--cases")
+    ap.add_argument("--cache", default="build/accuracy/float")
+    ap.add_argument("--rule", nargs="+", action="append", metavar="FIELD VALUE")
     args = ap.parse_args()
     code = load_code(args.package)
     return {"sweep": cmd_sweep, "search": cmd_search, "diagnose": cmd_diagnose, "check": cmd_check,
             "run": cmd_run, "float": cmd_float, "compare": cmd_compare,
-            "summary": cmd_summary}[args.command](args, code)
+            "summary": cmd_summary, "floats": cmd_floats}[args.command](args, code)
 
 
 if __name__ == "__main__":

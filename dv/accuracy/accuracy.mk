@@ -9,8 +9,8 @@ ACC_DEPS   = dv/accuracy/tb_accuracy.sv $(wildcard dv/model/*.sv dv/model/*.svh 
 # Operating points, read spacing, table magnitudes (strong, weak) and offset
 ACC_SIGMA     ?= 0.476 0.478
 ACC_DELTA     ?= 0.3
-ACC_TABLE     ?= 8 2
-ACC_OFFSET    ?= 1
+ACC_TABLE     ?= 15 4
+ACC_OFFSET    ?= 0
 ACC_CODEWORDS ?= 2000
 ACC_SHARDS    ?= 2
 ACC_JOBS      ?= 3

@@ -419,12 +419,12 @@ module tb_model_selftest;
       random_host(host);
       eu_ref_code::encode(host, cw);
       for (int c = 0; c < COLS; c++) begin
-        for (int k = 0; k < Z; k++) llr[c][k] = cw[c/2][(c%2)*Z+k] ? -8'sd9 : 8'sd9;
+        for (int k = 0; k < Z; k++) llr[c][k] = cw[c/2][(c%2)*Z+k] ? -8'sd15 : 8'sd15;
       end
       for (int e = 0; e < 150 * n; e++) begin
         int position = $urandom_range(N_BITS - 1);
         bit one = cw[position/512][position%512];
-        llr[position/Z][position%Z] = one ? 8'sd2 : -8'sd2;
+        llr[position/Z][position%Z] = one ? 8'sd4 : -8'sd4;
       end
       model.decode(llr, ok, iterations, corrected, decisions);
       $display("min-sum with %0d weak wrong bits: ok %0d after %0d iterations, %0d corrected",
@@ -438,12 +438,25 @@ module tb_model_selftest;
   // ---------------------------------------------------------------------------
   // Every message is recomputed from all the other edges of its check, and the
   // check messages are kept for each (row, check, column), sharing no helper with
-  // the model.
+  // the model. An edge ranks below another when its |q| is smaller, or equal on a
+  // lower column, and the two lowest-ranked edges leave their own weight out.
   int serial_msg   [  ROWS] [Z][COLS];
   int serial_post  [N_BITS];
+  int serial_weights[32];
   int q_clamps;
   int post_clamps;
   int post_largest;
+
+  function automatic void serial_init();
+    foreach (serial_weights[a]) serial_weights[a] = int'($floor($pow(2.0, (39.0 - real'(a)) / 2.0) + 0.5));
+  endfunction
+
+  function automatic int serial_magnitude(int sum, int offset);
+    int lead = $clog2(sum + 1) - 1;
+    int below = ((sum * 16) >> lead) & 15;
+    int value = 39 - (2 * lead + (below >= 3 ? 1 : 0) + (below >= 11 ? 1 : 0)) - offset;
+    return value < 0 ? 0 : (value > 31 ? 31 : value);
+  endfunction
 
   function automatic void serial_ms(const ref eu_llrs_t llr, input int max_iter, input int offset,
                                     output bit ok, output int iterations, output int corrected,
@@ -461,11 +474,15 @@ module tb_model_selftest;
         for (int m = 0; m < Z; m++) begin
           int cols[$];
           int bits[$];
+          int x   [$];
           int q   [$];
           for (int c = 0; c < COLS; c++) begin
             if (eu_code_pkg::BASE_NZ[r][c]) begin
               int position = c * Z + (m + int'(eu_code_pkg::BASE_SHIFT[r][c])) % Z;
               int value = serial_post[position] - serial_msg[r][m][c];
+              if (value > 127) value = 127;
+              if (value < -127) value = -127;
+              x.push_back(value);
               if (value > 31 || value < -31) q_clamps++;
               if (value > 31) value = 31;
               if (value < -31) value = -31;
@@ -475,26 +492,30 @@ module tb_model_selftest;
             end
           end
           foreach (q[e]) begin
-            int smallest = 1000;
+            int own = q[e] < 0 ? -q[e] : q[e];
+            int rank = 0;
+            int sum = 0;
             int sign = 1;
             int message;
-            int sum;
+            int total;
             foreach (q[o]) begin
               if (o != e) begin
                 int magnitude = q[o] < 0 ? -q[o] : q[o];
-                if (magnitude < smallest) smallest = magnitude;
+                sum += serial_weights[magnitude];
+                if (magnitude < own || (magnitude == own && o < e)) rank++;
                 if (q[o] < 0) sign = -sign;
               end
             end
-            message = smallest > offset ? sign * (smallest - offset) : 0;
-            sum = q[e] + message;
-            if (sum > 127 || sum < -127) post_clamps++;
-            if (sum > post_largest) post_largest = sum;
-            if (-sum > post_largest) post_largest = -sum;
-            if (sum > 127) sum = 127;
-            if (sum < -127) sum = -127;
+            if (rank >= 2) sum += serial_weights[own];
+            message = sign * serial_magnitude(sum, offset);
+            total = x[e] + message;
+            if (total > 127 || total < -127) post_clamps++;
+            if (total > post_largest) post_largest = total;
+            if (-total > post_largest) post_largest = -total;
+            if (total > 127) total = 127;
+            if (total < -127) total = -127;
             serial_msg[r][m][cols[e]] = message;
-            serial_post[bits[e]] = sum;
+            serial_post[bits[e]] = total;
           end
         end
       end
@@ -534,11 +555,12 @@ module tb_model_selftest;
     return $sqrt(-2.0 * $ln(u1)) * $cos(6.283185307179586 * u2);
   endfunction
 
+  // LLRs in the half-bit steps of the decoder, 2 / ln 2 a nat
   function automatic void noisy_llrs(const ref eu_cw_t cw, input real sigma, ref eu_llrs_t llr);
     for (int c = 0; c < COLS; c++) begin
       for (int k = 0; k < Z; k++) begin
         real y = (cw[c/2][(c%2)*Z+k] ? -1.0 : 1.0) + sigma * gauss();
-        int  value = int'(y * 2.0 / (sigma * sigma));
+        int  value = int'(y * 2.885 * 2.0 / (sigma * sigma));
         if (value > 15) value = 15;
         if (value < -15) value = -15;
         llr[c][k] = byte'(value);
@@ -584,6 +606,7 @@ module tb_model_selftest;
     int       limits    [                ] = '{20, 20, 20, 63, 20, 6, 2};
 
     model        = new();
+    serial_init();
     q_clamps     = 0;
     post_clamps  = 0;
     post_largest = 0;
@@ -613,10 +636,9 @@ module tb_model_selftest;
     check(outcomes[0] > 0 && outcomes[1] > 0, "cross-check covers success and failure");
     check(q_clamps > 0, "cross-check reaches the message limit");
 
-    // A posterior is a clamped message plus a message, so it never passes 62 and the
-    // 127 limit is never reached
-    check(post_clamps == 0 && post_largest <= 62 && post_largest > 31, $sformatf(
-          "posteriors within 62, largest %0d", post_largest));
+    // Posteriors carry the unsaturated extrinsic value, so they pass 62
+    check(post_largest > 62, $sformatf("posteriors beyond the message range, largest %0d",
+                                       post_largest));
   endtask
 
   // ---------------------------------------------------------------------------
@@ -637,7 +659,7 @@ module tb_model_selftest;
     model = new();
     random_host(host);
     eu_ref_code::encode(host, cw);
-    check(model.max_iter == 20 && model.offset == 1, "MS_LIMITS reset values");
+    check(model.max_iter == 20 && model.offset == 0, "MS_LIMITS reset values");
     check(eu_ref_ms::saturate(200, 31) == 31 && eu_ref_ms::saturate(-200, 127
           ) == -127 && eu_ref_ms::saturate(-31, 31) == -31, "saturation bounds");
 
@@ -682,7 +704,8 @@ module tb_model_selftest;
     model.decode(llr, ok, iterations, corrected, decisions);
     check(!ok && iterations == 0 && corrected == 0, "limit 0 fails with zero iterations");
 
-    // Offset 31 keeps every message at zero, so posteriors stay at the channel LLRs
+    // Offset 31 keeps every message at zero, because no magnitude passes 21, so
+    // posteriors stay at the channel LLRs
     noisy_llrs(cw, 0.45, llr);
     hard_of(llr, hard);
     model.offset = 31;
