@@ -172,15 +172,23 @@ SPEC_RULE = ["linear", "39", "wide", "1", "second", "2"]
 
 
 class Rule:
-    """Check-node magnitudes from the minima of a check.
+    """Check-node magnitudes of the specified rule and of screened candidates.
 
-    A check sends low = f(min1) to every edge but the first minimum and
-    high = f(min2) to that edge, where f(m) = max(m - (m >> shift)
-    - (m >> shift2) - offset - extra, 0), a shift of 0 taking no part. The extra offset of low is gap0 when min2 = min1 and gap1
-    when min2 = min1 + 1, and that of high the same of min3 - min2 when
-    third is set. Before iteration early_iters, early is added to both.
-    A check with near or more inputs at min1 or min1 + 1 adds near_extra to
-    low.
+    The specified rule is linear 39, wide 1, second 2 (section 7.2): a log-sum
+    of the weights round(2^((39 - |q|) / 2)) in half-bit steps, with the first
+    and second edges leaving their own weight out, and posteriors rebuilt from
+    the 8-bit extrinsic value (wide). The other fields exist for screening.
+    Without linear, count or ideal, a check sends low = f(min1) to every edge
+    but the first minimum and high = f(min2) to that edge, where
+    f(m) = max(m - (m >> shift) - (m >> shift2) - offset - extra, 0) and a
+    shift of 0 takes no part. The extra of low is gap0 when min2 = min1 and
+    gap1 when min2 = min1 + 1, and that of high the same of min3 - min2 when
+    third is set. Before iteration early_iters, early is added to both. A
+    check with near or more inputs at min1 or min1 + 1 adds near_extra to low.
+    Count subtracts a log2 (half set: 2 log2) of the inputs within frac steps
+    of each minimum, each weighted by its distance (exclude: per edge without
+    its own weight, single: the second from the counts of the first). Ideal
+    is an exact sum-product per edge at ideal / 1000 steps a nat.
     """
     FIELDS = ("offset", "shift", "shift2", "gap0", "gap1", "third", "early", "early_iters", "near",
               "near_extra", "count", "frac", "round", "half", "exclude",
@@ -751,10 +759,11 @@ def cmd_search(args, code):
             float_count = sum(1 for v in floats.values() if not v[2])
             built = [(table_of_magnitudes(strong, weak), Rule.parse(["offset", str(offset)] + words))
                      for strong, weak, offset, words in candidates]
-            if (args.msg_limit, args.post_limit, args.cap) != (MSG_LIMIT, POST_LIMIT, 40):
+            if (args.msg_limit, args.post_limit) != (MSG_LIMIT, POST_LIMIT) or args.cap is not None:
+                cap = args.cap or FIXED_MAX_ITER
                 print("analysis: message limit %d, posterior limit %d, %d iterations"
-                      % (args.msg_limit, args.post_limit, args.cap))
-                errors = candidate_errors(code, cases, built, args.jobs, args.cap,
+                      % (args.msg_limit, args.post_limit, cap))
+                errors = candidate_errors(code, cases, built, args.jobs, cap,
                                           (LLR_LIMIT, args.msg_limit, args.post_limit))
             else:
                 errors = candidate_errors(code, cases, built, args.jobs)
@@ -794,7 +803,7 @@ def near_then_far(trace):
 def cmd_diagnose(args, code):
     point = Point(args.sigma[0], args.codewords, args.seed, args)
     print_setup(point)
-    cap = max(args.cap, FIXED_MAX_ITER)
+    cap = max(args.cap or 40, FIXED_MAX_ITER)
     SHARED.update(code=code, cases=generate(code, point), llr=point.llr, table=point.table,
                   rule=point.rule, cap=cap, float_offset=args.float_offset,
                   limits=(LLR_LIMIT, args.msg_limit, args.post_limit))
@@ -1022,7 +1031,7 @@ def main():
     ap.add_argument("--strong", type=int, nargs="+", default=[8, 10, 12, 15])
     ap.add_argument("--weak", type=int, nargs="+", default=[1, 2, 3, 4])
     ap.add_argument("--offsets", type=int, nargs="+", default=[0, 1, 2, 3])
-    ap.add_argument("--cap", type=int, default=40)
+    ap.add_argument("--cap", type=int)
     ap.add_argument("--traces", type=int, default=0)
     ap.add_argument("--jobs", type=int, default=3)
     ap.add_argument("--msg-limit", type=int, default=MSG_LIMIT)
