@@ -438,19 +438,20 @@ values are listed in the table below. A sum is 25 bits at most (35 x 741,455).
 
 For a sum v >= 1, let p be the position of its leading one and f the four
 bits below it (bits p - 1 to p - 4, zero below bit 0). The half log of v is
-H(v) = 2 p + [f >= 3] + [f >= 11], close to 2 log2 v, and the magnitude of v is G(v) = min(max(39 - H(v) - offset, 0), 31).
-The first edge receives G(S - T(m1)), the second edge G(S - T(m2)), and every
-other edge G(S). The sign of a new message is the product of the signs of the
-other edges' q, a q of zero counting as positive. The posterior becomes
-P = sat127(x + R_new). The offset is the register field ``MS_LIMITS.OFFSET``
-(reset 0).
+H(v) = 2 p + [f >= 3] + [f >= 11], close to 2 log2 v, and the magnitude of v
+is G(v) = min(max(39 - H(v) - offset, 0), 31). The first edge receives
+G(S - T(m1)), the second edge G(S - T(m2)), and every other edge G(S). The
+sign of a new message is the product of the signs of the other edges' q, a q
+of zero counting as positive. The posterior becomes P = sat127(x + R_new).
+The offset is the register field ``MS_LIMITS.OFFSET`` (reset 0).
 
-Note that the magnitude of an edge is a log-sum over the weights of the other
-edges, in steps of half a bit, and that only the first and second edges have
-their own weight left out. G never exceeds 21, because every check has at least 34
-edges, so S - T(m) is at least 33 x 16. A check keeps three magnitudes, the first and second edge numbers
-and the signs, so the order in which circulants are read within a layer does
-not change the result.
+The magnitude is thus a log-sum of the check's weights in steps of half a
+bit, in which only the first and second edges leave their own weight out. G
+never exceeds 21, because every check has at least 34 edges, so S - T(m) is
+at least 33 x 16. Because equal magnitudes go to the lower column, the order
+in which circulants are read within a layer does not change the result.
+Between the updates of its layer, a check keeps three magnitudes, the first
+and second edge numbers and the signs.
 
 The hard decision of a bit is 1 when its posterior is negative. After each
 iteration the hard decisions are checked against every parity check. The
