@@ -408,8 +408,8 @@ Sigma d     Codewords Floating FER Min-sum FER  Ratio Target Result
 0.478 0.3   2,000     0.0590 (118) 0.1345 (269) 2.28  2      FAIL
 ===== ===== ========= ============ ============ ===== ====== ======
 
-The NumPy port gives the same 85 frame errors at sigma 0.476 over the 2,000
-codewords. With the previous rule (offset min-sum of the two minima, S = 8,
+``scripts/accuracy.py compare`` on the four shards of this run found no
+codeword of the 4,000 on which the model and the NumPy port differ. With the previous rule (offset min-sum of the two minima, S = 8,
 W = 2, offset 1, posteriors rebuilt from the 6-bit variable message),
 ``make accuracy`` gave 0.2760 (552) and 0.4890 (978).
 
@@ -502,6 +502,9 @@ Codewords Candidate                                                        S, W 
 2,000     The same                                                         15, 4 1  1,066  ``linear 39 wide 1 second 2``
 2,000     The same                                                         14, 4 1  1,898  ``linear 39 wide 1 second 2``
 ========= ================================================================ ===== == ====== ==================================================
+
+At sigma 0.478 (``--seed 2``, 2,000 codewords) the specified rule gives 300
+frame errors with W = 3 and 533 with W = 5, against 269 with W = 4.
 
 Three findings set the rule. First, offset and normalised corrections of the
 two minima cannot represent a check of 34 or 35 inputs, whose output falls
