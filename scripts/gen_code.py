@@ -202,8 +202,9 @@ def tables(base):
 # Min-sum schedule and its stall estimate
 # -----------------------------------------------------------------------------
 # Pipeline distances of eu_ms in cycles, counted between issue cycles
-MS_RD_GAP = 5       # last read of a layer to its first write
-MS_WR_GAP = 5       # write of a column to a read that sees it in the RAM
+MS_RD_GAP = 6       # last read of a layer to its first write
+MS_FWD_GAP = 2      # write of a column to a read that takes it forwarded
+MS_WR_GAP = 4       # write of a column to a read that sees it in the RAM
 MS_ITER_GAP = 8     # last write of an iteration to the first of the next
 MS_QBANKS = 3       # layers held in the message buffer
 MS_HOLDS = 2        # layers of check state held for the write engine
@@ -272,9 +273,9 @@ def check_schedule(base):
 
 def print_stalls(base):
     _col_edges, _beat, sched = tables(base)
-    for n, stalls, hazard, cycles in ms_stall_report(base, sched):
-        print("min-sum %2d iterations: %d read stall cycles (%d on a pending column), write stream %d cycles"
-              % (n, stalls, hazard, cycles))
+    for n, stalls, hazard, forwards, cycles in ms_stall_report(base, sched):
+        print("min-sum %2d iterations: %d read stall cycles (%d on a pending column), %d forwarded reads,"
+              " write stream %d cycles" % (n, stalls, hazard, forwards, cycles))
 
 
 def ms_write_tables(base, sched):
@@ -296,7 +297,12 @@ def ms_write_tables(base, sched):
 
 
 def ms_timing(base, sched, iterations):
-    """Issue cycles of both engines over the given iterations, no early stop."""
+    """Issue cycles of both engines over the given iterations, no early stop.
+
+    A read of a column waits until MS_FWD_GAP cycles after the write of the
+    layer that read it last. It takes the value from the write pipeline when
+    it issues less than MS_WR_GAP cycles after that write, else from the RAM.
+    """
     slots = ms_write_tables(base, sched)
     layer_reads = [[e for e in sched if e[0] == r] for r in range(ROWS)]
     layer_writes = [[s for s in slots if sched[s["sidx"]][0] == r] for r in range(ROWS)]
@@ -306,8 +312,10 @@ def ms_timing(base, sched, iterations):
     t = -1
     u = -1
     iter_end = []
-    hazard_stalls = [0]
+    hazard_stalls = 0
+    forwards = 0
     hazard_by_iter = []
+    forward_by_iter = []
     for it in range(iterations):
         for r in range(ROWS):
             seq = it * ROWS + r
@@ -319,10 +327,12 @@ def ms_timing(base, sched, iterations):
                     window = max(window, last_write[seq - MS_QBANKS] + 1)
                 if i == len(reads) - 1 and seq >= MS_HOLDS:
                     window = max(window, last_write[seq - MS_HOLDS] + 1)
-                hazard = col_write[e[1]] + MS_WR_GAP if e[1] in col_write else t
-                if hazard > window:
-                    hazard_stalls[0] += hazard - window
-                t = max(window, hazard)
+                ready = col_write[e[1]] + MS_FWD_GAP if e[1] in col_write else t
+                if ready > window:
+                    hazard_stalls += ready - window
+                t = max(window, ready)
+                if e[1] in col_write and t < col_write[e[1]] + MS_WR_GAP:
+                    forwards += 1
             read_time.append(t)
             for k, s in enumerate(layer_writes[r]):
                 u = max(u + 1, t + MS_RD_GAP)
@@ -331,17 +341,18 @@ def ms_timing(base, sched, iterations):
                 col_write[s["col"]] = u
             last_write.append(u)
         iter_end.append(u)
-        hazard_by_iter.append(hazard_stalls[0])
-    return read_time, iter_end, hazard_by_iter
+        hazard_by_iter.append(hazard_stalls)
+        forward_by_iter.append(forwards)
+    return read_time, iter_end, hazard_by_iter, forward_by_iter
 
 
 def ms_stall_report(base, sched):
-    """Read stall cycles and write-stream length of a decode of n iterations."""
-    read_time, iter_end, hazard = ms_timing(base, sched, MS_ITERS)
+    """Read stalls, forwarded reads and write-stream length of n iterations."""
+    read_time, iter_end, hazard, forward = ms_timing(base, sched, MS_ITERS)
     report = []
     for n in (1, 5, MS_ITERS):
         stalls = read_time[n * ROWS - 1] + 1 - n * len(sched)
-        report.append((n, stalls, hazard[n - 1], iter_end[n - 1] + 1))
+        report.append((n, stalls, hazard[n - 1], forward[n - 1], iter_end[n - 1] + 1))
     return report
 
 
@@ -459,11 +470,13 @@ def emit(base):
         w("  };")
         w("")
     w("  // ---------------------------------------------------------------------------")
-    w("  // Expected min-sum read stalls and write-stream length (no early stop)")
+    w("  // Expected min-sum read stalls, forwarded reads and write-stream length")
+    w("  // (no early stop)")
     w("  // ---------------------------------------------------------------------------")
-    for n, stalls, hazard, cycles in ms_stall_report(base, sched):
+    for n, stalls, hazard, forwards, cycles in ms_stall_report(base, sched):
         w("  localparam int MS_STALLS_%-2d   = %d;" % (n, stalls))
         w("  localparam int MS_HAZARDS_%-2d  = %d;" % (n, hazard))
+        w("  localparam int MS_FORWARDS_%-2d = %d;" % (n, forwards))
         w("  localparam int MS_CYCLES_%-2d   = %d;" % (n, cycles))
     w("")
     w("endpackage")

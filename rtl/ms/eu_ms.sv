@@ -54,6 +54,7 @@ module eu_ms
   logic                                         drain_re;
   logic                                         drain_active;
   logic       [BEAT_IDX_W-1:0]                  drain_beat;
+  logic       [BEAT_IDX_W-1:0]                  drain_raddr;
   logic                                         drain_valid;
   logic       [BEAT_IDX_W-1:0]                  drain_beat_q;
   logic       [    BEAT_W-1:0]                  drain_hard;
@@ -61,36 +62,39 @@ module eu_ms
   logic                                         fin_ok;
   logic                                         unload_free;
 
+  logic                                         load_valid;
+  logic       [BEAT_IDX_W-1:0]                  load_beat;
+  post_vec_t                                    load_even_q;
+  post_vec_t                                    load_odd_q;
+  logic       [    BEAT_W-1:0]                  load_hard_q;
+
   logic       [           1:0]                  post_re;
   logic       [           1:0][POST_ADDR_W-1:0] post_raddr;
   post_vec_t                                    post_rdata      [2];
   logic       [           1:0]                  post_we;
   logic       [           1:0][POST_ADDR_W-1:0] post_waddr;
   post_vec_t                                    post_wdata      [2];
-  logic                                         read_bank;
+  logic       [           1:0]                  read_bank;
 
   logic       [    BEAT_W-1:0]                  chan_rdata;
 
   logic                                         rd_post_re;
+  logic                                         rd_post_fetch;
   logic       [     COL_W-1:0]                  rd_post_col;
   logic                                         rd_sign_re;
   logic       [    SIDX_W-1:0]                  rd_sign_raddr;
   logic       [         Z-1:0]                  rd_sign_rdata;
-  logic                                         rd_state_re;
-  logic       [   LAYER_W-1:0]                  rd_state_raddr;
+  logic       [STATE_GROUPS-1:0]                rd_state_re;
+  logic       [STATE_GROUPS-1:0][LAYER_W-1:0]   rd_state_raddr;
   state_vec_t                                   rd_state_rdata;
-  logic                                         rd_state_we;
-  logic       [   LAYER_W-1:0]                  rd_state_waddr;
+  logic       [STATE_GROUPS-1:0]                rd_state_we;
+  logic       [STATE_GROUPS-1:0][LAYER_W-1:0]   rd_state_waddr;
   state_vec_t                                   rd_state_wdata;
   logic                                         rd_msg_we;
   logic       [MSG_ADDR_W-1:0]                  rd_msg_waddr;
   msg_word_t                                    rd_msg_wdata;
   logic                                         token;
   hold_vec_t                                    token_state;
-  // The scoreboard is observed by the bound checker only.
-  // verilator lint_off UNUSEDSIGNAL
-  logic       [ BASE_COLS-1:0]                  pending;
-  // verilator lint_on UNUSEDSIGNAL
 
   logic                                         wr_msg_re;
   logic       [MSG_ADDR_W-1:0]                  wr_msg_raddr;
@@ -101,6 +105,7 @@ module eu_ms
   logic                                         wr_post_we;
   logic       [     COL_W-1:0]                  wr_post_col;
   post_vec_t                                    wr_post_wdata;
+  write_tag_t [WRITE_TAGS-1:0]                  wr_tags;
   logic                                         layer_done;
   logic                                         upd_valid;
   logic       [   LAYER_W-1:0]                  upd_row;
@@ -231,18 +236,50 @@ module eu_ms
   // ---------------------------------------------------------------------------
   // Posterior banks: even columns in bank 0, odd columns in bank 1
   // ---------------------------------------------------------------------------
-  assign drain_re = drain_active;
-
-  always_comb begin
-    for (int b = 0; b < 2; b++) begin
-      post_re[b]    = drain_re || (rd_post_re && (int'(rd_post_col[0]) == b));
-      post_raddr[b] = drain_re ? POST_ADDR_W'(drain_beat) : POST_ADDR_W'(rd_post_col[COL_W-1:1]);
-      post_we[b]    = load_accept || (wr_post_we && (int'(wr_post_col[0]) == b));
-      post_waddr[b] = load_accept ? POST_ADDR_W'(llr.beat) : POST_ADDR_W'(wr_post_col[COL_W-1:1]);
+  // Every port of a bank is driven from registers of its own, loaded a cycle
+  // ahead from the load beat, the read-out, the read issue and the write
+  // engine's stage 3, so no decision reaches the 32 macros of a bank in the
+  // cycle it is taken. A loaded beat is written one cycle after it is taken.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      load_valid <= 1'b0;
+      drain_re   <= 1'b0;
+    end else begin
+      load_valid <= load_accept;
+      drain_re   <= drain_active;
     end
-    post_wdata[0] = load_accept ? load_even : wr_post_wdata;
-    post_wdata[1] = load_accept ? load_odd : wr_post_wdata;
   end
+
+  always_ff @(posedge clk) begin
+    load_beat   <= llr.beat;
+    load_even_q <= load_even;
+    load_odd_q  <= load_odd;
+    load_hard_q <= load_hard;
+    drain_raddr <= drain_beat;
+    read_bank   <= {read_bank[0], rd_post_col[0]};
+  end
+
+  for (genvar b = 0; b < 2; b++) begin : g_post_port
+    (* keep *)
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        post_re[b] <= 1'b0;
+        post_we[b] <= 1'b0;
+      end else begin
+        post_re[b] <= drain_active || (rd_post_fetch && (int'(rd_post_col[0]) == b));
+        post_we[b] <= load_accept || (wr_tags[2].valid && (int'(wr_tags[2].col[0]) == b));
+      end
+    end
+
+    (* keep *)
+    always_ff @(posedge clk) begin
+      post_raddr[b] <= drain_active ? POST_ADDR_W'(drain_beat) : POST_ADDR_W'(rd_post_col[COL_W-1:1]);
+      post_waddr[b] <= load_accept ? POST_ADDR_W'(llr.beat) : POST_ADDR_W'(wr_tags[2].col[COL_W-1:1]);
+    end
+  end
+
+  assign post_wdata[0] = load_valid ? load_even_q : wr_post_wdata;
+  assign post_wdata[1] = load_valid ? load_odd_q : wr_post_wdata;
 
   // The RAM ports are held off during reset, because before the first reset
   // edge the control state is unknown and could present any address.
@@ -261,12 +298,6 @@ module eu_ms
     );
   end
 
-  always_ff @(posedge clk) begin
-    if (rd_post_re) begin
-      read_bank <= rd_post_col[0];
-    end
-  end
-
   // ---------------------------------------------------------------------------
   // Channel decisions for the corrected-bit count
   // ---------------------------------------------------------------------------
@@ -276,11 +307,11 @@ module eu_ms
   ) u_chan (
       .clk  (clk),
       .re   (rst_n && drain_re),
-      .raddr(POST_ADDR_W'(drain_beat)),
+      .raddr(POST_ADDR_W'(drain_raddr)),
       .rdata(chan_rdata),
-      .we   (rst_n && load_accept),
-      .waddr(POST_ADDR_W'(llr.beat)),
-      .wdata(load_hard)
+      .we   (rst_n && load_valid),
+      .waddr(POST_ADDR_W'(load_beat)),
+      .wdata(load_hard_q)
   );
 
   // ---------------------------------------------------------------------------
@@ -299,18 +330,24 @@ module eu_ms
       .wdata(wr_sign_wdata)
   );
 
-  eu_ram_1r1w #(
-      .DEPTH(BASE_ROWS),
-      .WIDTH(STATE_W)
-  ) u_state (
-      .clk  (clk),
-      .re   (rst_n && rd_state_re),
-      .raddr(rd_state_raddr),
-      .rdata(rd_state_rdata),
-      .we   (rst_n && rd_state_we),
-      .waddr(rd_state_waddr),
-      .wdata(rd_state_wdata)
-  );
+  // Check state in lane groups, one set of port registers each
+  for (genvar g = 0; g < STATE_GROUPS; g++) begin : g_state
+    localparam int LOW = g * GROUP_LANES;
+    localparam int LANES = (Z - LOW < GROUP_LANES) ? Z - LOW : GROUP_LANES;
+
+    eu_ram_1r1w #(
+        .DEPTH(BASE_ROWS),
+        .WIDTH(LANES * CHECK_STATE_W)
+    ) u_state (
+        .clk  (clk),
+        .re   (rst_n && rd_state_re[g]),
+        .raddr(rd_state_raddr[g]),
+        .rdata(rd_state_rdata[LOW+:LANES]),
+        .we   (rst_n && rd_state_we[g]),
+        .waddr(rd_state_waddr[g]),
+        .wdata(rd_state_wdata[LOW+:LANES])
+    );
+  end
 
   eu_ram_1r1w #(
       .DEPTH(MSG_DEPTH),
@@ -336,11 +373,14 @@ module eu_ms
       .limit      (limit),
       .offset     (offset),
       .layer_done (layer_done),
+      .write_tags (wr_tags),
       .commit     (wr_post_we),
       .commit_col (wr_post_col),
+      .commit_post(wr_post_wdata),
       .post_re    (rd_post_re),
+      .post_fetch (rd_post_fetch),
       .post_col   (rd_post_col),
-      .post_rdata (post_rdata[read_bank]),
+      .post_rdata (post_rdata[read_bank[1]]),
       .sign_re    (rd_sign_re),
       .sign_raddr (rd_sign_raddr),
       .sign_rdata (rd_sign_rdata),
@@ -354,8 +394,7 @@ module eu_ms
       .msg_waddr  (rd_msg_waddr),
       .msg_wdata  (rd_msg_wdata),
       .token      (token),
-      .token_state(token_state),
-      .pending    (pending)
+      .token_state(token_state)
   );
 
   eu_ms_write u_write (
@@ -375,6 +414,7 @@ module eu_ms
       .post_we        (wr_post_we),
       .post_col       (wr_post_col),
       .post_wdata     (wr_post_wdata),
+      .write_tags     (wr_tags),
       .layer_done     (layer_done),
       .upd_valid      (upd_valid),
       .upd_row        (upd_row),
@@ -416,7 +456,7 @@ module eu_ms
 
   always_ff @(posedge clk) begin
     if (drain_re) begin
-      drain_beat_q <= drain_beat;
+      drain_beat_q <= drain_raddr;
     end
   end
 

@@ -32,11 +32,24 @@ module eu_ms_chk
     input logic                      dec_abort,
     input logic                      rd_post_re,
     input logic  [        COL_W-1:0] rd_post_col,
-    input logic  [    BASE_COLS-1:0] pending,
+    input logic  [    BASE_COLS-1:0][CNT_W-1:0] pending,
+    input post_src_e                 read_issued_source,
+    input logic                      read_busy,
+    input logic                      read_active,
+    input logic                      read_used,
+    input logic  [        COL_W-1:0] read_used_col,
+    input post_src_e                 read_used_source,
+    input post_vec_t                 read_used_post,
     input logic                      wr_post_we,
     input logic  [        COL_W-1:0] wr_post_col,
-    input logic                      load_accept,
-    input logic                      drain_re,
+    input logic                      write_busy,
+    input logic                      write_first,
+    input logic                      write_iter_end,
+    input logic  [              1:0] post_we,
+    input logic  [              1:0][POST_ADDR_W-1:0] post_waddr,
+    input post_vec_t                 post_wdata   [2],
+    input logic                      load_valid,
+    input logic                      drain_active,
     input logic                      token,
     input logic  [              1:0] tokens,
     input logic                      check_valid,
@@ -180,43 +193,156 @@ module eu_ms_chk
   // Posterior hazards
   // ---------------------------------------------------------------------------
   // A column read by the read engine is owed one write by the write engine.
-  // The flags follow the RAM ports only, apart from the engine scoreboard.
-  logic [BASE_COLS-1:0] owed;
+  // The counts follow the RAM and engine ports only, apart from the engine
+  // scoreboard. shadow holds what the posterior RAM holds, from its write ports.
+  localparam int USE_LAT = 2;
+
+  typedef struct packed {
+    logic               valid;
+    logic [COL_W-1:0]   col;
+    logic [CNT_W-1:0]   seen;
+    post_src_e          source;
+  } read_tag_t;
+
+  logic      [BASE_COLS-1:0][CNT_W-1:0] owed;
+  logic      [BASE_COLS-1:0][CNT_W-1:0] landed;
+  post_vec_t             shadow   [BASE_COLS];
+  read_tag_t             read_pipe[USE_LAT+1];
+  post_vec_t             used_post;
+  logic      [CNT_W-1:0] owed_cols_max;
+  logic                  owed_clear;
+  logic                  pending_clear;
 
   always_ff @(posedge clk) begin
     if (!rst_n || dec_start || dec_abort) begin
-      owed <= '0;
+      owed   <= '0;
+      landed <= '0;
     end else begin
       for (int c = 0; c < BASE_COLS; c++) begin
-        if (rd_post_re && int'(rd_post_col) == c) begin
-          owed[c] <= 1'b1;
-        end else if (wr_post_we && int'(wr_post_col) == c) begin
-          owed[c] <= 1'b0;
-        end
+        owed[c] <= owed[c] + CNT_W'(rd_post_re && int'(rd_post_col) == c) -
+            CNT_W'(wr_post_we && int'(wr_post_col) == c);
+        landed[c] <= landed[c] + CNT_W'(wr_post_we && int'(wr_post_col) == c);
       end
     end
   end
 
+  always_ff @(posedge clk) begin
+    for (int b = 0; b < 2; b++) begin
+      if (rst_n && post_we[b] && 2 * int'(post_waddr[b]) + b < BASE_COLS) begin
+        shadow[2*int'(post_waddr[b])+b] <= post_wdata[b];
+      end
+    end
+  end
+
+  always_comb begin
+    owed_cols_max = '0;
+    owed_clear    = 1'b1;
+    pending_clear = 1'b1;
+    for (int c = 0; c < BASE_COLS; c++) begin
+      if (owed[c] > owed_cols_max) begin
+        owed_cols_max = owed[c];
+      end
+      owed_clear    = owed_clear && owed[c] == '0;
+      pending_clear = pending_clear && pending[c] == '0;
+    end
+  end
+
+  // Each read is followed to the cycle after its posterior is used, with the
+  // landed count its value must follow: every write owed at its issue.
+  always_ff @(posedge clk) begin
+    if (!rst_n || dec_start || dec_abort) begin
+      for (int d = 0; d <= USE_LAT; d++) begin
+        read_pipe[d] <= '0;
+      end
+    end else begin
+      read_pipe[0] <= '{
+          valid: rd_post_re,
+          col: rd_post_col,
+          seen: landed[rd_post_col] + owed[rd_post_col],
+          source: SRC_RAM
+      };
+      read_pipe[1] <= read_pipe[0];
+      read_pipe[2] <= read_pipe[1];
+      read_pipe[2].source <= read_used_source;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    used_post <= read_used_post;
+  end
+
+  // The issue cycle is not checked against the RAM, only the RAM read a
+  // cycle later, when a write of that cycle has not yet landed.
   a_no_stale_read :
-  assert property (@(posedge clk) disable iff (!rst_n) rd_post_re |-> !owed[rd_post_col]);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      read_pipe[0].valid && read_issued_source == SRC_RAM |->
+      landed[read_pipe[0].col] == read_pipe[0].seen);
+
+  a_used_column :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      read_used == read_pipe[1].valid && (!read_used || read_used_col == read_pipe[1].col));
+
+  a_read_value :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      read_pipe[2].valid |-> landed[read_pipe[2].col] == read_pipe[2].seen &&
+      used_post == shadow[read_pipe[2].col]);
+
+  a_forward_value :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      read_pipe[2].valid && read_pipe[2].source != SRC_RAM |->
+      used_post == shadow[read_pipe[2].col]);
 
   a_write_owed :
-  assert property (@(posedge clk) disable iff (!rst_n) wr_post_we |-> owed[wr_post_col]);
+  assert property (@(posedge clk) disable iff (!rst_n) wr_post_we |-> owed[wr_post_col] != '0);
 
   a_scoreboard :
   assert property (@(posedge clk) disable iff (!rst_n) pending == owed);
+
+  a_two_writes :
+  assert property (@(posedge clk) disable iff (!rst_n) owed_cols_max <= CNT_W'(2));
 
   a_read_column :
   assert property (@(posedge clk) disable iff (!rst_n) rd_post_re |-> int'(rd_post_col) < BASE_COLS);
 
   // ---------------------------------------------------------------------------
+  // Decode end
+  // ---------------------------------------------------------------------------
+  // Every decode end leaves no posterior write in flight. A decode that has
+  // read its last iteration owes no write, and the scoreboard and the read
+  // stages are empty after any end.
+  logic test_owed;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || dec_start || dec_abort) begin
+      test_owed <= 1'b0;
+    end else if (write_iter_end) begin
+      test_owed <= 1'b1;
+    end else if (check_valid) begin
+      test_owed <= 1'b0;
+    end
+  end
+
+  a_end_writes_done :
+  assert property (@(posedge clk) disable iff (!rst_n) dec_abort |-> !write_busy);
+
+  a_end_limit_drained :
+  assert property (@(posedge clk) disable iff (!rst_n) dec_abort && !read_active |-> owed_clear);
+
+  a_end_clear :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      dec_abort |=> pending_clear && !read_busy && !write_busy);
+
+  a_iteration_waits_test :
+  assert property (@(posedge clk) disable iff (!rst_n) write_first |-> !test_owed);
+
+  // ---------------------------------------------------------------------------
   // Port ownership and engine bounds
   // ---------------------------------------------------------------------------
   a_post_writer :
-  assert property (@(posedge clk) disable iff (!rst_n) !(load_accept && wr_post_we));
+  assert property (@(posedge clk) disable iff (!rst_n) !(load_valid && wr_post_we));
 
   a_post_reader :
-  assert property (@(posedge clk) disable iff (!rst_n) !(drain_re && rd_post_re));
+  assert property (@(posedge clk) disable iff (!rst_n) !(drain_active && rd_post_re));
 
   a_hold_free :
   assert property (@(posedge clk) disable iff (!rst_n) token |-> tokens < 2'd2);
@@ -285,11 +411,26 @@ bind eu_ms eu_ms_chk #(
     .dec_abort     (dec_abort),
     .rd_post_re    (rd_post_re),
     .rd_post_col   (rd_post_col),
-    .pending       (pending),
+    .pending       (u_read.count),
+    .read_issued_source(u_read.s0.source),
+    .read_busy     (u_read.issue || u_read.s0.valid || u_read.s1.valid || u_read.s2.valid ||
+                    u_read.s3.valid || u_read.s4.valid || u_read.s5.valid),
+    .read_active   (u_read.active),
+    .read_used     (u_read.s1.valid),
+    .read_used_col (u_read.s1.col),
+    .read_used_source(u_read.s1.source),
+    .read_used_post(u_read.post_in),
     .wr_post_we    (wr_post_we),
     .wr_post_col   (wr_post_col),
-    .load_accept   (load_accept),
-    .drain_re      (drain_re),
+    .write_busy    (u_write.issue || u_write.w1.valid || u_write.w2.valid || u_write.w3.valid ||
+                    u_write.w4.valid),
+    .write_first   (u_write.issue && u_write.slot == '0),
+    .write_iter_end(u_write.issue && u_write.slot_last && u_write.layer == eu_ms_pkg::LAYER_W'(eu_pkg::BASE_ROWS - 1)),
+    .post_we       (post_we),
+    .post_waddr    (post_waddr),
+    .post_wdata    (post_wdata),
+    .load_valid    (load_valid),
+    .drain_active  (drain_active),
     .token         (token),
     .tokens        (u_write.tokens),
     .check_valid   (check_valid),

@@ -25,6 +25,12 @@ package eu_ms_pkg;
   localparam int MSG_ADDR_W = $clog2(MSG_DEPTH);
   localparam int BANK_W = 2;
 
+  // Scoreboard: pending posterior writes of a column, one a layer in flight
+  localparam int CNT_W = $clog2(MSG_BANKS + 1);
+
+  // Write engine stages that a read can still take its posterior from
+  localparam int WRITE_TAGS = 3;
+
   // ---------------------------------------------------------------------------
   // Lane vectors
   // ---------------------------------------------------------------------------
@@ -41,6 +47,27 @@ package eu_ms_pkg;
   } check_state_t;
 
   typedef check_state_t [Z-1:0] state_vec_t;
+
+  // Check state RAM in lane groups, each with its own registered enable and
+  // address, so that no port net reaches more than 32 macros of 46 bits
+  localparam int CHECK_STATE_W = $bits(check_state_t);
+  localparam int STATE_GROUP_BITS = 32 * 46;
+  localparam int STATE_GROUPS = (Z * CHECK_STATE_W + STATE_GROUP_BITS - 1) / STATE_GROUP_BITS;
+  localparam int GROUP_LANES = (Z + STATE_GROUPS - 1) / STATE_GROUPS;
+
+  // Source of the posterior of a read
+  typedef enum logic [1:0] {
+    SRC_RAM,
+    SRC_WRITE,
+    SRC_LANDED
+  } post_src_e;
+
+  // Posterior write in flight in the write engine
+  typedef struct packed {
+    logic               valid;
+    logic [LAYER_W-1:0] layer;
+    logic [COL_W-1:0]   col;
+  } write_tag_t;
 
   // Check state handed to the write engine
   typedef struct packed {

@@ -22,6 +22,7 @@ module eu_ms_write
     output logic                                    post_we,
     output logic      [     COL_W-1:0]              post_col,
     output post_vec_t                               post_wdata,
+    output write_tag_t [WRITE_TAGS-1:0]             write_tags,
     output logic                                    layer_done,
     output logic                                    upd_valid,
     output logic      [   LAYER_W-1:0]              upd_row,
@@ -239,7 +240,14 @@ module eu_ms_write
   // ---------------------------------------------------------------------------
   // Stage 4: posterior write
   // ---------------------------------------------------------------------------
+  // The RAM port is registered in eu_ms from the stage 3 tag, and post_we
+  // marks the write landing for the scoreboard.
   assign post_we  = w4.valid;
   assign post_col = w4.col;
+
+  // Writes of stages 1 to 3, looked up by the read engine
+  assign write_tags[0] = '{valid: w1.valid, layer: w1.layer, col: w1.col};
+  assign write_tags[1] = '{valid: w2.valid, layer: w2.layer, col: w2.col};
+  assign write_tags[2] = '{valid: w3.valid, layer: w3.layer, col: w3.col};
 
 endmodule

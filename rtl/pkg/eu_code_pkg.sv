@@ -2374,16 +2374,20 @@ package eu_code_pkg;
   };
 
   // ---------------------------------------------------------------------------
-  // Expected min-sum read stalls and write-stream length (no early stop)
+  // Expected min-sum read stalls, forwarded reads and write-stream length
+  // (no early stop)
   // ---------------------------------------------------------------------------
   localparam int MS_STALLS_1    = 0;
   localparam int MS_HAZARDS_1   = 0;
-  localparam int MS_CYCLES_1    = 588;
-  localparam int MS_STALLS_5    = 14;
-  localparam int MS_HAZARDS_5   = 14;
-  localparam int MS_CYCLES_5    = 2812;
-  localparam int MS_STALLS_20   = 119;
-  localparam int MS_HAZARDS_20  = 119;
-  localparam int MS_CYCLES_20   = 11152;
+  localparam int MS_FORWARDS_1  = 0;
+  localparam int MS_CYCLES_1    = 589;
+  localparam int MS_STALLS_5    = 12;
+  localparam int MS_HAZARDS_5   = 12;
+  localparam int MS_FORWARDS_5  = 126;
+  localparam int MS_CYCLES_5    = 2813;
+  localparam int MS_STALLS_20   = 117;
+  localparam int MS_HAZARDS_20  = 117;
+  localparam int MS_FORWARDS_20 = 1146;
+  localparam int MS_CYCLES_20   = 11153;
 
 endpackage

@@ -52,6 +52,7 @@ module tb_ms;
     int     reset_mode       = RESET_NONE;
     bit     timed            = 1'b0;
     bit     others_ended     = 1'b0;
+    bit     two_pending      = 1'b0;
   endclass
 
   // ---------------------------------------------------------------------------
@@ -59,14 +60,30 @@ module tb_ms;
   // ---------------------------------------------------------------------------
   class ms_stimulus;
     eu_ref_ms model;
-    int       r8_list  [$];
+    int       r8_list    [$];
     int       r8_inner;
+    int       shared_list[$];
     bit       long_run;
 
     function new(eu_ref_ms reference, bit long_mode);
       model    = reference;
       long_run = long_mode;
       find_r8_columns();
+      find_shared_columns();
+    endfunction
+
+    // Columns in three layers in a row, so that a read can find the write of
+    // the layer before and that of the layer two back both owed
+    function void find_shared_columns();
+      for (int c = 0; c < COLS; c++) begin
+        bit any = 1'b0;
+        for (int r = 0; r < ROWS; r++) begin
+          if (eu_code_pkg::BASE_NZ[r][c] && eu_code_pkg::BASE_NZ[(r+1)%ROWS][c] &&
+              eu_code_pkg::BASE_NZ[(r+2)%ROWS][c])
+            any = 1'b1;
+        end
+        if (any) shared_list.push_back(c);
+      end
     endfunction
 
     // Columns read by layer r + 2 while layer r may still write them, with no
@@ -160,10 +177,15 @@ module tb_ms;
       return item;
     endfunction
 
-    // Correct and fairly strong LLRs outside the R8 columns, wrong weak ones inside
+    // Correct and fairly strong LLRs outside the listed columns, wrong weak ones inside
     function ms_item r8_item(eu_ms_cfg_t cfg, int errors);
+      return column_item("r8 columns", r8_list, cfg, errors);
+    endfunction
+
+    function ms_item column_item(string kind, const ref int columns[$], input eu_ms_cfg_t cfg,
+                                 input int errors);
       ms_item item = new();
-      item.kind  = "r8 columns";
+      item.kind  = kind;
       item.sigma = 0.30;
       item.cfg   = cfg;
       random_codeword(item.sent);
@@ -176,7 +198,7 @@ module tb_ms;
         end
       end
       for (int n = 0; n < errors; n++) begin
-        int c = r8_list[$urandom_range(r8_list.size()-1)];
+        int c = columns[$urandom_range(columns.size()-1)];
         int k = $urandom_range(Z - 1);
         bit one = item.sent[c/2][(c%2)*Z+k];
         int magnitude = $urandom_range(6, 1);
@@ -329,6 +351,14 @@ module tb_ms;
           next.items.push_back(ended_item(END_DECODE, 3, 0.49, cfg));
           next.items.push_back(ended_item(END_DECODE, late, 0.56, cfg));
           next.items.push_back(noisy("after ended", 0.47, cfg));
+        end
+        19: begin
+          next.name        = "shared columns";
+          next.gap_max     = 0;
+          next.ready_pct   = 100;
+          next.two_pending = 1'b1;
+          for (int n = 0; n < 4 * scale; n++)
+            next.items.push_back(column_item("shared columns", shared_list, cfg, 200 + 300 * n));
         end
         default: return null;
       endcase
@@ -719,6 +749,8 @@ module tb_ms;
       int ok_count = 0;
       int iteration_sum = 0;
       int done_before = completed;
+      int two_before = clock.two_pending;
+      int forwarded_before = clock.forwarded;
 
       // Configuration changes only while the decoder is empty
       if (next.items.size() == 0) begin
@@ -781,6 +813,13 @@ module tb_ms;
           "case %-13s %3d codewords, %3d ok, model average %5.2f iterations, %0d failed so far",
           next.name, next.items.size(), ok_count, real'(iteration_sum) / next.items.size(), failed);
 
+      if (next.two_pending) begin
+        $display("%s: %0d reads found two writes owed on their column, %0d reads forwarded",
+                 next.name, clock.two_pending - two_before, clock.forwarded - forwarded_before);
+        check(clock.two_pending > two_before, $sformatf(
+              "%s: a read found the writes of two layers owed", next.name));
+      end
+
       if (next.timed) begin
         longint total = 0;
         foreach (next.items[n]) total += next.items[n].end_cycle - next.items[n].first_cycle + 1;
@@ -813,6 +852,10 @@ module tb_ms;
       model       = new();
       stimulus    = new(model, long_mode);
       clock.cfg   = model.get_cfg();
+      clock.stats_checked = 0;
+      clock.stats_failed  = 0;
+      clock.two_pending   = 0;
+      clock.forwarded     = 0;
       ended_jobs  = '0;
       clock.ended = '0;
 
@@ -887,6 +930,12 @@ module tb_ms;
       end
 
       check(completed > 0, "results received");
+      check(clock.stats_checked > 0, "decodes compared with the generator figures");
+      check(clock.stats_failed == 0, $sformatf(
+            "%0d of %0d decodes differ from the generator figures", clock.stats_failed,
+            clock.stats_checked));
+      $display("%0d decodes of 1, 5 or 20 iterations compared with the generator figures",
+               clock.stats_checked);
       summary();
       if (failed != 0) $fatal(1, "eu_ms test failed");
     endtask
@@ -909,6 +958,74 @@ module tb_ms;
       .llr  (llr_bus),
       .res  (res_bus)
   );
+
+  // ---------------------------------------------------------------------------
+  // Read stalls and forwarded reads of each decode
+  // ---------------------------------------------------------------------------
+  // Counted from the first read to the last read of each iteration and compared,
+  // for decodes of 1, 5 and 20 iterations, with the figures of the generator.
+  localparam int ITER_MAX = 64;
+
+  int stall_count;
+  int forward_count;
+  int stall_at      [ITER_MAX];
+  int forward_at    [ITER_MAX];
+
+  function automatic void compare_figures(int iterations);
+    int stalls_expected;
+    int forwards_expected;
+    case (iterations)
+      1: begin
+        stalls_expected   = eu_code_pkg::MS_STALLS_1;
+        forwards_expected = eu_code_pkg::MS_FORWARDS_1;
+      end
+      5: begin
+        stalls_expected   = eu_code_pkg::MS_STALLS_5;
+        forwards_expected = eu_code_pkg::MS_FORWARDS_5;
+      end
+      20: begin
+        stalls_expected   = eu_code_pkg::MS_STALLS_20;
+        forwards_expected = eu_code_pkg::MS_FORWARDS_20;
+      end
+      default: return;
+    endcase
+    clock_bus.stats_checked++;
+    if (stall_at[iterations] != stalls_expected || forward_at[iterations] != forwards_expected)
+      clock_bus.stats_failed++;
+    $display("decode of job %0d, %0d iterations: %0d read stalls, %0d forwarded reads (generator %0d, %0d)%s",
+             u_dut.dec_job, iterations, stall_at[iterations], forward_at[iterations],
+             stalls_expected, forwards_expected,
+             (stall_at[iterations] == stalls_expected && forward_at[iterations] == forwards_expected)
+                 ? "" : " DIFFERS");
+  endfunction
+
+  // The counters are read in the cycle they are updated, so they are blocking.
+  // verilator lint_off BLKSEQ
+  always @(posedge clk) begin
+    int col;
+    if (!clock_bus.rst_n || u_dut.dec_start) begin
+      stall_count   = 0;
+      forward_count = 0;
+    end else begin
+      if (u_dut.u_read.active && !u_dut.u_read.issue) stall_count++;
+      if (u_dut.u_read.issue) begin
+        col = int'(u_dut.u_read.head.col);
+        if (u_dut.u_read.head_source != eu_ms_pkg::SRC_RAM) begin
+          forward_count++;
+          clock_bus.forwarded++;
+        end
+        if (u_dut.u_read.count[col] == 1 && !(u_dut.wr_post_we && int'(u_dut.wr_post_col) == col))
+          clock_bus.two_pending++;
+        if (u_dut.u_read.sidx == eu_ms_pkg::SIDX_W'(eu_code_pkg::SCHED_LEN - 1) &&
+            int'(u_dut.u_read.iteration) + 1 < ITER_MAX) begin
+          stall_at[int'(u_dut.u_read.iteration)+1]   = stall_count;
+          forward_at[int'(u_dut.u_read.iteration)+1] = forward_count;
+        end
+      end
+      if (u_dut.dec_abort) compare_figures(int'(u_dut.iterations));
+    end
+  end
+  // verilator lint_on BLKSEQ
 
   // ---------------------------------------------------------------------------
   // Clock, cycle count and watchdog

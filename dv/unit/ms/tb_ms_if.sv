@@ -14,6 +14,12 @@ interface tb_ms_clk_if (
   eu_ms_cfg_t                cfg;
   logic       [MAX_JOBS-1:0] ended;
   longint                    cycle;
+
+  // Schedule figures of the decodes, from the bench monitor
+  int                        stats_checked;
+  int                        stats_failed;
+  int                        two_pending;
+  int                        forwarded;
 endinterface
 /* verilator lint_on UNUSEDSIGNAL */
 /* verilator lint_on UNDRIVEN */
