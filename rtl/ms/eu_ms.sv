@@ -30,93 +30,96 @@ module eu_ms
   // ---------------------------------------------------------------------------
   // Declarations
   // ---------------------------------------------------------------------------
-  state_e                                       state;
-  logic                                         load_open;
-  logic                                         load_accept;
-  logic                                         load_started;
-  logic       [     JOB_W-1:0]                  job;
-  logic       [     JOB_W-1:0]                  dec_job;
-  logic                                         job_ended;
-  logic       [ITER_CNT_W-1:0]                  limit;
-  logic       [ MSG_MAG_W-1:0]                  offset;
-  logic       [    ITER_W-1:0]                  cfg_iter;
-  logic       [ITER_CNT_W-1:0]                  iterations;
-  logic                                         ok;
-  logic                                         dec_start;
-  logic                                         dec_abort;
-  logic                                         release_iter;
-  logic       [ITER_CNT_W-1:0]                  iterations_next;
+  state_e                                         state;
+  logic                                           load_open;
+  logic                                           load_accept;
+  logic                                           load_started;
+  logic       [       JOB_W-1:0]                  job;
+  logic       [       JOB_W-1:0]                  dec_job;
+  logic                                           job_ended;
+  logic       [  ITER_CNT_W-1:0]                  limit;
+  logic       [   MSG_MAG_W-1:0]                  offset;
+  logic       [      ITER_W-1:0]                  cfg_iter;
+  logic       [  ITER_CNT_W-1:0]                  iterations;
+  logic                                           ok;
+  logic                                           dec_start;
+  logic                                           dec_abort;
+  logic                                           release_iter;
+  logic       [  ITER_CNT_W-1:0]                  iterations_next;
 
-  logic       [    BEAT_W-1:0]                  load_hard;
-  post_vec_t                                    load_even;
-  post_vec_t                                    load_odd;
+  logic       [      BEAT_W-1:0]                  load_hard;
+  post_vec_t                                      load_even;
+  post_vec_t                                      load_odd;
 
-  logic                                         drain_re;
-  logic                                         drain_active;
-  logic       [BEAT_IDX_W-1:0]                  drain_beat;
-  logic       [BEAT_IDX_W-1:0]                  drain_raddr;
-  logic                                         drain_valid;
-  logic       [BEAT_IDX_W-1:0]                  drain_beat_q;
-  logic       [    BEAT_W-1:0]                  drain_hard;
-  logic                                         fin_valid;
-  logic                                         fin_ok;
-  logic                                         unload_free;
+  logic                                           drain_re;
+  logic                                           drain_active;
+  logic       [  BEAT_IDX_W-1:0]                  drain_beat;
+  logic       [  BEAT_IDX_W-1:0]                  drain_raddr;
+  logic                                           drain_valid;
+  logic       [  BEAT_IDX_W-1:0]                  drain_beat_q;
+  logic       [      BEAT_W-1:0]                  drain_hard;
+  logic                                           fin_valid;
+  logic                                           fin_ok;
+  logic                                           unload_free;
 
-  logic                                         load_valid;
-  logic       [BEAT_IDX_W-1:0]                  load_beat;
-  post_vec_t                                    load_even_q;
-  post_vec_t                                    load_odd_q;
-  logic       [    BEAT_W-1:0]                  load_hard_q;
+  logic                                           load_valid;
+  logic       [  BEAT_IDX_W-1:0]                  load_beat;
+  post_vec_t                                      load_even_q;
+  post_vec_t                                      load_odd_q;
+  logic       [      BEAT_W-1:0]                  load_hard_q;
 
-  logic       [           1:0]                  post_re;
-  logic       [           1:0][POST_ADDR_W-1:0] post_raddr;
-  post_vec_t                                    post_rdata      [2];
-  logic       [           1:0]                  post_we;
-  logic       [           1:0][POST_ADDR_W-1:0] post_waddr;
-  post_vec_t                                    post_wdata      [2];
-  logic       [           1:0]                  read_bank;
+  logic       [             1:0]                  post_re;
+  logic       [             1:0][POST_ADDR_W-1:0] post_raddr;
+  post_vec_t                                      post_rdata      [2];
+  logic       [             1:0]                  post_we;
+  logic       [             1:0][POST_ADDR_W-1:0] post_waddr;
+  post_vec_t                                      post_wdata      [2];
+  logic       [             1:0]                  read_bank;
 
-  logic       [    BEAT_W-1:0]                  chan_rdata;
+  logic       [      BEAT_W-1:0]                  chan_rdata;
 
-  logic                                         rd_post_re;
-  logic                                         rd_post_fetch;
-  logic       [     COL_W-1:0]                  rd_post_col;
-  logic                                         rd_sign_re;
-  logic       [    SIDX_W-1:0]                  rd_sign_raddr;
-  logic       [         Z-1:0]                  rd_sign_rdata;
-  logic       [STATE_GROUPS-1:0]                rd_state_re;
-  logic       [STATE_GROUPS-1:0][LAYER_W-1:0]   rd_state_raddr;
-  state_vec_t                                   rd_state_rdata;
-  logic       [STATE_GROUPS-1:0]                rd_state_we;
-  logic       [STATE_GROUPS-1:0][LAYER_W-1:0]   rd_state_waddr;
-  state_vec_t                                   rd_state_wdata;
-  logic                                         rd_msg_we;
-  logic       [MSG_ADDR_W-1:0]                  rd_msg_waddr;
-  msg_word_t                                    rd_msg_wdata;
-  logic                                         token;
-  hold_vec_t                                    token_state;
+  // The read issue is observed by the bound checker only
+  // verilator lint_off UNUSEDSIGNAL
+  logic                                           rd_post_re;
+  // verilator lint_on UNUSEDSIGNAL
+  logic                                           rd_post_fetch;
+  logic       [       COL_W-1:0]                  rd_post_col;
+  logic                                           rd_sign_re;
+  logic       [      SIDX_W-1:0]                  rd_sign_raddr;
+  logic       [           Z-1:0]                  rd_sign_rdata;
+  logic       [STATE_GROUPS-1:0]                  rd_state_re;
+  logic       [STATE_GROUPS-1:0][    LAYER_W-1:0] rd_state_raddr;
+  state_vec_t                                     rd_state_rdata;
+  logic       [STATE_GROUPS-1:0]                  rd_state_we;
+  logic       [STATE_GROUPS-1:0][    LAYER_W-1:0] rd_state_waddr;
+  state_vec_t                                     rd_state_wdata;
+  logic                                           rd_msg_we;
+  logic       [  MSG_ADDR_W-1:0]                  rd_msg_waddr;
+  msg_word_t                                      rd_msg_wdata;
+  logic                                           token;
+  hold_vec_t                                      token_state;
 
-  logic                                         wr_msg_re;
-  logic       [MSG_ADDR_W-1:0]                  wr_msg_raddr;
-  msg_word_t                                    wr_msg_rdata;
-  logic                                         wr_sign_we;
-  logic       [    SIDX_W-1:0]                  wr_sign_waddr;
-  logic       [         Z-1:0]                  wr_sign_wdata;
-  logic                                         wr_post_we;
-  logic       [     COL_W-1:0]                  wr_post_col;
-  post_vec_t                                    wr_post_wdata;
-  write_tag_t [WRITE_TAGS-1:0]                  wr_tags;
-  logic                                         layer_done;
-  logic                                         upd_valid;
-  logic       [   LAYER_W-1:0]                  upd_row;
-  logic       [OTHER_ROWS-1:0]                  upd_other_valid;
-  logic       [OTHER_ROWS-1:0][    LAYER_W-1:0] upd_other_row;
-  logic       [OTHER_ROWS-1:0][    SHIFT_W-1:0] upd_other_shift;
-  logic       [         Z-1:0]                  upd_delta;
-  logic                                         upd_check;
+  logic                                           wr_msg_re;
+  logic       [  MSG_ADDR_W-1:0]                  wr_msg_raddr;
+  msg_word_t                                      wr_msg_rdata;
+  logic                                           wr_sign_we;
+  logic       [      SIDX_W-1:0]                  wr_sign_waddr;
+  logic       [           Z-1:0]                  wr_sign_wdata;
+  logic                                           wr_post_we;
+  logic       [       COL_W-1:0]                  wr_post_col;
+  post_vec_t                                      wr_post_wdata;
+  write_tag_t [  WRITE_TAGS-1:0]                  wr_tags;
+  logic                                           layer_done;
+  logic                                           upd_valid;
+  logic       [     LAYER_W-1:0]                  upd_row;
+  logic       [  OTHER_ROWS-1:0]                  upd_other_valid;
+  logic       [  OTHER_ROWS-1:0][    LAYER_W-1:0] upd_other_row;
+  logic       [  OTHER_ROWS-1:0][    SHIFT_W-1:0] upd_other_shift;
+  logic       [           Z-1:0]                  upd_delta;
+  logic                                           upd_check;
 
-  logic                                         check_valid;
-  logic                                         check_zero;
+  logic                                           check_valid;
+  logic                                           check_zero;
 
   // ---------------------------------------------------------------------------
   // Control

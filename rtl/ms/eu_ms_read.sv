@@ -6,35 +6,35 @@ module eu_ms_read
   import eu_pkg::*;
   import eu_ms_pkg::*;
 (
-    input  logic                                        clk,
-    input  logic                                        rst_n,
-    input  logic                                        start,
-    input  logic                                        abort,
-    input  logic       [  ITER_CNT_W-1:0]               limit,
-    input  logic       [   MSG_MAG_W-1:0]               offset,
-    input  logic                                        layer_done,
-    input  write_tag_t [  WRITE_TAGS-1:0]               write_tags,
-    input  logic                                        commit,
-    input  logic       [       COL_W-1:0]               commit_col,
-    input  post_vec_t                                   commit_post,
-    output logic                                        post_re,
-    output logic                                        post_fetch,
-    output logic       [       COL_W-1:0]               post_col,
-    input  post_vec_t                                   post_rdata,
-    output logic                                        sign_re,
-    output logic       [      SIDX_W-1:0]               sign_raddr,
-    input  logic       [           Z-1:0]               sign_rdata,
-    output logic       [STATE_GROUPS-1:0]               state_re,
-    output logic       [STATE_GROUPS-1:0][ LAYER_W-1:0] state_raddr,
-    input  state_vec_t                                  state_rdata,
-    output logic       [STATE_GROUPS-1:0]               state_we,
-    output logic       [STATE_GROUPS-1:0][ LAYER_W-1:0] state_waddr,
-    output state_vec_t                                  state_wdata,
-    output logic                                        msg_we,
-    output logic       [  MSG_ADDR_W-1:0]               msg_waddr,
-    output msg_word_t                                   msg_wdata,
-    output logic                                        token,
-    output hold_vec_t                                   token_state
+    input  logic                                       clk,
+    input  logic                                       rst_n,
+    input  logic                                       start,
+    input  logic                                       abort,
+    input  logic       [  ITER_CNT_W-1:0]              limit,
+    input  logic       [   MSG_MAG_W-1:0]              offset,
+    input  logic                                       layer_done,
+    input  write_tag_t [  WRITE_TAGS-1:0]              write_tags,
+    input  logic                                       commit,
+    input  logic       [       COL_W-1:0]              commit_col,
+    input  post_vec_t                                  commit_post,
+    output logic                                       post_re,
+    output logic                                       post_fetch,
+    output logic       [       COL_W-1:0]              post_col,
+    input  post_vec_t                                  post_rdata,
+    output logic                                       sign_re,
+    output logic       [      SIDX_W-1:0]              sign_raddr,
+    input  logic       [           Z-1:0]              sign_rdata,
+    output logic       [STATE_GROUPS-1:0]              state_re,
+    output logic       [STATE_GROUPS-1:0][LAYER_W-1:0] state_raddr,
+    input  state_vec_t                                 state_rdata,
+    output logic       [STATE_GROUPS-1:0]              state_we,
+    output logic       [STATE_GROUPS-1:0][LAYER_W-1:0] state_waddr,
+    output state_vec_t                                 state_wdata,
+    output logic                                       msg_we,
+    output logic       [  MSG_ADDR_W-1:0]              msg_waddr,
+    output msg_word_t                                  msg_wdata,
+    output logic                                       token,
+    output hold_vec_t                                  token_state
 );
 
   localparam logic [SIDX_W-1:0] LAST_SIDX = SIDX_W'(SCHED_LEN - 1);
@@ -84,49 +84,49 @@ module eu_ms_read
   // ---------------------------------------------------------------------------
   // Declarations
   // ---------------------------------------------------------------------------
-  logic                                        active;
-  logic      [    SIDX_W-1:0]                  sidx;
-  logic      [    SIDX_W-1:0]                  fetch;
-  logic      [ITER_CNT_W-1:0]                  iteration;
-  logic      [    BANK_W-1:0]                  bank;
-  logic      [           1:0]                  in_flight;
+  logic                                    active;
+  logic      [    SIDX_W-1:0]              sidx;
+  logic      [    SIDX_W-1:0]              fetch;
+  logic      [ITER_CNT_W-1:0]              iteration;
+  logic      [    BANK_W-1:0]              bank;
+  logic      [           1:0]              in_flight;
 
-  entry_t                                      head;
-  entry_t                                      ahead;
-  logic                                        advanced;
-  lookup_t   [           1:0]                  found;
-  lookup_t                                     head_found;
-  lookup_t                                     ahead_found;
-  logic                                        ahead_same;
-  logic                                        head_ready;
-  post_src_e                                   head_source;
-  logic                                        window_ok;
-  logic                                        issue;
+  entry_t                                  head;
+  entry_t                                  ahead;
+  logic                                    advanced;
+  lookup_t   [           1:0]              found;
+  lookup_t                                 head_found;
+  lookup_t                                 ahead_found;
+  logic                                    ahead_same;
+  logic                                    head_ready;
+  post_src_e                               head_source;
+  logic                                    window_ok;
+  logic                                    issue;
 
-  logic      [ BASE_COLS-1:0][      CNT_W-1:0] count;
-  logic      [ BASE_COLS-1:0][    LAYER_W-1:0] newest;
+  logic      [ BASE_COLS-1:0][  CNT_W-1:0] count;
+  logic      [ BASE_COLS-1:0][LAYER_W-1:0] newest;
 
-  stage_t                                      s0;
-  stage_t                                      s1;
-  stage_t                                      s2;
-  stage_t                                      s3;
-  stage_t                                      s4;
+  stage_t                                  s0;
+  stage_t                                  s1;
+  stage_t                                  s2;
+  stage_t                                  s3;
+  stage_t                                  s4;
   // Stage 5 uses the layer and the end flags only
   // verilator lint_off UNUSEDSIGNAL
-  stage_t                                      s5;
+  stage_t                                  s5;
   // verilator lint_on UNUSEDSIGNAL
 
-  post_vec_t                                   landed;
-  post_vec_t                                   post_in;
-  msg_vec_t                                    r1_msg;
-  msg_vec_t                                    r2_msg;
-  msg_vec_t                                    r3_msg;
-  post_vec_t                                   r3_post;
-  msg_vec_t                                    q3;
-  logic      [         Z-1:0]                  hard3;
-  msg_vec_t                                    q4;
-  logic      [         Z-1:0]                  hard4;
-  hold_vec_t                                   acc;
+  post_vec_t                               landed;
+  post_vec_t                               post_in;
+  msg_vec_t                                r1_msg;
+  msg_vec_t                                r2_msg;
+  msg_vec_t                                r3_msg;
+  post_vec_t                               r3_post;
+  msg_vec_t                                q3;
+  logic      [         Z-1:0]              hard3;
+  msg_vec_t                                q4;
+  logic      [         Z-1:0]              hard4;
+  hold_vec_t                               acc;
 
   // ---------------------------------------------------------------------------
   // Schedule walk
@@ -200,8 +200,8 @@ module eu_ms_read
       for (int c = 0; c < BASE_COLS; c++) begin
         logic reserve;
         logic land;
-        reserve   = issue && int'(head.col) == c;
-        land      = commit && int'(commit_col) == c;
+        reserve = issue && int'(head.col) == c;
+        land    = commit && int'(commit_col) == c;
         count[c] <= count[c] + CNT_W'(reserve) - CNT_W'(land);
         if (reserve) begin
           newest[c] <= head.layer;
@@ -274,9 +274,9 @@ module eu_ms_read
   // read-out. The other ports are registered here, so every macro sees the
   // read one cycle after the issue. A forwarded read leaves the posterior RAM
   // alone, because its column may be written in the same cycle.
-  assign post_re    = issue;
-  assign post_fetch = issue && head_source == SRC_RAM;
-  assign post_col   = head.col;
+  assign post_re     = issue;
+  assign post_fetch  = issue && head_source == SRC_RAM;
+  assign post_col    = head.col;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin

@@ -6,31 +6,31 @@ module eu_ms_write
   import eu_pkg::*;
   import eu_ms_pkg::*;
 (
-    input  logic                                    clk,
-    input  logic                                    rst_n,
-    input  logic                                    start,
-    input  logic                                    abort,
-    input  logic                                    token,
-    input  hold_vec_t                               token_state,
-    input  logic                                    release_iter,
-    output logic                                    msg_re,
-    output logic      [MSG_ADDR_W-1:0]              msg_raddr,
-    input  msg_word_t                               msg_rdata,
-    output logic                                    sign_we,
-    output logic      [    SIDX_W-1:0]              sign_waddr,
-    output logic      [         Z-1:0]              sign_wdata,
-    output logic                                    post_we,
-    output logic      [     COL_W-1:0]              post_col,
-    output post_vec_t                               post_wdata,
-    output write_tag_t [WRITE_TAGS-1:0]             write_tags,
-    output logic                                    layer_done,
-    output logic                                    upd_valid,
-    output logic      [   LAYER_W-1:0]              upd_row,
-    output logic      [OTHER_ROWS-1:0]              upd_other_valid,
-    output logic      [OTHER_ROWS-1:0][LAYER_W-1:0] upd_other_row,
-    output logic      [OTHER_ROWS-1:0][SHIFT_W-1:0] upd_other_shift,
-    output logic      [         Z-1:0]              upd_delta,
-    output logic                                    upd_check
+    input  logic                                     clk,
+    input  logic                                     rst_n,
+    input  logic                                     start,
+    input  logic                                     abort,
+    input  logic                                     token,
+    input  hold_vec_t                                token_state,
+    input  logic                                     release_iter,
+    output logic                                     msg_re,
+    output logic       [MSG_ADDR_W-1:0]              msg_raddr,
+    input  msg_word_t                                msg_rdata,
+    output logic                                     sign_we,
+    output logic       [    SIDX_W-1:0]              sign_waddr,
+    output logic       [         Z-1:0]              sign_wdata,
+    output logic                                     post_we,
+    output logic       [     COL_W-1:0]              post_col,
+    output post_vec_t                                post_wdata,
+    output write_tag_t [WRITE_TAGS-1:0]              write_tags,
+    output logic                                     layer_done,
+    output logic                                     upd_valid,
+    output logic       [   LAYER_W-1:0]              upd_row,
+    output logic       [OTHER_ROWS-1:0]              upd_other_valid,
+    output logic       [OTHER_ROWS-1:0][LAYER_W-1:0] upd_other_row,
+    output logic       [OTHER_ROWS-1:0][SHIFT_W-1:0] upd_other_shift,
+    output logic       [         Z-1:0]              upd_delta,
+    output logic                                     upd_check
 );
 
   localparam logic [SIDX_W-1:0] LAST_SLOT = SIDX_W'(SCHED_LEN - 1);
@@ -242,7 +242,7 @@ module eu_ms_write
   // ---------------------------------------------------------------------------
   // The RAM port is registered in eu_ms from the stage 3 tag, and post_we
   // marks the write landing for the scoreboard.
-  assign post_we  = w4.valid;
+  assign post_we = w4.valid;
   assign post_col = w4.col;
 
   // Writes of stages 1 to 3, looked up by the read engine

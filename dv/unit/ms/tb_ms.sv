@@ -358,7 +358,7 @@ module tb_ms;
           next.ready_pct   = 100;
           next.two_pending = 1'b1;
           for (int n = 0; n < 4 * scale; n++)
-            next.items.push_back(column_item("shared columns", shared_list, cfg, 200 + 300 * n));
+          next.items.push_back(column_item("shared columns", shared_list, cfg, 200 + 300 * n));
         end
         default: return null;
       endcase
@@ -814,8 +814,9 @@ module tb_ms;
           next.name, next.items.size(), ok_count, real'(iteration_sum) / next.items.size(), failed);
 
       if (next.two_pending) begin
-        $display("%s: %0d reads found two writes owed on their column, %0d reads forwarded",
-                 next.name, clock.two_pending - two_before, clock.forwarded - forwarded_before);
+        $display(
+            "%s: %0d reads left the writes of two layers owed on their column, %0d reads forwarded",
+            next.name, clock.two_pending - two_before, clock.forwarded - forwarded_before);
         check(clock.two_pending > two_before, $sformatf(
               "%s: a read found the writes of two layers owed", next.name));
       end
@@ -842,30 +843,30 @@ module tb_ms;
 
       case_path = "";
       if ($value$plusargs("SEED=%d", seed)) void'($urandom(seed));
-      long_mode   = $test$plusargs("LONG");
-      passed      = 0;
-      failed      = 0;
-      completed   = 0;
-      next_job    = 0;
-      ready_pct   = 100;
-      aborted     = 1'b0;
-      model       = new();
-      stimulus    = new(model, long_mode);
-      clock.cfg   = model.get_cfg();
+      long_mode           = $test$plusargs("LONG");
+      passed              = 0;
+      failed              = 0;
+      completed           = 0;
+      next_job            = 0;
+      ready_pct           = 100;
+      aborted             = 1'b0;
+      model               = new();
+      stimulus            = new(model, long_mode);
+      clock.cfg           = model.get_cfg();
       clock.stats_checked = 0;
       clock.stats_failed  = 0;
       clock.two_pending   = 0;
       clock.forwarded     = 0;
-      ended_jobs  = '0;
-      clock.ended = '0;
+      ended_jobs          = '0;
+      clock.ended         = '0;
 
-      llr.valid   = 1'b0;
-      llr.job     = '0;
-      llr.beat    = '0;
-      llr.last    = 1'b0;
-      llr.llr     = '0;
-      res.ready   = 1'b0;
-      clock.rst_n = 1'b0;
+      llr.valid           = 1'b0;
+      llr.job             = '0;
+      llr.beat            = '0;
+      llr.last            = 1'b0;
+      llr.llr             = '0;
+      res.ready           = 1'b0;
+      clock.rst_n         = 1'b0;
       repeat (8) @(posedge clock.clk);
       clock.rst_n <= 1'b1;
       fork
@@ -932,8 +933,10 @@ module tb_ms;
       check(completed > 0, "results received");
       check(clock.stats_checked > 0, "decodes compared with the generator figures");
       check(clock.stats_failed == 0, $sformatf(
-            "%0d of %0d decodes differ from the generator figures", clock.stats_failed,
-            clock.stats_checked));
+            "%0d of %0d decodes differ from the generator figures",
+            clock.stats_failed,
+            clock.stats_checked
+            ));
       $display("%0d decodes of 1, 5 or 20 iterations compared with the generator figures",
                clock.stats_checked);
       summary();
@@ -992,11 +995,11 @@ module tb_ms;
     clock_bus.stats_checked++;
     if (stall_at[iterations] != stalls_expected || forward_at[iterations] != forwards_expected)
       clock_bus.stats_failed++;
-    $display("decode of job %0d, %0d iterations: %0d read stalls, %0d forwarded reads (generator %0d, %0d)%s",
-             u_dut.dec_job, iterations, stall_at[iterations], forward_at[iterations],
-             stalls_expected, forwards_expected,
-             (stall_at[iterations] == stalls_expected && forward_at[iterations] == forwards_expected)
-                 ? "" : " DIFFERS");
+    $display(
+        "decode of job %0d, %0d iterations: %0d read stalls, %0d forwarded reads (generator %0d, %0d)%s",
+        u_dut.dec_job, iterations, stall_at[iterations], forward_at[iterations], stalls_expected,
+        forwards_expected,
+        (stall_at[iterations] == stalls_expected && forward_at[iterations] == forwards_expected) ? "" : " DIFFERS");
   endfunction
 
   // The counters are read in the cycle they are updated, so they are blocking.
