@@ -466,7 +466,11 @@ at once, because the message buffer holds three layers and the write engine
 holds the check state of two.
 
 The decoder keeps its state in the following memories, each behind
-``eu_ram_1r1w``.
+``eu_ram_1r1w``. Each enable and address of the posterior, message sign and
+check state memories is driven from a register of its own, or for a posterior
+write port from a two-way select of registers, and none reaches more than 32
+macros. The check state is therefore held in three lane groups of 86, 86 and
+84 lanes, each with its own port registers.
 
 ================ ================== ==================================================
 Memory           Words x bits       Contents
@@ -479,57 +483,98 @@ Message buffer   105 x 1,792        variable messages and decisions of three lay
 Result           65 x 512           systematic decisions of the last success
 ================ ================== ==================================================
 
-The stages are counted from the cycle in which an engine issues a circulant.
+The read engine holds the schedule entry at its index and the entry after it
+in registers and reads the table two entries ahead, so the table lookup is
+never on the issue path. In every cycle it looks up the scoreboard for both
+entries and registers the results, the entry at the index in case it stalls
+and the next entry in case it issues. The issue decision of the next cycle
+then uses registers only. The stages are counted from the cycle in which an
+engine issues a circulant, and a scoreboard lookup takes place in the cycle
+before the issue.
 
 ===== ============================================ ==========================================
 Cycle Read engine                                  Write engine
 ===== ============================================ ==========================================
-0     posterior, message sign and check state read message buffer read
-1     old check message, rotation to check order   new check message and posterior
-2     rotation                                     sign write, syndrome change, rotation back
-3     variable message, saturated to 31            syndrome update of every row of the column
-4     message buffer write, minimum search         posterior write
-5     offset, check state write, hand-over
+-1    scoreboard lookup, table read two ahead
+0     issue, memory port registers loaded          message buffer read
+1     posterior, message sign and check state read new check message and posterior
+2     posterior source, old check message,         sign write, syndrome change, rotation back
+      rotation to check order
+3     rotation                                     syndrome update of every row of the
+                                                   column, posterior port registers loaded
+4     variable message, saturated to 31            posterior write
+5     message buffer write, minimum search
+6     offset, check state write, hand-over
 ===== ============================================ ==========================================
 
-A pending-write scoreboard holds one bit for each of the 145 columns. The bit
-is set when the read engine issues the column and cleared by its posterior
-write, so a column written by any earlier layer, however far back, cannot be
-read before the write has reached the RAM. A read issued 5 cycles or more
-after the write engine issued the write sees the new value, and an earlier
-read stalls. The first write of a layer follows its last read by 5 cycles.
-The first read of a layer waits for the last write of the layer three back to
-be issued, and its last read for that of the layer two back. The generator
-orders each layer so that it writes first the columns that the next two
-layers read, and reads last the columns that the two layers before it write.
+The scoreboard holds, for each of the 145 columns, the number of posterior
+writes owed to the column and the layer of its newest reader. A read adds one
+to the count of its column and becomes the newest reader, and the posterior
+write of that read subtracts one in write cycle 4. The read must see the write
+of the newest reader before it, which is the last write of the column in
+stream order. A read is issued when no write is owed to its column, once the
+write of the lookup cycle has been counted, or when the write of the newest
+reader was issued two cycles or more before the read. Otherwise it stalls. A
+read of the column of the read issued one cycle before always stalls, because
+that reservation is not yet in the scoreboard at the lookup. In read cycle 2
+the posterior is taken from one of three sources, as the following table shows,
+where d is the number of cycles from the issue of the newest reader's write to
+the issue of the read.
+
+======================= =====================================================
+Newest write            Posterior source in read cycle 2
+======================= =====================================================
+none owed, or d >= 4    posterior RAM, read in cycle 1
+d = 3                   copy of the last posterior written, landed one cycle
+                        before
+d = 2                   the write port, in the cycle the write lands
+d <= 1, or not issued   none, the read stalls
+======================= =====================================================
+
+A forwarded read leaves the posterior RAM unread. Only the newest write is
+ever forwarded. A read can leave two writes owed to its column, when it takes
+the posterior forwarded from the write of the layer before it, and the count
+never exceeds two, because the older write always lands before the next read
+of the column is issued. The first write of a layer follows its last read by
+6 cycles. The first read of a layer waits for the last write of the layer
+three back to be issued, and its last read for that of the layer two back. The
+generator orders each layer so that it writes first the columns that the next
+two layers read, and reads last the columns that the two layers before it
+write.
 
 The hard decisions are checked by a syndrome that starts from the channel
 decisions and is updated from the decision changes of every posterior write,
 rotated to each row of the column. After the last write of an iteration, the
 write engine waits 8 cycles for the zero test before it issues the first write
 of the next iteration, so no write of a further iteration reaches the
-posteriors of a decode that stops. This wait delays the writes of layer 0, and
-the reads of layer 1 that depend on them stall. Every stall of the
-table below comes from this wait. A read of a pending column therefore stalls
-rather than taking a forwarded value, because forwarding from the write engine,
-modelled in the generator, leaves the write stream as long as it is without
-it. ``scripts/gen_code.py``
-models these rules and prints the expected figures for decodes without early
-stop (``make code-check``), as the following table shows. The same figures
-are kept in ``eu_code_pkg`` (``MS_STALLS_n``, ``MS_HAZARDS_n``,
-``MS_CYCLES_n``), and the last write of iteration n is issued MS_CYCLES_n - 1
-cycles after the first read.
+posteriors of a decode that stops. The reads of the next iteration go on
+during the wait, and those that need the delayed writes of layer 0 take them
+forwarded or stall. Every stall and every forwarded read of the table below
+comes from this wait. A decode that stops, reaches its limit or is ended
+finishes at a zero test with no posterior write in flight, and it clears the
+scoreboard and drops the reads in flight. A decode that has reached its limit
+owes no write at that point.
 
-========== =========== ================= =========================
-Iterations Read stalls Stalls on columns Write stream (cycles)
-========== =========== ================= =========================
-1          0           0                 588
-5          14          14                2,812
-20         119         119               11,152
-========== =========== ================= =========================
+``scripts/gen_code.py`` models these rules and prints the expected figures for
+decodes without early stop (``make code-check``), as the following table
+shows. The same figures are kept in ``eu_code_pkg`` (``MS_STALLS_n``,
+``MS_HAZARDS_n``, ``MS_FORWARDS_n``, ``MS_CYCLES_n``), and the last write of
+iteration n is issued MS_CYCLES_n - 1 cycles after the first read. The
+stalls are counted from the first read to the last read of iteration n.
+``make test-ms_unit`` compares the read stalls and forwarded reads of every
+decode of 1, 5 or 20 iterations with these figures.
+
+========== =========== ================= =============== =====================
+Iterations Read stalls Stalls on columns Forwarded reads Write stream (cycles)
+========== =========== ================= =============== =====================
+1          0           0                 0               589
+5          12          12                126             2,813
+20         117         117               1,146           11,153
+========== =========== ================= =============== =====================
 
 A codeword is loaded in 73 cycles into the posterior banks, the channel signs
-and the syndrome. The decode starts one cycle after the last beat, with the
+and the syndrome, and each beat is written to the memories one cycle after it
+is taken. The decode starts one cycle after the last beat, with the
 configuration sampled in that cycle. After a success, the final decisions are
 read out in 73 cycles into the result buffer while the corrected bits are
 counted, and the header and the 65 beats are sent from the result buffer.

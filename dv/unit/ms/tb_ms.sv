@@ -857,6 +857,9 @@ module tb_ms;
       clock.stats_failed  = 0;
       clock.two_pending   = 0;
       clock.forwarded     = 0;
+      clock.ends_zero     = 0;
+      clock.ends_limit    = 0;
+      clock.ends_ended    = 0;
       ended_jobs          = '0;
       clock.ended         = '0;
 
@@ -939,6 +942,11 @@ module tb_ms;
             ));
       $display("%0d decodes of 1, 5 or 20 iterations compared with the generator figures",
                clock.stats_checked);
+      $display("decode ends: %0d at a zero syndrome, %0d at the limit, %0d ended", clock.ends_zero,
+               clock.ends_limit, clock.ends_ended);
+      if (case_path == "")
+        check(clock.ends_zero > 0 && clock.ends_limit > 0 && clock.ends_ended > 0,
+              "decodes end at a zero syndrome, at the limit and by an ended job");
       summary();
       if (failed != 0) $fatal(1, "eu_ms test failed");
     endtask
@@ -1025,7 +1033,13 @@ module tb_ms;
           forward_at[int'(u_dut.u_read.iteration)+1] = forward_count;
         end
       end
-      if (u_dut.dec_abort) compare_figures(int'(u_dut.iterations));
+      // The decode-end assertions of the checker apply to each of these
+      if (u_dut.dec_abort) begin
+        compare_figures(int'(u_dut.iterations));
+        if (u_dut.ok) clock_bus.ends_zero++;
+        else if (u_dut.job_ended) clock_bus.ends_ended++;
+        else clock_bus.ends_limit++;
+      end
     end
   end
   // verilator lint_on BLKSEQ

@@ -20,6 +20,9 @@ interface tb_ms_clk_if (
   int                        stats_failed;
   int                        two_pending;
   int                        forwarded;
+  int                        ends_zero;
+  int                        ends_limit;
+  int                        ends_ended;
 endinterface
 /* verilator lint_on UNUSEDSIGNAL */
 /* verilator lint_on UNDRIVEN */

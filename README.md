@@ -198,6 +198,15 @@ tag and record array addresses through an unbuffered 17-load net, and the
 fix (a registered array address) would add a pipeline stage and change the
 model-checked hold rule.
 
+eu_ms reads its schedule table two entries ahead and looks up the
+scoreboard one cycle before the issue, so the issue decision depends on
+registers only. Each enable and address of the posterior, message sign and
+check state memories comes from a register of its own that reaches at most 32
+macros, the check state is split into three lane groups for this, and the load
+beats are registered before they are written. A read reaches its macros one
+cycle after the issue, and a read of a column whose new posterior is still in
+the write engine takes it from there (specification section 7.4).
+
 The whole eu_ms run took 21 minutes in Yosys and misses by 1,877.7 ps. Every
 failing path is an unbuffered high-fanout net at the macro pins (a 91-load
 net in `u_read`, the posterior write addresses and enables selected by
