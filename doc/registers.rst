@@ -48,7 +48,7 @@ Offset Name              Access Reset      Description
 0x0314 BF_THRESH1        RW     0x00020203 Flip thresholds of level 1
 0x0318 BF_THRESH2        RW     0x00020304 Flip thresholds of level 2
 0x031C BF_THRESH3        RW     0x00020304 Flip thresholds of level 3
-0x0320 MS_LIMITS         RW     0x00000114 Min-sum iteration limit and offset
+0x0320 MS_LIMITS         RW     0x00000014 Min-sum iteration limit and offset
 0x0400 TICK_PRESCALE     RW     0x00000190 Clock cycles a microsecond
 0x0404 DEADLINE_DEFAULT  RW     0x000186A0 Default deadline in microseconds
 0x0408 DEADLINE_GUARD    RW     0x00000000 Deadline guard in microseconds
@@ -199,7 +199,7 @@ table.
 Register  Field    Bits  Reset Description
 ========= ======== ===== ===== ================================================
 MS_LIMITS MAX_ITER 5:0   20    Iteration limit, values over 20 act as 20
-MS_LIMITS OFFSET   12:8  1     Offset subtracted from check message magnitudes
+MS_LIMITS OFFSET   12:8  0     Offset subtracted from the log-sum magnitudes
 ========= ======== ===== ===== ================================================
 
 Each of the 64 LLR tables maps the 8 soft codes to signed 5-bit LLRs, one

@@ -457,7 +457,8 @@ ended job at the head of the queue is discarded and its slot released.
 
 ``eu_ms`` processes one circulant a cycle on 256 lanes. A read engine walks the
 layered schedule of ``eu_code_pkg`` (``SCHED_*``), forms the variable messages
-of each layer and keeps their two minima. When a layer has been read, its
+of each layer and keeps the sum of their terms and the two least term keys
+(section 7.2). When a layer has been read, its
 check state is handed to a write engine, which walks the same layer in the
 write order (``WRITE_*``) and forms the new check messages and posteriors. The
 generator may order the circulants differently within a layer for the two
@@ -469,8 +470,8 @@ The decoder keeps its state in the following memories, each behind
 ``eu_ram_1r1w``. Each enable and address of the posterior, message sign and
 check state memories is driven from a register of its own, or for a posterior
 write port from a two-way select of registers, and none reaches more than 32
-macros. The check state is therefore held in three lane groups of 86, 86 and
-84 lanes, each with its own port registers.
+macros. The check state is therefore held in five lane groups of 52 lanes
+(48 in the last), each with its own port registers.
 
 ================ ================== ==================================================
 Memory           Words x bits       Contents
@@ -478,8 +479,8 @@ Memory           Words x bits       Contents
 Posteriors       2 x 73 x 2,048     8-bit posteriors, even columns in bank 0, odd in 1
 Channel signs    73 x 512           hard decisions of the channel LLRs, beat layout
 Message signs    549 x 256          sign of every check message, one word a circulant
-Check state      16 x 4,096         per check: both minima less the offset, position
-Message buffer   105 x 1,792        variable messages and decisions of three layers
+Check state      16 x 6,912         per check: three magnitudes, two positions
+Message buffer   105 x 2,304        extrinsic values and decisions of three layers
 Result           65 x 512           systematic decisions of the last success
 ================ ================== ==================================================
 
@@ -502,9 +503,11 @@ Cycle Read engine                                  Write engine
       rotation to check order
 3     rotation                                     syndrome update of every row of the
                                                    column, posterior port registers loaded
-4     variable message, saturated to 31            posterior write
-5     message buffer write, minimum search
-6     offset, check state write, hand-over
+4     extrinsic value and variable message         posterior write
+5     message buffer write, term sum, least two
+      keys
+6     sums without the least two terms
+7     magnitudes, check state write, hand-over
 ===== ============================================ ==========================================
 
 The scoreboard holds, for each of the 145 columns, the number of posterior
@@ -536,7 +539,7 @@ ever forwarded. A read can leave two writes owed to its column, when it takes
 the posterior forwarded from the write of the layer before it, and the count
 never exceeds two, because the older write always lands before the next read
 of the column is issued. The first write of a layer follows its last read by
-6 cycles. The first read of a layer waits for the last write of the layer
+7 cycles. The first read of a layer waits for the last write of the layer
 three back to be issued, and its last read for that of the layer two back. The
 generator orders each layer so that it writes first the columns that the next
 two layers read, and reads last the columns that the two layers before it
@@ -567,9 +570,9 @@ decode of 1, 5 or 20 iterations with these figures.
 ========== =========== ================= =============== =====================
 Iterations Read stalls Stalls on columns Forwarded reads Write stream (cycles)
 ========== =========== ================= =============== =====================
-1          0           0                 0               589
-5          12          12                126             2,813
-20         117         117               1,146           11,153
+1          0           0                 0               590
+5          13          13                147             2,814
+20         118         118               1,167           11,154
 ========== =========== ================= =============== =====================
 
 A codeword is loaded in 73 cycles into the posterior banks, the channel signs

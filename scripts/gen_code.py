@@ -202,7 +202,7 @@ def tables(base):
 # Min-sum schedule and its stall estimate
 # -----------------------------------------------------------------------------
 # Pipeline distances of eu_ms in cycles, counted between issue cycles
-MS_RD_GAP = 6       # last read of a layer to its first write
+MS_RD_GAP = 7       # last read of a layer to its first write
 MS_FWD_GAP = 2      # write of a column to a read that takes it forwarded
 MS_WR_GAP = 4       # write of a column to a read that sees it in the RAM
 MS_ITER_GAP = 8     # last write of an iteration to the first of the next

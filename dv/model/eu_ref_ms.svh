@@ -1,5 +1,5 @@
 // =============================================================================
-// eu_ref_ms.svh : layered offset min-sum decoder, fixed point
+// eu_ref_ms.svh : layered log-sum min-sum decoder, fixed point
 // =============================================================================
 
 typedef byte eu_llrs_t[COLS][Z];
@@ -10,12 +10,21 @@ class eu_ref_ms;
   localparam int MAX_DEGREE = 40;
   localparam int MSG_MAX = 31;
   localparam int POST_MAX = 127;
+  localparam int SUM_BASE = 39;
+
+  // Check weights round(2^((39 - a) / 2)) of an input magnitude a
+  localparam int WEIGHT[MSG_MAX+1] = '{
+    741455, 524288, 370728, 262144, 185364, 131072, 92682, 65536,
+    46341,  32768,  23170,  16384,  11585,  8192,   5793,  4096,
+    2896,   2048,   1448,   1024,   724,    512,    362,   256,
+    181,    128,    91,     64,     45,     32,     23,    16
+  };
 
   // ---------------------------------------------------------------------------
   // Configuration, reset values of MS_LIMITS
   // ---------------------------------------------------------------------------
   int max_iter = 20;
-  int offset = 1;
+  int offset = 0;
 
   // ---------------------------------------------------------------------------
   // Figures of the last decode
@@ -69,6 +78,21 @@ class eu_ref_ms;
     return value;
   endfunction
 
+  // round(2 log2(sum)) from the leading one and the four bits below it
+  static function int half_log(int sum);
+    int lead = 0;
+    int fraction;
+    for (int k = 1; k < 31; k++) if (sum >= (1 << k)) lead = k;
+    fraction = lead >= 4 ? (sum >> (lead - 4)) & 15 : (sum << (4 - lead)) & 15;
+    return 2 * lead + int'(fraction >= 3) + int'(fraction >= 11);
+  endfunction
+
+  function int check_magnitude(int sum);
+    int value = SUM_BASE - half_log(sum) - offset;
+    if (value < 0) return 0;
+    return value > MSG_MAX ? MSG_MAX : value;
+  endfunction
+
   // ---------------------------------------------------------------------------
   // Decode
   // ---------------------------------------------------------------------------
@@ -104,34 +128,49 @@ class eu_ref_ms;
     while (iterations < limit_used && !ok) begin
       for (int r = 0; r < ROWS; r++) begin
         for (int m = 0; m < Z; m++) begin
+          int extrinsic[MAX_DEGREE];
           int q[MAX_DEGREE];
           int min1 = MSG_MAX + 1;
           int min2 = MSG_MAX + 1;
-          int where = 0;
+          int first = 0;
+          int second = 0;
+          int sum = 0;
+          int far;
+          int near1;
+          int near2;
           bit parity = 1'b0;
+
+          // Minima, their edges and the weight sum
           for (int e = 0; e < row_degree[r]; e++) begin
             int k = (m + row_shift[r][e]) % Z;
             int magnitude;
-            q[e] = saturate(posterior[row_col[r][e]][k] - int'(check_msg[r][e][m]), MSG_MAX);
+            extrinsic[e] = saturate(posterior[row_col[r][e]][k] - int'(check_msg[r][e][m]), POST_MAX);
+            q[e] = saturate(extrinsic[e], MSG_MAX);
             magnitude = q[e] < 0 ? -q[e] : q[e];
             parity ^= q[e] < 0;
+            sum += WEIGHT[magnitude];
             if (magnitude < min1) begin
-              min2  = min1;
-              min1  = magnitude;
-              where = e;
+              min2   = min1;
+              second = first;
+              min1   = magnitude;
+              first  = e;
             end else if (magnitude < min2) begin
-              min2 = magnitude;
+              min2   = magnitude;
+              second = e;
             end
           end
+          far   = check_magnitude(sum);
+          near1 = check_magnitude(sum - WEIGHT[min1]);
+          near2 = check_magnitude(sum - WEIGHT[min2]);
+
+          // New messages and posteriors
           for (int e = 0; e < row_degree[r]; e++) begin
             int k = (m + row_shift[r][e]) % Z;
-            int others = (e == where ? min2 : min1) - offset;
+            int others = e == first ? near1 : (e == second ? near2 : far);
             bit negative = parity ^ (q[e] < 0);
-            int message;
-            if (others < 0) others = 0;
-            message = negative ? -others : others;
+            int message = negative ? -others : others;
             check_msg[r][e][m] = 8'(message);
-            posterior[row_col[r][e]][k] = saturate(q[e] + message, POST_MAX);
+            posterior[row_col[r][e]][k] = saturate(extrinsic[e] + message, POST_MAX);
           end
         end
       end

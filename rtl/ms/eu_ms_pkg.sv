@@ -39,11 +39,59 @@ package eu_ms_pkg;
   typedef logic [Z-1:0][POST_W-1:0] post_vec_t;
   typedef logic [Z-1:0][MSG_W-1:0] msg_vec_t;
 
-  // Stored check state of one check, magnitudes with the offset applied
+  // ---------------------------------------------------------------------------
+  // Log-sum check node
+  // ---------------------------------------------------------------------------
+  // Term of a magnitude a is round(2 ** ((LOG_BIAS - a) / 2)), and a sum maps
+  // back in half steps of its base-2 logarithm
+  localparam int MAGS = 1 << MSG_MAG_W;
+  localparam int TERM_W = 20;
+  localparam int SUM_W = 25;
+  localparam int LOG_BIAS = 39;
+  localparam int FRAC_W = 4;
+  localparam logic [MAGS-1:0][TERM_W-1:0] LOG_TERM = {
+    20'd16,
+    20'd23,
+    20'd32,
+    20'd45,
+    20'd64,
+    20'd91,
+    20'd128,
+    20'd181,
+    20'd256,
+    20'd362,
+    20'd512,
+    20'd724,
+    20'd1024,
+    20'd1448,
+    20'd2048,
+    20'd2896,
+    20'd4096,
+    20'd5793,
+    20'd8192,
+    20'd11585,
+    20'd16384,
+    20'd23170,
+    20'd32768,
+    20'd46341,
+    20'd65536,
+    20'd92682,
+    20'd131072,
+    20'd185364,
+    20'd262144,
+    20'd370728,
+    20'd524288,
+    20'd741455
+  };
+
+  // Stored check state of one check: the magnitude to every other edge, to
+  // the edge of the least term key and to that of the second, offset applied
   typedef struct packed {
-    logic [POS_W-1:0]     index;
+    logic [POS_W-1:0]     second;
+    logic [POS_W-1:0]     first;
     logic [MSG_MAG_W-1:0] mag2;
     logic [MSG_MAG_W-1:0] mag1;
+    logic [MSG_MAG_W-1:0] mag0;
   } check_state_t;
 
   typedef check_state_t [Z-1:0] state_vec_t;
@@ -72,17 +120,20 @@ package eu_ms_pkg;
   // Check state handed to the write engine
   typedef struct packed {
     logic                 parity;
-    logic [POS_W-1:0]     index;
+    logic [POS_W-1:0]     second;
+    logic [POS_W-1:0]     first;
     logic [MSG_MAG_W-1:0] mag2;
     logic [MSG_MAG_W-1:0] mag1;
+    logic [MSG_MAG_W-1:0] mag0;
   } check_hold_t;
 
   typedef check_hold_t [Z-1:0] hold_vec_t;
 
-  // Message buffer word: variable message and the hard decision it was read with
+  // Message buffer word: 8-bit extrinsic value and the hard decision it was
+  // read with
   typedef struct packed {
-    logic [Z-1:0]            hard;
-    logic [Z-1:0][MSG_W-1:0] msg;
+    logic [Z-1:0]             hard;
+    logic [Z-1:0][POST_W-1:0] ext;
   } msg_word_t;
 
   localparam int STATE_W = $bits(state_vec_t);

@@ -35,6 +35,7 @@ module eu_ms_write
 
   localparam logic [SIDX_W-1:0] LAST_SLOT = SIDX_W'(SCHED_LEN - 1);
   localparam logic [LAYER_W-1:0] LAST_LAYER = LAYER_W'(BASE_ROWS - 1);
+  localparam logic signed [POST_W:0] POST_LIMIT = (POST_W + 1)'((1 << (POST_W - 1)) - 1);
 
   typedef struct packed {
     logic               valid;
@@ -87,7 +88,7 @@ module eu_ms_write
   // Hold registers for the check state of finished layers
   // ---------------------------------------------------------------------------
   // Two plain registers rather than an array, so that synthesis keeps them
-  // as flops instead of inferring an 8,704-bit memory
+  // as flops instead of inferring a 14,336-bit memory
   always_ff @(posedge clk) begin
     if (token && !hold_wr) begin
       hold_even <= token_state;
@@ -179,19 +180,31 @@ module eu_ms_write
   // ---------------------------------------------------------------------------
   // Stage 1: new check messages and posteriors
   // ---------------------------------------------------------------------------
-  // q and the new message both lie within -31 to 31, so the posterior sum
-  // never reaches the 127 limit and is not clamped.
   always_comb begin
     for (int m = 0; m < Z; m++) begin
       logic        [MSG_MAG_W-1:0] mag;
       logic                        negative;
-      msg_t                        msg;
+      logic signed [     POST_W:0] sum;
+      post_t                       ext;
       check_hold_t                 state;
-      state     = hold_sel[m];
-      msg       = msg_rdata.msg[m];
-      mag       = (w1.pos == state.index) ? state.mag2 : state.mag1;
-      negative  = state.parity ^ msg[MSG_W-1];
-      p1[m]     = POST_W'(msg) + (negative ? -POST_W'(mag) : POST_W'(mag));
+      state = hold_sel[m];
+      ext   = msg_rdata.ext[m];
+      if (w1.pos == state.first) begin
+        mag = state.mag1;
+      end else if (w1.pos == state.second) begin
+        mag = state.mag2;
+      end else begin
+        mag = state.mag0;
+      end
+      negative = state.parity ^ ext[POST_W-1];
+      sum      = (POST_W + 1)'(ext) + (negative ? -(POST_W + 1)'(mag) : (POST_W + 1)'(mag));
+      if (sum > POST_LIMIT) begin
+        p1[m] = POST_W'(POST_LIMIT);
+      end else if (sum < -POST_LIMIT) begin
+        p1[m] = POST_W'(-POST_LIMIT);
+      end else begin
+        p1[m] = POST_W'(sum);
+      end
       sign1[m]  = negative;
       delta1[m] = p1[m][POST_W-1] ^ msg_rdata.hard[m];
     end

@@ -2380,14 +2380,14 @@ package eu_code_pkg;
   localparam int MS_STALLS_1    = 0;
   localparam int MS_HAZARDS_1   = 0;
   localparam int MS_FORWARDS_1  = 0;
-  localparam int MS_CYCLES_1    = 589;
-  localparam int MS_STALLS_5    = 12;
-  localparam int MS_HAZARDS_5   = 12;
-  localparam int MS_FORWARDS_5  = 126;
-  localparam int MS_CYCLES_5    = 2813;
-  localparam int MS_STALLS_20   = 117;
-  localparam int MS_HAZARDS_20  = 117;
-  localparam int MS_FORWARDS_20 = 1146;
-  localparam int MS_CYCLES_20   = 11153;
+  localparam int MS_CYCLES_1    = 590;
+  localparam int MS_STALLS_5    = 13;
+  localparam int MS_HAZARDS_5   = 13;
+  localparam int MS_FORWARDS_5  = 147;
+  localparam int MS_CYCLES_5    = 2814;
+  localparam int MS_STALLS_20   = 118;
+  localparam int MS_HAZARDS_20  = 118;
+  localparam int MS_FORWARDS_20 = 1167;
+  localparam int MS_CYCLES_20   = 11154;
 
 endpackage

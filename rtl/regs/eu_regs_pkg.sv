@@ -211,7 +211,7 @@ package eu_regs_pkg;
   localparam logic [ITER_W-1:0] MAX_ITER_RESET = 6'd40;
   localparam logic [ITER_W-1:0] STALL_LIMIT_RESET = 6'd4;
   localparam logic [ITER_W-1:0] MS_MAX_ITER_RESET = 6'd20;
-  localparam logic [MSG_MAG_W-1:0] MS_OFFSET_RESET = 5'd1;
+  localparam logic [MSG_MAG_W-1:0] MS_OFFSET_RESET = 5'd0;
   localparam logic [JOB_W:0] PATROL_CAP_RESET = 9'd8;
   localparam logic [2:0] DIE_CREDITS_RESET = 3'd2;
   localparam logic [15:0] PRESCALE_RESET = 16'd400;

@@ -10,6 +10,8 @@ module tb_ms;
   localparam longint RESULT_WAIT = 64'd600_000;
   localparam int PRINT_MAX = 40;
   localparam real TWO_PI = 6.283185307179586;
+  // LLR steps a nat: a message step of the log-sum check node is ln(2) / 2
+  localparam real STEPS_PER_NAT = 2.8853900817779268;
   localparam int RESET_NONE = 0;
   localparam int RESET_DECODE = 1;
   localparam int RESET_STREAM = 2;
@@ -122,9 +124,10 @@ module tb_ms;
       eu_ref_code::encode(host, cw);
     endfunction
 
-    // BPSK over a Gaussian channel, LLR 2y / sigma^2 rounded and limited to 15
+    // BPSK over a Gaussian channel, LLR 2y / sigma^2 in steps of ln(2) / 2,
+    // rounded and limited to 15
     function void channel(const ref eu_cw_t cw, input real sigma, ref eu_llrs_t llr);
-      real scale = 2.0 / (sigma * sigma);
+      real scale = 2.0 * STEPS_PER_NAT / (sigma * sigma);
       for (int c = 0; c < COLS; c++) begin
         for (int k = 0; k < Z; k++) begin
           bit  one = cw[c/2][(c%2)*Z+k];

@@ -335,7 +335,7 @@ module tb_regs #(
     add("BF_THRESH1", 16'h0314, ACC_RW, 32'h0002_0203, 32'h0007_0707);
     add("BF_THRESH2", 16'h0318, ACC_RW, 32'h0002_0304, 32'h0007_0707);
     add("BF_THRESH3", 16'h031C, ACC_RW, 32'h0002_0304, 32'h0007_0707);
-    add("MS_LIMITS", MS_LIMITS, ACC_RW, 32'h0114, 32'h0000_1F3F);
+    add("MS_LIMITS", MS_LIMITS, ACC_RW, 32'h0014, 32'h0000_1F3F);
     for (int t = 0; t < NUM_TABLES; t++) begin
       add($sformatf("LLR_T%0d_LO", t), LLR_T0_LO + 16'(8 * t), ACC_RW, 32'h1C04_1C0C,
           32'h1F1F_1F1F);
@@ -758,7 +758,7 @@ module tb_regs #(
           bf_cfg.thresh[2][0] == 4 && bf_cfg.thresh[2][1] == 3 && bf_cfg.thresh[2][2] == 2 &&
           bf_cfg.thresh[3][0] == 4 && bf_cfg.thresh[3][1] == 3 && bf_cfg.thresh[3][2] == 2,
         "bf_cfg threshold table reset");
-    check(ms_cfg.max_iter == 6'd20 && ms_cfg.offset == 5'd1, "ms_cfg reset");
+    check(ms_cfg.max_iter == 6'd20 && ms_cfg.offset == 5'd0, "ms_cfg reset");
     for (int t = 0; t < NUM_TABLES; t++) begin
       for (int c = 0; c < 8; c++) begin
         check(llr_tables[t][c] == 5'(LLR_RESET[c]), $sformatf(

@@ -202,7 +202,7 @@ eu_ms reads its schedule table two entries ahead and looks up the
 scoreboard one cycle before the issue, so the issue decision depends on
 registers only. Each enable and address of the posterior, message sign and
 check state memories comes from a register of its own that reaches at most 32
-macros, the check state is split into three lane groups for this, and the load
+macros, the check state is split into five lane groups for this, and the load
 beats are registered before they are written. A read reaches its macros one
 cycle after the issue, and a read of a column whose new posterior is still in
 the write engine takes it from there (specification section 7.4).
