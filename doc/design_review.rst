@@ -1,6 +1,6 @@
-=========================
+==========================
 Eupheme-LDPC Design Review
-=========================
+==========================
 
 1 Findings
 ----------

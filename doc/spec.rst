@@ -176,18 +176,18 @@ destination, host tag, rung, retries used) is written to ``eu_ingress`` and
 A job moves down the ladder only on failure, and only when it has received
 exactly one outcome for its current step, as the following table shows.
 
-========== =========================================== ====================== ===========
-Rung       Read                                        Decoder                On failure
-========== =========================================== ====================== ===========
-Hard       Hard plane at offset 0, or at the stored     Bypass if clean, else  Retry 1
-           best offset with two sensings for a block at eu_bf (then eu_ms on
-           or over the break-even threshold            sensings)
-Retry i    Hard plane at retry table entry i            Bypass if clean, else  Retry i + 1,
-           (i = 1 to R, R up to 8)                      eu_bf                  then Soft
-Soft       Hard plane with sensings at +d and -d around eu_bf, then eu_ms     Rebuild
-           the offset of lowest syndrome weight seen
-Rebuild    Every other stripe member, a job each        eu_xor                 Uncorrectable
-========== =========================================== ====================== ===========
+======= ============================================ ===================== =============
+Rung    Read                                         Decoder               On failure
+======= ============================================ ===================== =============
+Hard    Hard plane at offset 0, or at the stored     Bypass if clean, else Retry 1
+        best offset with two sensings for a block at eu_bf (then eu_ms on
+        or over the break-even threshold             sensings)
+Retry i Hard plane at retry table entry i            Bypass if clean, else Retry i + 1,
+        (i = 1 to R, R up to 8)                      eu_bf                 then Soft
+Soft    Hard plane with sensings at +d and -d around eu_bf, then eu_ms     Rebuild
+        the offset of lowest syndrome weight seen
+Rebuild Every other stripe member, a job each        eu_xor                Uncorrectable
+======= ============================================ ===================== =============
 
 The offset of a read at Retry i is entry i - 1 of the retry table row of the
 request's page type. The offset of lowest syndrome weight is tracked over the
@@ -437,15 +437,15 @@ iteration is one pass over all layers.
 
 For every circulant (r, c, s) of the layer and check m, the extrinsic value is
 x = sat127(P[c][(m + s) mod 256] - R[r][c][m]) and the variable message is
-q = sat31(x). The edges of a check are numbered in ascending column order.
-The first edge is the edge of smallest |q|, the lower-numbered one of equal
-values, and the second edge is the edge of smallest |q| among the others,
+q = sat31(x), whose magnitude is a. The edges of a check are numbered in ascending column order.
+The first edge is the edge of smallest a, the lower-numbered one of equal
+values, and the second edge is the edge of smallest a among the others,
 chosen the same way. Their magnitudes are m1 and m2. Every input adds the
-weight T(|q|) = floor(2^((39 - |q|) / 2) + 1/2) to the check sum S, whose
+weight T(a) = floor(2^((39 - a) / 2) + 1/2) to the check sum S, whose
 values are listed in the table below. A sum is 25 bits at most (35 x 741,455).
 
 =========== ======================================================================
-\|q\|       T(\|q\|)
+a           T(a)
 =========== ======================================================================
 0 to 7      741,455  524,288  370,728  262,144  185,364  131,072  92,682  65,536
 8 to 15     46,341   32,768   23,170   16,384   11,585   8,192    5,793   4,096
