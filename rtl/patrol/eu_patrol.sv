@@ -175,15 +175,14 @@ module eu_patrol
   // Results are registered before they touch the cursors
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      rpt_valid <= 1'b0;
+      rpt_valid  <= 1'b0;
+      rpt_idx    <= '0;
+      rpt_result <= PATROL_CLEAN;
     end else begin
-      rpt_valid <= seq.rpt_valid;
+      rpt_valid  <= seq.rpt_valid;
+      rpt_idx    <= SEL_W'(seq.rpt_cursor);
+      rpt_result <= seq.rpt_result;
     end
-  end
-
-  always_ff @(posedge clk) begin
-    rpt_idx    <= SEL_W'(seq.rpt_cursor);
-    rpt_result <= seq.rpt_result;
   end
 
   // ---------------------------------------------------------------------------
@@ -308,7 +307,11 @@ module eu_patrol
   end
 
   always_ff @(posedge clk) begin
-    if (rec_load) begin
+    if (!rst_n) begin
+      rec.req_die   <= '0;
+      rec.req_block <= '0;
+      rec_count     <= '0;
+    end else if (rec_load) begin
       rec.req_die   <= cursor[writer_idx].die;
       rec.req_block <= cursor[writer_idx].block;
       rec_count     <= cursor[writer_idx].count;
@@ -334,10 +337,8 @@ module eu_patrol
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       for (int c = 0; c < NUM_CURSORS; c++) begin
-        cursor[c].state  <= CURSOR_FREE;
-        cursor[c].write  <= 1'b0;
-        cursor[c].marked <= 1'b0;
-        cursor[c].count  <= '0;
+        cursor[c]       <= '0;
+        cursor[c].state <= CURSOR_FREE;
       end
     end else begin
       for (int c = 0; c < NUM_CURSORS; c++) begin
