@@ -73,7 +73,7 @@ Offset Name              Access Reset      Description
 0x0718 DIE_CREDITS_OUT   RO     input      Die credits outstanding
 0x071C REBUILD_STATE     RO     input      Stripe accumulators in use
 0x0800 STAT_CTRL         WO     0x00000000 Statistics control
-0x0840 STAT_n            RO     0x00000000 Statistics counters, n = 0 to 27 at 0x0840 + 4n
+0x0840 STAT_n            RO     0x00000000 Statistics counters, n = 0 to 28 at 0x0840 + 4n
 0x0900 PATROL_CTRL       RW     0x00000000 Patrol pass control and list length
 0x0904 PATROL_PAGES      RW     0x00000100 Pages of a patrolled block
 0x0908 PATROL_STATUS     RO     0x00000000 Patrol pass status
@@ -130,6 +130,7 @@ Bit Field          Set by
 8   ENC_LENGTH     An encoder input of the wrong length
 9   FW_DONE        The end of a firmware record command (section 4.8)
 10  PATROL_DONE    The end of a patrol pass (section 4.11)
+11  REBUILD_GUARD  A CRC guard failure of a rebuilt codeword
 === ============== ==================================================================
 
 4.4 Ladder
@@ -376,6 +377,7 @@ Offset n   Name                  Event
 0x08A4 25  STAT_PATROL_READ      Patrol job admitted, a skipped block's lookup included
 0x08A8 26  STAT_PATROL_BLOCK     Patrol result written for a block
 0x08AC 27  STAT_PATROL_PASS      Patrol pass ended
+0x08B0 28  STAT_REBUILD_GUARD    Rebuild guard failure (as IRQ_STATUS.REBUILD_GUARD)
 ====== === ===================== ======================================================
 
 4.11 Patrol and Stripe Groups

@@ -810,6 +810,7 @@ Case                                                         Action
 Plane for a job that expects none, or a plane not expected   Plane drained, protocol error
 Plane with a wrong beat count or the read-error flag         Data dropped, read failed, next rung
 CRC guard failure after a decoder reported success           Section dropped, miscorrection, next rung
+CRC guard failure of a rebuilt codeword                      Uncorrectable completion, rebuild guard failure
 Record fetch error response                                  Default record used, record error, block captured
 Record write-back error response                             Update lost, record error, block captured
 Failed job with no further rung                              Uncorrectable completion

@@ -66,6 +66,8 @@
 #define EU_IRQ_FW_DONE_MASK               0x00000200u
 #define EU_IRQ_PATROL_DONE_SHIFT          10u
 #define EU_IRQ_PATROL_DONE_MASK           0x00000400u
+#define EU_IRQ_REBUILD_GUARD_SHIFT        11u
+#define EU_IRQ_REBUILD_GUARD_MASK         0x00000800u
 
 /* -----------------------------------------------------------------------------
  * Ladder
@@ -276,7 +278,7 @@
 #define EU_STAT_CTRL_CLEAR_MASK           0x00000001u
 
 #define EU_STAT_OFFSET(n)                 (0x0840u + 4u * (n))
-#define EU_STAT_COUNT                     28u
+#define EU_STAT_COUNT                     29u
 #define EU_STAT_PROTOCOL_ERROR            0u
 #define EU_STAT_READ_FAIL                 1u
 #define EU_STAT_LATE_PLANE                2u
@@ -305,6 +307,7 @@
 #define EU_STAT_PATROL_READ               25u
 #define EU_STAT_PATROL_BLOCK              26u
 #define EU_STAT_PATROL_PASS               27u
+#define EU_STAT_REBUILD_GUARD             28u
 
 /* -----------------------------------------------------------------------------
  * Patrol

@@ -185,6 +185,7 @@ module eu_out
   logic                          host_buf_gnt;
   logic         [BUF_ADDR_W-1:0] host_buf_raddr;
   logic                          dec_miscorrection;
+  logic                          dec_rebuild_guard;
   logic                          dec_failed;
 
   eu_out_dec #(
@@ -222,6 +223,7 @@ module eu_out
       .buf_waddr          (buf_waddr),
       .buf_wdata          (buf_wdata),
       .miscorrection      (dec_miscorrection),
+      .rebuild_guard      (dec_rebuild_guard),
       .dec_fail           (dec_failed),
       .sections_free      (stat.sections_free)
   );
@@ -565,6 +567,7 @@ module eu_out
       evt.cpl_status    <= host_done && (host_tuser.outcome != OUTCOME_CLEAN) &&
           (host_tuser.outcome != OUTCOME_CORRECTED);
       evt.miscorrection <= dec_miscorrection;
+      evt.rebuild_guard <= dec_rebuild_guard;
       evt.dec_fail <= dec_failed;
     end
   end

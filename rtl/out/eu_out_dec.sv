@@ -48,6 +48,7 @@ module eu_out_dec
     output logic [BEAT_W-1:0] buf_wdata,
     // Events and free sections
     output logic miscorrection,
+    output logic rebuild_guard,
     output logic dec_fail,
     output logic [2:0] sections_free
 );
@@ -277,8 +278,11 @@ module eu_out_dec
     release_status.corrected  = finish[1].corrected;
   end
 
-  assign miscorrection = settle && finish[1].check && !guard_pass;
-  assign dec_fail      = settle && !finish[1].check;
+  // A rebuilt codeword that fails the guard has its own event, because no
+  // decoder reported success for it
+  assign miscorrection = settle && finish[1].check && !guard_pass && (finish[1].path != PATH_REBUILD);
+  assign rebuild_guard = settle && finish[1].check && !guard_pass && (finish[1].path == PATH_REBUILD);
+  assign dec_fail = settle && !finish[1].check;
 
   // ---------------------------------------------------------------------------
   // Free sections and notice reservations

@@ -370,6 +370,7 @@ package eu_pkg;
     logic miscorrection;
     logic dup_claim;
     logic dec_fail;
+    logic rebuild_guard;
   } eu_out_evt_t;
 
   typedef struct packed {

@@ -164,6 +164,7 @@ module eu_regs
   assign irq_events[IRQ_ENC_LENGTH]     = enc_evt.length_error;
   assign irq_events[IRQ_FW_DONE]        = fw_done;
   assign irq_events[IRQ_PATROL_DONE]    = patrol_evt.pass_done;
+  assign irq_events[IRQ_REBUILD_GUARD]  = out_evt.rebuild_guard;
 
   eu_regs_irq u_irq (
       .clk   (clk),
@@ -284,6 +285,7 @@ module eu_regs
   assign count_events[STAT_PATROL_READ]    = patrol_evt.read;
   assign count_events[STAT_PATROL_BLOCK]   = patrol_evt.block_done;
   assign count_events[STAT_PATROL_PASS]    = patrol_evt.pass_done;
+  assign count_events[STAT_REBUILD_GUARD]  = out_evt.rebuild_guard;
 
   eu_regs_stat u_stat (
       .clk   (clk),

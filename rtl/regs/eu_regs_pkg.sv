@@ -95,8 +95,8 @@ package eu_regs_pkg;
   // ---------------------------------------------------------------------------
   localparam int RETRY_WORDS = NUM_PTYPES * MAX_RETRIES / 4;
   localparam int NUM_BOUNDS = BF_LEVELS - 1;
-  localparam int NUM_IRQS = 11;
-  localparam int NUM_COUNTS = 28;
+  localparam int NUM_IRQS = 12;
+  localparam int NUM_COUNTS = 29;
   localparam int COUNT_W = 32;
   localparam int LLR_WORDS = 2 * LLR_TABLES;
   localparam int LLR_WORD_IDX_W = $clog2(LLR_WORDS);
@@ -125,6 +125,7 @@ package eu_regs_pkg;
   localparam int IRQ_ENC_LENGTH = 8;
   localparam int IRQ_FW_DONE = 9;
   localparam int IRQ_PATROL_DONE = 10;
+  localparam int IRQ_REBUILD_GUARD = 11;
 
   // ---------------------------------------------------------------------------
   // Statistics counters, in address order
@@ -157,6 +158,7 @@ package eu_regs_pkg;
   localparam int STAT_PATROL_READ = 25;
   localparam int STAT_PATROL_BLOCK = 26;
   localparam int STAT_PATROL_PASS = 27;
+  localparam int STAT_REBUILD_GUARD = 28;
 
   // ---------------------------------------------------------------------------
   // Field positions

@@ -116,6 +116,8 @@ module tb_out
   int                         dups = 0;
   int                         completions = 0;
   int                         expect_miscorrections = 0;
+  int                         rebuild_guards = 0;
+  int                         expect_rebuild_guards = 0;
   int                         expect_dec_fails = 0;
   int                         expect_dups = 0;
   int                         expect_completions = 0;
@@ -325,6 +327,7 @@ module tb_out
       end
       if (rst_n) begin
         miscorrections += int'(evt.miscorrection);
+        rebuild_guards += int'(evt.rebuild_guard);
         dec_fails += int'(evt.dec_fail);
         dups += int'(evt.dup_claim);
       end
@@ -471,7 +474,11 @@ module tb_out
     end
     if (kind == 1) begin
       expect_note(job, NOTE_DECODE, NOTE_GUARD_FAIL, iterations, corrected);
-      expect_miscorrections++;
+      if (path == PATH_REBUILD) begin
+        expect_rebuild_guards++;
+      end else begin
+        expect_miscorrections++;
+      end
     end else if (!win) begin
       expect_note(job, NOTE_DECODE, NOTE_LOST, iterations, corrected);
       expect_dups++;
@@ -873,6 +880,9 @@ module tb_out
           "lost clean claims released %0d of %0d slots", out_rels, expect_out_rels));
     check(miscorrections == expect_miscorrections, $sformatf(
           "miscorrections %0d of %0d", miscorrections, expect_miscorrections));
+    check(rebuild_guards == expect_rebuild_guards, $sformatf(
+          "rebuild guard failures %0d of %0d", rebuild_guards, expect_rebuild_guards));
+    check(expect_rebuild_guards > 0, "no rebuilt codeword failed the guard");
     check(dec_fails == expect_dec_fails, $sformatf(
           "decoder failures %0d of %0d", dec_fails, expect_dec_fails));
     check(dups == expect_dups, $sformatf("duplicate claims %0d of %0d", dups, expect_dups));

@@ -74,14 +74,15 @@ module tb_regs #(
   localparam logic [15:0] STRIPE_G0_LO = 16'h0A00;
   localparam logic [15:0] PATROL_LIST0 = 16'h1800;
 
-  localparam int NUM_STATS = 28;
-  localparam int NUM_IRQ_BITS = 11;
+  localparam int NUM_STATS = 29;
+  localparam int NUM_IRQ_BITS = 12;
   localparam int FW_DONE_BIT = 9;
   localparam int PATROL_DONE_BIT = 10;
+  localparam int REBUILD_GUARD_BIT = 11;
   localparam int NUM_TABLES = 64;
   localparam int STRIPE_GROUPS = 16;
   localparam int NUM_ENTRIES = 64;
-  localparam logic [31:0] IRQ_ALL = 32'h0000_07FF;
+  localparam logic [31:0] IRQ_ALL = 32'h0000_0FFF;
 
   // Reset LLRs of codes 0 to 7
   localparam int LLR_RESET[8] = '{12, -4, 4, -4, 4, -4, 4, -12};
@@ -89,7 +90,7 @@ module tb_regs #(
   localparam int IRQ_RECORD_ERROR = 7;
 
   // IRQ_STATUS bit b is set by statistics event IRQ_SOURCE[b], FW_DONE by the record port
-  localparam int IRQ_SOURCE[NUM_IRQ_BITS] = '{0, 1, 2, 7, 8, 12, 13, 18, 20, -1, 27};
+  localparam int IRQ_SOURCE[NUM_IRQ_BITS] = '{0, 1, 2, 7, 8, 12, 13, 18, 20, -1, 27, 28};
 
   typedef enum int {
     ACC_RW,
@@ -262,6 +263,7 @@ module tb_regs #(
   assign patrol_evt.read            = ev[25];
   assign patrol_evt.block_done      = ev[26];
   assign patrol_evt.pass_done       = ev[27];
+  assign out_evt.rebuild_guard      = ev[28];
 
   // ---------------------------------------------------------------------------
   // Clock, cycle count and checks
@@ -869,7 +871,7 @@ module tb_regs #(
         16'h0720,
         16'h0804,
         16'h083C,
-        16'h08B0,
+        16'h08B4,
         16'h08FC,
         16'h090C,
         16'h09FC,
@@ -1408,7 +1410,8 @@ module tb_regs #(
     check_config("stripe groups");
   endtask
 
-  // Each new event reaches its own counter, and only pass_done sets an interrupt
+  // Each new event reaches its own counter, and only pass_done and the rebuild
+  // guard failure set an interrupt
   task automatic test_rebuild_events();
     apb_write(IRQ_STATUS, IRQ_ALL);
     for (int n = 21; n < NUM_STATS; n++) begin
@@ -1419,8 +1422,10 @@ module tb_regs #(
         expect_read(STAT_BASE + 16'(4 * m), (m == n) ? 32'd1 : 32'd0, $sformatf(
                     "STAT_%0d after one event %0d", m, n));
       end
-      expect_read(IRQ_STATUS, (n == 27) ? 32'(1) << PATROL_DONE_BIT : 32'h0, $sformatf(
-                  "IRQ_STATUS after one event %0d", n));
+      expect_read(
+          IRQ_STATUS,
+          (n == 27) ? 32'(1) << PATROL_DONE_BIT : (n == 28) ? 32'(1) << REBUILD_GUARD_BIT : 32'h0,
+          $sformatf("IRQ_STATUS after one event %0d", n));
       apb_write(IRQ_STATUS, IRQ_ALL);
     end
     apb_write(STAT_CTRL, 32'h1);
