@@ -620,7 +620,8 @@ from the other members of its stripe.
 The patrol list holds up to 64 entries of a die and a block (PATROL_LIST_i),
 and PATROL_CTRL.LENGTH gives the number in use. A write of one to
 PATROL_CTRL.START begins a pass at entry 0 when no pass runs, and a write of
-one to PATROL_CTRL.STOP ends the pass, after which no patrol read is issued.
+one to PATROL_CTRL.STOP ends the pass, after which only the request already
+offered to ``eu_seq`` can still become a patrol read.
 The build has a number of cursors (8 large, 2 small). A free cursor takes the
 next list entry in list order and reads the codewords of its block one at a
 time, page 0 codeword 0 first, codewords 0 to 3 of each page and PATROL_PAGES
@@ -629,9 +630,11 @@ PATROL_STATUS.PASSES then counts up and IRQ_STATUS.PATROL_DONE is set.
 
 A cursor requests a read only when its die is idle (die queue empty and no
 descriptor outstanding, as DIE_IDLE shows) and no other patrol job of that die
-is in flight. ``eu_seq`` admits a patrol request while the patrol jobs number
-fewer than PATROL_CAP and the host and patrol jobs together fewer than
-NUM_JOBS - 4 x NUM_ACC, so the member entries stay reserved. A patrol job looks
+is in flight. ``eu_seq`` admits a patrol request while its die is idle, the
+patrol jobs number fewer than PATROL_CAP and the host and patrol jobs together
+fewer than NUM_JOBS - 4 x NUM_ACC, so the member entries stay reserved.
+Otherwise it refuses the request, and the cursor asks for the same codeword
+again later. A patrol job looks
 its record up like every job. When the detected flag is set, no read is made
 and the cursor gives up the block without a record write. Otherwise the read is
 one hard sensing at offset 0 from the normal pool with ``desc_patrol`` set,
@@ -683,14 +686,39 @@ Write  Its block is finished and its record write waits for the port
 A die is claimed when a request for it enters the request register and is
 released when the result of that read arrives, so a second cursor on the same
 die never has a read in flight with the first. Among the Ready cursors whose
-die is idle and unclaimed, one is chosen round-robin each cycle. The request
-register drives ``req_valid`` only while DIE_IDLE shows its die idle and the
-pass is not stopping. A request whose die turns busy before ``eu_seq`` takes it
-is withdrawn in that cycle and its cursor returns to Ready, so ``eu_seq`` never
-sees a patrol request for a busy die. This is the only case in which
-``req_valid`` falls without a handshake, and the request fields never change
-while ``req_valid`` is held. Results are registered before they reach the
-cursors.
+die is idle and unclaimed, one is chosen round-robin each cycle and loaded into
+the request register. The register drives ``req_valid``, which stays high with
+unchanged request fields until ``req_ready``. DIE_IDLE reaches only the select,
+so no input of ``eu_patrol`` has a path to ``req_valid``.
+
+``eu_seq`` owns the die state and decides at the handshake. It looks the die up
+in the cycle before and uses that lookup only while the same request is still
+held, so a request is never taken in its first cycle. With ``req_refused`` low
+the request is admitted and its cursor goes to Wait. With ``req_refused`` high
+(die busy, or no patrol entry free) nothing is admitted, the claim of the die
+is released and the cursor returns to Ready, or to Free when the pass has
+stopped. A die that turns busy between the lookup and the handshake is caught
+at the end of the record lookup, as section 10.1 describes. Results are
+registered before they reach the cursors.
+
+The patrol port of ``eu_patrol`` is given in the following table.
+
+=========== === ===== ===============================================
+Port        Dir Width Description
+=========== === ===== ===============================================
+req_valid   out 1     Request register full
+req_ready   in  1     Handshake, the request is taken or refused
+req_refused in  1     With the handshake, the request is not admitted
+req_cursor  out 3     Cursor of the request, returned with its result
+req_die     out 6     Die of the codeword
+req_block   out 16    Block of the codeword
+req_page    out 12    Page of the codeword
+req_cw      out 2     Codeword index within the page
+rpt_valid   in  1     One result pulse an admitted request
+rpt_cursor  in  3     Cursor of the result
+rpt_result  in  2     Clean, Errors, Skip or Lost
+die_idle    in  64    DIE_IDLE, used by the select only
+=========== === ===== ===============================================
 
 A finished block queues one write patrol result operation on the second
 client port of ``eu_rec_arb``, with ``req_id`` zero. ``eu_rec`` answers only
@@ -704,10 +732,11 @@ Both clients must keep that bit at zero, which the register block does.
 The following rules cover a stopped pass and firmware settings outside the
 normal range.
 
-* A STOP while a pass runs withdraws the pending request and frees every
-  cursor without a read in flight. Reads in flight finish, a read that ends a
-  block still leads to its record write, and any other cursor is freed at its
-  result. The pass then ends as a normal pass does, with PASSES counting up
+* A STOP while a pass runs frees every Ready cursor. The request in the
+  request register stays offered until ``eu_seq`` takes or refuses it, so at
+  most one patrol read is admitted after the STOP. Reads in flight finish, a
+  read that ends a block still leads to its record write, and any other cursor
+  is freed at its result. The pass then ends as a normal pass does, with PASSES counting up
   and PATROL_DONE set.
 * A START and a STOP in the same cycle while no pass runs begin a pass.
 * A LENGTH over 64 is taken as 64, and PATROL_PAGES over 4,096 as 4,096.

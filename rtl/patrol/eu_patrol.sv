@@ -83,7 +83,8 @@ module eu_patrol
   logic                                                req_held;
   logic             [      SEL_W-1:0]                  req_idx;
   logic                                                req_fire;
-  logic                                                req_drop;
+  logic                                                req_take;
+  logic                                                req_refuse;
   logic                                                load;
 
   logic             [NUM_CURSORS-1:0]                  writers;
@@ -189,7 +190,8 @@ module eu_patrol
   // Request select
   // ---------------------------------------------------------------------------
   // A die is claimed from the select until the result of its read arrives,
-  // so a second cursor of the same die never gets in between.
+  // so a second cursor of the same die never gets in between. DIE_IDLE only
+  // steers the select, and eu_seq refuses a request whose die is busy.
   always_comb begin
     for (int c = 0; c < NUM_CURSORS; c++) begin
       eligible[c] = running && (cursor[c].state == CURSOR_READY) &&
@@ -209,14 +211,12 @@ module eu_patrol
       .any    (eligible_any)
   );
 
-  // The request is withdrawn in any cycle its die is busy, so eu_seq never
-  // sees a patrol read for a die that has work queued
-  assign seq.req_valid = req_held && running && !cfg.stop && die_bit(
-      seq.die_idle, cursor[req_idx].die
-  );
-  assign req_fire = seq.req_valid && seq.req_ready;
-  assign req_drop = req_held && !seq.req_valid;
-  assign load = eligible_any && (!req_held || req_fire || req_drop);
+  // The request register is held until eu_seq takes or refuses it
+  assign seq.req_valid = req_held;
+  assign req_fire      = req_held && seq.req_ready;
+  assign req_take      = req_fire && !seq.req_refused;
+  assign req_refuse    = req_fire && seq.req_refused;
+  assign load          = eligible_any && (!req_held || req_fire);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -226,7 +226,7 @@ module eu_patrol
       if (load) begin
         req_held <= 1'b1;
         req_idx  <= eligible_idx;
-      end else if (req_fire || req_drop) begin
+      end else if (req_fire) begin
         req_held <= 1'b0;
       end
     end
@@ -256,7 +256,7 @@ module eu_patrol
     for (int d = 0; d < MAX_DIES; d++) begin
       claim_set[d] = load && ((eligible_gnt & on_die[d]) != '0);
     end
-    if (req_drop) begin
+    if (req_refuse) begin
       claim_clear[cursor[req_idx].die] = 1'b1;
     end
     if (rpt_valid) begin
@@ -368,9 +368,9 @@ module eu_patrol
         if (load && (eligible_idx == SEL_W'(unsigned'(c)))) begin
           cursor[c].state <= CURSOR_HELD;
         end else if (req_held && (req_idx == SEL_W'(unsigned'(c)))) begin
-          if (req_fire) begin
+          if (req_take) begin
             cursor[c].state <= CURSOR_WAIT;
-          end else if (req_drop) begin
+          end else if (req_refuse) begin
             cursor[c].state <= running ? CURSOR_READY : CURSOR_FREE;
           end
         end
@@ -416,7 +416,7 @@ module eu_patrol
     if (!rst_n) begin
       evt <= '0;
     end else begin
-      evt.read       <= req_fire;
+      evt.read       <= req_take;
       evt.block_done <= rec_fire;
       evt.pass_done  <= pass_end;
     end

@@ -12,11 +12,11 @@ module eu_patrol_chk
     input logic clk,
     input logic rst_n,
     input logic running,
-    input logic stop,
 
     // Patrol port
     input logic                          req_valid,
     input logic                          req_ready,
+    input logic                          req_refused,
     input logic           [CURSOR_W-1:0] req_cursor,
     input logic           [   DIE_W-1:0] req_die,
     input logic           [ BLOCK_W-1:0] req_block,
@@ -25,7 +25,6 @@ module eu_patrol_chk
     input logic                          rpt_valid,
     input logic           [CURSOR_W-1:0] rpt_cursor,
     input patrol_result_e                rpt_result,
-    input logic           [MAX_DIES-1:0] die_idle,
 
     // Record port
     input logic                     rec_valid,
@@ -48,8 +47,8 @@ module eu_patrol_chk
   localparam int CW_COUNT_W = PAGE_W + CWI_W + 1;
 
   logic                                   req_fire;
+  logic                                   req_take;
   logic                                   rec_fire;
-  logic                                   req_die_idle;
 
   logic [   MAX_DIES-1:0]                 die_busy;
   logic [MAX_CURSORS-1:0]                 cursor_busy;
@@ -59,9 +58,9 @@ module eu_patrol_chk
   logic [NUM_CURSORS-1:0][CW_COUNT_W-1:0] total;
   logic [NUM_CURSORS-1:0]                 written;
 
-  assign req_fire     = req_valid && req_ready;
-  assign rec_fire     = rec_valid && rec_ready;
-  assign req_die_idle = (int'(req_die) < NUM_DIES) && die_idle[req_die];
+  assign req_fire = req_valid && req_ready;
+  assign req_take = req_fire && !req_refused;
+  assign rec_fire = rec_valid && rec_ready;
 
   // ---------------------------------------------------------------------------
   // Jobs in flight
@@ -76,7 +75,7 @@ module eu_patrol_chk
         die_busy[cursor_die[rpt_cursor]] <= 1'b0;
         cursor_busy[rpt_cursor]          <= 1'b0;
       end
-      if (req_fire) begin
+      if (req_take) begin
         die_busy[req_die]       <= 1'b1;
         cursor_busy[req_cursor] <= 1'b1;
         cursor_die[req_cursor]  <= req_die;
@@ -113,11 +112,15 @@ module eu_patrol_chk
   // ---------------------------------------------------------------------------
   // Patrol requests
   // ---------------------------------------------------------------------------
-  a_req_idle_die :
-  assert property (@(posedge clk) disable iff (!rst_n) req_valid |-> req_die_idle);
+  // A request is held, unchanged, until it is taken or refused
+  a_req_held :
+  assert property (@(posedge clk) disable iff (!rst_n) req_valid && !req_ready |=> req_valid &&
+      $stable(
+      {req_cursor, req_die, req_block, req_page, req_cw}
+  ));
 
   a_req_one_per_die :
-  assert property (@(posedge clk) disable iff (!rst_n) req_fire |-> !die_busy[req_die]);
+  assert property (@(posedge clk) disable iff (!rst_n) req_take |-> !die_busy[req_die]);
 
   a_req_one_per_cursor :
   assert property (@(posedge clk) disable iff (!rst_n) req_fire |-> !cursor_busy[req_cursor]);
@@ -125,19 +128,18 @@ module eu_patrol_chk
   a_req_cursor_range :
   assert property (@(posedge clk) disable iff (!rst_n) req_valid |-> int'(req_cursor) < NUM_CURSORS);
 
-  a_req_stable :
-  assert property (@(posedge clk) disable iff (!rst_n) req_valid && !req_ready |=> !req_valid ||
-      $stable(
-      {req_cursor, req_die, req_block, req_page, req_cw}
-  ));
+  a_req_die_range :
+  assert property (@(posedge clk) disable iff (!rst_n) req_valid |-> int'(req_die) < NUM_DIES);
 
-  // A request may only be withdrawn while its die is busy or the pass stops
-  a_req_withdrawn :
-  assert property (@(posedge clk) disable iff (!rst_n) req_valid && !req_ready |=> req_valid ||
-      !req_die_idle || !running || stop);
-
+  // A new request is formed only while the pass runs
   a_req_running :
-  assert property (@(posedge clk) disable iff (!rst_n) req_valid |-> running);
+  assert property (@(posedge clk) disable iff (!rst_n) $rose(
+      req_valid
+  ) || (req_valid && $past(
+      req_fire
+  )) |-> $past(
+      running
+  ));
 
   a_rpt_owed :
   assert property (@(posedge clk) disable iff (!rst_n) rpt_valid |-> int'(rpt_cursor) < NUM_CURSORS
@@ -179,9 +181,9 @@ bind eu_patrol eu_patrol_chk #(
     .clk           (clk),
     .rst_n         (rst_n),
     .running       (running),
-    .stop          (cfg.stop),
     .req_valid     (seq.req_valid),
     .req_ready     (seq.req_ready),
+    .req_refused   (seq.req_refused),
     .req_cursor    (seq.req_cursor),
     .req_die       (seq.req_die),
     .req_block     (seq.req_block),
@@ -190,7 +192,6 @@ bind eu_patrol eu_patrol_chk #(
     .rpt_valid     (seq.rpt_valid),
     .rpt_cursor    (seq.rpt_cursor),
     .rpt_result    (seq.rpt_result),
-    .die_idle      (seq.die_idle),
     .rec_valid     (rec.req_valid),
     .rec_ready     (rec.req_ready),
     .rec_op        (rec.req_op),

@@ -273,6 +273,8 @@ module eu_seq
       .member_deadline (member.req_deadline),
       .patrol_valid    (patrol.req_valid),
       .patrol_ready    (patrol.req_ready),
+      .patrol_refused  (patrol.req_refused),
+      .patrol_die_idle (stat.die_idle[patrol.req_die]),
       .patrol_cursor   (patrol.req_cursor),
       .patrol_die      (patrol.req_die),
       .patrol_block    (patrol.req_block),

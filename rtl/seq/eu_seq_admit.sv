@@ -35,6 +35,8 @@ module eu_seq_admit
     // Patrol requests
     input  logic                patrol_valid,
     output logic                patrol_ready,
+    output logic                patrol_refused,
+    input  logic                patrol_die_idle,
     input  logic [CURSOR_W-1:0] patrol_cursor,
     input  logic [   DIE_W-1:0] patrol_die,
     input  logic [ BLOCK_W-1:0] patrol_block,
@@ -87,6 +89,8 @@ module eu_seq_admit
   logic               member_turn;
   logic               host_turn;
   logic               patrol_turn;
+  logic               patrol_held;
+  logic               patrol_idle;
 
   // ---------------------------------------------------------------------------
   // Limits
@@ -118,15 +122,30 @@ module eu_seq_admit
     end
   end
 
-  assign turn         = member_turn || host_turn || patrol_turn;
-  assign member_ready = slot_free && entry_ok && member_turn;
-  assign req_ready    = slot_free && host_ok && host_turn;
-  assign patrol_ready = slot_free && patrol_ok && patrol_turn;
+  // The die of a patrol request is looked up a cycle before its handshake.
+  // The lookup is used only while the request it was made for is still held,
+  // and a request for a busy die, or one without a free patrol entry, is
+  // refused rather than kept waiting.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      patrol_held <= 1'b0;
+      patrol_idle <= 1'b0;
+    end else begin
+      patrol_held <= patrol_valid && !patrol_ready;
+      patrol_idle <= patrol_die_idle;
+    end
+  end
 
-  assign take_member  = member_valid && member_ready;
-  assign take_host    = req_valid && req_ready;
-  assign take_patrol  = patrol_valid && patrol_ready;
-  assign take         = take_member || take_host || take_patrol;
+  assign turn           = member_turn || host_turn || patrol_turn;
+  assign member_ready   = slot_free && entry_ok && member_turn;
+  assign req_ready      = slot_free && host_ok && host_turn;
+  assign patrol_ready   = slot_free && patrol_turn && patrol_held;
+  assign patrol_refused = !(patrol_idle && patrol_ok);
+
+  assign take_member    = member_valid && member_ready;
+  assign take_host      = req_valid && req_ready;
+  assign take_patrol    = patrol_valid && patrol_ready && !patrol_refused;
+  assign take           = take_member || take_host || take_patrol;
 
   always_comb begin
     admit     = '0;

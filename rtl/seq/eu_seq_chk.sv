@@ -24,6 +24,7 @@ module eu_seq_chk
     input logic          [    ACC_W-1:0] member_acc,
     input logic                          patrol_valid,
     input logic                          patrol_ready,
+    input logic                          patrol_refused,
     input logic                          member_rpt_valid,
     input logic          [    JOB_W-1:0] member_rpt_job,
     input logic          [    ACC_W-1:0] member_rpt_acc,
@@ -167,7 +168,7 @@ module eu_seq_chk
                       note_result == NOTE_DONE;
   assign b_idx = b_ev.job[JOB_IDX_W-1:0];
   assign take_any = (req_valid && req_ready) || (member_valid && member_ready) ||
-      (patrol_valid && patrol_ready);
+      (patrol_valid && patrol_ready && !patrol_refused);
 
   // Results as the step stage takes them. A drained plane is the hard plane's
   // result while that is still due, which eu_ingress guarantees by order.
@@ -222,7 +223,7 @@ module eu_seq_chk
       c_req <= b_valid && b_ev.kind == EV_REQ;
       if (member_valid && member_ready) begin
         taken_dest <= DEST_MEMBER;
-      end else if (patrol_valid && patrol_ready) begin
+      end else if (patrol_valid && patrol_ready && !patrol_refused) begin
         taken_dest <= DEST_PATROL;
       end else begin
         taken_dest <= DEST_HOST;
@@ -684,6 +685,7 @@ bind eu_seq eu_seq_chk #(
     .member_acc(member.req_acc),
     .patrol_valid(patrol.req_valid),
     .patrol_ready(patrol.req_ready),
+    .patrol_refused(patrol.req_refused),
     .member_rpt_valid(member.rpt_valid),
     .member_rpt_job(member.rpt_job),
     .member_rpt_acc(member.rpt_acc),

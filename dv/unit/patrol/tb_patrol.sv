@@ -138,6 +138,7 @@ module tb_patrol #(
   int                           bad_page_mod;
   int                           idle_pct;
   int                           ready_pct;
+  int                           refuse_pct;
   int                           rec_ready_pct;
   int                           fw_pct;
   int                           delay_max;
@@ -160,6 +161,10 @@ module tb_patrol #(
   int                           evt_writes;
   int                           evt_passes;
   int                           fires_after_stop;
+  int                           refusals;
+  bit                           refuse_bit;
+  cursor_model_t                parked           [MAX_CURSORS];
+  int                           parked_pool      [          $];
   int                           last_next;
   bit                           was_busy;
 
@@ -242,11 +247,12 @@ module tb_patrol #(
     forever begin
       @(posedge clk);
       if (!rst_n) begin
-        patrol.req_ready  <= 1'b0;
-        patrol.rpt_valid  <= 1'b0;
+        patrol.req_ready <= 1'b0;
+        refuse_bit <= 1'b0;
+        patrol.rpt_valid <= 1'b0;
         patrol.rpt_cursor <= '0;
         patrol.rpt_result <= PATROL_CLEAN;
-        patrol.die_idle   <= '0;
+        patrol.die_idle <= '0;
         idle_bits = '0;
       end else begin
         // Entries taken since the last cycle join the pool in list order
@@ -261,22 +267,22 @@ module tb_patrol #(
           taken++;
         end
 
-        // Request in this cycle
-        if (patrol.req_valid) begin
-          check(patrol.die_idle[patrol.req_die] && (int'(patrol.req_die) < NUM_DIES), $sformatf(
-                "request for die %0d that is not idle", patrol.req_die));
-        end
+        // Request in this cycle. A cursor left without a block by a stop can
+        // still have its held request taken, from the state it had then.
         if (patrol.req_valid && patrol.req_ready) begin
           int c;
           int die;
           c   = int'(patrol.req_cursor);
           die = int'(patrol.req_die);
-          reads_seen++;
-          if (stopped) begin
-            fires_after_stop++;
+          if (stopped && !model[c].active) begin
+            if (parked[c].active) begin
+              model[c]  = parked[c];
+              parked[c] = '{default: 0};
+            end else begin
+              pool = parked_pool;
+            end
           end
           check(c < NUM_CURSORS, $sformatf("cursor %0d out of range", c));
-          check(!die_busy[die], $sformatf("second patrol read on die %0d", die));
           check(!model[c].inflight, $sformatf("cursor %0d has a read in flight", c));
 
           // A cursor without a block starts the next pool entry it holds
@@ -321,10 +327,26 @@ module tb_patrol #(
               model[c].page,
               model[c].cw
               ));
-          model[c].inflight = 1'b1;
-          die_busy[die]     = 1'b1;
-          reports.push_back('{cursor: c, die: die, result: choose(model[c].entry, model[c].page),
-                            due: cycle + 1 + longint'(rand_below(delay_max))});
+          if (patrol.req_refused) begin
+            refusals++;
+            if (stopped) begin
+              model[c].active = 1'b0;
+            end
+          end else begin
+            reads_seen++;
+            if (stopped) begin
+              fires_after_stop++;
+            end
+            check(!die_busy[die], $sformatf("second patrol read on die %0d", die));
+            model[c].inflight = 1'b1;
+            die_busy[die]     = 1'b1;
+            reports.push_back('{cursor: c, die: die,
+                              result: choose(model[c].entry, model[c].page),
+                              due: cycle + 1 + longint'(rand_below(delay_max))});
+          end
+          if (stopped) begin
+            pool.delete();
+          end
         end
 
         // One result a cycle, the oldest that is due
@@ -353,10 +375,16 @@ module tb_patrol #(
             idle_bits[d] = (d < NUM_DIES) && chance(idle_pct);
           end
         end
-        patrol.die_idle  <= idle_bits;
+        patrol.die_idle <= idle_bits;
         patrol.req_ready <= chance(ready_pct);
+        refuse_bit <= chance(refuse_pct);
       end
     end
+  end
+
+  // A request is refused at random, or when DIE_IDLE shows its die busy
+  always_comb begin
+    patrol.req_refused = refuse_bit || !patrol.die_idle[patrol.req_die];
   end
 
   // ---------------------------------------------------------------------------
@@ -494,6 +522,7 @@ module tb_patrol #(
     bad_page_mod  = 5;
     idle_pct      = 70;
     ready_pct     = 60;
+    refuse_pct    = 10;
     rec_ready_pct = 50;
     fw_pct        = 5;
     delay_max     = 20;
@@ -535,10 +564,13 @@ module tb_patrol #(
     cfg.stop <= 1'b1;
     @(posedge clk);
     cfg.stop <= 1'b0;
-    stopped = 1'b1;
+    stopped     = 1'b1;
+    parked_pool = pool;
     pool.delete();
     for (int c = 0; c < NUM_CURSORS; c++) begin
+      parked[c] = '{default: 0};
       if (!model[c].inflight) begin
+        parked[c]       = model[c];
         model[c].active = 1'b0;
       end
     end
@@ -600,6 +632,7 @@ module tb_patrol #(
     evt_writes       = 0;
     evt_passes       = 0;
     fires_after_stop = 0;
+    refusals         = 0;
     fw_answers       = 0;
     pass_open        = 1'b0;
     stopped          = 1'b0;
@@ -721,7 +754,7 @@ module tb_patrol #(
       pulse_stop();
       check(int'(stat.next) < PATROL_LIST, "stop: every entry was taken before the stop");
       finish_pass("stop", passes_before, start_reads, start_writes);
-      check(fires_after_stop == 0, $sformatf("stop: %0d reads after the stop", fires_after_stop));
+      check(fires_after_stop <= 1, $sformatf("stop: %0d reads after the stop", fires_after_stop));
     end
 
     // Count held at 4,095 on a block of 4,096 pages in error
@@ -740,7 +773,8 @@ module tb_patrol #(
     repeat (DRAIN_CYCLES) @(posedge clk);
     check(!fw_waiting, "firmware answer missing");
     check(!fw_rec.req_valid, "firmware operation still waiting");
-    $display("firmware answers %0d", fw_answers);
+    $display("firmware answers %0d, patrol refusals %0d", fw_answers, refusals);
+    check(refusals > 0, "no patrol request refused");
 
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) begin

@@ -114,45 +114,49 @@ module tb_seq;
   eu_member_if member ();
   eu_patrol_if patrol ();
 
+  // Patrol refusals
+  int                                patrol_refused;
+  int                                refused_before;
+
   // Media and neighbour state
-  mode_e                             die_mode      [  NUM_DIES];
-  bit                                die_hold      [  NUM_DIES];
-  int                                die_reads     [  NUM_DIES];
-  dest_e                             job_dest      [  NUM_JOBS];
-  logic             [     TAG_W-1:0] job_tag       [  NUM_JOBS];
-  bit                                job_ended     [  NUM_JOBS];
-  bit                                job_claimed   [  NUM_JOBS];
-  bit                                job_live      [  NUM_JOBS];
-  int                                job_die       [  NUM_JOBS];
-  bit                                slot_bound    [ MAX_SLOTS];
+  mode_e                             die_mode       [  NUM_DIES];
+  bit                                die_hold       [  NUM_DIES];
+  int                                die_reads      [  NUM_DIES];
+  dest_e                             job_dest       [  NUM_JOBS];
+  logic             [     TAG_W-1:0] job_tag        [  NUM_JOBS];
+  bit                                job_ended      [  NUM_JOBS];
+  bit                                job_claimed    [  NUM_JOBS];
+  bit                                job_live       [  NUM_JOBS];
+  int                                job_die        [  NUM_JOBS];
+  bit                                slot_bound     [ MAX_SLOTS];
   int                                next_slot;
-  int                                group_dies    [NUM_GROUPS] [$];
-  completion_t                       host_done     [int];
-  member_result_e                    member_seen   [int]        [$];
-  patrol_result_e                    patrol_seen   [int]        [$];
-  int                                patrol_offered[int];
+  int                                group_dies     [NUM_GROUPS] [$];
+  completion_t                       host_done      [int];
+  member_result_e                    member_seen    [int]        [$];
+  patrol_result_e                    patrol_seen    [int]        [$];
+  int                                patrol_offered [int];
   int                                set_offsets;
   int                                frees;
   int                                admitted;
   int                                member_status;
-  int                                weight_plan   [int]        [$];
-  int                                weights_sent  [int];
-  issued_t                           issued        [int]        [$];
+  int                                weight_plan    [int]        [$];
+  int                                weights_sent   [int];
+  issued_t                           issued         [int]        [$];
 
-  verdict_item_t                     vq            [         $];
-  arrival_item_t                     aq            [         $];
-  note_item_t                        nq            [         $];
-  read_t                             held          [         $];
-  longint                            credit_due    [         $];
-  int                                credit_die    [         $];
-  event_item_t                       eq            [         $];
-  longint                            rsp_due       [         $];
-  int                                rsp_job       [         $];
-  bit                                rsp_detected  [         $];
-  eu_req_t                           host_q        [         $];
-  int                                member_q      [         $];
-  int                                patrol_q      [         $];
-  eu_patrol_entry_t                  patrol_where  [         $];
+  verdict_item_t                     vq             [         $];
+  arrival_item_t                     aq             [         $];
+  note_item_t                        nq             [         $];
+  read_t                             held           [         $];
+  longint                            credit_due     [         $];
+  int                                credit_die     [         $];
+  event_item_t                       eq             [         $];
+  longint                            rsp_due        [         $];
+  int                                rsp_job        [         $];
+  bit                                rsp_detected   [         $];
+  eu_req_t                           host_q         [         $];
+  int                                member_q       [         $];
+  int                                patrol_q       [         $];
+  eu_patrol_entry_t                  patrol_where   [         $];
 
   // Rebuild model, one stripe at a time
   bit                                rb_active;
@@ -164,8 +168,8 @@ module tb_seq;
   note_result_e                      rb_result;
   int                                rb_requests;
   eu_req_t                           rb_stripe;
-  eu_req_t                           host_req      [int];
-  logic             [DEADLINE_W-1:0] host_time     [int];
+  eu_req_t                           host_req       [int];
+  logic             [DEADLINE_W-1:0] host_time      [int];
 
   // ---------------------------------------------------------------------------
   // Device under test
@@ -527,6 +531,11 @@ module tb_seq;
       if (req_valid && req_ready) void'(host_q.pop_front());
       if (member.req_valid && member.req_ready) void'(member_q.pop_front());
       if (patrol.req_valid && patrol.req_ready) begin
+        if (patrol.req_refused) begin
+          patrol_refused++;
+          patrol_q.push_back(patrol_q[0]);
+          patrol_where.push_back(patrol_where[0]);
+        end
         void'(patrol_q.pop_front());
         void'(patrol_where.pop_front());
       end
@@ -734,6 +743,7 @@ module tb_seq;
 
   initial begin
     passed = 0;
+    patrol_refused = 0;
     failed = 0;
     printed = 0;
     cycle = 0;
@@ -855,6 +865,21 @@ module tb_seq;
     check(patrol_seen[6].size() == 1 && patrol_seen[6][0] == PATROL_CLEAN,
           "patrol read while the host limit is reached");
     cfg.host_limit <= (JOB_W + 1)'(NUM_JOBS);
+
+    // A patrol request for a busy die is refused, and taken once the die is idle
+    die_hold[10] = 1'b1;
+    host(16, 10, 24);
+    repeat (200) @(posedge clk);
+    refused_before = patrol_refused;
+    patrol_read(7, 10, 25);
+    repeat (300) @(posedge clk);
+    check(patrol_refused > refused_before, "patrol request for a busy die refused");
+    check(!patrol_offered.exists(7), "no patrol read while a host read holds its die");
+    die_hold[10] = 1'b0;
+    idle(20000);
+    check(done_as(16, OUTCOME_CLEAN, PATH_BYPASS), "host read on the die of a refused request");
+    check(patrol_seen[7].size() == 1 && patrol_seen[7][0] == PATROL_CLEAN,
+          "refused patrol request read after its die became idle");
 
     // The Soft rung reads around the lowest weight seen, the first on a tie
     cfg.retry_count <= 4'd3;
