@@ -51,7 +51,6 @@ module eu_seq
   localparam int COUNT_W = JOB_W + 1;
   localparam int LOOKUP_W = $clog2(LOOKUP_CAP + 1);
 
-  localparam logic [JOB_W-1:0] LAST_JOB = JOB_W'(NUM_JOBS - 1);
   localparam logic [LOOKUP_W-1:0] LOOKUP_CAP_C = LOOKUP_W'(LOOKUP_CAP);
 
   // ---------------------------------------------------------------------------
@@ -111,7 +110,6 @@ module eu_seq
 
   logic            [               NUM_JOBS-1:0] active_jobs;
   logic            [               NUM_JOBS-1:0] ended_jobs;
-  logic            [               NUM_JOBS-1:0] stopped_jobs;
   logic            [                COUNT_W-1:0] used_jobs;
   logic            [               LOOKUP_W-1:0] lookups;
   logic            [                COUNT_W-1:0] recovering;
@@ -120,21 +118,10 @@ module eu_seq
   logic                                          admit_room;
   logic                                          admit_slot;
   logic                                          admit_turn;
-  logic                                          rebuild_wait;
-  logic                                          note_wait;
-  logic                                          table_free;
   admit_t                                        admit;
 
   logic            [                  JOB_W-1:0] sweep_ptr;
-  logic                                          sweep_want;
-  logic                                          sweep_step;
-  logic            [                        1:0] sweep_hold;
-  logic                                          sweep_force;
-  logic            [             DEADLINE_W-1:0] guard_time;
   logic            [             DEADLINE_W-1:0] default_deadline;
-  sweep_info_t                                   sweep_rdata;
-  logic            [             DEADLINE_W-1:0] deadline_left;
-  logic            [              JOB_IDX_W-1:0] parent_idx;
 
   logic                                          disp_drop;
   ms_entry_t                                     ms_in;
@@ -144,40 +131,30 @@ module eu_seq
   status_entry_t                                 status_head;
   logic                                          freed;
 
-  logic                                          pulse_busy;
-  logic                                          head_busy;
   logic                                          take_head;
   logic                                          take_rsp;
   logic                                          take_verdict;
   logic                                          take_arrival;
   logic                                          take_drop;
   logic                                          take_ms_drop;
-  logic                                          take_note;
-  logic                                          take_rebuild;
   logic                                          take_req;
   logic                                          take_sweep;
   logic                                          a_valid;
   seq_event_t                                    a_ev;
-  logic            [              JOB_IDX_W-1:0] a_job;
 
+  // The step stage and the unused fields of the write stage are observed
+  // only by eu_seq_chk
+  /* verilator lint_off UNUSEDSIGNAL */
   logic                                          b_valid;
   seq_event_t                                    b_ev;
-  logic                                          b_hit_c;
-  logic                                          b_hit_d;
-  job_state_t                                    job_rdata;
   job_state_t                                    b_old;
-  job_state_t                                    b_nxt;
-  step_action_t                                  b_act;
-  logic                                          b_expired;
-  logic                                          b_parent_gone;
-  logic                                          b_die_free;
 
   logic                                          c_valid;
   logic            [                  JOB_W-1:0] c_job;
   logic            [                 SLOT_W-1:0] c_slot;
   job_state_t                                    c_state;
   step_action_t                                  c_act;
-  job_state_t                                    d_state;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // ---------------------------------------------------------------------------
   // Configuration
@@ -296,235 +273,95 @@ module eu_seq
       .free_count      (free_count)
   );
 
-  assign sweep_want = active_jobs[sweep_ptr[JOB_IDX_W-1:0]] && !ended_jobs[sweep_ptr[JOB_IDX_W-1:0]];
-
   // ---------------------------------------------------------------------------
-  // Event arbiter, fixed priority
+  // Event arbiter
   // ---------------------------------------------------------------------------
-  // Pulse inputs go first, so their queues stay short. Descriptor issue
-  // follows, and every later source can wait. After SWEEP_HOLD cycles
-  // without a sweep slot the sweep takes the table ahead of everything, so
-  // every job is checked at least once in 4 x NUM_JOBS cycles. Notes,
-  // rebuild events and admissions share the next slot by registered wait
-  // flags instead of each other's valids, so that no ready of these ports
-  // depends on another port. A note gives way to an admission turn or a
-  // waiting rebuild event once, and a rebuild event always waits a cycle.
-  assign sweep_force = (sweep_hold == 2'(SWEEP_HOLD)) && sweep_want && end_space;
-
-  assign pulse_busy = verdict_valid || arrival_valid || rsp_valid;
-  assign head_busy = pulse_busy || head_valid || disp_drop || ms_drop;
-
-  assign take_verdict = !sweep_force && verdict_valid;
-  assign take_arrival = !sweep_force && !verdict_valid && arrival_valid;
-  assign take_rsp = !sweep_force && !verdict_valid && !arrival_valid && rsp_valid;
-  assign take_head = !sweep_force && !pulse_busy && head_valid;
-  assign take_drop = !sweep_force && !pulse_busy && !head_valid && disp_drop;
-  assign take_ms_drop = !sweep_force && !pulse_busy && !head_valid && !disp_drop && ms_drop;
-  assign table_free = !sweep_force && !head_busy;
-  assign note.ready = table_free && rec_space && (note_wait || (!rebuild_wait && !admit_turn));
-  assign take_note = note.valid && note.ready;
-  assign rebuild.evt_ready = table_free && !note_wait && rebuild_wait;
-  assign take_rebuild = rebuild.evt_valid && rebuild.evt_ready;
-  assign admit_slot = table_free && !note_wait && !rebuild_wait;
-  assign take_sweep = sweep_force ||
-      (!head_busy && !take_note && !take_rebuild && !take_req && sweep_want && end_space);
-  assign a_valid = take_verdict || take_arrival || take_rsp || take_head || take_drop ||
-      take_ms_drop || take_note || take_rebuild || take_req || take_sweep;
-
-  always_comb begin
-    a_ev = '0;
-    if (take_verdict) begin
-      a_ev.kind    = EV_VERDICT;
-      a_ev.job     = verdict_head.job;
-      a_ev.slot    = verdict_head.slot;
-      a_ev.verdict = verdict_head.verdict;
-      a_ev.weight  = verdict_head.weight;
-    end else if (take_arrival) begin
-      a_ev.kind    = EV_ARRIVAL;
-      a_ev.job     = arrival_head.job;
-      a_ev.arrival = arrival_head.kind;
-    end else if (take_rsp) begin
-      a_ev.kind        = EV_RSP;
-      a_ev.job         = rsp_head.job;
-      a_ev.detected    = rsp_head.detected;
-      a_ev.best_retry  = rsp_head.best_retry;
-      a_ev.error_pages = rsp_head.error_pages;
-      a_ev.llr_field   = rsp_head.llr_field;
-    end else if (take_head) begin
-      a_ev.kind = head_issued ? EV_ISSUE : EV_SKIP;
-      a_ev.job  = head_job;
-    end else if (take_drop) begin
-      a_ev.kind = EV_DROP;
-      a_ev.job  = disp_head.job;
-      a_ev.slot = disp_head.slot;
-    end else if (take_ms_drop) begin
-      a_ev.kind = EV_MS_DROP;
-      a_ev.job  = ms_head.job;
-      a_ev.slot = ms_head.slot;
-    end else if (take_note) begin
-      a_ev.kind       = EV_NOTE;
-      a_ev.job        = note.job;
-      a_ev.src        = note.source;
-      a_ev.result     = note.result;
-      a_ev.iterations = note.iterations;
-    end else if (take_rebuild) begin
-      a_ev.kind    = EV_REBUILD;
-      a_ev.job     = rebuild.evt_job;
-      a_ev.rebuild = rebuild.evt_kind;
-    end else if (take_req) begin
-      a_ev.kind   = EV_REQ;
-      a_ev.dest   = admit.dest;
-      a_ev.job    = admit.job;
-      a_ev.die    = admit.die;
-      a_ev.block  = admit.block;
-      a_ev.ptype  = admit.ptype;
-      a_ev.tag    = admit.tag;
-      a_ev.stripe = admit.stripe;
-    end else begin
-      a_ev.kind = EV_SWEEP;
-      a_ev.job  = sweep_ptr;
-    end
-  end
-
-  assign a_job = a_ev.job[JOB_IDX_W-1:0];
-
-  // ---------------------------------------------------------------------------
-  // Job table and sweep fields
-  // ---------------------------------------------------------------------------
-  // The read is dropped when the write stage holds the same job, whose new
-  // state is then taken from the forwarding register instead.
-  eu_ram_1r1w #(
-      .DEPTH(NUM_JOBS),
-      .WIDTH($bits(job_state_t))
-  ) u_jobs (
-      .clk  (clk),
-      .re   (a_valid && !(c_valid && c_job[JOB_IDX_W-1:0] == a_job)),
-      .raddr(a_job),
-      .rdata(job_rdata),
-      .we   (c_valid),
-      .waddr(c_job[JOB_IDX_W-1:0]),
-      .wdata(c_state)
-  );
-
-  eu_ram_1r1w #(
-      .DEPTH(NUM_JOBS),
-      .WIDTH($bits(sweep_info_t))
-  ) u_sweep_info (
-      .clk  (clk),
-      .re   (take_sweep),
-      .raddr(sweep_ptr[JOB_IDX_W-1:0]),
-      .rdata(sweep_rdata),
-      .we   (take_req),
-      .waddr(admit.job[JOB_IDX_W-1:0]),
-      .wdata({admit.parent, admit.deadline})
-  );
-
-  assign sweep_step = !sweep_want || take_sweep;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      guard_time       <= '0;
-      default_deadline <= '0;
-    end else begin
-      guard_time       <= time_us + cfg_q.deadline_guard;
-      default_deadline <= time_us + cfg_q.deadline_default;
-    end
-  end
-
-  // ---------------------------------------------------------------------------
-  // Pipeline registers
-  // ---------------------------------------------------------------------------
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      b_valid <= 1'b0;
-      b_ev    <= '0;
-      b_hit_c <= 1'b0;
-      b_hit_d <= 1'b0;
-      c_valid <= 1'b0;
-      c_job   <= '0;
-      c_slot  <= '0;
-      c_state <= '0;
-      c_act   <= '0;
-      d_state <= '0;
-    end else begin
-      b_valid <= a_valid;
-      b_ev    <= a_ev;
-      b_hit_c <= b_valid && (b_ev.job[JOB_IDX_W-1:0] == a_job);
-      b_hit_d <= c_valid && (c_job[JOB_IDX_W-1:0] == a_job);
-      c_valid <= b_valid;
-      c_job   <= b_ev.job;
-      c_slot  <= b_ev.slot;
-      c_state <= b_nxt;
-      c_act   <= b_valid ? b_act : '0;
-      d_state <= c_state;
-    end
-  end
-
-  // ---------------------------------------------------------------------------
-  // Step stage
-  // ---------------------------------------------------------------------------
-  assign b_old = b_hit_c ? c_state : (b_hit_d ? d_state : job_rdata);
-  assign deadline_left = sweep_rdata.deadline - guard_time;
-  assign b_expired = deadline_left[DEADLINE_W-1];
-  assign parent_idx = sweep_rdata.parent[JOB_IDX_W-1:0];
-  assign b_parent_gone = ended_jobs[parent_idx] || stopped_jobs[parent_idx];
-  assign b_die_free    = stat.die_idle[b_old.die] && !(c_valid && c_act.link && c_state.die == b_old.die);
-
-  eu_seq_step u_step (
-      .retry_count (cfg_q.retry_count),
-      .retry_offset(cfg_q.retry_offset),
-      .break_even  (cfg_q.break_even),
-      .ev          (b_ev),
-      .old         (b_old),
-      .expired     (b_expired),
-      .parent_gone (b_parent_gone),
-      .die_free    (b_die_free),
-      .nxt         (b_nxt),
-      .act         (b_act)
+  eu_seq_arb #(
+      .NUM_JOBS(NUM_JOBS)
+  ) u_arb (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .active_jobs    (active_jobs),
+      .ended_jobs     (ended_jobs),
+      .end_space      (end_space),
+      .rec_space      (rec_space),
+      .verdict_valid  (verdict_valid),
+      .verdict_head   (verdict_head),
+      .take_verdict   (take_verdict),
+      .arrival_valid  (arrival_valid),
+      .arrival_head   (arrival_head),
+      .take_arrival   (take_arrival),
+      .rsp_valid      (rsp_valid),
+      .rsp_head       (rsp_head),
+      .take_rsp       (take_rsp),
+      .head_valid     (head_valid),
+      .head_job       (head_job),
+      .head_issued    (head_issued),
+      .take_head      (take_head),
+      .disp_drop      (disp_drop),
+      .disp_head      (disp_head),
+      .take_drop      (take_drop),
+      .ms_drop        (ms_drop),
+      .ms_head        (ms_head),
+      .take_ms_drop   (take_ms_drop),
+      .note_valid     (note.valid),
+      .note_ready     (note.ready),
+      .note_job       (note.job),
+      .note_source    (note.source),
+      .note_result    (note.result),
+      .note_iterations(note.iterations),
+      .rebuild_valid  (rebuild.evt_valid),
+      .rebuild_ready  (rebuild.evt_ready),
+      .rebuild_job    (rebuild.evt_job),
+      .rebuild_kind   (rebuild.evt_kind),
+      .admit_turn     (admit_turn),
+      .take_req       (take_req),
+      .admit          (admit),
+      .admit_slot     (admit_slot),
+      .take_sweep     (take_sweep),
+      .sweep_ptr      (sweep_ptr),
+      .a_valid        (a_valid),
+      .a_ev           (a_ev)
   );
 
   // ---------------------------------------------------------------------------
-  // Write stage state and counters
+  // Job table
   // ---------------------------------------------------------------------------
+  eu_seq_table #(
+      .NUM_JOBS(NUM_JOBS)
+  ) u_table (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .retry_count     (cfg_q.retry_count),
+      .retry_offset    (cfg_q.retry_offset),
+      .break_even      (cfg_q.break_even),
+      .deadline_guard  (cfg_q.deadline_guard),
+      .deadline_default(cfg_q.deadline_default),
+      .time_us         (time_us),
+      .a_valid         (a_valid),
+      .a_ev            (a_ev),
+      .take_sweep      (take_sweep),
+      .sweep_ptr       (sweep_ptr),
+      .take_req        (take_req),
+      .take_rsp        (take_rsp),
+      .admit           (admit),
+      .default_deadline(default_deadline),
+      .die_idle        (stat.die_idle),
+      .b_valid         (b_valid),
+      .b_ev            (b_ev),
+      .b_old           (b_old),
+      .c_valid         (c_valid),
+      .c_job           (c_job),
+      .c_slot          (c_slot),
+      .c_state         (c_state),
+      .c_act           (c_act),
+      .active_jobs     (active_jobs),
+      .ended_jobs      (ended_jobs),
+      .lookups         (lookups),
+      .recovering      (recovering)
+  );
+
   assign freed = c_valid && c_act.free;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      active_jobs  <= '0;
-      ended_jobs   <= '0;
-      stopped_jobs <= '0;
-      rebuild_wait <= 1'b0;
-      note_wait    <= 1'b0;
-      lookups      <= '0;
-      recovering   <= '0;
-      sweep_ptr    <= '0;
-      sweep_hold   <= '0;
-    end else begin
-      rebuild_wait <= rebuild.evt_valid && !take_rebuild;
-      note_wait    <= note.valid && !take_note;
-      if (c_valid) begin
-        active_jobs[c_job[JOB_IDX_W-1:0]] <= c_state.active;
-        ended_jobs[c_job[JOB_IDX_W-1:0]]  <= c_state.ended;
-      end
-      if (c_valid && c_act.stop_set) begin
-        stopped_jobs[c_job[JOB_IDX_W-1:0]] <= 1'b1;
-      end else if (c_valid && c_act.stop_clear) begin
-        stopped_jobs[c_job[JOB_IDX_W-1:0]] <= 1'b0;
-      end
-      if (take_req) begin
-        lookups <= lookups + 1'b1;
-      end else if (take_rsp) begin
-        lookups <= lookups - 1'b1;
-      end
-      recovering <= recovering + COUNT_W'(c_act.recover_start) - COUNT_W'(c_act.recover_end);
-      if (sweep_step) begin
-        sweep_ptr  <= (sweep_ptr == LAST_JOB) ? '0 : sweep_ptr + 1'b1;
-        sweep_hold <= '0;
-      end else if (sweep_hold != 2'(SWEEP_HOLD)) begin
-        sweep_hold <= sweep_hold + 1'b1;
-      end
-    end
-  end
 
   // ---------------------------------------------------------------------------
   // Die queues and descriptor issue

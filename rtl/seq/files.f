@@ -5,4 +5,6 @@ rtl/seq/eu_seq_disp.sv
 rtl/seq/eu_seq_admit.sv
 rtl/seq/eu_seq_rebuild.sv
 rtl/seq/eu_seq_end.sv
+rtl/seq/eu_seq_arb.sv
+rtl/seq/eu_seq_table.sv
 rtl/seq/eu_seq.sv
