@@ -9,24 +9,31 @@ The tag array, the record array and the LRU bits are 1R1W RAMs.
 
 An operation is taken from a port in the cycle of its handshake, and the two
 ports are served round-robin with the flush walker. The handshake order is
-the order in which operations on a block take effect. The pipeline has three
+the order in which operations on a block take effect. The pipeline has four
 stages, as the following table shows.
 
 ===== ======================================================================
 Stage Work
 ===== ======================================================================
-P0    Arbitration, set hazard check, resource check, tag and record read
-P1    Tag compare of four ways, LRU read, search of the 16 MSHRs
-P2    Victim, array writes, MSHR allocation or merge, waiter allocation
+P0    Arbitration, set hazard check, resource check
+P1    Tag and record read from the registered set
+P2    Tag compare of four ways, LRU read, search of the 16 MSHRs
+P3    Victim, array writes, MSHR allocation or merge, waiter allocation
 ===== ======================================================================
 
-An operation is held at P0 while an older operation on the same set is in P1
-or P2. The same hold keeps every LRU write to the set ahead of the LRU read in
-P1. A client or walker operation is taken only when a free MSHR remains for it
-and for every such operation already in P1 and P2, and a lookup only when a
-waiter is free on the same terms, so P2 never stalls. The free counts used are
-those of the previous cycle, with the allocation of that cycle reserved.
-Fills have priority over the ports.
+The array address is taken from the P1 register, so the acceptance decision
+does not reach the RAM address pins. An operation is held at P0 while an
+older operation on the same set is in P1 or P2. The arrays are read at the
+end of P1 and written at the end of P3, and a read on the edge of a write to
+the same set returns the old word. An older operation in P3 has therefore
+written the set before the read and is not waited for, while one in P2 would
+write on the edge of the read. The same hold keeps every LRU write to the set
+ahead of the LRU read in P2, and every MSHR allocation for the set ahead of
+the search in P2. A client or walker operation is taken only when a free MSHR
+remains for it and for every such operation already in P1 to P3, and a lookup
+only when a waiter is free on the same terms, so P3 never stalls. The free
+counts used are those of the previous cycle, with the allocation of that
+cycle reserved. Fills have priority over the ports.
 
 Each of the 16 MSHRs owns one AXI ID for reads and writes. A miss allocates
 an MSHR, which reads the 16-byte word that contains the record. Later
@@ -123,8 +130,8 @@ The expected results of these cases are as follows.
 #. Case 5: the firmware read returns the new offset.
 #. Case 6: all four records are in the DRAM when the flush is answered.
 
-Other decisions are the following. An MSHR that P1 found but that its B
-response freed before P2 is not merged into, and the operation opens a new
+Other decisions are the following. An MSHR that P2 found but that its B
+response freed before P3 is not merged into, and the operation opens a new
 miss. A merge in the cycle of the B response of its MSHR still turns the
 write-back into a read. A lookup answered from a failed read has ``rsp_err``
 set unless earlier operations had replaced every field. A write-back error

@@ -2,11 +2,12 @@
 -- rec_pipe.m : record cache lookup pipeline, cycle by cycle
 -- =============================================================================
 
--- Each rule firing is one clock edge. An operation is accepted into P1 while
--- the set arrays are read, P1 compares the tags and searches the MSHRs, and
--- P2 writes the arrays and the MSHRs. Two blocks share the one way of the one
--- set, so every pair of operations meets. STALL_P1 and STALL_P2 hold a new
--- operation back while an older one on its set is in that stage.
+-- Each rule firing is one clock edge. An accepted operation enters P1, which
+-- reads the set arrays from the registered set, P2 compares the tags and
+-- searches the MSHRs, and P3 writes the arrays and the MSHRs. Two blocks share
+-- the one way of the one set, so every pair of operations meets. STALL_P1,
+-- STALL_P2 and STALL_P3 hold a new operation back while an older one on its
+-- set is in that stage.
 
 const
   BLOCKS   : 2;
@@ -14,6 +15,7 @@ const
   WAITERS  : 1;
   STALL_P1 : true;
   STALL_P2 : true;
+  STALL_P3 : false;
 
 type
   block_t  : scalarset(BLOCKS);
@@ -31,8 +33,8 @@ type
     val   : rec_t;
   end;
 
-  -- One pipeline register, with the way read at acceptance and the
-  -- registered tag compare and MSHR search of P1
+  -- One pipeline register, with the way read in P1 and the registered tag
+  -- compare and MSHR search of P2
   stage_t : record
     valid : boolean;
     kind  : kind_t;
@@ -72,6 +74,7 @@ var
   way        : way_t;
   p1         : stage_t;
   p2         : stage_t;
+  p3         : stage_t;
   mshr       : array [mshr_t] of mshr_entry_t;
   waiter     : array [waiter_t] of waiter_entry_t;
 
@@ -145,28 +148,30 @@ begin
   return n;
 end;
 
-function client_stages() : 0..2;
-var n : 0..2;
+function client_stages() : 0..3;
+var n : 0..3;
 begin
   n := 0;
   if p1.valid & p1.kind != K_FILL then n := n + 1; endif;
   if p2.valid & p2.kind != K_FILL then n := n + 1; endif;
+  if p3.valid & p3.kind != K_FILL then n := n + 1; endif;
   return n;
 end;
 
-function lookup_stages() : 0..2;
-var n : 0..2;
+function lookup_stages() : 0..3;
+var n : 0..3;
 begin
   n := 0;
   if p1.valid & p1.kind = K_LOOKUP then n := n + 1; endif;
   if p2.valid & p2.kind = K_LOOKUP then n := n + 1; endif;
+  if p3.valid & p3.kind = K_LOOKUP then n := n + 1; endif;
   return n;
 end;
 
 -- Every operation on the set is in conflict, since there is one set
 function set_busy() : boolean;
 begin
-  return (STALL_P1 & p1.valid) | (STALL_P2 & p2.valid);
+  return (STALL_P1 & p1.valid) | (STALL_P2 & p2.valid) | (STALL_P3 & p3.valid);
 end;
 
 -- A client operation reserves an MSHR and, for a lookup, a waiter
@@ -222,21 +227,21 @@ begin
 end;
 
 -- -----------------------------------------------------------------------------
--- P2: the one place that writes the way and changes MSHR ownership
+-- P3: the one place that writes the way and changes MSHR ownership
 -- -----------------------------------------------------------------------------
-procedure stage2();
+procedure stage3();
 var x     : block_t;
 var m     : mshr_t;
 var found : boolean;
 var i     : waiter_t;
 var val   : rec_t;
 begin
-  x := p2.blk;
+  x := p3.blk;
 
-  if p2.kind = K_FILL then
-    m := p2.fill;
+  if p3.kind = K_FILL then
+    m := p3.fill;
     assert mshr[m].state = M_FILL_BUSY "fill of an MSHR that is not filling";
-    assert !(p2.rd.valid & p2.rd.blk = x) "fill of a block that is cached";
+    assert !(p3.rd.valid & p3.rd.blk = x) "fill of a block that is cached";
     for j : waiter_t do
       if waiter[j].valid & waiter[j].m = m then
         assert compose(waiter[j].mask, waiter[j].upd, mshr[m].data) = waiter[j].expect
@@ -248,16 +253,16 @@ begin
     ghost_mask[x] := 0;
     ghost_upd[x]  := 0;
     way.dirty := mshr[m].mask != 0;
-    if p2.rd.valid & p2.rd.dirty then
+    if p3.rd.valid & p3.rd.dirty then
       -- The victim takes over the MSHR; its write reaches the DRAM at once
       -- and the B response is awaited
       mshr[m].state   := M_WB_WAIT;
-      mshr[m].blk     := p2.rd.blk;
+      mshr[m].blk     := p3.rd.blk;
       mshr[m].mask    := 0;
       mshr[m].upd     := 0;
       mshr[m].data    := 0;
       mshr[m].reread  := false;
-      dram[p2.rd.blk] := p2.rd.val;
+      dram[p3.rd.blk] := p3.rd.val;
     else
       clear_mshr(m);
     endif;
@@ -267,28 +272,28 @@ begin
     return;
   endif;
 
-  if p2.hit then
-    if p2.kind = K_LOOKUP then
-      assert p2.rd.val = gold[x] "lookup hit returns the latest value";
+  if p3.hit then
+    if p3.kind = K_LOOKUP then
+      assert p3.rd.val = gold[x] "lookup hit returns the latest value";
     else
-      gold[x]   := compose(kind_mask(p2.kind), kind_upd(p2.kind, p2.val), gold[x]);
+      gold[x]   := compose(kind_mask(p3.kind), kind_upd(p3.kind, p3.val), gold[x]);
       way.valid := true;
       way.dirty := true;
       way.blk   := x;
-      way.val   := compose(kind_mask(p2.kind), kind_upd(p2.kind, p2.val), p2.rd.val);
+      way.val   := compose(kind_mask(p3.kind), kind_upd(p3.kind, p3.val), p3.rd.val);
     endif;
     return;
   endif;
 
-  -- Miss: the P1 search is qualified by the MSHR still being busy
-  found := p2.cam;
+  -- Miss: the P2 search is qualified by the MSHR still being busy
+  found := p3.cam;
   if found then
-    m := p2.camid;
+    m := p3.camid;
     found := mshr[m].state != M_FREE & mshr[m].blk = x;
   endif;
   if !found then
     assert !(exists n : mshr_t do mshr[n].state != M_FREE & mshr[n].blk = x endexists)
-      "P1 search missed the MSHR of its block";
+      "P2 search missed the MSHR of its block";
     assert exists n : mshr_t do mshr[n].state = M_FREE endexists "no MSHR free for a reserved miss";
     for n : mshr_t do
       if !found & mshr[n].state = M_FREE then
@@ -306,7 +311,7 @@ begin
     ghost_upd[x]   := 0;
   endif;
 
-  if p2.kind = K_LOOKUP then
+  if p3.kind = K_LOOKUP then
     found := false;
     for j : waiter_t do
       if !found & !waiter[j].valid then
@@ -323,11 +328,11 @@ begin
     waiter[i].gmask  := ghost_mask[x];
     waiter[i].gupd   := ghost_upd[x];
   else
-    gold[x]       := compose(kind_mask(p2.kind), kind_upd(p2.kind, p2.val), gold[x]);
-    mshr[m].upd   := compose(kind_mask(p2.kind), kind_upd(p2.kind, p2.val), mshr[m].upd);
-    mshr[m].mask  := or2(kind_mask(p2.kind), mshr[m].mask);
-    ghost_upd[x]  := compose(kind_mask(p2.kind), kind_upd(p2.kind, p2.val), ghost_upd[x]);
-    ghost_mask[x] := or2(kind_mask(p2.kind), ghost_mask[x]);
+    gold[x]       := compose(kind_mask(p3.kind), kind_upd(p3.kind, p3.val), gold[x]);
+    mshr[m].upd   := compose(kind_mask(p3.kind), kind_upd(p3.kind, p3.val), mshr[m].upd);
+    mshr[m].mask  := or2(kind_mask(p3.kind), mshr[m].mask);
+    ghost_upd[x]  := compose(kind_mask(p3.kind), kind_upd(p3.kind, p3.val), ghost_upd[x]);
+    ghost_mask[x] := or2(kind_mask(p3.kind), ghost_mask[x]);
   endif;
 end;
 
@@ -348,6 +353,7 @@ begin
   way.val   := 0;
   clear_stage(p1);
   clear_stage(p2);
+  clear_stage(p3);
   for m : mshr_t do
     clear_mshr(m);
   endfor;
@@ -363,27 +369,34 @@ end;
 procedure edge(c : boolean; k : kind_t; x : block_t; v : rec_t);
 var n1   : stage_t;
 var n2   : stage_t;
+var n3   : stage_t;
 var fill : boolean;
 var fm   : mshr_t;
 begin
   clear_stage(n1);
   clear_stage(n2);
+  clear_stage(n3);
 
-  -- P1 to P2: tag compare and MSHR search on the current registers
-  if p1.valid then
-    n2     := p1;
-    n2.hit := p1.kind != K_FILL & p1.rd.valid & p1.rd.blk = p1.blk;
-    n2.cam := false;
+  -- P2 to P3: tag compare and MSHR search on the current registers
+  if p2.valid then
+    n3     := p2;
+    n3.hit := p2.kind != K_FILL & p2.rd.valid & p2.rd.blk = p2.blk;
+    n3.cam := false;
     for m : mshr_t do
-      if mshr[m].state != M_FREE & mshr[m].blk = p1.blk then
-        n2.cam   := true;
-        n2.camid := m;
+      if mshr[m].state != M_FREE & mshr[m].blk = p2.blk then
+        n3.cam   := true;
+        n3.camid := m;
       endif;
     endfor;
   endif;
 
-  -- Acceptance: a fill goes first, then the client; the arrays are read
-  -- before this edge's P2 write lands
+  -- P1 to P2: the arrays are read before this edge's P3 write lands
+  if p1.valid then
+    n2    := p1;
+    n2.rd := way;
+  endif;
+
+  -- Acceptance: a fill goes first, then the client
   fill := false;
   if !set_busy() then
     for m : mshr_t do
@@ -397,19 +410,17 @@ begin
       n1.kind  := K_FILL;
       n1.blk   := mshr[fm].blk;
       n1.fill  := fm;
-      n1.rd    := way;
     elsif c & client_room(k) then
       n1.valid := true;
       n1.kind  := k;
       n1.blk   := x;
       n1.val   := v;
-      n1.rd    := way;
     endif;
   endif;
 
-  -- P2 writes the way and the MSHRs
-  if p2.valid then
-    stage2();
+  -- P3 writes the way and the MSHRs
+  if p3.valid then
+    stage3();
   endif;
   if fill then
     mshr[fm].state := M_FILL_BUSY;
@@ -417,9 +428,10 @@ begin
 
   p1 := n1;
   p2 := n2;
+  p3 := n3;
 end;
 
--- AXI responses land after the P2 update of the same edge
+-- AXI responses land after the P3 update of the same edge
 procedure r_response(m : mshr_t);
 begin
   mshr[m].state := M_FILL;
@@ -516,10 +528,10 @@ invariant "owner holds the latest value"
 -- pipeline stage, a fill to issue or a response to wait for), and each moves
 -- an operation or an MSHR strictly forward
 invariant "an unfinished state can move on its own"
-  (!p1.valid & !p2.valid
+  (!p1.valid & !p2.valid & !p3.valid
    & (forall m : mshr_t do mshr[m].state = M_FREE endforall)
    & (forall i : waiter_t do !waiter[i].valid endforall))
-  | p1.valid | p2.valid
+  | p1.valid | p2.valid | p3.valid
   | (exists m : mshr_t do mshr[m].state != M_FREE endexists);
 
 invariant "a busy fill is in the pipeline"
@@ -527,4 +539,5 @@ invariant "a busy fill is in the pipeline"
     mshr[m].state != M_FILL_BUSY
     | (p1.valid & p1.kind = K_FILL & p1.fill = m)
     | (p2.valid & p2.kind = K_FILL & p2.fill = m)
+    | (p3.valid & p3.kind = K_FILL & p3.fill = m)
   endforall;

@@ -137,20 +137,22 @@ module eu_rec
 
   logic                                   p1_valid;
   logic                                   p2_valid;
+  logic                                   p3_valid;
   op_t                                    p1;
   op_t                                    p2;
-  tag_t       [      WAYS-1:0]            p2_tags;
-  eu_record_t [      WAYS-1:0]            p2_recs;
-  logic       [    PLRU_W-1:0]            p2_plru;
-  logic                                   p2_hit;
-  logic       [     WAY_W-1:0]            p2_hit_way;
-  logic       [     WAY_W-1:0]            p2_victim;
-  logic                                   p2_invalid_any;
-  logic       [     WAY_W-1:0]            p2_invalid_way;
-  logic                                   p2_dirty_any;
-  logic                                   p2_dirty_more;
-  logic       [     WAY_W-1:0]            p2_dirty_way;
-  logic       [     MSHRS-1:0]            p2_cam;
+  op_t                                    p3;
+  tag_t       [      WAYS-1:0]            p3_tags;
+  eu_record_t [      WAYS-1:0]            p3_recs;
+  logic       [    PLRU_W-1:0]            p3_plru;
+  logic                                   p3_hit;
+  logic       [     WAY_W-1:0]            p3_hit_way;
+  logic       [     WAY_W-1:0]            p3_victim;
+  logic                                   p3_invalid_any;
+  logic       [     WAY_W-1:0]            p3_invalid_way;
+  logic                                   p3_dirty_any;
+  logic                                   p3_dirty_more;
+  logic       [     WAY_W-1:0]            p3_dirty_way;
+  logic       [     MSHRS-1:0]            p3_cam;
 
   tag_t       [      WAYS-1:0]            rd_tags;
   eu_record_t [      WAYS-1:0]            rd_recs;
@@ -197,7 +199,7 @@ module eu_rec
   logic                                   error_write;
   logic       [     ROW_W-1:0]            error_row;
 
-  // P2 decisions
+  // P3 decisions
   logic       [     MSHRS-1:0]            cam_live;
   logic                                   cam_hit;
   logic       [     IDX_W-1:0]            cam_idx;
@@ -298,6 +300,9 @@ module eu_rec
       .p2_set         (p2.set),
       .p2_fill        (p2.kind == KIND_FILL),
       .p2_lookup      (p2.kind == KIND_LOOKUP),
+      .p3_valid       (p3_valid),
+      .p3_fill        (p3.kind == KIND_FILL),
+      .p3_lookup      (p3.kind == KIND_LOOKUP),
       .mshr_free_last (mshr_free_last),
       .mshr_alloc_last(mshr_alloc_last),
       .wait_free_last (wait_free_last),
@@ -360,8 +365,8 @@ module eu_rec
       .WIDTH(WAYS * TAG_BITS)
   ) u_tags (
       .clk  (clk),
-      .re   (accept),
-      .raddr(accept_op.set),
+      .re   (p1_valid),
+      .raddr(p1.set),
       .rdata(rd_tags),
       .we   (tag_we),
       .waddr(tag_waddr),
@@ -373,24 +378,23 @@ module eu_rec
       .WIDTH(WAYS * REC_W)
   ) u_records (
       .clk  (clk),
-      .re   (accept),
-      .raddr(accept_op.set),
+      .re   (p1_valid),
+      .raddr(p1.set),
       .rdata(rd_recs),
       .we   (rec_we),
-      .waddr(p2.set),
+      .waddr(p3.set),
       .wdata(rec_wdata)
   );
 
-  // The LRU bits are read in P1 from the registered set, because they are
-  // first needed for the victim in P2. The set hold keeps every older write
-  // to the set ahead of the read, as it does for the P0 reads.
+  // The LRU bits are read in P2, a cycle after the tags, because they are
+  // first needed for the victim in P3
   eu_ram_1r1w #(
       .DEPTH(SETS),
       .WIDTH(PLRU_W)
   ) u_plru (
       .clk  (clk),
-      .re   (p1_valid),
-      .raddr(p1.set),
+      .re   (p2_valid),
+      .raddr(p2.set),
       .rdata(rd_plru),
       .we   (plru_we),
       .waddr(plru_waddr),
@@ -404,18 +408,21 @@ module eu_rec
     if (!rst_n) begin
       p1_valid <= 1'b0;
       p2_valid <= 1'b0;
+      p3_valid <= 1'b0;
     end else begin
       p1_valid <= accept;
       p2_valid <= p1_valid;
+      p3_valid <= p2_valid;
     end
   end
 
   always_ff @(posedge clk) begin
     p1 <= accept_op;
     p2 <= p1;
+    p3 <= p2;
   end
 
-  // P1: tag compare, victim choice and MSHR search
+  // P2: tag compare, victim choice and MSHR search
   always_ff @(posedge clk) begin
     logic [ WAYS-1:0] hit_vec;
     logic [ WAYS-1:0] dirty_vec;
@@ -429,7 +436,7 @@ module eu_rec
     invalid_way = '0;
     dirty_count = '0;
     for (int w = WAYS - 1; w >= 0; w--) begin
-      hit_vec[w]   = rd_tags[w].valid && (rd_tags[w].row == p1.row);
+      hit_vec[w]   = rd_tags[w].valid && (rd_tags[w].row == p2.row);
       dirty_vec[w] = rd_tags[w].valid && rd_tags[w].dirty;
       if (!rd_tags[w].valid) begin
         invalid_any = 1'b1;
@@ -437,15 +444,15 @@ module eu_rec
       end
     end
 
-    p2_hit       <= (p1.kind != KIND_FILL) && (p1.kind != KIND_FLUSH) && (|hit_vec);
-    p2_hit_way   <= '0;
-    p2_dirty_way <= '0;
+    p3_hit       <= (p2.kind != KIND_FILL) && (p2.kind != KIND_FLUSH) && (|hit_vec);
+    p3_hit_way   <= '0;
+    p3_dirty_way <= '0;
     for (int w = WAYS - 1; w >= 0; w--) begin
       if (hit_vec[w]) begin
-        p2_hit_way <= WAY_W'(unsigned'(w));
+        p3_hit_way <= WAY_W'(unsigned'(w));
       end
       if (dirty_vec[w]) begin
-        p2_dirty_way <= WAY_W'(unsigned'(w));
+        p3_dirty_way <= WAY_W'(unsigned'(w));
       end
     end
     for (int w = 0; w < WAYS; w++) begin
@@ -453,23 +460,23 @@ module eu_rec
         dirty_count = dirty_count + 2'd1;
       end
     end
-    p2_dirty_any   <= |dirty_vec;
-    p2_dirty_more  <= (dirty_count == 2'd2);
-    p2_invalid_any <= invalid_any;
-    p2_invalid_way <= invalid_way;
-    p2_tags        <= rd_tags;
-    p2_recs        <= rd_recs;
-    p2_cam         <= cam_match;
+    p3_dirty_any   <= |dirty_vec;
+    p3_dirty_more  <= (dirty_count == 2'd2);
+    p3_invalid_any <= invalid_any;
+    p3_invalid_way <= invalid_way;
+    p3_tags        <= rd_tags;
+    p3_recs        <= rd_recs;
+    p3_cam         <= cam_match;
   end
 
   // ---------------------------------------------------------------------------
-  // P2: array writes, MSHR and waiter commands
+  // P3: array writes, MSHR and waiter commands
   // ---------------------------------------------------------------------------
-  // An MSHR that P1 found may have been freed by its B response since, so the
+  // An MSHR that P2 found may have been freed by its B response since, so the
   // search result only counts for entries that are still busy.
-  assign cam_live  = p2_cam & mshr_busy;
-  assign p2_plru   = rd_plru;
-  assign p2_victim = p2_invalid_any ? p2_invalid_way : plru_victim(p2_plru);
+  assign cam_live  = p3_cam & mshr_busy;
+  assign p3_plru   = rd_plru;
+  assign p3_victim = p3_invalid_any ? p3_invalid_way : plru_victim(p3_plru);
   assign cam_hit   = |cam_live;
 
   always_comb begin
@@ -481,70 +488,70 @@ module eu_rec
     end
   end
 
-  assign fill_record = (fill_data[p2.fill_idx] & ~upd_mask[p2.fill_idx]) | upd_value[p2.fill_idx];
-  assign fill_dirty  = (upd_mask[p2.fill_idx] != '0) || fill_err[p2.fill_idx];
+  assign fill_record = (fill_data[p3.fill_idx] & ~upd_mask[p3.fill_idx]) | upd_value[p3.fill_idx];
+  assign fill_dirty  = (upd_mask[p3.fill_idx] != '0) || fill_err[p3.fill_idx];
 
   always_comb begin
     logic client;
-    client       = p2_valid && ((p2.kind == KIND_LOOKUP) || (p2.kind == KIND_WRITE));
+    client       = p3_valid && ((p3.kind == KIND_LOOKUP) || (p3.kind == KIND_WRITE));
 
-    alloc_read   = client && !p2_hit && !cam_hit;
-    alloc_wb     = p2_valid && (p2.kind == KIND_FLUSH) && p2_dirty_any;
-    alloc_row    = alloc_wb ? p2_tags[p2_dirty_way].row : p2.row;
-    alloc_record = p2_recs[p2_dirty_way];
-    merge        = client && !p2_hit && cam_hit;
-    merge_write  = (p2.kind == KIND_WRITE);
-    op_mask      = (p2.kind == KIND_WRITE) ? p2.mask : '0;
-    op_value     = (p2.kind == KIND_WRITE) ? p2.value : '0;
-    fill_done    = p2_valid && (p2.kind == KIND_FILL);
-    fill_evict   = p2_tags[p2_victim].valid && p2_tags[p2_victim].dirty;
-    walk_rewind  = alloc_wb && p2_dirty_more;
+    alloc_read   = client && !p3_hit && !cam_hit;
+    alloc_wb     = p3_valid && (p3.kind == KIND_FLUSH) && p3_dirty_any;
+    alloc_row    = alloc_wb ? p3_tags[p3_dirty_way].row : p3.row;
+    alloc_record = p3_recs[p3_dirty_way];
+    merge        = client && !p3_hit && cam_hit;
+    merge_write  = (p3.kind == KIND_WRITE);
+    op_mask      = (p3.kind == KIND_WRITE) ? p3.mask : '0;
+    op_value     = (p3.kind == KIND_WRITE) ? p3.value : '0;
+    fill_done    = p3_valid && (p3.kind == KIND_FILL);
+    fill_evict   = p3_tags[p3_victim].valid && p3_tags[p3_victim].dirty;
+    walk_rewind  = alloc_wb && p3_dirty_more;
 
-    wait_alloc   = p2_valid && (p2.kind == KIND_LOOKUP);
-    wait_ready   = p2_hit;
+    wait_alloc   = p3_valid && (p3.kind == KIND_LOOKUP);
+    wait_ready   = p3_hit;
     wait_idx     = cam_hit ? cam_idx : mshr_free_idx;
     wait_mask    = cam_hit ? upd_mask[cam_idx] : '0;
-    wait_value   = p2_hit ? p2_recs[p2_hit_way] : (cam_hit ? upd_value[cam_idx] : '0);
+    wait_value   = p3_hit ? p3_recs[p3_hit_way] : (cam_hit ? upd_value[cam_idx] : '0);
 
-    tag_wdata    = p2_tags;
-    rec_wdata    = p2_recs;
-    plru_wdata   = p2_plru;
+    tag_wdata    = p3_tags;
+    rec_wdata    = p3_recs;
+    plru_wdata   = p3_plru;
     tag_we       = 1'b0;
     rec_we       = 1'b0;
     plru_we      = 1'b0;
-    if (p2_valid) begin
-      case (p2.kind)
+    if (p3_valid) begin
+      case (p3.kind)
         KIND_LOOKUP: begin
-          plru_we    = p2_hit;
-          plru_wdata = plru_touch(p2_plru, p2_hit_way);
+          plru_we    = p3_hit;
+          plru_wdata = plru_touch(p3_plru, p3_hit_way);
         end
         KIND_WRITE: begin
-          tag_we                      = p2_hit;
-          tag_wdata[p2_hit_way].dirty = 1'b1;
-          rec_we                      = p2_hit;
-          rec_wdata[p2_hit_way]       = (REC_W'(p2_recs[p2_hit_way]) & ~p2.mask) | p2.value;
-          plru_we                     = p2_hit;
-          plru_wdata                  = plru_touch(p2_plru, p2_hit_way);
+          tag_we                      = p3_hit;
+          tag_wdata[p3_hit_way].dirty = 1'b1;
+          rec_we                      = p3_hit;
+          rec_wdata[p3_hit_way]       = (REC_W'(p3_recs[p3_hit_way]) & ~p3.mask) | p3.value;
+          plru_we                     = p3_hit;
+          plru_wdata                  = plru_touch(p3_plru, p3_hit_way);
         end
         KIND_FILL: begin
           tag_we               = 1'b1;
-          tag_wdata[p2_victim] = '{valid: 1'b1, dirty: fill_dirty, row: p2.row};
+          tag_wdata[p3_victim] = '{valid: 1'b1, dirty: fill_dirty, row: p3.row};
           rec_we               = 1'b1;
-          rec_wdata[p2_victim] = fill_record;
+          rec_wdata[p3_victim] = fill_record;
           plru_we              = 1'b1;
-          plru_wdata           = plru_touch(p2_plru, p2_victim);
+          plru_wdata           = plru_touch(p3_plru, p3_victim);
         end
         default: begin
-          tag_we                        = p2_dirty_any;
-          tag_wdata[p2_dirty_way].valid = 1'b0;
-          tag_wdata[p2_dirty_way].dirty = 1'b0;
+          tag_we                        = p3_dirty_any;
+          tag_wdata[p3_dirty_way].valid = 1'b0;
+          tag_wdata[p3_dirty_way].dirty = 1'b0;
         end
       endcase
     end
 
     // The reset sweep owns the write ports until every set is clear
-    tag_waddr  = p2.set;
-    plru_waddr = p2.set;
+    tag_waddr  = p3.set;
+    plru_waddr = p3.set;
     if (init_busy) begin
       tag_we     = 1'b1;
       tag_waddr  = init_set;
@@ -563,7 +570,7 @@ module eu_rec
       .clk          (clk),
       .rst_n        (rst_n),
       .table_base   (table_base),
-      .cam_row      (p1.row),
+      .cam_row      (p2.row),
       .cam_match    (cam_match),
       .busy         (mshr_busy),
       .free_idx     (mshr_free_idx),
@@ -575,7 +582,7 @@ module eu_rec
       .alloc_read   (alloc_read),
       .alloc_wb     (alloc_wb),
       .alloc_row    (alloc_row),
-      .alloc_set    (p2.set),
+      .alloc_set    (p3.set),
       .alloc_record (alloc_record),
       .merge        (merge),
       .merge_idx    (cam_idx),
@@ -583,10 +590,10 @@ module eu_rec
       .op_mask      (op_mask),
       .op_value     (op_value),
       .fill_done    (fill_done),
-      .fill_done_idx(p2.fill_idx),
+      .fill_done_idx(p3.fill_idx),
       .fill_evict   (fill_evict),
-      .evict_row    (p2_tags[p2_victim].row),
-      .evict_record (p2_recs[p2_victim]),
+      .evict_row    (p3_tags[p3_victim].row),
+      .evict_record (p3_recs[p3_victim]),
       .fill_valid   (fill_valid),
       .fill_idx     (fill_idx),
       .fill_row     (fill_row),
@@ -638,16 +645,16 @@ module eu_rec
       .rst_n      (rst_n),
       .alloc      (wait_alloc),
       .alloc_ready(wait_ready),
-      .alloc_port (p2.port),
-      .alloc_id   (p2.id),
-      .alloc_op   (p2.op),
+      .alloc_port (p3.port),
+      .alloc_id   (p3.id),
+      .alloc_op   (p3.op),
       .alloc_idx  (wait_idx),
       .alloc_mask (wait_mask),
       .alloc_value(wait_value),
       .fill       (fill_done),
-      .fill_idx   (p2.fill_idx),
-      .fill_data  (fill_data[p2.fill_idx]),
-      .fill_err   (fill_err[p2.fill_idx]),
+      .fill_idx   (p3.fill_idx),
+      .fill_data  (fill_data[p3.fill_idx]),
+      .fill_err   (fill_err[p3.fill_idx]),
       .flush_done (flush_done),
       .flush_port (walk_port),
       .flush_id   (walk_id),
@@ -705,9 +712,10 @@ module eu_rec
       .start_id          (chosen_id),
       .step              (walk_step),
       .rewind            (walk_rewind),
-      .rewind_set        (p2.set),
+      .rewind_set        (p3.set),
       .p1_walk           (p1_valid && (p1.kind == KIND_FLUSH)),
       .p2_walk           (p2_valid && (p2.kind == KIND_FLUSH)),
+      .p3_walk           (p3_valid && (p3.kind == KIND_FLUSH)),
       .writebacks_pending(flush_pending),
       .busy              (walk_busy),
       .walking           (walk_running),
@@ -726,14 +734,14 @@ module eu_rec
   // block with the registered width.
   logic client_op;
 
-  assign client_op = p2_valid && ((p2.kind == KIND_LOOKUP) || (p2.kind == KIND_WRITE));
+  assign client_op = p3_valid && ((p3.kind == KIND_LOOKUP) || (p3.kind == KIND_WRITE));
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       evt <= '0;
     end else begin
-      evt.hit          <= client_op && p2_hit;
-      evt.miss         <= client_op && !p2_hit;
+      evt.hit          <= client_op && p3_hit;
+      evt.miss         <= client_op && !p3_hit;
       evt.writeback    <= evt_writeback;
       evt.record_error <= evt_error;
       evt.error_write  <= error_write;
@@ -743,8 +751,8 @@ module eu_rec
   end
 
   always_comb begin
-    stat            = '0;
-    stat.busy       = init_busy || p1_valid || p2_valid || (|mshr_busy) || wait_any || walk_busy;
+    stat = '0;
+    stat.busy       = init_busy || p1_valid || p2_valid || p3_valid || (|mshr_busy) || wait_any || walk_busy;
     stat.mshrs_used = MSHRS_USED_MAX - mshr_free_count;
     stat.flush_busy = walk_busy;
   end

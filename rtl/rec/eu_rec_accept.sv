@@ -36,7 +36,7 @@ module eu_rec_accept
     input logic             fill_valid,
     input logic [SET_W-1:0] fill_set,
 
-    // Operations in P1 and P2
+    // Operations in P1 to P3
     input logic             p1_valid,
     input logic [SET_W-1:0] p1_set,
     input logic             p1_fill,
@@ -45,6 +45,9 @@ module eu_rec_accept
     input logic [SET_W-1:0] p2_set,
     input logic             p2_fill,
     input logic             p2_lookup,
+    input logic             p3_valid,
+    input logic             p3_fill,
+    input logic             p3_lookup,
 
     input logic [MCNT_W-1:0] mshr_free_last,
     input logic              mshr_alloc_last,
@@ -112,8 +115,8 @@ module eu_rec_accept
   logic               fill_set_free;
   logic               take_src;
 
-  logic [        1:0] reserved_mshrs;
-  logic [        1:0] reserved_waiters;
+  logic [        2:0] reserved_mshrs;
+  logic [        2:0] reserved_waiters;
   logic               mshr_room;
   logic               wait_room;
 
@@ -141,17 +144,21 @@ module eu_rec_accept
   // Set hazard and resource check
   // ---------------------------------------------------------------------------
   // An operation waits while an older one on its set is in P1 or P2, because
-  // its array read would miss their writes and its MSHR search could miss
-  // their allocation. A client or walker operation reserves one MSHR, and a
-  // lookup one waiter, so that P2 never has to stall.
+  // the P3 write of that one would land with or after its own array read at
+  // the end of P1, and its MSHR search in P2 could miss the allocation. An
+  // older operation in P3 writes before the read and needs no wait. A client
+  // or walker operation reserves one MSHR, and a lookup one waiter, so that
+  // P3 never has to stall.
   function automatic logic set_busy(logic [SET_W-1:0] set);
     return (p1_valid && (p1_set == set)) || (p2_valid && (p2_set == set));
   endfunction
 
   // The free counts are those of the previous cycle, so the allocation made
   // in that cycle is reserved as well. A free made since is seen a cycle late.
-  assign reserved_mshrs = 2'(p1_valid && !p1_fill) + 2'(p2_valid && !p2_fill) + 2'(mshr_alloc_last);
-  assign reserved_waiters = 2'(p1_valid && p1_lookup) + 2'(p2_valid && p2_lookup) + 2'(wait_alloc_last);
+  assign reserved_mshrs = 3'(p1_valid && !p1_fill) + 3'(p2_valid && !p2_fill) +
+      3'(p3_valid && !p3_fill) + 3'(mshr_alloc_last);
+  assign reserved_waiters = 3'(p1_valid && p1_lookup) + 3'(p2_valid && p2_lookup) +
+      3'(p3_valid && p3_lookup) + 3'(wait_alloc_last);
   assign mshr_room = mshr_free_last > MCNT_W'(reserved_mshrs);
   assign wait_room = wait_free_last > WCNT_W'(reserved_waiters);
 

@@ -26,7 +26,7 @@ module eu_rec_mshr
     output logic [          MSHRS-1:0][REC_W-1:0] fill_data,
     output logic [          MSHRS-1:0]            fill_err,
 
-    // Commands from P2
+    // Commands from P3
     input logic             alloc_read,
     input logic             alloc_wb,
     input logic [ROW_W-1:0] alloc_row,
@@ -286,7 +286,7 @@ module eu_rec_mshr
   // ---------------------------------------------------------------------------
   // Entry state
   // ---------------------------------------------------------------------------
-  // Every event names its own entry: P2 allocates a free entry, merges into or
+  // Every event names its own entry: P3 allocates a free entry, merges into or
   // retires a busy one, and the AXI responses name theirs by ID. A merge that
   // joins a write-back in the cycle of its B response still turns it into a
   // read, because the B logic looks at the merge of the same cycle.

@@ -13,7 +13,7 @@ module eu_rec_wait
     input logic clk,
     input logic rst_n,
 
-    // Allocation from P2: answered at once, or waiting on a miss
+    // Allocation from P3: answered at once, or waiting on a miss
     input logic                alloc,
     input logic                alloc_ready,
     input logic                alloc_port,

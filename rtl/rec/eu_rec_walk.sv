@@ -21,6 +21,7 @@ module eu_rec_walk
     input logic [SET_W-1:0] rewind_set,
     input logic             p1_walk,
     input logic             p2_walk,
+    input logic             p3_walk,
     input logic             writebacks_pending,
 
     output logic             busy,
@@ -50,7 +51,7 @@ module eu_rec_walk
   // A set with more than one dirty way sends the cursor back to it, because
   // each walker operation writes back one way with one MSHR. The cursor only
   // moves back, so that a second rewind in flight cannot skip the first.
-  assign last_issued = (state == WALK_RUN) && cursor[SET_W] && !p1_walk && !p2_walk;
+  assign last_issued = (state == WALK_RUN) && cursor[SET_W] && !p1_walk && !p2_walk && !p3_walk;
   assign done        = (state == WALK_DRAIN) && !writebacks_pending;
 
   always_ff @(posedge clk) begin

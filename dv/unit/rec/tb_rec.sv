@@ -1322,6 +1322,57 @@ module tb_rec #(
     end
   endtask
 
+  // Offer one operation and return the cycles until its handshake
+  task automatic offer(input int port, input rec_op_e op, input row_c r, output int waited);
+    forced_op[port]  = op;
+    forced_id[port]  = 210 + port;
+    forced_row[port] = r;
+    forced[port]     = 1;
+    waited           = 0;
+    @(posedge clk);
+    while (forced[port] || drv_valid[port]) begin
+      waited++;
+      @(posedge clk);
+    end
+  endtask
+
+  // A second operation on the block of a first one, swept from the cycle of
+  // the first offer past its fill, each step from an empty cache. The steps
+  // in which the second waits longer than the least wait met the set hold.
+  task automatic hold_sweep(input string phase, input rec_op_e first, input rec_op_e second,
+                            input int read_latency, input int gaps);
+    int waits [$];
+    int least;
+    int held;
+    set_traffic(0, 0, read_latency, 100);
+    read_lat_min  = read_latency;
+    write_lat_min = read_latency;
+    read_err_pct  = 0;
+    write_err_pct = 0;
+    flush_pct     = 0;
+    for (int gap = 0; gap < gaps; gap++) begin
+      int waited;
+      do_reset(0, 1, 2, 0);
+      repeat (SETS + 8) @(posedge clk);
+      forced_op[SEQ]  = first;
+      forced_id[SEQ]  = 210;
+      forced_row[SEQ] = pool[0];
+      forced[SEQ]     = 1;
+      repeat (gap) @(posedge clk);
+      offer(FW, second, pool[0], waited);
+      waits.push_back(waited);
+      wait_quiet(phase);
+      request(SEQ, REC_LOOKUP, pool[0]);
+      checkpoint($sformatf("%s, gap %0d", phase, gap));
+    end
+    least = waits[0];
+    foreach (waits[i]) if (waits[i] < least) least = waits[i];
+    held = 0;
+    foreach (waits[i]) if (waits[i] > least) held++;
+    check(held > 0, $sformatf("%s: no step of %0d met the set hold", phase, gaps));
+    $display("%s: %0d steps, %0d held at the set hazard", phase, gaps, held);
+  endtask
+
   task automatic print_phase(input string phase);
     $display("%s: cycle %0d, %0d ops, %0d lookups, %0d hits, %0d misses, %0d merges, %0d joins",
              phase, cycle, total_ops, total_lookups, total_hits, total_misses, total_merges,
@@ -1424,6 +1475,11 @@ module tb_rec #(
       end
       run_phase($sformatf("random %0d", round), 30000);
     end
+
+    // Second operation swept over the pipeline and the fill of a first miss
+    hold_sweep("sweep miss then write", REC_LOOKUP, REC_FW_WRITE, 4, 24);
+    hold_sweep("sweep miss then read", REC_LOOKUP, REC_FW_READ, 4, 24);
+    hold_sweep("sweep offset then read", REC_SET_OFFSET, REC_FW_READ, 4, 24);
     print_phase("end");
 
     $display("tb_rec ENTRIES=%0d MSHRS=%0d seed %0d, %0d cycles", ENTRIES, MSHRS, seed, cycle);
