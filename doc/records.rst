@@ -24,10 +24,10 @@ P3    Victim, array writes, MSHR allocation or merge, waiter allocation
 The array address is taken from the P1 register, so the acceptance decision
 does not reach the RAM address pins. An operation is held at P0 while an
 older operation on the same set is in P1 or P2. The arrays are read at the
-end of P1 and written at the end of P3, and a read on the edge of a write to
-the same set returns the old word. An older operation in P3 has therefore
-written the set before the read and is not waited for, while one in P2 would
-write on the edge of the read. The same hold keeps every LRU write to the set
+end of P1 and written at the end of P3. An older operation in P3 has
+therefore written the set before the read and is not waited for, while one in
+P2 would write the set on the edge of the read, which the RAM wrappers do not
+allow. The same hold keeps every LRU write to the set
 ahead of the LRU read in P2, and every MSHR allocation for the set ahead of
 the search in P2. A client or walker operation is taken only when a free MSHR
 remains for it and for every such operation already in P1 to P3, and a lookup

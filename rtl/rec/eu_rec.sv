@@ -4,6 +4,7 @@
 
 module eu_rec
   import eu_pkg::*;
+  import eu_rec_pkg::*;
 #(
     parameter int ENTRIES = 2048,
     parameter int MSHRS   = 16
@@ -51,15 +52,10 @@ module eu_rec
   // ---------------------------------------------------------------------------
   // Geometry and types
   // ---------------------------------------------------------------------------
-  localparam int WAYS = 4;
-  localparam int WAY_W = 2;
   localparam int SETS = ENTRIES / WAYS;
   localparam int SET_W = $clog2(SETS);
-  localparam int ROW_W = DIE_W + BLOCK_W;
   localparam int IDX_W = $clog2(MSHRS);
-  localparam int REC_W = $bits(eu_record_t);
   localparam int WAITERS = 16;
-  localparam int PLRU_W = 3;
   localparam int SRC_W = 2;
   localparam int MCNT_W = $clog2(MSHRS + 1);
   localparam int WCNT_W = $clog2(WAITERS + 1);
@@ -67,23 +63,6 @@ module eu_rec
   localparam logic [4:0] MSHRS_USED_MAX = 5'(MSHRS);
   localparam logic [4:0] BLOCK_BITS_MAX = 5'(BLOCK_W);
   localparam logic [SRC_W-1:0] WALK_IDX = 2'd2;
-
-  localparam logic [SET_W-1:0] LAST_SET = SET_W'(SETS - 1);
-
-  typedef struct packed {
-    logic             valid;
-    logic             dirty;
-    logic [ROW_W-1:0] row;
-  } tag_t;
-
-  localparam int TAG_BITS = $bits(tag_t);
-
-  typedef enum logic [1:0] {
-    KIND_LOOKUP = 2'd0,
-    KIND_WRITE  = 2'd1,
-    KIND_FILL   = 2'd2,
-    KIND_FLUSH  = 2'd3
-  } kind_e;
 
   typedef struct packed {
     kind_e            kind;
@@ -111,29 +90,10 @@ module eu_rec
     return mask;
   endfunction
 
-  // Tree pseudo-LRU: bit 0 names the older half, bits 1 and 2 the older way
-  function automatic logic [WAY_W-1:0] plru_victim(logic [PLRU_W-1:0] tree);
-    return tree[0] ? {1'b1, tree[2]} : {1'b0, tree[1]};
-  endfunction
-
-  function automatic logic [PLRU_W-1:0] plru_touch(logic [PLRU_W-1:0] tree, logic [WAY_W-1:0] way);
-    logic [PLRU_W-1:0] next;
-    next = tree;
-    if (way[1]) begin
-      next[0] = 1'b0;
-      next[2] = !way[0];
-    end else begin
-      next[0] = 1'b1;
-      next[1] = !way[0];
-    end
-    return next;
-  endfunction
-
   // ---------------------------------------------------------------------------
   // Signals
   // ---------------------------------------------------------------------------
   logic                                   init_busy;
-  logic       [     SET_W-1:0]            init_set;
 
   logic                                   p1_valid;
   logic                                   p2_valid;
@@ -146,17 +106,12 @@ module eu_rec
   logic       [    PLRU_W-1:0]            p3_plru;
   logic                                   p3_hit;
   logic       [     WAY_W-1:0]            p3_hit_way;
-  logic       [     WAY_W-1:0]            p3_victim;
   logic                                   p3_invalid_any;
   logic       [     WAY_W-1:0]            p3_invalid_way;
   logic                                   p3_dirty_any;
   logic                                   p3_dirty_more;
   logic       [     WAY_W-1:0]            p3_dirty_way;
   logic       [     MSHRS-1:0]            p3_cam;
-
-  tag_t       [      WAYS-1:0]            rd_tags;
-  eu_record_t [      WAYS-1:0]            rd_recs;
-  logic       [    PLRU_W-1:0]            rd_plru;
 
   logic       [     SRC_W-1:0]            src_idx;
   rec_op_e                                chosen_op;
@@ -200,8 +155,6 @@ module eu_rec
   logic       [     ROW_W-1:0]            error_row;
 
   // P3 decisions
-  logic       [     MSHRS-1:0]            cam_live;
-  logic                                   cam_hit;
   logic       [     IDX_W-1:0]            cam_idx;
   logic                                   alloc_read;
   logic                                   alloc_wb;
@@ -213,8 +166,8 @@ module eu_rec
   logic       [     REC_W-1:0]            op_value;
   logic                                   fill_done;
   logic                                   fill_evict;
-  logic       [     REC_W-1:0]            fill_record;
-  logic                                   fill_dirty;
+  logic       [     ROW_W-1:0]            evict_row;
+  logic       [     REC_W-1:0]            evict_record;
   logic                                   wait_alloc;
   logic                                   wait_ready;
   logic       [     IDX_W-1:0]            wait_idx;
@@ -228,12 +181,10 @@ module eu_rec
   logic                                   wait_any;
 
   logic                                   tag_we;
-  logic       [     SET_W-1:0]            tag_waddr;
   tag_t       [      WAYS-1:0]            tag_wdata;
   logic                                   rec_we;
   eu_record_t [      WAYS-1:0]            rec_wdata;
   logic                                   plru_we;
-  logic       [     SET_W-1:0]            plru_waddr;
   logic       [    PLRU_W-1:0]            plru_wdata;
 
   logic       [           1:0]            rsp_valid;
@@ -358,47 +309,40 @@ module eu_rec
   end
 
   // ---------------------------------------------------------------------------
-  // Set arrays
+  // Set arrays and tag compare
   // ---------------------------------------------------------------------------
-  eu_ram_1r1w #(
-      .DEPTH(SETS),
-      .WIDTH(WAYS * TAG_BITS)
-  ) u_tags (
-      .clk  (clk),
-      .re   (p1_valid),
-      .raddr(p1.set),
-      .rdata(rd_tags),
-      .we   (tag_we),
-      .waddr(tag_waddr),
-      .wdata(tag_wdata)
-  );
-
-  eu_ram_1r1w #(
-      .DEPTH(SETS),
-      .WIDTH(WAYS * REC_W)
-  ) u_records (
-      .clk  (clk),
-      .re   (p1_valid),
-      .raddr(p1.set),
-      .rdata(rd_recs),
-      .we   (rec_we),
-      .waddr(p3.set),
-      .wdata(rec_wdata)
-  );
-
-  // The LRU bits are read in P2, a cycle after the tags, because they are
-  // first needed for the victim in P3
-  eu_ram_1r1w #(
-      .DEPTH(SETS),
-      .WIDTH(PLRU_W)
-  ) u_plru (
-      .clk  (clk),
-      .re   (p2_valid),
-      .raddr(p2.set),
-      .rdata(rd_plru),
-      .we   (plru_we),
-      .waddr(plru_waddr),
-      .wdata(plru_wdata)
+  eu_rec_lookup #(
+      .SETS (SETS),
+      .MSHRS(MSHRS)
+  ) u_lookup (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .p1_valid      (p1_valid),
+      .p1_set        (p1.set),
+      .p2_valid      (p2_valid),
+      .p2_set        (p2.set),
+      .p2_row        (p2.row),
+      .p2_client     ((p2.kind == KIND_LOOKUP) || (p2.kind == KIND_WRITE)),
+      .cam_match     (cam_match),
+      .tag_we        (tag_we),
+      .tag_wdata     (tag_wdata),
+      .rec_we        (rec_we),
+      .rec_wdata     (rec_wdata),
+      .plru_we       (plru_we),
+      .plru_wdata    (plru_wdata),
+      .p3_set        (p3.set),
+      .p3_tags       (p3_tags),
+      .p3_recs       (p3_recs),
+      .p3_plru       (p3_plru),
+      .p3_hit        (p3_hit),
+      .p3_hit_way    (p3_hit_way),
+      .p3_invalid_any(p3_invalid_any),
+      .p3_invalid_way(p3_invalid_way),
+      .p3_dirty_any  (p3_dirty_any),
+      .p3_dirty_more (p3_dirty_more),
+      .p3_dirty_way  (p3_dirty_way),
+      .p3_cam        (p3_cam),
+      .init_busy     (init_busy)
   );
 
   // ---------------------------------------------------------------------------
@@ -422,145 +366,61 @@ module eu_rec
     p3 <= p2;
   end
 
-  // P2: tag compare, victim choice and MSHR search
-  always_ff @(posedge clk) begin
-    logic [ WAYS-1:0] hit_vec;
-    logic [ WAYS-1:0] dirty_vec;
-    logic             invalid_any;
-    logic [WAY_W-1:0] invalid_way;
-    logic [      1:0] dirty_count;
-
-    hit_vec     = '0;
-    dirty_vec   = '0;
-    invalid_any = 1'b0;
-    invalid_way = '0;
-    dirty_count = '0;
-    for (int w = WAYS - 1; w >= 0; w--) begin
-      hit_vec[w]   = rd_tags[w].valid && (rd_tags[w].row == p2.row);
-      dirty_vec[w] = rd_tags[w].valid && rd_tags[w].dirty;
-      if (!rd_tags[w].valid) begin
-        invalid_any = 1'b1;
-        invalid_way = WAY_W'(unsigned'(w));
-      end
-    end
-
-    p3_hit       <= (p2.kind != KIND_FILL) && (p2.kind != KIND_FLUSH) && (|hit_vec);
-    p3_hit_way   <= '0;
-    p3_dirty_way <= '0;
-    for (int w = WAYS - 1; w >= 0; w--) begin
-      if (hit_vec[w]) begin
-        p3_hit_way <= WAY_W'(unsigned'(w));
-      end
-      if (dirty_vec[w]) begin
-        p3_dirty_way <= WAY_W'(unsigned'(w));
-      end
-    end
-    for (int w = 0; w < WAYS; w++) begin
-      if (dirty_vec[w] && (dirty_count != 2'd2)) begin
-        dirty_count = dirty_count + 2'd1;
-      end
-    end
-    p3_dirty_any   <= |dirty_vec;
-    p3_dirty_more  <= (dirty_count == 2'd2);
-    p3_invalid_any <= invalid_any;
-    p3_invalid_way <= invalid_way;
-    p3_tags        <= rd_tags;
-    p3_recs        <= rd_recs;
-    p3_cam         <= cam_match;
-  end
-
   // ---------------------------------------------------------------------------
   // P3: array writes, MSHR and waiter commands
   // ---------------------------------------------------------------------------
-  // An MSHR that P2 found may have been freed by its B response since, so the
-  // search result only counts for entries that are still busy.
-  assign cam_live  = p3_cam & mshr_busy;
-  assign p3_plru   = rd_plru;
-  assign p3_victim = p3_invalid_any ? p3_invalid_way : plru_victim(p3_plru);
-  assign cam_hit   = |cam_live;
-
-  always_comb begin
-    cam_idx = '0;
-    for (int i = 0; i < MSHRS; i++) begin
-      if (cam_live[i]) begin
-        cam_idx = cam_idx | IDX_W'(unsigned'(i));
-      end
-    end
-  end
-
-  assign fill_record = (fill_data[p3.fill_idx] & ~upd_mask[p3.fill_idx]) | upd_value[p3.fill_idx];
-  assign fill_dirty  = (upd_mask[p3.fill_idx] != '0) || fill_err[p3.fill_idx];
-
-  always_comb begin
-    logic client;
-    client       = p3_valid && ((p3.kind == KIND_LOOKUP) || (p3.kind == KIND_WRITE));
-
-    alloc_read   = client && !p3_hit && !cam_hit;
-    alloc_wb     = p3_valid && (p3.kind == KIND_FLUSH) && p3_dirty_any;
-    alloc_row    = alloc_wb ? p3_tags[p3_dirty_way].row : p3.row;
-    alloc_record = p3_recs[p3_dirty_way];
-    merge        = client && !p3_hit && cam_hit;
-    merge_write  = (p3.kind == KIND_WRITE);
-    op_mask      = (p3.kind == KIND_WRITE) ? p3.mask : '0;
-    op_value     = (p3.kind == KIND_WRITE) ? p3.value : '0;
-    fill_done    = p3_valid && (p3.kind == KIND_FILL);
-    fill_evict   = p3_tags[p3_victim].valid && p3_tags[p3_victim].dirty;
-    walk_rewind  = alloc_wb && p3_dirty_more;
-
-    wait_alloc   = p3_valid && (p3.kind == KIND_LOOKUP);
-    wait_ready   = p3_hit;
-    wait_idx     = cam_hit ? cam_idx : mshr_free_idx;
-    wait_mask    = cam_hit ? upd_mask[cam_idx] : '0;
-    wait_value   = p3_hit ? p3_recs[p3_hit_way] : (cam_hit ? upd_value[cam_idx] : '0);
-
-    tag_wdata    = p3_tags;
-    rec_wdata    = p3_recs;
-    plru_wdata   = p3_plru;
-    tag_we       = 1'b0;
-    rec_we       = 1'b0;
-    plru_we      = 1'b0;
-    if (p3_valid) begin
-      case (p3.kind)
-        KIND_LOOKUP: begin
-          plru_we    = p3_hit;
-          plru_wdata = plru_touch(p3_plru, p3_hit_way);
-        end
-        KIND_WRITE: begin
-          tag_we                      = p3_hit;
-          tag_wdata[p3_hit_way].dirty = 1'b1;
-          rec_we                      = p3_hit;
-          rec_wdata[p3_hit_way]       = (REC_W'(p3_recs[p3_hit_way]) & ~p3.mask) | p3.value;
-          plru_we                     = p3_hit;
-          plru_wdata                  = plru_touch(p3_plru, p3_hit_way);
-        end
-        KIND_FILL: begin
-          tag_we               = 1'b1;
-          tag_wdata[p3_victim] = '{valid: 1'b1, dirty: fill_dirty, row: p3.row};
-          rec_we               = 1'b1;
-          rec_wdata[p3_victim] = fill_record;
-          plru_we              = 1'b1;
-          plru_wdata           = plru_touch(p3_plru, p3_victim);
-        end
-        default: begin
-          tag_we                        = p3_dirty_any;
-          tag_wdata[p3_dirty_way].valid = 1'b0;
-          tag_wdata[p3_dirty_way].dirty = 1'b0;
-        end
-      endcase
-    end
-
-    // The reset sweep owns the write ports until every set is clear
-    tag_waddr  = p3.set;
-    plru_waddr = p3.set;
-    if (init_busy) begin
-      tag_we     = 1'b1;
-      tag_waddr  = init_set;
-      tag_wdata  = '0;
-      plru_we    = 1'b1;
-      plru_waddr = init_set;
-      plru_wdata = '0;
-    end
-  end
+  eu_rec_update #(
+      .MSHRS(MSHRS)
+  ) u_update (
+      .p3_valid      (p3_valid),
+      .p3_kind       (p3.kind),
+      .p3_row        (p3.row),
+      .p3_mask       (p3.mask),
+      .p3_value      (p3.value),
+      .p3_fill_idx   (p3.fill_idx),
+      .p3_tags       (p3_tags),
+      .p3_recs       (p3_recs),
+      .p3_plru       (p3_plru),
+      .p3_hit        (p3_hit),
+      .p3_hit_way    (p3_hit_way),
+      .p3_invalid_any(p3_invalid_any),
+      .p3_invalid_way(p3_invalid_way),
+      .p3_dirty_any  (p3_dirty_any),
+      .p3_dirty_more (p3_dirty_more),
+      .p3_dirty_way  (p3_dirty_way),
+      .p3_cam        (p3_cam),
+      .mshr_busy     (mshr_busy),
+      .mshr_free_idx (mshr_free_idx),
+      .upd_mask      (upd_mask),
+      .upd_value     (upd_value),
+      .fill_data     (fill_data),
+      .fill_err      (fill_err),
+      .cam_idx       (cam_idx),
+      .alloc_read    (alloc_read),
+      .alloc_wb      (alloc_wb),
+      .alloc_row     (alloc_row),
+      .alloc_record  (alloc_record),
+      .merge         (merge),
+      .merge_write   (merge_write),
+      .op_mask       (op_mask),
+      .op_value      (op_value),
+      .fill_done     (fill_done),
+      .fill_evict    (fill_evict),
+      .evict_row     (evict_row),
+      .evict_record  (evict_record),
+      .walk_rewind   (walk_rewind),
+      .wait_alloc    (wait_alloc),
+      .wait_ready    (wait_ready),
+      .wait_idx      (wait_idx),
+      .wait_mask     (wait_mask),
+      .wait_value    (wait_value),
+      .tag_we        (tag_we),
+      .tag_wdata     (tag_wdata),
+      .rec_we        (rec_we),
+      .rec_wdata     (rec_wdata),
+      .plru_we       (plru_we),
+      .plru_wdata    (plru_wdata)
+  );
 
   eu_rec_mshr #(
       .MSHRS(MSHRS),
@@ -592,8 +452,8 @@ module eu_rec
       .fill_done    (fill_done),
       .fill_done_idx(p3.fill_idx),
       .fill_evict   (fill_evict),
-      .evict_row    (p3_tags[p3_victim].row),
-      .evict_record (p3_recs[p3_victim]),
+      .evict_row    (evict_row),
+      .evict_record (evict_record),
       .fill_valid   (fill_valid),
       .fill_idx     (fill_idx),
       .fill_row     (fill_row),
@@ -683,19 +543,6 @@ module eu_rec
       mshr_alloc_last <= alloc_read || alloc_wb;
       wait_free_last  <= wait_free_count;
       wait_alloc_last <= wait_alloc;
-    end
-  end
-
-  // ---------------------------------------------------------------------------
-  // Reset sweep
-  // ---------------------------------------------------------------------------
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      init_busy <= 1'b1;
-      init_set  <= '0;
-    end else if (init_busy) begin
-      init_set  <= init_set + 1'b1;
-      init_busy <= (init_set != LAST_SET);
     end
   end
 

@@ -92,7 +92,7 @@ bind eu_rec eu_rec_chk #(
     .accept(accept),
     .accept_busy((p1_valid && p1.set == accept_op.set) || (p2_valid && p2.set == accept_op.set)),
     .client_hit(p3_valid && p3_hit),
-    .cam_hit(cam_hit),
+    .cam_hit(u_update.cam_hit),
     .fill_done(fill_done),
     .fill_cached    (fill_done && ((p3_tags[0].valid && p3_tags[0].row == p3.row)
                                    || (p3_tags[1].valid && p3_tags[1].row == p3.row)
