@@ -101,16 +101,7 @@ module eu_rec
   op_t                                    p1;
   op_t                                    p2;
   op_t                                    p3;
-  tag_t       [      WAYS-1:0]            p3_tags;
-  eu_record_t [      WAYS-1:0]            p3_recs;
-  logic       [    PLRU_W-1:0]            p3_plru;
-  logic                                   p3_hit;
-  logic       [     WAY_W-1:0]            p3_hit_way;
-  logic                                   p3_invalid_any;
-  logic       [     WAY_W-1:0]            p3_invalid_way;
-  logic                                   p3_dirty_any;
-  logic                                   p3_dirty_more;
-  logic       [     WAY_W-1:0]            p3_dirty_way;
+  look_t                                  p3_look;
   logic       [     MSHRS-1:0]            p3_cam;
 
   logic       [     SRC_W-1:0]            src_idx;
@@ -315,34 +306,25 @@ module eu_rec
       .SETS (SETS),
       .MSHRS(MSHRS)
   ) u_lookup (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .p1_valid      (p1_valid),
-      .p1_set        (p1.set),
-      .p2_valid      (p2_valid),
-      .p2_set        (p2.set),
-      .p2_row        (p2.row),
-      .p2_client     ((p2.kind == KIND_LOOKUP) || (p2.kind == KIND_WRITE)),
-      .cam_match     (cam_match),
-      .tag_we        (tag_we),
-      .tag_wdata     (tag_wdata),
-      .rec_we        (rec_we),
-      .rec_wdata     (rec_wdata),
-      .plru_we       (plru_we),
-      .plru_wdata    (plru_wdata),
-      .p3_set        (p3.set),
-      .p3_tags       (p3_tags),
-      .p3_recs       (p3_recs),
-      .p3_plru       (p3_plru),
-      .p3_hit        (p3_hit),
-      .p3_hit_way    (p3_hit_way),
-      .p3_invalid_any(p3_invalid_any),
-      .p3_invalid_way(p3_invalid_way),
-      .p3_dirty_any  (p3_dirty_any),
-      .p3_dirty_more (p3_dirty_more),
-      .p3_dirty_way  (p3_dirty_way),
-      .p3_cam        (p3_cam),
-      .init_busy     (init_busy)
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .p1_valid  (p1_valid),
+      .p1_set    (p1.set),
+      .p2_valid  (p2_valid),
+      .p2_set    (p2.set),
+      .p2_row    (p2.row),
+      .p2_client ((p2.kind == KIND_LOOKUP) || (p2.kind == KIND_WRITE)),
+      .cam_match (cam_match),
+      .tag_we    (tag_we),
+      .tag_wdata (tag_wdata),
+      .rec_we    (rec_we),
+      .rec_wdata (rec_wdata),
+      .plru_we   (plru_we),
+      .plru_wdata(plru_wdata),
+      .p3_set    (p3.set),
+      .p3_look   (p3_look),
+      .p3_cam    (p3_cam),
+      .init_busy (init_busy)
   );
 
   // ---------------------------------------------------------------------------
@@ -372,54 +354,45 @@ module eu_rec
   eu_rec_update #(
       .MSHRS(MSHRS)
   ) u_update (
-      .p3_valid      (p3_valid),
-      .p3_kind       (p3.kind),
-      .p3_row        (p3.row),
-      .p3_mask       (p3.mask),
-      .p3_value      (p3.value),
-      .p3_fill_idx   (p3.fill_idx),
-      .p3_tags       (p3_tags),
-      .p3_recs       (p3_recs),
-      .p3_plru       (p3_plru),
-      .p3_hit        (p3_hit),
-      .p3_hit_way    (p3_hit_way),
-      .p3_invalid_any(p3_invalid_any),
-      .p3_invalid_way(p3_invalid_way),
-      .p3_dirty_any  (p3_dirty_any),
-      .p3_dirty_more (p3_dirty_more),
-      .p3_dirty_way  (p3_dirty_way),
-      .p3_cam        (p3_cam),
-      .mshr_busy     (mshr_busy),
-      .mshr_free_idx (mshr_free_idx),
-      .upd_mask      (upd_mask),
-      .upd_value     (upd_value),
-      .fill_data     (fill_data),
-      .fill_err      (fill_err),
-      .cam_idx       (cam_idx),
-      .alloc_read    (alloc_read),
-      .alloc_wb      (alloc_wb),
-      .alloc_row     (alloc_row),
-      .alloc_record  (alloc_record),
-      .merge         (merge),
-      .merge_write   (merge_write),
-      .op_mask       (op_mask),
-      .op_value      (op_value),
-      .fill_done     (fill_done),
-      .fill_evict    (fill_evict),
-      .evict_row     (evict_row),
-      .evict_record  (evict_record),
-      .walk_rewind   (walk_rewind),
-      .wait_alloc    (wait_alloc),
-      .wait_ready    (wait_ready),
-      .wait_idx      (wait_idx),
-      .wait_mask     (wait_mask),
-      .wait_value    (wait_value),
-      .tag_we        (tag_we),
-      .tag_wdata     (tag_wdata),
-      .rec_we        (rec_we),
-      .rec_wdata     (rec_wdata),
-      .plru_we       (plru_we),
-      .plru_wdata    (plru_wdata)
+      .p3_valid     (p3_valid),
+      .p3_kind      (p3.kind),
+      .p3_row       (p3.row),
+      .p3_mask      (p3.mask),
+      .p3_value     (p3.value),
+      .p3_fill_idx  (p3.fill_idx),
+      .p3_look      (p3_look),
+      .p3_cam       (p3_cam),
+      .mshr_busy    (mshr_busy),
+      .mshr_free_idx(mshr_free_idx),
+      .upd_mask     (upd_mask),
+      .upd_value    (upd_value),
+      .fill_data    (fill_data),
+      .fill_err     (fill_err),
+      .cam_idx      (cam_idx),
+      .alloc_read   (alloc_read),
+      .alloc_wb     (alloc_wb),
+      .alloc_row    (alloc_row),
+      .alloc_record (alloc_record),
+      .merge        (merge),
+      .merge_write  (merge_write),
+      .op_mask      (op_mask),
+      .op_value     (op_value),
+      .fill_done    (fill_done),
+      .fill_evict   (fill_evict),
+      .evict_row    (evict_row),
+      .evict_record (evict_record),
+      .walk_rewind  (walk_rewind),
+      .wait_alloc   (wait_alloc),
+      .wait_ready   (wait_ready),
+      .wait_idx     (wait_idx),
+      .wait_mask    (wait_mask),
+      .wait_value   (wait_value),
+      .tag_we       (tag_we),
+      .tag_wdata    (tag_wdata),
+      .rec_we       (rec_we),
+      .rec_wdata    (rec_wdata),
+      .plru_we      (plru_we),
+      .plru_wdata   (plru_wdata)
   );
 
   eu_rec_mshr #(
@@ -587,8 +560,8 @@ module eu_rec
     if (!rst_n) begin
       evt <= '0;
     end else begin
-      evt.hit          <= client_op && p3_hit;
-      evt.miss         <= client_op && !p3_hit;
+      evt.hit          <= client_op && p3_look.hit;
+      evt.miss         <= client_op && !p3_look.hit;
       evt.writeback    <= evt_writeback;
       evt.record_error <= evt_error;
       evt.error_write  <= error_write;

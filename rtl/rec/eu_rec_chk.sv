@@ -91,13 +91,13 @@ bind eu_rec eu_rec_chk #(
     .rsp_op(rsp_op),
     .accept(accept),
     .accept_busy((p1_valid && p1.set == accept_op.set) || (p2_valid && p2.set == accept_op.set)),
-    .client_hit(p3_valid && p3_hit),
+    .client_hit(p3_valid && p3_look.hit),
     .cam_hit(u_update.cam_hit),
     .fill_done(fill_done),
-    .fill_cached    (fill_done && ((p3_tags[0].valid && p3_tags[0].row == p3.row)
-                                   || (p3_tags[1].valid && p3_tags[1].row == p3.row)
-                                   || (p3_tags[2].valid && p3_tags[2].row == p3.row)
-                                   || (p3_tags[3].valid && p3_tags[3].row == p3.row))),
+    .fill_cached    (fill_done && ((p3_look.tags[0].valid && p3_look.tags[0].row == p3.row)
+                                   || (p3_look.tags[1].valid && p3_look.tags[1].row == p3.row)
+                                   || (p3_look.tags[2].valid && p3_look.tags[2].row == p3.row)
+                                   || (p3_look.tags[3].valid && p3_look.tags[3].row == p3.row))),
     .wait_alloc(wait_alloc),
     .wait_free_count(wait_free_count)
 );

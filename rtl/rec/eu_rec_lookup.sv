@@ -32,17 +32,8 @@ module eu_rec_lookup
     input logic       [ SET_W-1:0] p3_set,
 
     // Registered compare for P3
-    output tag_t       [  WAYS-1:0] p3_tags,
-    output eu_record_t [  WAYS-1:0] p3_recs,
-    output logic       [PLRU_W-1:0] p3_plru,
-    output logic                    p3_hit,
-    output logic       [ WAY_W-1:0] p3_hit_way,
-    output logic                    p3_invalid_any,
-    output logic       [ WAY_W-1:0] p3_invalid_way,
-    output logic                    p3_dirty_any,
-    output logic                    p3_dirty_more,
-    output logic       [ WAY_W-1:0] p3_dirty_way,
-    output logic       [ MSHRS-1:0] p3_cam,
+    output look_t             p3_look,
+    output logic  [MSHRS-1:0] p3_cam,
 
     output logic init_busy
 );
@@ -50,6 +41,16 @@ module eu_rec_lookup
   localparam logic [SET_W-1:0] LAST_SET = SET_W'(SETS - 1);
 
   tag_t       [  WAYS-1:0] rd_tags;
+  tag_t       [  WAYS-1:0] p3_tags;
+  eu_record_t [  WAYS-1:0] p3_recs;
+  logic       [PLRU_W-1:0] p3_plru;
+  logic                    p3_hit;
+  logic       [ WAY_W-1:0] p3_hit_way;
+  logic                    p3_invalid_any;
+  logic       [ WAY_W-1:0] p3_invalid_way;
+  logic                    p3_dirty_any;
+  logic                    p3_dirty_more;
+  logic       [ WAY_W-1:0] p3_dirty_way;
   eu_record_t [  WAYS-1:0] rd_recs;
   logic       [ SET_W-1:0] init_set;
   logic                    tag_write;
@@ -181,6 +182,19 @@ module eu_rec_lookup
     p3_tags        <= rd_tags;
     p3_recs        <= rd_recs;
     p3_cam         <= cam_match;
+  end
+
+  always_comb begin
+    p3_look.tags        = p3_tags;
+    p3_look.recs        = p3_recs;
+    p3_look.plru        = p3_plru;
+    p3_look.hit         = p3_hit;
+    p3_look.hit_way     = p3_hit_way;
+    p3_look.invalid_any = p3_invalid_any;
+    p3_look.invalid_way = p3_invalid_way;
+    p3_look.dirty_any   = p3_dirty_any;
+    p3_look.dirty_more  = p3_dirty_more;
+    p3_look.dirty_way   = p3_dirty_way;
   end
 
 endmodule

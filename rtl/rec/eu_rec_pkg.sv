@@ -19,6 +19,20 @@ package eu_rec_pkg;
 
   localparam int TAG_BITS = $bits(tag_t);
 
+  // Registered tag compare handed from P2 to P3
+  typedef struct packed {
+    tag_t [WAYS-1:0]       tags;
+    eu_record_t [WAYS-1:0] recs;
+    logic [PLRU_W-1:0]     plru;
+    logic                  hit;
+    logic [WAY_W-1:0]      hit_way;
+    logic                  invalid_any;
+    logic [WAY_W-1:0]      invalid_way;
+    logic                  dirty_any;
+    logic                  dirty_more;
+    logic [WAY_W-1:0]      dirty_way;
+  } look_t;
+
   typedef enum logic [1:0] {
     KIND_LOOKUP = 2'd0,
     KIND_WRITE  = 2'd1,

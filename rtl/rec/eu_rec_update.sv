@@ -18,17 +18,8 @@ module eu_rec_update
     input logic  [IDX_W-1:0] p3_fill_idx,
 
     // Registered compare
-    input tag_t       [  WAYS-1:0] p3_tags,
-    input eu_record_t [  WAYS-1:0] p3_recs,
-    input logic       [PLRU_W-1:0] p3_plru,
-    input logic                    p3_hit,
-    input logic       [ WAY_W-1:0] p3_hit_way,
-    input logic                    p3_invalid_any,
-    input logic       [ WAY_W-1:0] p3_invalid_way,
-    input logic                    p3_dirty_any,
-    input logic                    p3_dirty_more,
-    input logic       [ WAY_W-1:0] p3_dirty_way,
-    input logic       [ MSHRS-1:0] p3_cam,
+    input look_t             p3_look,
+    input logic  [MSHRS-1:0] p3_cam,
 
     // MSHR file state
     input logic [MSHRS-1:0]            mshr_busy,
@@ -101,7 +92,7 @@ module eu_rec_update
   // search result only counts for entries that are still busy.
   assign cam_live = p3_cam & mshr_busy;
   assign cam_hit  = |cam_live;
-  assign victim   = p3_invalid_any ? p3_invalid_way : plru_victim(p3_plru);
+  assign victim   = p3_look.invalid_any ? p3_look.invalid_way : plru_victim(p3_look.plru);
 
   always_comb begin
     cam_idx = '0;
@@ -114,58 +105,58 @@ module eu_rec_update
 
   assign fill_record  = (fill_data[p3_fill_idx] & ~upd_mask[p3_fill_idx]) | upd_value[p3_fill_idx];
   assign fill_dirty   = (upd_mask[p3_fill_idx] != '0) || fill_err[p3_fill_idx];
-  assign evict_row    = p3_tags[victim].row;
-  assign evict_record = p3_recs[victim];
+  assign evict_row    = p3_look.tags[victim].row;
+  assign evict_record = p3_look.recs[victim];
 
   // ---------------------------------------------------------------------------
   // MSHR and waiter commands
   // ---------------------------------------------------------------------------
   always_comb begin
     logic client;
-    client       = p3_valid && ((p3_kind == KIND_LOOKUP) || (p3_kind == KIND_WRITE));
+    client = p3_valid && ((p3_kind == KIND_LOOKUP) || (p3_kind == KIND_WRITE));
 
-    alloc_read   = client && !p3_hit && !cam_hit;
-    alloc_wb     = p3_valid && (p3_kind == KIND_FLUSH) && p3_dirty_any;
-    alloc_row    = alloc_wb ? p3_tags[p3_dirty_way].row : p3_row;
-    alloc_record = p3_recs[p3_dirty_way];
-    merge        = client && !p3_hit && cam_hit;
-    merge_write  = (p3_kind == KIND_WRITE);
-    op_mask      = (p3_kind == KIND_WRITE) ? p3_mask : '0;
-    op_value     = (p3_kind == KIND_WRITE) ? p3_value : '0;
-    fill_done    = p3_valid && (p3_kind == KIND_FILL);
-    fill_evict   = p3_tags[victim].valid && p3_tags[victim].dirty;
-    walk_rewind  = alloc_wb && p3_dirty_more;
+    alloc_read = client && !p3_look.hit && !cam_hit;
+    alloc_wb = p3_valid && (p3_kind == KIND_FLUSH) && p3_look.dirty_any;
+    alloc_row = alloc_wb ? p3_look.tags[p3_look.dirty_way].row : p3_row;
+    alloc_record = p3_look.recs[p3_look.dirty_way];
+    merge = client && !p3_look.hit && cam_hit;
+    merge_write = (p3_kind == KIND_WRITE);
+    op_mask = (p3_kind == KIND_WRITE) ? p3_mask : '0;
+    op_value = (p3_kind == KIND_WRITE) ? p3_value : '0;
+    fill_done = p3_valid && (p3_kind == KIND_FILL);
+    fill_evict = p3_look.tags[victim].valid && p3_look.tags[victim].dirty;
+    walk_rewind = alloc_wb && p3_look.dirty_more;
 
-    wait_alloc   = p3_valid && (p3_kind == KIND_LOOKUP);
-    wait_ready   = p3_hit;
-    wait_idx     = cam_hit ? cam_idx : mshr_free_idx;
-    wait_mask    = cam_hit ? upd_mask[cam_idx] : '0;
-    wait_value   = p3_hit ? p3_recs[p3_hit_way] : (cam_hit ? upd_value[cam_idx] : '0);
+    wait_alloc = p3_valid && (p3_kind == KIND_LOOKUP);
+    wait_ready = p3_look.hit;
+    wait_idx = cam_hit ? cam_idx : mshr_free_idx;
+    wait_mask = cam_hit ? upd_mask[cam_idx] : '0;
+    wait_value = p3_look.hit ? p3_look.recs[p3_look.hit_way] : (cam_hit ? upd_value[cam_idx] : '0);
   end
 
   // ---------------------------------------------------------------------------
   // Array writes
   // ---------------------------------------------------------------------------
   always_comb begin
-    tag_wdata  = p3_tags;
-    rec_wdata  = p3_recs;
-    plru_wdata = p3_plru;
+    tag_wdata  = p3_look.tags;
+    rec_wdata  = p3_look.recs;
+    plru_wdata = p3_look.plru;
     tag_we     = 1'b0;
     rec_we     = 1'b0;
     plru_we    = 1'b0;
     if (p3_valid) begin
       case (p3_kind)
         KIND_LOOKUP: begin
-          plru_we    = p3_hit;
-          plru_wdata = plru_touch(p3_plru, p3_hit_way);
+          plru_we    = p3_look.hit;
+          plru_wdata = plru_touch(p3_look.plru, p3_look.hit_way);
         end
         KIND_WRITE: begin
-          tag_we                      = p3_hit;
-          tag_wdata[p3_hit_way].dirty = 1'b1;
-          rec_we                      = p3_hit;
-          rec_wdata[p3_hit_way]       = (REC_W'(p3_recs[p3_hit_way]) & ~p3_mask) | p3_value;
-          plru_we                     = p3_hit;
-          plru_wdata                  = plru_touch(p3_plru, p3_hit_way);
+          tag_we = p3_look.hit;
+          tag_wdata[p3_look.hit_way].dirty = 1'b1;
+          rec_we = p3_look.hit;
+          rec_wdata[p3_look.hit_way]       = (REC_W'(p3_look.recs[p3_look.hit_way]) & ~p3_mask) | p3_value;
+          plru_we = p3_look.hit;
+          plru_wdata = plru_touch(p3_look.plru, p3_look.hit_way);
         end
         KIND_FILL: begin
           tag_we            = 1'b1;
@@ -173,12 +164,12 @@ module eu_rec_update
           rec_we            = 1'b1;
           rec_wdata[victim] = fill_record;
           plru_we           = 1'b1;
-          plru_wdata        = plru_touch(p3_plru, victim);
+          plru_wdata        = plru_touch(p3_look.plru, victim);
         end
         default: begin
-          tag_we                        = p3_dirty_any;
-          tag_wdata[p3_dirty_way].valid = 1'b0;
-          tag_wdata[p3_dirty_way].dirty = 1'b0;
+          tag_we                             = p3_look.dirty_any;
+          tag_wdata[p3_look.dirty_way].valid = 1'b0;
+          tag_wdata[p3_look.dirty_way].dirty = 1'b0;
         end
       endcase
     end
