@@ -85,10 +85,18 @@ Deadlock                        An unfinished state always has a step that   yes
                                 moves an MSHR or an operation forward
 =============================== ============================================ ========= ==========
 
-``make model`` also checks two copies of ``rec_pipe.m``, one without the
-P1 hold and one without the P2 hold, and fails unless each finds a
-counterexample. The full models take about 190 s (1.5 million states) and
-90 s (0.5 million states) on two threads, within the limit of 300 s.
+``rec_pipe.m`` holds an operation while an older one on its set is in P1 or
+P2 and lets it pass one in P3, as the cache does, and finds no error.
+``make model`` also checks two copies of ``rec_pipe.m``, one without the P1
+hold and one without the P2 hold, and fails unless each finds a
+counterexample. Without the P1 hold a miss and a later operation on its block
+both allocate an MSHR, because the search in P2 comes before the allocation
+in P3. Without the P2 hold a lookup reads the set on the edge on which a fill
+installs its block and misses it. The ``rec_unit`` bench sweeps the second
+operation of such a pair over every cycle from the first offer until past the
+fill (section 9.3, cases 3 to 5). The full models take 195 s (1.5 million
+states, ``rec_msg.m``) and 176 s (0.7 million states, ``rec_pipe.m``) on two
+threads, within the limit of 300 s.
 
 9.3 Findings and decisions
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -150,6 +158,8 @@ The models leave out the following, to finish within the time limit.
 * ``rec_pipe.m`` has one set, so operations on different sets never overlap
   in the pipeline, and it has no flush walker and no DRAM errors. The AR and
   the write-back data leave at once, and the DRAM answers at any later edge.
+  Its acceptance counts the MSHRs and waiters of the current state, where the
+  cache uses the counts of the previous cycle, which can only refuse more.
 * Neither model has the port arbitration, the reset sweep of the arrays or
   the address arithmetic. Deadlock freedom is checked as a local progress
   condition, because each step it names moves an MSHR or an operation
