@@ -22,7 +22,7 @@ BUILDS     = large small
 UNIT_TESTS =
 TOP_TESTS  =
 
-.PHONY: all lint test elab model code-check synth pnr clean
+.PHONY: all lint test elab model code-check synth timing pnr clean
 
 all: lint test elab
 
@@ -106,6 +106,11 @@ UNIT ?= eu_bf
 
 synth:
 	sh syn/run.sh $(UNIT) $(BUILD)/syn/$(UNIT)
+
+# Buffered register-to-register timing of the synthesis netlist, or of NETLIST
+timing:
+	sh syn/timing.sh $(UNIT) $(BUILD)/timing/$(UNIT) \
+	  $(or $(NETLIST),$(BUILD)/syn/$(UNIT)/results/asap7/$(UNIT)/base/1_2_yosys.v)
 
 # Layout of one unit, with a summary that fails on any miss (outside CI)
 pnr:
