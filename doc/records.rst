@@ -33,7 +33,10 @@ the search in P2. A client or walker operation is taken only when a free MSHR
 remains for it and for every such operation already in P1 to P3, and a lookup
 only when a waiter is free on the same terms, so P3 never stalls. The free
 counts used are those of the previous cycle, with the allocation of that
-cycle reserved. Fills have priority over the ports.
+cycle reserved. Fills have priority over the ports and the flush walker. A
+fill that is held on its set holds them as well, for at most the two cycles
+in which P1 and P2 drain, so the port ready does not depend on the set of the
+fill.
 
 Each of the 16 MSHRs owns one AXI ID for reads and writes. A miss allocates
 an MSHR, which reads the 16-byte word that contains the record. Later

@@ -187,10 +187,12 @@ module eu_rec_accept
   // ---------------------------------------------------------------------------
   // Arbitration
   // ---------------------------------------------------------------------------
-  // Fills go ahead of the ports and the walker.
+  // Fills go ahead of the ports and the walker. A fill that waits on the set
+  // hold stalls them as well, at most until P1 and P2 drain, so that the port
+  // readies do not wait for the set compare of the fill.
   assign fill_set_free = !set_busy(fill_set);
   assign fill_go       = !init_busy && fill_valid && fill_set_free;
-  assign take_src      = !init_busy && !fill_go && src_any;
+  assign take_src      = !init_busy && !fill_valid && src_any;
 
   eu_rr_arb #(
       .N(SOURCES)
