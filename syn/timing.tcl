@@ -27,9 +27,9 @@ foreach pattern $::env(EU_DONT_USE) {
 # Buffering
 # -----------------------------------------------------------------------------
 # The netlist is not placed, so the repair sees pin loads and no wire. It
-# buffers and sizes every net over the library's slew, load or fanout limits,
-# which removes the unbuffered high-fanout nets that dominate the synthesis
-# timing.
+# builds a buffer tree on every net by gain and then fixes the library's slew
+# and load limits, which removes the unbuffered high-fanout nets that dominate
+# the synthesis timing.
 initialize_floorplan -utilization $::env(EU_UTILIZATION) -aspect_ratio 1 -core_space 2 \
   -site $::env(EU_SITE)
 source $::env(EU_MAKE_TRACKS)

@@ -142,7 +142,7 @@ setup slack of the register-bounded paths, each from one run of
 | eu_ingress | 115,451 | 56 fakeram7_256x256 | +129.2 ps | `clean_rd.slot[0]` to a bank 0 macro pin, 16 cells | 10 pairs, every read request field to `clean_rd.gnt` and `bulk_rd.gnt` (failing their group by 609.0 to 847.1 ps) | `make synth UNIT=eu_ingress` |
 | eu_enc | 187,272 | 12 fakeregfile_32x46 | +14.9 ps | `enc_in_tvalid` to `u_stage.g_ram.u_ram/wr_ptr[1]`, 13 cells | none | `make synth UNIT=eu_enc` |
 | eu_out | 81,949 | 28 fakeregfile_128x64 | +127.9 ps | `gate_clr.valid` to `mem[15][10]` of the clean queue, 23 cells | none | `make synth UNIT=eu_out` |
-| eu_rec | 47,334 | 16 fakeregfile_128x64 | -160.2 ps | `seq_port.req_die[0]` to `p1` (set bits), 24 cells | 16 pairs, every `req_*` field of both ports to both `req_ready` | `make synth UNIT=eu_rec` |
+| eu_rec | 50,213 | 16 fakeregfile_128x64 | -2.1 ps | `u_mshr/state[0]` through the fill pick and its set compare to `fw_port.req_ready`, 24 cells | 16 pairs, every `req_*` field of both ports to both `req_ready` | `make synth UNIT=eu_rec` |
 | eu_seq | 115,613 | 14 fakeregfile_128x64 | +193.1 ps | `time_us[1]` to `guard_time[30]`, 24 cells | `desc_ready` to `ctx.ended`, `ctx.info`, `ctx.job` and `ctx.valid` (4 to 7 cells) | `make synth UNIT=eu_seq` |
 | eu_regs | 42,757 | none | +308.0 ps | `paddr[3]` to `u_cfg/patrol_cap[6]`, 17 cells | none | `make synth UNIT=eu_regs` |
 | eu_ms | 510,092 | 128 fakeregfile_128x64 and 90 fakeregfile_32x46 | -1,877.7 ps | `u_read/sign_raddr[4]` to `u_read/s1[11]`, 11 cells | none | `make synth UNIT=eu_ms` |
@@ -194,10 +194,16 @@ the request, because the shared read-port protocol of eu_out, eu_bf and
 eu_llr depends on it, so those 10 pairs are kept and chain at the top into
 the registered readers. eu_rec takes a request in its handshake cycle with no
 input buffer (record cache case 5), so its 16 request-to-ready pairs are kept
-too. eu_rec misses by 160.2 ps on the acceptance decision, which drives the
-tag and record array addresses through an unbuffered 17-load net, and the
-fix (a registered array address) would add a pipeline stage and change the
-model-checked hold rule.
+too. An earlier eu_rec run (47,334 cells) missed by 160.2 ps on the
+acceptance decision, which drove the tag and record array addresses of all
+16 macros through an unbuffered 17-load net. The arrays are now read from
+the set in the P1 register, which adds a pipeline stage, and the set hold
+follows the new stages (functional specification, section 9.1), so a hit is
+answered one cycle later. The run in the table is of that pipeline and
+misses by 2.1 ps from the MSHR states through the fill pick and its set
+compare to `req_ready`. A pending fill now holds the ports whether or not its
+set is free, which takes the set compare off that path, and this last change
+has not been synthesized yet.
 
 The whole eu_ms run took 21 minutes in Yosys and misses by 1,877.7 ps. Every
 failing path is an unbuffered high-fanout net at the macro pins (a 91-load
@@ -222,6 +228,25 @@ eu_ms_read fail their group by up to 1,183.7 ps, but `offset` is a register of
 eu_ms, so they are register-bounded in context. `SYNTH_MEMORY_MAX_BITS` lets
 the two hold registers of eu_ms_write (2 x 4,352 bits) pass the flow's memory
 check in the engine run.
+
+`make timing UNIT=<unit>` takes the netlist of `make synth UNIT=<unit>` (or
+the file given as `NETLIST=`) into OpenROAD on an unplaced floorplan at 40 %
+utilization and runs `repair_design -pre_placement -buffer_gain 4`, which
+builds a buffer tree on every high-fanout net and then fixes the library's
+slew and load limits. It times the register-to-register paths at the slow
+corner at 2500 ps, with macro pins counted as register pins, and prints the
+worst slack, the failing endpoints with their total negative slack and the
+20 worst endpoints one line each. The log is left in
+`build/timing/<unit>/timing.log`. The repair sees pin loads and no wires, so
+the figure holds the logic and fanout delay only and leaves out the wire
+delay that placement adds. The target fails when OpenROAD fails or a figure
+cannot be read, and it does not fail on a negative slack.
+
+On the eu_ms netlist of the table above the repair inserts 49,422 buffers
+(559,514 cells), and every register-to-register path meets. The worst, at
++1,347.3 ps, runs from `u_read/sign_raddr[1]` through the sign read decode to
+the read enable of a sign macro, 35 cells. The run took 4 min 19 s and
+2.7 GB, measured by `make timing UNIT=eu_ms`.
 
 ### Place and Route
 
