@@ -102,6 +102,7 @@ module eu_rec
   op_t                                    p2;
   op_t                                    p3;
   look_t                                  p3_look;
+  logic       [    PLRU_W-1:0]            p3_plru;
   logic       [     MSHRS-1:0]            p3_cam;
 
   logic       [     SRC_W-1:0]            src_idx;
@@ -323,6 +324,7 @@ module eu_rec
       .plru_wdata(plru_wdata),
       .p3_set    (p3.set),
       .p3_look   (p3_look),
+      .p3_plru   (p3_plru),
       .p3_cam    (p3_cam),
       .init_busy (init_busy)
   );
@@ -361,6 +363,7 @@ module eu_rec
       .p3_value     (p3.value),
       .p3_fill_idx  (p3.fill_idx),
       .p3_look      (p3_look),
+      .p3_plru      (p3_plru),
       .p3_cam       (p3_cam),
       .mshr_busy    (mshr_busy),
       .mshr_free_idx(mshr_free_idx),

@@ -32,8 +32,9 @@ module eu_rec_lookup
     input logic       [ SET_W-1:0] p3_set,
 
     // Registered compare for P3
-    output look_t             p3_look,
-    output logic  [MSHRS-1:0] p3_cam,
+    output look_t              p3_look,
+    output logic  [PLRU_W-1:0] p3_plru,
+    output logic  [ MSHRS-1:0] p3_cam,
 
     output logic init_busy
 );
@@ -41,16 +42,6 @@ module eu_rec_lookup
   localparam logic [SET_W-1:0] LAST_SET = SET_W'(SETS - 1);
 
   tag_t       [  WAYS-1:0] rd_tags;
-  tag_t       [  WAYS-1:0] p3_tags;
-  eu_record_t [  WAYS-1:0] p3_recs;
-  logic       [PLRU_W-1:0] p3_plru;
-  logic                    p3_hit;
-  logic       [ WAY_W-1:0] p3_hit_way;
-  logic                    p3_invalid_any;
-  logic       [ WAY_W-1:0] p3_invalid_way;
-  logic                    p3_dirty_any;
-  logic                    p3_dirty_more;
-  logic       [ WAY_W-1:0] p3_dirty_way;
   eu_record_t [  WAYS-1:0] rd_recs;
   logic       [ SET_W-1:0] init_set;
   logic                    tag_write;
@@ -159,15 +150,15 @@ module eu_rec_lookup
       end
     end
 
-    p3_hit       <= p2_client && (|hit_vec);
-    p3_hit_way   <= '0;
-    p3_dirty_way <= '0;
+    p3_look.hit       <= p2_client && (|hit_vec);
+    p3_look.hit_way   <= '0;
+    p3_look.dirty_way <= '0;
     for (int w = WAYS - 1; w >= 0; w--) begin
       if (hit_vec[w]) begin
-        p3_hit_way <= WAY_W'(unsigned'(w));
+        p3_look.hit_way <= WAY_W'(unsigned'(w));
       end
       if (dirty_vec[w]) begin
-        p3_dirty_way <= WAY_W'(unsigned'(w));
+        p3_look.dirty_way <= WAY_W'(unsigned'(w));
       end
     end
     for (int w = 0; w < WAYS; w++) begin
@@ -175,26 +166,13 @@ module eu_rec_lookup
         dirty_count = dirty_count + 2'd1;
       end
     end
-    p3_dirty_any   <= |dirty_vec;
-    p3_dirty_more  <= (dirty_count == 2'd2);
-    p3_invalid_any <= invalid_any;
-    p3_invalid_way <= invalid_way;
-    p3_tags        <= rd_tags;
-    p3_recs        <= rd_recs;
-    p3_cam         <= cam_match;
-  end
-
-  always_comb begin
-    p3_look.tags        = p3_tags;
-    p3_look.recs        = p3_recs;
-    p3_look.plru        = p3_plru;
-    p3_look.hit         = p3_hit;
-    p3_look.hit_way     = p3_hit_way;
-    p3_look.invalid_any = p3_invalid_any;
-    p3_look.invalid_way = p3_invalid_way;
-    p3_look.dirty_any   = p3_dirty_any;
-    p3_look.dirty_more  = p3_dirty_more;
-    p3_look.dirty_way   = p3_dirty_way;
+    p3_look.dirty_any   <= |dirty_vec;
+    p3_look.dirty_more  <= (dirty_count == 2'd2);
+    p3_look.invalid_any <= invalid_any;
+    p3_look.invalid_way <= invalid_way;
+    p3_look.tags        <= rd_tags;
+    p3_look.recs        <= rd_recs;
+    p3_cam              <= cam_match;
   end
 
 endmodule

@@ -23,7 +23,6 @@ package eu_rec_pkg;
   typedef struct packed {
     tag_t [WAYS-1:0]       tags;
     eu_record_t [WAYS-1:0] recs;
-    logic [PLRU_W-1:0]     plru;
     logic                  hit;
     logic [WAY_W-1:0]      hit_way;
     logic                  invalid_any;

@@ -18,8 +18,9 @@ module eu_rec_update
     input logic  [IDX_W-1:0] p3_fill_idx,
 
     // Registered compare
-    input look_t             p3_look,
-    input logic  [MSHRS-1:0] p3_cam,
+    input look_t              p3_look,
+    input logic  [PLRU_W-1:0] p3_plru,
+    input logic  [ MSHRS-1:0] p3_cam,
 
     // MSHR file state
     input logic [MSHRS-1:0]            mshr_busy,
@@ -92,7 +93,7 @@ module eu_rec_update
   // search result only counts for entries that are still busy.
   assign cam_live = p3_cam & mshr_busy;
   assign cam_hit  = |cam_live;
-  assign victim   = p3_look.invalid_any ? p3_look.invalid_way : plru_victim(p3_look.plru);
+  assign victim   = p3_look.invalid_any ? p3_look.invalid_way : plru_victim(p3_plru);
 
   always_comb begin
     cam_idx = '0;
@@ -140,7 +141,7 @@ module eu_rec_update
   always_comb begin
     tag_wdata  = p3_look.tags;
     rec_wdata  = p3_look.recs;
-    plru_wdata = p3_look.plru;
+    plru_wdata = p3_plru;
     tag_we     = 1'b0;
     rec_we     = 1'b0;
     plru_we    = 1'b0;
@@ -148,7 +149,7 @@ module eu_rec_update
       case (p3_kind)
         KIND_LOOKUP: begin
           plru_we    = p3_look.hit;
-          plru_wdata = plru_touch(p3_look.plru, p3_look.hit_way);
+          plru_wdata = plru_touch(p3_plru, p3_look.hit_way);
         end
         KIND_WRITE: begin
           tag_we = p3_look.hit;
@@ -156,7 +157,7 @@ module eu_rec_update
           rec_we = p3_look.hit;
           rec_wdata[p3_look.hit_way]       = (REC_W'(p3_look.recs[p3_look.hit_way]) & ~p3_mask) | p3_value;
           plru_we = p3_look.hit;
-          plru_wdata = plru_touch(p3_look.plru, p3_look.hit_way);
+          plru_wdata = plru_touch(p3_plru, p3_look.hit_way);
         end
         KIND_FILL: begin
           tag_we            = 1'b1;
@@ -164,7 +165,7 @@ module eu_rec_update
           rec_we            = 1'b1;
           rec_wdata[victim] = fill_record;
           plru_we           = 1'b1;
-          plru_wdata        = plru_touch(p3_look.plru, victim);
+          plru_wdata        = plru_touch(p3_plru, victim);
         end
         default: begin
           tag_we                             = p3_look.dirty_any;
