@@ -203,7 +203,10 @@ answered one cycle later. The run in the table is of that pipeline and
 misses by 2.1 ps from the MSHR states through the fill pick and its set
 compare to `req_ready`. A pending fill now holds the ports whether or not its
 set is free, which takes the set compare off that path, and this last change
-has not been synthesized yet.
+has not been synthesized yet. Read with OpenSTA from the netlist of that run,
+the path through the fill pick's valid alone to `req_ready` has +313.9 ps, and
+the worst register-bounded path that does not pass the fill set has +112.7 ps
+(`fw_port.req_die[0]` to the set bits of `p1`).
 
 The whole eu_ms run took 21 minutes in Yosys and misses by 1,877.7 ps. Every
 failing path is an unbuffered high-fanout net at the macro pins (a 91-load
