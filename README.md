@@ -142,7 +142,7 @@ setup slack of the register-bounded paths, each from one run of
 | eu_ingress | 115,451 | 56 fakeram7_256x256 | +129.2 ps | `clean_rd.slot[0]` to a bank 0 macro pin, 16 cells | 10 pairs, every read request field to `clean_rd.gnt` and `bulk_rd.gnt` (failing their group by 609.0 to 847.1 ps) | `make synth UNIT=eu_ingress` |
 | eu_enc | 187,272 | 12 fakeregfile_32x46 | +14.9 ps | `enc_in_tvalid` to `u_stage.g_ram.u_ram/wr_ptr[1]`, 13 cells | none | `make synth UNIT=eu_enc` |
 | eu_out | 81,949 | 28 fakeregfile_128x64 | +127.9 ps | `gate_clr.valid` to `mem[15][10]` of the clean queue, 23 cells | none | `make synth UNIT=eu_out` |
-| eu_rec | 50,213 | 16 fakeregfile_128x64 | -2.1 ps | `u_mshr/state[0]` through the fill pick and its set compare to `fw_port.req_ready`, 24 cells | 16 pairs, every `req_*` field of both ports to both `req_ready` | `make synth UNIT=eu_rec` |
+| eu_rec | 50,213 | 16 fakeregfile_128x64 | +112.7 ps | `fw_port.req_die[0]` to `p1` (set bits), 26 cells | 16 pairs, every `req_*` field of both ports to both `req_ready` | `make synth UNIT=eu_rec` |
 | eu_seq | 115,613 | 14 fakeregfile_128x64 | +193.1 ps | `time_us[1]` to `guard_time[30]`, 24 cells | `desc_ready` to `ctx.ended`, `ctx.info`, `ctx.job` and `ctx.valid` (4 to 7 cells) | `make synth UNIT=eu_seq` |
 | eu_regs | 42,757 | none | +308.0 ps | `paddr[3]` to `u_cfg/patrol_cap[6]`, 17 cells | none | `make synth UNIT=eu_regs` |
 | eu_ms | 510,092 | 128 fakeregfile_128x64 and 90 fakeregfile_32x46 | -1,877.7 ps | `u_read/sign_raddr[4]` to `u_read/s1[11]`, 11 cells | none | `make synth UNIT=eu_ms` |
@@ -199,14 +199,10 @@ acceptance decision, which drove the tag and record array addresses of all
 16 macros through an unbuffered 17-load net. The arrays are now read from
 the set in the P1 register, which adds a pipeline stage, and the set hold
 follows the new stages (functional specification, section 9.1), so a hit is
-answered one cycle later. The run in the table is of that pipeline and
-misses by 2.1 ps from the MSHR states through the fill pick and its set
-compare to `req_ready`. A pending fill now holds the ports whether or not its
-set is free, which takes the set compare off that path, and this last change
-has not been synthesized yet. Read with OpenSTA from the netlist of that run,
-the path through the fill pick's valid alone to `req_ready` has +313.9 ps, and
-the worst register-bounded path that does not pass the fill set has +112.7 ps
-(`fw_port.req_die[0]` to the set bits of `p1`).
+answered one cycle later. A first run of that pipeline missed by 2.1 ps from
+the MSHR states through the fill pick and its set compare to `req_ready`. A
+pending fill now holds the ports whether or not its set is free, which takes
+the set compare off that path, and the run in the table is of that design.
 
 The whole eu_ms run took 21 minutes in Yosys and misses by 1,877.7 ps. Every
 failing path is an unbuffered high-fanout net at the macro pins (a 91-load
@@ -304,8 +300,8 @@ the global route result.
 ## Known Issues
 
 The min-sum accuracy target is missed by a factor of 8 to 12 against the
-allowed 2 (`make accuracy`). eu_rec (-160.2 ps) and eu_ms as a whole
-(-1,877.7 ps) do not meet 400 MHz before placement, eu_ingress, eu_rec,
+allowed 2 (`make accuracy`). eu_ms as a whole (-1,877.7 ps) does not meet
+400 MHz before placement, eu_ingress, eu_rec,
 eu_patrol and eu_rec_arb keep input-to-output paths, and eu_patrol and
 eu_rec_arb fail their layout summaries on them (Place and Route). Only units
 under 35,000 cells have been laid out, and no synthesized netlist has run a
