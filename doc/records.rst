@@ -9,24 +9,34 @@ The tag array, the record array and the LRU bits are 1R1W RAMs.
 
 An operation is taken from a port in the cycle of its handshake, and the two
 ports are served round-robin with the flush walker. The handshake order is
-the order in which operations on a block take effect. The pipeline has three
+the order in which operations on a block take effect. The pipeline has four
 stages, as the following table shows.
 
 ===== ======================================================================
 Stage Work
 ===== ======================================================================
-P0    Arbitration, set hazard check, resource check, tag and record read
-P1    Tag compare of four ways, LRU read, search of the 16 MSHRs
-P2    Victim, array writes, MSHR allocation or merge, waiter allocation
+P0    Arbitration, set hazard check, resource check
+P1    Tag and record read from the registered set
+P2    Tag compare of four ways, LRU read, search of the 16 MSHRs
+P3    Victim, array writes, MSHR allocation or merge, waiter allocation
 ===== ======================================================================
 
-An operation is held at P0 while an older operation on the same set is in P1
-or P2. The same hold keeps every LRU write to the set ahead of the LRU read in
-P1. A client or walker operation is taken only when a free MSHR remains for it
-and for every such operation already in P1 and P2, and a lookup only when a
-waiter is free on the same terms, so P2 never stalls. The free counts used are
-those of the previous cycle, with the allocation of that cycle reserved.
-Fills have priority over the ports.
+The array address is taken from the P1 register, so the acceptance decision
+does not reach the RAM address pins. An operation is held at P0 while an
+older operation on the same set is in P1 or P2. The arrays are read at the
+end of P1 and written at the end of P3. An older operation in P3 has
+therefore written the set before the read and is not waited for, while one in
+P2 would write the set on the edge of the read, which the RAM wrappers do not
+allow. The same hold keeps every LRU write to the set
+ahead of the LRU read in P2, and every MSHR allocation for the set ahead of
+the search in P2. A client or walker operation is taken only when a free MSHR
+remains for it and for every such operation already in P1 to P3, and a lookup
+only when a waiter is free on the same terms, so P3 never stalls. The free
+counts used are those of the previous cycle, with the allocation of that
+cycle reserved. Fills have priority over the ports and the flush walker. A
+fill that is held on its set holds them as well, for at most the two cycles
+in which P1 and P2 drain, so the port ready does not depend on the set of the
+fill.
 
 Each of the 16 MSHRs owns one AXI ID for reads and writes. A miss allocates
 an MSHR, which reads the 16-byte word that contains the record. Later
@@ -78,10 +88,18 @@ Deadlock                        An unfinished state always has a step that   yes
                                 moves an MSHR or an operation forward
 =============================== ============================================ ========= ==========
 
-``make model`` also checks two copies of ``rec_pipe.m``, one without the
-P1 hold and one without the P2 hold, and fails unless each finds a
-counterexample. The full models take about 190 s (1.5 million states) and
-90 s (0.5 million states) on two threads, within the limit of 300 s.
+``rec_pipe.m`` holds an operation while an older one on its set is in P1 or
+P2 and lets it pass one in P3, as the cache does, and finds no error.
+``make model`` also checks two copies of ``rec_pipe.m``, one without the P1
+hold and one without the P2 hold, and fails unless each finds a
+counterexample. Without the P1 hold a miss and a later operation on its block
+both allocate an MSHR, because the search in P2 comes before the allocation
+in P3. Without the P2 hold a lookup reads the set on the edge on which a fill
+installs its block and misses it. The ``rec_unit`` bench sweeps the second
+operation of such a pair over every cycle from the first offer until past the
+fill (section 9.3, cases 3 to 5). The full models take 195 s (1.5 million
+states, ``rec_msg.m``) and 176 s (0.7 million states, ``rec_pipe.m``) on two
+threads, within the limit of 300 s.
 
 9.3 Findings and decisions
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -123,8 +141,8 @@ The expected results of these cases are as follows.
 #. Case 5: the firmware read returns the new offset.
 #. Case 6: all four records are in the DRAM when the flush is answered.
 
-Other decisions are the following. An MSHR that P1 found but that its B
-response freed before P2 is not merged into, and the operation opens a new
+Other decisions are the following. An MSHR that P2 found but that its B
+response freed before P3 is not merged into, and the operation opens a new
 miss. A merge in the cycle of the B response of its MSHR still turns the
 write-back into a read. A lookup answered from a failed read has ``rsp_err``
 set unless earlier operations had replaced every field. A write-back error
@@ -143,6 +161,8 @@ The models leave out the following, to finish within the time limit.
 * ``rec_pipe.m`` has one set, so operations on different sets never overlap
   in the pipeline, and it has no flush walker and no DRAM errors. The AR and
   the write-back data leave at once, and the DRAM answers at any later edge.
+  Its acceptance counts the MSHRs and waiters of the current state, where the
+  cache uses the counts of the previous cycle, which can only refuse more.
 * Neither model has the port arbitration, the reset sweep of the arrays or
   the address arithmetic. Deadlock freedom is checked as a local progress
   condition, because each step it names moves an MSHR or an operation

@@ -4,6 +4,7 @@
 
 module eu_rec
   import eu_pkg::*;
+  import eu_rec_pkg::*;
 #(
     parameter int ENTRIES = 2048,
     parameter int MSHRS   = 16
@@ -51,15 +52,10 @@ module eu_rec
   // ---------------------------------------------------------------------------
   // Geometry and types
   // ---------------------------------------------------------------------------
-  localparam int WAYS = 4;
-  localparam int WAY_W = 2;
   localparam int SETS = ENTRIES / WAYS;
   localparam int SET_W = $clog2(SETS);
-  localparam int ROW_W = DIE_W + BLOCK_W;
   localparam int IDX_W = $clog2(MSHRS);
-  localparam int REC_W = $bits(eu_record_t);
   localparam int WAITERS = 16;
-  localparam int PLRU_W = 3;
   localparam int SRC_W = 2;
   localparam int MCNT_W = $clog2(MSHRS + 1);
   localparam int WCNT_W = $clog2(WAITERS + 1);
@@ -67,23 +63,6 @@ module eu_rec
   localparam logic [4:0] MSHRS_USED_MAX = 5'(MSHRS);
   localparam logic [4:0] BLOCK_BITS_MAX = 5'(BLOCK_W);
   localparam logic [SRC_W-1:0] WALK_IDX = 2'd2;
-
-  localparam logic [SET_W-1:0] LAST_SET = SET_W'(SETS - 1);
-
-  typedef struct packed {
-    logic             valid;
-    logic             dirty;
-    logic [ROW_W-1:0] row;
-  } tag_t;
-
-  localparam int TAG_BITS = $bits(tag_t);
-
-  typedef enum logic [1:0] {
-    KIND_LOOKUP = 2'd0,
-    KIND_WRITE  = 2'd1,
-    KIND_FILL   = 2'd2,
-    KIND_FLUSH  = 2'd3
-  } kind_e;
 
   typedef struct packed {
     kind_e            kind;
@@ -111,50 +90,20 @@ module eu_rec
     return mask;
   endfunction
 
-  // Tree pseudo-LRU: bit 0 names the older half, bits 1 and 2 the older way
-  function automatic logic [WAY_W-1:0] plru_victim(logic [PLRU_W-1:0] tree);
-    return tree[0] ? {1'b1, tree[2]} : {1'b0, tree[1]};
-  endfunction
-
-  function automatic logic [PLRU_W-1:0] plru_touch(logic [PLRU_W-1:0] tree, logic [WAY_W-1:0] way);
-    logic [PLRU_W-1:0] next;
-    next = tree;
-    if (way[1]) begin
-      next[0] = 1'b0;
-      next[2] = !way[0];
-    end else begin
-      next[0] = 1'b1;
-      next[1] = !way[0];
-    end
-    return next;
-  endfunction
-
   // ---------------------------------------------------------------------------
   // Signals
   // ---------------------------------------------------------------------------
   logic                                   init_busy;
-  logic       [     SET_W-1:0]            init_set;
 
   logic                                   p1_valid;
   logic                                   p2_valid;
+  logic                                   p3_valid;
   op_t                                    p1;
   op_t                                    p2;
-  tag_t       [      WAYS-1:0]            p2_tags;
-  eu_record_t [      WAYS-1:0]            p2_recs;
-  logic       [    PLRU_W-1:0]            p2_plru;
-  logic                                   p2_hit;
-  logic       [     WAY_W-1:0]            p2_hit_way;
-  logic       [     WAY_W-1:0]            p2_victim;
-  logic                                   p2_invalid_any;
-  logic       [     WAY_W-1:0]            p2_invalid_way;
-  logic                                   p2_dirty_any;
-  logic                                   p2_dirty_more;
-  logic       [     WAY_W-1:0]            p2_dirty_way;
-  logic       [     MSHRS-1:0]            p2_cam;
-
-  tag_t       [      WAYS-1:0]            rd_tags;
-  eu_record_t [      WAYS-1:0]            rd_recs;
-  logic       [    PLRU_W-1:0]            rd_plru;
+  op_t                                    p3;
+  look_t                                  p3_look;
+  logic       [    PLRU_W-1:0]            p3_plru;
+  logic       [     MSHRS-1:0]            p3_cam;
 
   logic       [     SRC_W-1:0]            src_idx;
   rec_op_e                                chosen_op;
@@ -197,9 +146,7 @@ module eu_rec
   logic                                   error_write;
   logic       [     ROW_W-1:0]            error_row;
 
-  // P2 decisions
-  logic       [     MSHRS-1:0]            cam_live;
-  logic                                   cam_hit;
+  // P3 decisions
   logic       [     IDX_W-1:0]            cam_idx;
   logic                                   alloc_read;
   logic                                   alloc_wb;
@@ -211,8 +158,8 @@ module eu_rec
   logic       [     REC_W-1:0]            op_value;
   logic                                   fill_done;
   logic                                   fill_evict;
-  logic       [     REC_W-1:0]            fill_record;
-  logic                                   fill_dirty;
+  logic       [     ROW_W-1:0]            evict_row;
+  logic       [     REC_W-1:0]            evict_record;
   logic                                   wait_alloc;
   logic                                   wait_ready;
   logic       [     IDX_W-1:0]            wait_idx;
@@ -226,12 +173,10 @@ module eu_rec
   logic                                   wait_any;
 
   logic                                   tag_we;
-  logic       [     SET_W-1:0]            tag_waddr;
   tag_t       [      WAYS-1:0]            tag_wdata;
   logic                                   rec_we;
   eu_record_t [      WAYS-1:0]            rec_wdata;
   logic                                   plru_we;
-  logic       [     SET_W-1:0]            plru_waddr;
   logic       [    PLRU_W-1:0]            plru_wdata;
 
   logic       [           1:0]            rsp_valid;
@@ -298,6 +243,9 @@ module eu_rec
       .p2_set         (p2.set),
       .p2_fill        (p2.kind == KIND_FILL),
       .p2_lookup      (p2.kind == KIND_LOOKUP),
+      .p3_valid       (p3_valid),
+      .p3_fill        (p3.kind == KIND_FILL),
+      .p3_lookup      (p3.kind == KIND_LOOKUP),
       .mshr_free_last (mshr_free_last),
       .mshr_alloc_last(mshr_alloc_last),
       .wait_free_last (wait_free_last),
@@ -353,48 +301,32 @@ module eu_rec
   end
 
   // ---------------------------------------------------------------------------
-  // Set arrays
+  // Set arrays and tag compare
   // ---------------------------------------------------------------------------
-  eu_ram_1r1w #(
-      .DEPTH(SETS),
-      .WIDTH(WAYS * TAG_BITS)
-  ) u_tags (
-      .clk  (clk),
-      .re   (accept),
-      .raddr(accept_op.set),
-      .rdata(rd_tags),
-      .we   (tag_we),
-      .waddr(tag_waddr),
-      .wdata(tag_wdata)
-  );
-
-  eu_ram_1r1w #(
-      .DEPTH(SETS),
-      .WIDTH(WAYS * REC_W)
-  ) u_records (
-      .clk  (clk),
-      .re   (accept),
-      .raddr(accept_op.set),
-      .rdata(rd_recs),
-      .we   (rec_we),
-      .waddr(p2.set),
-      .wdata(rec_wdata)
-  );
-
-  // The LRU bits are read in P1 from the registered set, because they are
-  // first needed for the victim in P2. The set hold keeps every older write
-  // to the set ahead of the read, as it does for the P0 reads.
-  eu_ram_1r1w #(
-      .DEPTH(SETS),
-      .WIDTH(PLRU_W)
-  ) u_plru (
-      .clk  (clk),
-      .re   (p1_valid),
-      .raddr(p1.set),
-      .rdata(rd_plru),
-      .we   (plru_we),
-      .waddr(plru_waddr),
-      .wdata(plru_wdata)
+  eu_rec_lookup #(
+      .SETS (SETS),
+      .MSHRS(MSHRS)
+  ) u_lookup (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .p1_valid  (p1_valid),
+      .p1_set    (p1.set),
+      .p2_valid  (p2_valid),
+      .p2_set    (p2.set),
+      .p2_row    (p2.row),
+      .p2_client ((p2.kind == KIND_LOOKUP) || (p2.kind == KIND_WRITE)),
+      .cam_match (cam_match),
+      .tag_we    (tag_we),
+      .tag_wdata (tag_wdata),
+      .rec_we    (rec_we),
+      .rec_wdata (rec_wdata),
+      .plru_we   (plru_we),
+      .plru_wdata(plru_wdata),
+      .p3_set    (p3.set),
+      .p3_look   (p3_look),
+      .p3_plru   (p3_plru),
+      .p3_cam    (p3_cam),
+      .init_busy (init_busy)
   );
 
   // ---------------------------------------------------------------------------
@@ -404,156 +336,67 @@ module eu_rec
     if (!rst_n) begin
       p1_valid <= 1'b0;
       p2_valid <= 1'b0;
+      p3_valid <= 1'b0;
     end else begin
       p1_valid <= accept;
       p2_valid <= p1_valid;
+      p3_valid <= p2_valid;
     end
   end
 
   always_ff @(posedge clk) begin
     p1 <= accept_op;
     p2 <= p1;
-  end
-
-  // P1: tag compare, victim choice and MSHR search
-  always_ff @(posedge clk) begin
-    logic [ WAYS-1:0] hit_vec;
-    logic [ WAYS-1:0] dirty_vec;
-    logic             invalid_any;
-    logic [WAY_W-1:0] invalid_way;
-    logic [      1:0] dirty_count;
-
-    hit_vec     = '0;
-    dirty_vec   = '0;
-    invalid_any = 1'b0;
-    invalid_way = '0;
-    dirty_count = '0;
-    for (int w = WAYS - 1; w >= 0; w--) begin
-      hit_vec[w]   = rd_tags[w].valid && (rd_tags[w].row == p1.row);
-      dirty_vec[w] = rd_tags[w].valid && rd_tags[w].dirty;
-      if (!rd_tags[w].valid) begin
-        invalid_any = 1'b1;
-        invalid_way = WAY_W'(unsigned'(w));
-      end
-    end
-
-    p2_hit       <= (p1.kind != KIND_FILL) && (p1.kind != KIND_FLUSH) && (|hit_vec);
-    p2_hit_way   <= '0;
-    p2_dirty_way <= '0;
-    for (int w = WAYS - 1; w >= 0; w--) begin
-      if (hit_vec[w]) begin
-        p2_hit_way <= WAY_W'(unsigned'(w));
-      end
-      if (dirty_vec[w]) begin
-        p2_dirty_way <= WAY_W'(unsigned'(w));
-      end
-    end
-    for (int w = 0; w < WAYS; w++) begin
-      if (dirty_vec[w] && (dirty_count != 2'd2)) begin
-        dirty_count = dirty_count + 2'd1;
-      end
-    end
-    p2_dirty_any   <= |dirty_vec;
-    p2_dirty_more  <= (dirty_count == 2'd2);
-    p2_invalid_any <= invalid_any;
-    p2_invalid_way <= invalid_way;
-    p2_tags        <= rd_tags;
-    p2_recs        <= rd_recs;
-    p2_cam         <= cam_match;
+    p3 <= p2;
   end
 
   // ---------------------------------------------------------------------------
-  // P2: array writes, MSHR and waiter commands
+  // P3: array writes, MSHR and waiter commands
   // ---------------------------------------------------------------------------
-  // An MSHR that P1 found may have been freed by its B response since, so the
-  // search result only counts for entries that are still busy.
-  assign cam_live  = p2_cam & mshr_busy;
-  assign p2_plru   = rd_plru;
-  assign p2_victim = p2_invalid_any ? p2_invalid_way : plru_victim(p2_plru);
-  assign cam_hit   = |cam_live;
-
-  always_comb begin
-    cam_idx = '0;
-    for (int i = 0; i < MSHRS; i++) begin
-      if (cam_live[i]) begin
-        cam_idx = cam_idx | IDX_W'(unsigned'(i));
-      end
-    end
-  end
-
-  assign fill_record = (fill_data[p2.fill_idx] & ~upd_mask[p2.fill_idx]) | upd_value[p2.fill_idx];
-  assign fill_dirty  = (upd_mask[p2.fill_idx] != '0) || fill_err[p2.fill_idx];
-
-  always_comb begin
-    logic client;
-    client       = p2_valid && ((p2.kind == KIND_LOOKUP) || (p2.kind == KIND_WRITE));
-
-    alloc_read   = client && !p2_hit && !cam_hit;
-    alloc_wb     = p2_valid && (p2.kind == KIND_FLUSH) && p2_dirty_any;
-    alloc_row    = alloc_wb ? p2_tags[p2_dirty_way].row : p2.row;
-    alloc_record = p2_recs[p2_dirty_way];
-    merge        = client && !p2_hit && cam_hit;
-    merge_write  = (p2.kind == KIND_WRITE);
-    op_mask      = (p2.kind == KIND_WRITE) ? p2.mask : '0;
-    op_value     = (p2.kind == KIND_WRITE) ? p2.value : '0;
-    fill_done    = p2_valid && (p2.kind == KIND_FILL);
-    fill_evict   = p2_tags[p2_victim].valid && p2_tags[p2_victim].dirty;
-    walk_rewind  = alloc_wb && p2_dirty_more;
-
-    wait_alloc   = p2_valid && (p2.kind == KIND_LOOKUP);
-    wait_ready   = p2_hit;
-    wait_idx     = cam_hit ? cam_idx : mshr_free_idx;
-    wait_mask    = cam_hit ? upd_mask[cam_idx] : '0;
-    wait_value   = p2_hit ? p2_recs[p2_hit_way] : (cam_hit ? upd_value[cam_idx] : '0);
-
-    tag_wdata    = p2_tags;
-    rec_wdata    = p2_recs;
-    plru_wdata   = p2_plru;
-    tag_we       = 1'b0;
-    rec_we       = 1'b0;
-    plru_we      = 1'b0;
-    if (p2_valid) begin
-      case (p2.kind)
-        KIND_LOOKUP: begin
-          plru_we    = p2_hit;
-          plru_wdata = plru_touch(p2_plru, p2_hit_way);
-        end
-        KIND_WRITE: begin
-          tag_we                      = p2_hit;
-          tag_wdata[p2_hit_way].dirty = 1'b1;
-          rec_we                      = p2_hit;
-          rec_wdata[p2_hit_way]       = (REC_W'(p2_recs[p2_hit_way]) & ~p2.mask) | p2.value;
-          plru_we                     = p2_hit;
-          plru_wdata                  = plru_touch(p2_plru, p2_hit_way);
-        end
-        KIND_FILL: begin
-          tag_we               = 1'b1;
-          tag_wdata[p2_victim] = '{valid: 1'b1, dirty: fill_dirty, row: p2.row};
-          rec_we               = 1'b1;
-          rec_wdata[p2_victim] = fill_record;
-          plru_we              = 1'b1;
-          plru_wdata           = plru_touch(p2_plru, p2_victim);
-        end
-        default: begin
-          tag_we                        = p2_dirty_any;
-          tag_wdata[p2_dirty_way].valid = 1'b0;
-          tag_wdata[p2_dirty_way].dirty = 1'b0;
-        end
-      endcase
-    end
-
-    // The reset sweep owns the write ports until every set is clear
-    tag_waddr  = p2.set;
-    plru_waddr = p2.set;
-    if (init_busy) begin
-      tag_we     = 1'b1;
-      tag_waddr  = init_set;
-      tag_wdata  = '0;
-      plru_we    = 1'b1;
-      plru_waddr = init_set;
-      plru_wdata = '0;
-    end
-  end
+  eu_rec_update #(
+      .MSHRS(MSHRS)
+  ) u_update (
+      .p3_valid     (p3_valid),
+      .p3_kind      (p3.kind),
+      .p3_row       (p3.row),
+      .p3_mask      (p3.mask),
+      .p3_value     (p3.value),
+      .p3_fill_idx  (p3.fill_idx),
+      .p3_look      (p3_look),
+      .p3_plru      (p3_plru),
+      .p3_cam       (p3_cam),
+      .mshr_busy    (mshr_busy),
+      .mshr_free_idx(mshr_free_idx),
+      .upd_mask     (upd_mask),
+      .upd_value    (upd_value),
+      .fill_data    (fill_data),
+      .fill_err     (fill_err),
+      .cam_idx      (cam_idx),
+      .alloc_read   (alloc_read),
+      .alloc_wb     (alloc_wb),
+      .alloc_row    (alloc_row),
+      .alloc_record (alloc_record),
+      .merge        (merge),
+      .merge_write  (merge_write),
+      .op_mask      (op_mask),
+      .op_value     (op_value),
+      .fill_done    (fill_done),
+      .fill_evict   (fill_evict),
+      .evict_row    (evict_row),
+      .evict_record (evict_record),
+      .walk_rewind  (walk_rewind),
+      .wait_alloc   (wait_alloc),
+      .wait_ready   (wait_ready),
+      .wait_idx     (wait_idx),
+      .wait_mask    (wait_mask),
+      .wait_value   (wait_value),
+      .tag_we       (tag_we),
+      .tag_wdata    (tag_wdata),
+      .rec_we       (rec_we),
+      .rec_wdata    (rec_wdata),
+      .plru_we      (plru_we),
+      .plru_wdata   (plru_wdata)
+  );
 
   eu_rec_mshr #(
       .MSHRS(MSHRS),
@@ -563,7 +406,7 @@ module eu_rec
       .clk          (clk),
       .rst_n        (rst_n),
       .table_base   (table_base),
-      .cam_row      (p1.row),
+      .cam_row      (p2.row),
       .cam_match    (cam_match),
       .busy         (mshr_busy),
       .free_idx     (mshr_free_idx),
@@ -575,7 +418,7 @@ module eu_rec
       .alloc_read   (alloc_read),
       .alloc_wb     (alloc_wb),
       .alloc_row    (alloc_row),
-      .alloc_set    (p2.set),
+      .alloc_set    (p3.set),
       .alloc_record (alloc_record),
       .merge        (merge),
       .merge_idx    (cam_idx),
@@ -583,10 +426,10 @@ module eu_rec
       .op_mask      (op_mask),
       .op_value     (op_value),
       .fill_done    (fill_done),
-      .fill_done_idx(p2.fill_idx),
+      .fill_done_idx(p3.fill_idx),
       .fill_evict   (fill_evict),
-      .evict_row    (p2_tags[p2_victim].row),
-      .evict_record (p2_recs[p2_victim]),
+      .evict_row    (evict_row),
+      .evict_record (evict_record),
       .fill_valid   (fill_valid),
       .fill_idx     (fill_idx),
       .fill_row     (fill_row),
@@ -638,16 +481,16 @@ module eu_rec
       .rst_n      (rst_n),
       .alloc      (wait_alloc),
       .alloc_ready(wait_ready),
-      .alloc_port (p2.port),
-      .alloc_id   (p2.id),
-      .alloc_op   (p2.op),
+      .alloc_port (p3.port),
+      .alloc_id   (p3.id),
+      .alloc_op   (p3.op),
       .alloc_idx  (wait_idx),
       .alloc_mask (wait_mask),
       .alloc_value(wait_value),
       .fill       (fill_done),
-      .fill_idx   (p2.fill_idx),
-      .fill_data  (fill_data[p2.fill_idx]),
-      .fill_err   (fill_err[p2.fill_idx]),
+      .fill_idx   (p3.fill_idx),
+      .fill_data  (fill_data[p3.fill_idx]),
+      .fill_err   (fill_err[p3.fill_idx]),
       .flush_done (flush_done),
       .flush_port (walk_port),
       .flush_id   (walk_id),
@@ -680,19 +523,6 @@ module eu_rec
   end
 
   // ---------------------------------------------------------------------------
-  // Reset sweep
-  // ---------------------------------------------------------------------------
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      init_busy <= 1'b1;
-      init_set  <= '0;
-    end else if (init_busy) begin
-      init_set  <= init_set + 1'b1;
-      init_busy <= (init_set != LAST_SET);
-    end
-  end
-
-  // ---------------------------------------------------------------------------
   // Flush walker
   // ---------------------------------------------------------------------------
   eu_rec_walk #(
@@ -705,9 +535,10 @@ module eu_rec
       .start_id          (chosen_id),
       .step              (walk_step),
       .rewind            (walk_rewind),
-      .rewind_set        (p2.set),
+      .rewind_set        (p3.set),
       .p1_walk           (p1_valid && (p1.kind == KIND_FLUSH)),
       .p2_walk           (p2_valid && (p2.kind == KIND_FLUSH)),
+      .p3_walk           (p3_valid && (p3.kind == KIND_FLUSH)),
       .writebacks_pending(flush_pending),
       .busy              (walk_busy),
       .walking           (walk_running),
@@ -726,14 +557,14 @@ module eu_rec
   // block with the registered width.
   logic client_op;
 
-  assign client_op = p2_valid && ((p2.kind == KIND_LOOKUP) || (p2.kind == KIND_WRITE));
+  assign client_op = p3_valid && ((p3.kind == KIND_LOOKUP) || (p3.kind == KIND_WRITE));
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       evt <= '0;
     end else begin
-      evt.hit          <= client_op && p2_hit;
-      evt.miss         <= client_op && !p2_hit;
+      evt.hit          <= client_op && p3_look.hit;
+      evt.miss         <= client_op && !p3_look.hit;
       evt.writeback    <= evt_writeback;
       evt.record_error <= evt_error;
       evt.error_write  <= error_write;
@@ -743,8 +574,8 @@ module eu_rec
   end
 
   always_comb begin
-    stat            = '0;
-    stat.busy       = init_busy || p1_valid || p2_valid || (|mshr_busy) || wait_any || walk_busy;
+    stat = '0;
+    stat.busy       = init_busy || p1_valid || p2_valid || p3_valid || (|mshr_busy) || wait_any || walk_busy;
     stat.mshrs_used = MSHRS_USED_MAX - mshr_free_count;
     stat.flush_busy = walk_busy;
   end
