@@ -221,6 +221,9 @@ table_full          Request backpressure when the host share is full
 die_isolation       A die in recovery does not hold back another die
 reset               Reset with jobs mid-ladder, then clean traffic
 throughput          Codewords a second with every codeword in error
+backpressure        Host at 90 % acceptance under mostly clean load with decoded and
+                    heavy jobs, every completion as the model predicts or by its
+                    deadline
 random_s1           Random traffic with backpressure and errors, seed 1
 random_s2           Random traffic with backpressure and errors, seed 2
 record_wb_wait      Lookup and firmware read of a block whose write-back has its B
@@ -258,6 +261,14 @@ deadline_bound      Random traffic over the ladder with patrol running, explicit
                     than one patrol sensing
 =================== =================================================================
 
+Every test ends with an idle check. Once the channel, host, DRAM and encoder
+models are idle, JOBS must read zero within 750 cycles of the last completion,
+which is the stop of an ended ``eu_ms`` decode after its first iteration and
+zero test (604 cycles, section 7.3 of the functional specification) and the
+73-cycle loads of the two codewords that ``eu_llr`` may hold. One sweep pass
+(4 x NUM_JOBS cycles) is added when a rebuild parent ended by its deadline
+with members, because its members are marked ended within that pass.
+
 The case numbers are those of section 9.3 of the functional specification.
 The top level cannot see the cycle in which a port hands an operation to the
 record cache, so the tests of cases 3 to 5 sweep one operation over the
@@ -290,6 +301,21 @@ rebuild_reset          Reset mid-rebuild, every pool, credit, entry and accumula
                        its reset value, then a rebuild from scratch
 ====================== ==============================================================
 
+The following rebuild tests run on the small build only.
+
+======================= =============================================================
+Test                    Checks
+======================= =============================================================
+rebuild_member_sensings A member on a block over the break-even threshold starts with
+                        sensings from the soft pool at its best offset, the other
+                        members read hard from the rebuild pool
+rebuild_member_ms       A member whose Hard and Retry reads fail is released by
+                        min-sum on its Soft rung, and the rebuild completes
+rebuild_group_write     A stripe-group write while a rebuild of the group runs reaches
+                        only the next rebuild, which reads the new members
+rebuild_odd_s2          rebuild_odd with seed 2
+======================= =============================================================
+
 The parent's codeword fails its Soft rung through a retention shift of 2.0
 state spacings on the parent's die and block only, so the other members read
 clean or decode. Each test first checks on the die model alone that
@@ -318,6 +344,21 @@ not give them.
 Every patrol test ends its pass by reading PATROL_STATUS, IRQ_STATUS and the
 patrol counters, and reads the record of every listed block through REC_CMD
 and from the DRAM after a flush.
+
+The following patrol tests run on the small build only.
+
+====================== ==============================================================
+Test                   Checks
+====================== ==============================================================
+patrol_stop            PATROL_CTRL.STOP mid-pass ends the pass with PASSES, NEXT and
+                       PATROL_DONE as for a normal pass, record writes and counters
+                       for the finished blocks only, no later patrol read, and a new
+                       pass that covers the rest
+patrol_lost            A patrol read held at the channel past its deadline ends Lost,
+                       its plane is drained as a late plane, and the cursor reads the
+                       same codeword again
+patrol_preempt_s2      patrol_preempt with seed 2
+====================== ==============================================================
 
 The figures of the deadline bound and of the small-build throughput, measured
 with seed 1, are given in the following table.
@@ -724,6 +765,11 @@ Rebuild of the parity member                                 rebuild_odd
 Rebuild ended by a failed member and by erased members       rebuild_second_fail, rebuild_erased1
 Parent deadline with members in flight, accumulator reuse    rebuild_deadline_reuse
 Reset mid-rebuild                                            rebuild_reset
+Member read with sensings, block over the threshold          rebuild_member_sensings
+Member released by min-sum                                   rebuild_member_ms
+Stripe-group write during a rebuild                          rebuild_group_write
+PATROL_CTRL.STOP in the middle of a pass                     patrol_stop
+Patrol job ended Lost, its plane drained late                patrol_lost
 ============================================================ ====================
 
 5 Known Issues
@@ -749,16 +795,15 @@ fail the run (``KNOWN_FAIL`` of the Makefile).
        read the ended flags, and a codeword whose job ended while it waited
        in the two-entry dispatch FIFO of ``eu_llr`` is still streamed to
        ``eu_ms`` in 73 cycles before ``eu_ms`` fails it without a decode.
-       ``top_small_deadline_bound`` measured the job table empty 506 cycles
-       after every job had completed (seeds 1 and 2), against 11,572 and
-       31,692 cycles while ``eu_ms`` ran every ended decode to its limit. The
-       test still allows 60,000 cycles before its idle check.
+       The idle check of every test allows 750 cycles after the last
+       completion for this (section 3.2). ``top_small_deadline_bound`` found
+       the job table empty 222 cycles after the last completion and
+       ``top_small_backpressure`` 347 cycles, both with seed 1.
    * - Patrol checks at the ports
      - A cursor checks DIE_IDLE when it requests, which the ports do not show.
        The patrol model therefore only requires an idle cycle of the die at
        the channel since its last patrol read, and cannot see a host
-       descriptor that waits in the block's own die queue. PATROL_CTRL.STOP
-       and the Lost result (a patrol job ended by its deadline) have no test.
+       descriptor that waits in the block's own die queue.
    * - Min-sum accuracy
      - The requirement is missed at both points of section 3.3, by a factor
        of 8 to 12 against the allowed 2, with d = 0.3, S = 8, W = 2 and
@@ -771,26 +816,27 @@ fail the run (``KNOWN_FAIL`` of the Makefile).
        met the exact cycle pair of the model counterexample. Case 3 uses a
        firmware write in place of a set offset, because only the register port
        can be timed to the cycle.
-   * - ``top_large_backpressure``, ``top_small_backpressure``
-     - Known failing. The test was written before the Soft rung joined the
-       ladder and expects its heavy jobs to end uncorrectable within a 60 us
-       deadline. They now also take the Soft rung, where a failing decode
-       runs 20 iterations (11,240 cycles), and 68 of 800 jobs (large) and 51
-       of 400 (small) end by their deadline instead. On the small build these
-       include clean and corrected jobs. The idle check reads JOBS once,
-       right after the last completion, and finds 1 job entry in use on both
-       builds. A probe run of the small build that kept polling JOBS saw the
-       table empty 348 cycles after the drain, which fits an ended decode
-       stopping at the end of its iteration. The large build had no probe.
-       Before ``eu_ms`` stopped the decodes of ended jobs, 83 of 800 jobs
-       (large) ended by their deadline and the idle check found 2 entries.
-   * - ``top_small_upfront_soft``
-     - Known failing. The scoreboard agrees with the block on every
-       completion, but one page that the test expects ``eu_ms`` to correct
-       (tag 5) is not corrected by the reference model either on the small
-       build, whose die-model draws differ from the large build's, and goes
-       on to the Soft rung and uncorrectable. The test's choice of page has to
-       come from the model rather than from a fixed plan.
+   * - ``top_large_backpressure``
+     - Listed until it has run on the large build. The test takes its
+       expected outcomes from the model, and a job whose deadline passes may
+       end by it whatever its plan, because a failing Soft-rung decode runs
+       20 iterations (11,240 cycles) against the 60 us deadline. The
+       scoreboard still fails a deadline completion before the deadline
+       cycle, and one of a job whose clean read arrived more than 2,000
+       cycles before it. ``top_small_backpressure`` passes with 303 clean,
+       45 corrected, 1 uncorrectable and 51 deadline completions (33 heavy,
+       14 planned clean and 4 decodable jobs). The large build has not run
+       the test since the change.
+   * - Bimodal throughput test
+     - ``throughput_bimodal`` (every codeword in error, half needing one
+       bit-flipping model iteration and half nine) is not in the test list.
+       Its stimulus search drew uniform random errors at 60 to 110 bits
+       and found no pattern that the model decodes in exactly nine
+       iterations under the reset BF_LIMITS within 300 tries, so the test
+       never reached its measurement on the small build. The small-build
+       figure at five iterations on average is therefore measured only by
+       ``throughput``, whose patterns are steered to at most five iterations
+       on average.
    * - ``eu_ms`` hazard handling
      - Reads of a column with a write pending stall and never take a
        forwarded value (section 7.4 of the functional specification gives the
@@ -805,12 +851,13 @@ fail the run (``KNOWN_FAIL`` of the Makefile).
        eu_ingress (read-port grants), eu_rec (request readies), eu_patrol
        (``die_idle`` to ``req_valid``) and eu_rec_arb (unbuffered requests).
        The README gives the figures and reasons (Synthesis).
-   * - Rebuild and patrol cases without a test
-     - No test has a member on a block over the break-even threshold (a
-       member read with sensings), a member released by min-sum, a
-       stripe-group write during a rebuild, PATROL_CTRL.STOP or a patrol job
-       that ends Lost, and the rebuild and patrol tests run on seed 1 only
-       (``deadline_bound`` also on seed 2 outside CI). A guard failure of a
+   * - Rebuild and patrol seeds and builds
+     - The rebuild and patrol tests run on seed 1, and only
+       ``rebuild_odd_s2`` and ``patrol_preempt_s2`` repeat a test with seed
+       2, on the small build (``deadline_bound`` also ran on seed 2 outside
+       CI). ``rebuild_member_sensings``, ``rebuild_member_ms``,
+       ``rebuild_group_write``, ``patrol_stop`` and ``patrol_lost`` run on
+       the small build only. A guard failure of a
        rebuilt codeword raises the miscorrection event like a decoded one.
        ``eu_patrol`` withdraws a patrol request when its die stops being idle
        before the handshake, which ``eu_seq`` accepts but the valid and ready

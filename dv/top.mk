@@ -17,7 +17,7 @@ TOP_DEFINES_small = +define+EU_SMALL
 # Long runs, wall time on the large and small builds: throughput 52 s and 19 s,
 # random_s1 45 s and 16 s, random_s2 29 s and 14 s, deadline 105 s and 29 s,
 # table_full 101 s and 29 s, bypass_latency 75 s and 9 s, backpressure about 2 min
-# and 71 s. Every other test takes under 40 s on the large build.
+# and 34 s. Every other test takes under 40 s on the large build.
 TOP_CASES = smoke encoder decode zero_syndrome all_zero parity_errors erased protocol \
             retry deadline deadline_blocked dram_error record_race bypass_latency table_full \
             die_isolation reset throughput random_s1 random_s2 \
@@ -44,17 +44,30 @@ TOP_CASES += rebuild_odd rebuild_even rebuild_second_fail rebuild_erased1 rebuil
 # and 26 s, patrol_threshold 40 s and 23 s, deadline_bound 148 s on the large build
 TOP_CASES += patrol_preempt patrol_count patrol_skip patrol_threshold deadline_bound
 
+# Small build only, wall time with most cores busy: rebuild_odd_s2 37 s,
+# patrol_preempt_s2 33 s, rebuild_member_sensings 15 s, rebuild_member_ms 18 s,
+# rebuild_group_write 31 s, patrol_stop 16 s, patrol_lost 3 s
+TOP_SMALL_CASES = rebuild_odd_s2 patrol_preempt_s2
+TOP_SMALL_CASES += rebuild_member_sensings rebuild_member_ms rebuild_group_write \
+                   patrol_stop patrol_lost
+
 TOP_TEST_random_s1 = random
 TOP_SEED_random_s1 = 1
 TOP_TEST_random_s2 = random
 TOP_SEED_random_s2 = 2
+TOP_TEST_rebuild_odd_s2 = rebuild_odd
+TOP_SEED_rebuild_odd_s2 = 2
+TOP_TEST_patrol_preempt_s2 = patrol_preempt
+TOP_SEED_patrol_preempt_s2 = 2
 
 top_test = $(or $(TOP_TEST_$(1)),$(1))
 top_seed = $(or $(TOP_SEED_$(1)),1)
 
 TOP_TESTS += $(foreach b,$(BUILDS),$(addprefix top_$(b)_,$(TOP_CASES)))
+TOP_TESTS += $(addprefix top_small_,$(TOP_SMALL_CASES))
 
-.PHONY: $(foreach b,$(BUILDS),$(addprefix test-top_$(b)_,$(TOP_CASES)))
+.PHONY: $(foreach b,$(BUILDS),$(addprefix test-top_$(b)_,$(TOP_CASES))) \
+        $(addprefix test-top_small_,$(TOP_SMALL_CASES))
 
 # -----------------------------------------------------------------------------
 # One testbench binary a build
@@ -74,3 +87,4 @@ test-top_$(1)_$(2): $$(BUILD)/top_$(1)/Veu_tb
 endef
 
 $(foreach b,$(BUILDS),$(foreach t,$(TOP_CASES),$(eval $(call top_run_rule,$(b),$(t)))))
+$(foreach t,$(TOP_SMALL_CASES),$(eval $(call top_run_rule,small,$(t))))

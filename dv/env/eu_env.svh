@@ -168,9 +168,20 @@ class eu_env;
     end
   endtask
 
+  // An ended job keeps its entry until its eu_ms decode stops at the end of the
+  // iteration in progress, at most the first iteration and its zero test, and
+  // the two codewords that eu_llr may already hold are each loaded in 73
+  // cycles before they fail without a decode.
+  localparam longint ENDED_DECODE_CYCLES = 604 + 2 * 73;
+
+  // An entry is freed a few cycles after its last reference has gone
+  localparam longint ENTRY_FREE_CYCLES = 32;
+
   // Idle state: credits home, no descriptor or completion in flight
   task check_idle(longint limit = 20000);
     longint        start = eu_check::now();
+    longint        settled;
+    longint        bound;
     bit            home;
     bit     [31:0] value;
     do begin
@@ -179,6 +190,23 @@ class eu_env;
              chan.vif.desc_valid !== 1'b1;
       for (int p = 0; p < eu_pkg::NUM_POOLS; p++) home &= chan.slot_credits[p] == cfg.pool_size[p];
     end while (!home && eu_check::now() - start < limit);
+
+    // Job entries of ended decodes. The members of a parent ended by its
+    // deadline are marked ended within one sweep pass after the parent.
+    bound = ENDED_DECODE_CYCLES;
+    foreach (board.completed_parents[i]) begin
+      eu_job parent = board.completed_parents[i];
+      if (parent.outcome == eu_pkg::OUTCOME_DEADLINE && parent.members.size() > 0)
+        bound = ENDED_DECODE_CYCLES + 4 * cfg.num_jobs;
+    end
+    settled = eu_check::now() + ENTRY_FREE_CYCLES;
+    if (board.completions > 0 && board.last_completion_cycle + bound > settled)
+      settled = board.last_completion_cycle + bound;
+    do regs.read(eu_regs_agent::JOBS, value);
+    while (value[8:0] != 0 && eu_check::now() < settled);
+    if (board.completions > 0)
+      $display("figures: JOBS reads %0d used %0d cycles after the last completion (bound %0d)",
+               value[8:0], eu_check::now() - board.last_completion_cycle, bound);
     for (int p = 0; p < eu_pkg::NUM_POOLS; p++) begin
       eu_check::check(chan.slot_credits[p] == cfg.pool_size[p], $sformatf(
                       "idle: pool %0d credits %0d equal its %0d slots",
@@ -196,7 +224,6 @@ class eu_env;
     eu_check::check(board.live.size() == 0, "idle: no job live");
 
     // The block's own view of the idle state
-    regs.read(eu_regs_agent::JOBS, value);
     eu_check::check(value[8:0] == 0 && value[24:16] == 0, $sformatf(
                     "idle: JOBS reads %0d used, %0d recovering", value[8:0], value[24:16]));
     regs.read(eu_regs_agent::FREE_SLOTS, value);

@@ -54,9 +54,9 @@ class eu_test_backpressure extends eu_test;
     int               window = cfg.small_build ? 40 : 120;
     eu_job            jobs                                [$];
     eu_pkg::outcome_e expected                            [$];
-    int               late = 0;
     int               by_outcome                          [8];
-    longint           worst_margin = -1;
+    int               by_deadline                         [8];
+    longint           worst_margin = 64'h7fff_ffff_ffff_ffff;
     longint           worst_other = 0;
 
     // Failing jobs end after one retry, so status completions come early
@@ -75,33 +75,43 @@ class eu_test_backpressure extends eu_test;
     env.host.ready_flow.set(FLOW_FULL);
     finish();
 
-    // Every completion as predicted and before its deadline
+    // The scoreboard has judged every completion against the model, and a
+    // deadline completion against its deadline cycle and the job's last read.
+    // A job whose deadline passed may end by it whatever its plan, and a heavy
+    // job that does not ends uncorrectable after its Soft rung.
     foreach (by_outcome[o]) by_outcome[o] = 0;
     foreach (jobs[i]) begin
       longint due = env.board.deadline_cycle(jobs[i]);
-      expect_outcome(jobs[i], expected[i], expected[i] == eu_pkg::OUTCOME_UNCORRECTABLE ? 1 : 0);
-      if (jobs[i].done) begin
+      if (!jobs[i].done) continue;
+      if (jobs[i].outcome == eu_pkg::OUTCOME_DEADLINE) begin
+        by_deadline[expected[i]]++;
+      end else begin
+        expect_outcome(jobs[i], expected[i],
+                       expected[i] == eu_pkg::OUTCOME_UNCORRECTABLE ? 1 : 0);
         by_outcome[jobs[i].outcome]++;
-        if (jobs[i].done_cycle > due) late++;
-        if (worst_margin < 0 || due - jobs[i].done_cycle < worst_margin)
-          worst_margin = due - jobs[i].done_cycle;
-        if (expected[i] != eu_pkg::OUTCOME_CLEAN && jobs[i].reads.size() > 0) begin
-          longint wait_cycles = jobs[i].done_cycle - jobs[i].reads[$].last_cycle;
-          if (wait_cycles > worst_other) worst_other = wait_cycles;
-        end
+      end
+      if (due - jobs[i].done_cycle < worst_margin)
+        worst_margin = due - jobs[i].done_cycle;
+      if (expected[i] != eu_pkg::OUTCOME_CLEAN && jobs[i].reads.size() > 0) begin
+        longint wait_cycles = jobs[i].done_cycle - jobs[i].reads[$].last_cycle;
+        if (wait_cycles > worst_other) worst_other = wait_cycles;
       end
     end
     $display(
         "figures: host ready %0d percent, %0d clean, %0d corrected, %0d uncorrectable, %0d deadline",
         HOST_PCT, by_outcome[eu_pkg::OUTCOME_CLEAN], by_outcome[eu_pkg::OUTCOME_CORRECTED],
-        by_outcome[eu_pkg::OUTCOME_UNCORRECTABLE], by_outcome[eu_pkg::OUTCOME_DEADLINE]);
+        by_outcome[eu_pkg::OUTCOME_UNCORRECTABLE],
+        by_deadline[eu_pkg::OUTCOME_CLEAN] + by_deadline[eu_pkg::OUTCOME_CORRECTED]
+            + by_deadline[eu_pkg::OUTCOME_UNCORRECTABLE]);
+    $display("figures: ended by deadline, %0d planned clean, %0d decodable, %0d heavy",
+             by_deadline[eu_pkg::OUTCOME_CLEAN], by_deadline[eu_pkg::OUTCOME_CORRECTED],
+             by_deadline[eu_pkg::OUTCOME_UNCORRECTABLE]);
     $display("figures: least deadline margin %0d cycles", worst_margin);
     $display("figures: decoded or status job done at most %0d cycles after its last plane",
              worst_other);
-    eu_check::check(late == 0, $sformatf("%0d completions after their deadline", late));
-    eu_check::check(by_outcome[eu_pkg::OUTCOME_DEADLINE] == 0, "no deadline completion");
     eu_check::check(
-        by_outcome[eu_pkg::OUTCOME_CORRECTED] > 0 && by_outcome[eu_pkg::OUTCOME_UNCORRECTABLE] > 0,
-        "decoded and status completions seen");
+        by_outcome[eu_pkg::OUTCOME_CLEAN] > 0 && by_outcome[eu_pkg::OUTCOME_CORRECTED] > 0
+            && by_outcome[eu_pkg::OUTCOME_UNCORRECTABLE] > 0,
+        "clean, decoded and status completions seen");
   endtask
 endclass

@@ -68,6 +68,56 @@ virtual class eu_test;
     return eu_media::data_plan(zeros);
   endfunction
 
+  // A soft plan that bit-flipping cannot correct and min-sum corrects through
+  // table `table_index`, and not through table `fails_with` when one is given.
+  // Both decoders are symmetric in the data for a table that is odd in the
+  // code (entry 7 - c equal to minus entry c), so such a pattern is tried on the
+  // all-zero codeword.
+  function eu_plan soft_case(int errors, int doubtful, int table_index, int fails_with = -1);
+    eu_cw_t zero;
+    foreach (zero[b]) zero[b] = '0;
+    return soft_case_on(zero, errors, doubtful, table_index, fails_with);
+  endfunction
+
+  // The same, tried on the planes that a read of `written` returns
+  function eu_plan soft_case_on(const ref eu_cw_t written, input int errors, input int doubtful,
+                                input int table_index, input int fails_with = -1);
+    eu_plan   plan;
+    eu_cw_t   hard;
+    eu_cw_t   high;
+    eu_cw_t   low;
+    eu_cw_t   decisions;
+    eu_llrs_t llr;
+    bit       ok;
+    bit       wanted;
+    int       iterations;
+    int       corrected;
+    int       tries = 0;
+    do begin
+      plan = eu_media::soft_plan(errors, doubtful);
+      tries++;
+      foreach (hard[b]) begin
+        hard[b] = written[b] ^ plan.flips[b];
+        high[b] = written[b] ^ plan.high_flips[b];
+        low[b]  = written[b] ^ plan.low_flips[b];
+      end
+      cfg.bf.decode(hard, ok, iterations, corrected, decisions);
+      wanted = !ok;
+      env.board.soft_llrs(hard, high, low, table_index, llr);
+      cfg.ms.decode(llr, ok, iterations, corrected, decisions);
+      wanted &= ok && decisions == written;
+      if (wanted && fails_with >= 0) begin
+        env.board.soft_llrs(hard, high, low, fails_with, llr);
+        cfg.ms.decode(llr, ok, iterations, corrected, decisions);
+        wanted = !ok;
+      end
+    end while (!wanted && tries < 20);
+    eu_check::check(wanted, $sformatf(
+                    "soft plan of %0d errors for table %0d found in %0d tries", errors, table_index,
+                    tries));
+    return plan;
+  endfunction
+
   // ---------------------------------------------------------------------------
   // Checks on one job
   // ---------------------------------------------------------------------------

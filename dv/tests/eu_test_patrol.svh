@@ -527,23 +527,158 @@ class eu_test_deadline_bound extends eu_test_patrol_base;
                     "host reads waited behind %0d patrol sensings, at most 1",
                     env.chan.worst_patrol_wait));
     env.host.ready_flow.set(FLOW_FULL);
-
-    // A job ended by its deadline keeps its entry until its eu_ms decode, up to
-    // 11,240 cycles at the iteration limit, reaches its end, and on the small
-    // build more such decodes queue for its single eu_ms, so the job table is
-    // given time to empty before the idle check.
-    drain_entries(60_000);
     finish();
   endtask
+endclass
 
-  task drain_entries(longint limit);
-    longint      start = eu_check::now();
-    bit   [31:0] value;
-    do begin
-      env.regs.read(eu_regs_agent::JOBS, value);
-      if (value[8:0] != 0) env.cycles(500);
-    end while (value[8:0] != 0 && eu_check::now() - start < limit);
-    $display("figures: job table empty %0d cycles after every job completed",
-             eu_check::now() - start);
+// -----------------------------------------------------------------------------
+// PATROL_CTRL.STOP in the middle of a pass
+// -----------------------------------------------------------------------------
+class eu_test_patrol_stop extends eu_test_patrol_base;
+  function new(eu_env env);
+    super.new("patrol_stop", env);
+    watchdog = 600_000;
+  endfunction
+
+  // The stopped pass ends as a normal one does, and only finished blocks
+  // get their record write
+  task wait_stopped_pass(longint limit = 200_000);
+    longint    start = eu_check::now();
+    bit        busy = 1;
+    int        next;
+    int        passes;
+    int        value;
+    int        finished = 0;
+    bit [31:0] status;
+
+    while (busy && eu_check::now() - start < limit) begin
+      env.cycles(100);
+      env.regs.patrol_status(busy, next, passes);
+    end
+    eu_check::check(!busy, $sformatf("stopped pass ended within %0d cycles", limit));
+    eu_check::check(passes == ((start_passes + 1) & 16'hFFFF), $sformatf(
+                    "PATROL_STATUS.PASSES %0d after the stopped pass, %0d before", passes,
+                    start_passes));
+    eu_check::check(next == dies.size(), $sformatf(
+                    "PATROL_STATUS.NEXT %0d after a stopped pass of %0d entries", next, dies.size()));
+    env.regs.irq_status(status);
+    eu_check::check(status[eu_regs_agent::IRQ_PATROL_DONE], "IRQ_STATUS.PATROL_DONE set");
+    env.regs.write(eu_regs_agent::IRQ_STATUS, 32'd1 << eu_regs_agent::IRQ_PATROL_DONE);
+
+    foreach (env.patrol.entries[i]) if (env.patrol.entries[i].finished) finished++;
+    env.regs.stat(eu_regs_agent::STAT_PATROL_PASS, value);
+    eu_check::check(value == start_ended + 1, $sformatf(
+                    "STAT_PATROL_PASS %0d, expected %0d", value, start_ended + 1));
+    env.regs.stat(eu_regs_agent::STAT_PATROL_BLOCK, value);
+    eu_check::check(value == start_blocks + finished, $sformatf(
+                    "STAT_PATROL_BLOCK %0d, expected %0d for the finished blocks", value,
+                    start_blocks + finished));
+    env.regs.stat(eu_regs_agent::STAT_PATROL_READ, value);
+    eu_check::check(value == start_reads + env.patrol.pass_reads, $sformatf(
+                    "STAT_PATROL_READ %0d, expected %0d", value,
+                    start_reads + env.patrol.pass_reads));
+    foreach (env.patrol.entries[i]) begin
+      eu_patrol_entry entry = env.patrol.entries[i];
+      $display("figures: %s, %0d reads, finished %0b", entry.name(), entry.reads, entry.finished);
+    end
+  endtask
+
+  task body();
+    int pages = 3;
+    int reads_at_stop;
+    int reads_after;
+    int unfinished = 0;
+
+    env.chan.hard_sense_cycles = cfg.tick_prescale;
+    for (int i = 0; i < 4; i++) begin
+      int die = 4 + 3 * i;
+      int block = fresh_block();
+      program_block(die, block, pages);
+      list_block(die, block);
+    end
+    page_errors(dies[0], blocks[0], 1);
+    start_pass(pages);
+
+    // Stop once both cursors are well into their blocks
+    while (env.patrol.pass_reads < 8 && eu_check::now() - env.patrol.start_cycle < 200_000)
+      env.cycles(10);
+    eu_check::check(env.patrol.pass_reads >= 8, "patrol reads before STOP");
+    env.regs.patrol_stop(dies.size());
+    env.patrol.stop();
+    reads_at_stop = int'(env.patrol.pass_reads);
+    wait_stopped_pass();
+
+    // No patrol read once the pass has ended
+    reads_after = int'(env.patrol.pass_reads);
+    env.cycles(4000);
+    eu_check::check(env.patrol.pass_reads == reads_after, $sformatf(
+                    "%0d patrol reads after the stopped pass ended",
+                    env.patrol.pass_reads - reads_after));
+    foreach (env.patrol.entries[i]) if (!env.patrol.entries[i].finished) unfinished++;
+    $display("figures: %0d patrol reads at STOP, %0d in all, %0d blocks left unfinished",
+             reads_at_stop, reads_after, unfinished);
+    eu_check::check(unfinished > 0 && reads_after < 4 * pages * dies.size(), $sformatf(
+                    "STOP left %0d blocks unfinished after %0d reads", unfinished, reads_after));
+    env.patrol.end_pass();
+    check_patrol_records();
+
+    // A new pass covers what the stopped one left, and skips blocks it finished
+    start_pass(pages);
+    wait_pass();
+    finish();
+  endtask
+endclass
+
+// -----------------------------------------------------------------------------
+// A patrol job that ends by its deadline
+// -----------------------------------------------------------------------------
+class eu_test_patrol_lost extends eu_test_patrol_base;
+  function new(eu_env env);
+    super.new("patrol_lost", env);
+    watchdog = 400_000;
+  endfunction
+
+  task body();
+    int        die = 7;
+    int        block = fresh_block();
+    int        pages = 2;
+    int        deadline_us = 5;
+    int        late_start;
+    int        late_end;
+    longint    held_at;
+    bit [31:0] status;
+
+    // The first patrol read is held at the channel past its deadline
+    env.regs.set_deadline_default(deadline_us);
+    program_block(die, block, pages);
+    page_errors(die, block, 1);
+    list_block(die, block);
+    env.regs.stat(eu_regs_agent::STAT_LATE_PLANE, late_start);
+    env.chan.die_hold[die] = 1'b1;
+    start_pass(pages);
+    while (env.patrol.pass_reads == 0 && eu_check::now() - env.patrol.start_cycle < 50_000)
+      env.cycles(1);
+    eu_check::check(env.patrol.pass_reads == 1, "first patrol read accepted by the channel");
+    held_at = eu_check::now();
+
+    // Past the deadline, a sweep pass and a tick before the planes go
+    env.cycles(cfg.us_to_cycles(deadline_us) + 4 * cfg.num_jobs + 2 * cfg.tick_prescale);
+    eu_check::check(env.patrol.pass_reads == 1, $sformatf(
+                    "%0d patrol reads while the first was held", env.patrol.pass_reads));
+    env.chan.die_hold[die] = 1'b0;
+    wait_pass();
+
+    // The Lost codeword was read again, and its late plane drained and counted
+    eu_check::check(env.patrol.entries[0].reads == 4 * pages + 1, $sformatf(
+                    "%s read %0d codewords, expected %0d with the lost one again",
+                    env.patrol.entries[0].name(), env.patrol.entries[0].reads, 4 * pages + 1));
+    env.regs.stat(eu_regs_agent::STAT_LATE_PLANE, late_end);
+    eu_check::check(late_end - late_start == 1, $sformatf(
+                    "STAT_LATE_PLANE counted %0d, expected the one plane of the lost read",
+                    late_end - late_start));
+    env.regs.irq_status(status);
+    eu_check::check(status[eu_regs_agent::IRQ_LATE_PLANE], "IRQ_STATUS.LATE_PLANE set");
+    env.regs.set_deadline_default(100000);
+    finish();
   endtask
 endclass

@@ -588,3 +588,196 @@ class eu_test_rebuild_reset extends eu_test_rebuild_base;
     finish_rebuild();
   endtask
 endclass
+
+// -----------------------------------------------------------------------------
+// A member on a block at or over the break-even threshold
+// -----------------------------------------------------------------------------
+class eu_test_rebuild_member_sensings extends eu_test_rebuild_base;
+  function new(eu_env env);
+    super.new("rebuild_member_sensings", env);
+  endfunction
+
+  task body();
+    int                 five[$];
+    int                 block = fresh_block();
+    int                 sensed_die = 12;
+    int                 best = 1;
+    eu_pkg::eu_record_t record = '0;
+    eu_job              parent;
+    eu_job              member;
+
+    setup();
+    env.regs.set_break_even(3);
+    five = '{2, 5, 9, 12, 17};
+    set_group(3, five, 17);
+    write_stripe(five, 17, block, 14, 1);
+    make_failing(5, block);
+    eu_check::check(soft_rung_fails(5, block, 14, 1),
+                    "die model: the soft rung of the failing die fails");
+    eu_check::check(stripe_rebuilds(3, 5, block, 14, 1), "stored stripe of five rebuilds die 5");
+
+    // Only the member die's own record is over the threshold
+    record.error_pages = eu_pkg::ERRCNT_W'(4);
+    record.best_retry  = eu_pkg::RETRY_W'(best);
+    fw_write_record(sensed_die, block, record);
+
+    parent = stripe_request(3, 5, block, 14, 1);
+    env.drain(600000);
+    expect_rebuild(parent, eu_pkg::OUTCOME_CORRECTED, 4);
+    print_members(parent);
+    member = env.board.member_on(parent, sensed_die);
+    eu_check::check(member != null, $sformatf("the member on die %0d was read", sensed_die));
+    if (member != null && member.reads.size() > 0) begin
+      eu_read first = member.reads[0];
+      eu_check::check(first.sensings && first.pool == int'(eu_pkg::POOL_SOFT)
+                      && first.offset == cfg.read_offset(member.ptype, best), $sformatf(
+                      "%s first read sensings %0b pool %0d offset %0d, expected sensings from the soft pool at entry %0d",
+                      member.name(), first.sensings, first.pool, first.offset, best));
+    end
+    foreach (parent.members[i]) begin
+      eu_job other = parent.members[i];
+      if (other.die == sensed_die || other.reads.size() == 0) continue;
+      eu_check::check(!other.reads[0].sensings && other.reads[0].pool == int'(eu_pkg::POOL_REBUILD),
+                      $sformatf("%s under the threshold reads hard from the rebuild pool",
+                                other.name()));
+    end
+    check_counters(1, 1, 0, 4);
+    finish_rebuild();
+  endtask
+endclass
+
+// -----------------------------------------------------------------------------
+// A member released by min-sum on its Soft rung
+// -----------------------------------------------------------------------------
+class eu_test_rebuild_member_ms extends eu_test_rebuild_base;
+  function new(eu_env env);
+    super.new("rebuild_member_ms", env);
+  endfunction
+
+  task body();
+    int     four[$];
+    int     block = fresh_block();
+    int     page = 16;
+    int     cw = 2;
+    int     soft_die = 10;
+    eu_cw_t written;
+    eu_plan decodable;
+    eu_job  parent;
+    eu_job  member;
+
+    // Scripted pages, so the member's sensing planes follow its plan. The
+    // parent fails every read, sensings included.
+    setup();
+    four = '{3, 6, 10, 14};
+    set_group(1, four, 3);
+    env.media.program_stripe(four, 3, block, page, cw, env.ptype_of_page(page), 1'b0);
+    env.media.add_plan(6, block, page, cw, heavy_plan());
+    eu_check::check(stripe_rebuilds(1, 6, block, page, cw), "stored stripe of four rebuilds die 6");
+
+    // Every hard read of the member fails bit-flipping and its sensings decode
+    written = env.media.stored[env.media.key(soft_die, block, page, cw)].data;
+    decodable = soft_case_on(written, 500, 200, cfg.llr_table(env.ptype_of_page(page), 0));
+    for (int i = 0; i <= RETRIES; i++) env.media.add_plan(soft_die, block, page, cw, heavy_plan());
+    env.media.add_plan(soft_die, block, page, cw, decodable);
+
+    parent = stripe_request(1, 6, block, page, cw);
+    env.drain(600000);
+    expect_rebuild(parent, eu_pkg::OUTCOME_CORRECTED, 3);
+    print_members(parent);
+    member = env.board.member_on(parent, soft_die);
+    eu_check::check(member != null, $sformatf("the member on die %0d was read", soft_die));
+    if (member != null) begin
+      eu_read last = member.reads[member.reads.size()-1];
+      eu_check::check(member.reads.size() == RETRIES + 2 && last.soft_rung && last.sensings
+                      && last.pool == int'(eu_pkg::POOL_SOFT), $sformatf(
+                      "%s reached its Soft rung from the soft pool (%0d reads)", member.name(),
+                      member.reads.size()));
+      eu_check::check(last.ms_ran && last.ms_guard_ok && !last.guard_ok, $sformatf(
+                      "%s released by min-sum in the model", member.name()));
+    end
+    check_counters(1, 1, 0, 3);
+    finish_rebuild();
+  endtask
+endclass
+
+// -----------------------------------------------------------------------------
+// A stripe-group write while a rebuild of that group runs
+// -----------------------------------------------------------------------------
+// A rebuild samples its group when it takes an accumulator, so the write
+// reaches only the rebuilds that start after it.
+class eu_test_rebuild_group_write extends eu_test_rebuild_base;
+  function new(eu_env env);
+    super.new("rebuild_group_write", env);
+    watchdog = 500_000;
+  endfunction
+
+  task write_group(int group, int dies[$], int parity_die);
+    bit [63:0] mask = eu_stripe_table::mask_of(dies);
+    int        base = eu_stripe_table::STRIPE_BASE + eu_stripe_table::STRIPE_STRIDE * group;
+    bit [31:0] value;
+    env.regs.write(base, mask[31:0]);
+    env.regs.write(base + 4, mask[63:32]);
+    env.regs.write(base + 8, 32'(parity_die));
+    env.regs.read(base, value);
+    eu_check::check(value == mask[31:0], $sformatf("STRIPE_G%0d_LO reads %h, written %h", group,
+                                                   value, mask[31:0]));
+  endtask
+
+  task body();
+    int     five[$];
+    int     three[$];
+    int     held[$];
+    int     block = fresh_block();
+    int     arrived;
+    longint start;
+    eu_job  first;
+    eu_job  second;
+
+    setup();
+    five  = '{2, 5, 9, 12, 17};
+    three = '{5, 20, 21};
+    held  = '{12, 17};
+    set_group(3, five, 17);
+    write_stripe(five, 17, block, 20, 1);
+    write_stripe(three, 21, block, 21, 1);
+    make_failing(5, block);
+    eu_check::check(stripe_rebuilds(3, 5, block, 20, 1), "stored stripe of five rebuilds die 5");
+
+    // Two members in, two held at the channel, then the group changes
+    foreach (held[i]) env.chan.die_hold[held[i]] = 1'b1;
+    first = stripe_request(3, 5, block, 20, 1);
+    start = eu_check::now();
+    do begin
+      env.cycles(200);
+      arrived = 0;
+      foreach (first.members[i]) begin
+        eu_job member = first.members[i];
+        if (member.reads.size() > 0 && member.reads[0].all_delivered) arrived++;
+      end
+    end while ((arrived < 2 || first.members.size() < 4) && eu_check::now() - start < 200000);
+    eu_check::check(arrived == 2 && first.members.size() == 4, $sformatf(
+                    "%s has %0d members requested, %0d delivered, before the group write",
+                    first.name(), first.members.size(), arrived));
+    write_group(3, three, 21);
+    env.cycles(500);
+    foreach (held[i]) env.chan.die_hold[held[i]] = 1'b0;
+    env.wait_done(first, 300000);
+
+    // The scoreboard keeps the sampled group until the rebuild has ended
+    expect_rebuild(first, eu_pkg::OUTCOME_CORRECTED, 4);
+    print_members(first);
+    env.board.stripes.set(3, eu_stripe_table::mask_of(three), 21);
+
+    // The next rebuild of the group reads the new members only, with K
+    eu_check::check(stripe_rebuilds(3, 5, block, 21, 1), "stored stripe of three rebuilds die 5");
+    second = stripe_request(3, 5, block, 21, 1);
+    env.wait_done(second, 300000);
+    expect_rebuild(second, eu_pkg::OUTCOME_CORRECTED, 2);
+    foreach (second.members[i]) begin
+      eu_check::check(second.members[i].die inside {20, 21}, $sformatf(
+                      "%s is a member of the group as rewritten", second.members[i].name()));
+    end
+    check_counters(2, 2, 0, 6);
+    finish_rebuild();
+  endtask
+endclass

@@ -49,44 +49,6 @@ virtual class eu_test_soft_base extends eu_test;
     return plan;
   endfunction
 
-  // A soft plan that bit-flipping cannot correct and min-sum corrects through
-  // table `table_index`, and not through table `fails_with` when one is given.
-  // Both decoders are symmetric in the data, so the pattern is tried on the
-  // all-zero codeword.
-  function eu_plan soft_case(int errors, int doubtful, int table_index, int fails_with = -1);
-    eu_plan   plan;
-    eu_cw_t   decisions;
-    eu_llrs_t llr;
-    bit       ok;
-    bit       wanted;
-    int       iterations;
-    int       corrected;
-    int       tries = 0;
-    do begin
-      plan = eu_media::soft_plan(errors, doubtful);
-      tries++;
-      cfg.bf.decode(plan.flips, ok, iterations, corrected, decisions);
-      wanted = !ok;
-      env.board.soft_llrs(plan.flips, plan.high_flips, plan.low_flips, table_index, llr);
-      cfg.ms.decode(llr, ok, iterations, corrected, decisions);
-      wanted &= ok && is_zero(decisions);
-      if (wanted && fails_with >= 0) begin
-        env.board.soft_llrs(plan.flips, plan.high_flips, plan.low_flips, fails_with, llr);
-        cfg.ms.decode(llr, ok, iterations, corrected, decisions);
-        wanted = !ok;
-      end
-    end while (!wanted && tries < 20);
-    eu_check::check(wanted, $sformatf(
-                    "soft plan of %0d errors for table %0d found in %0d tries", errors, table_index,
-                    tries));
-    return plan;
-  endfunction
-
-  static function bit is_zero(const ref eu_cw_t word);
-    foreach (word[b]) if (word[b] != '0) return 0;
-    return 1;
-  endfunction
-
   function void expect_path(eu_job job, eu_pkg::outcome_e outcome, eu_pkg::path_e path,
                             int retries);
     expect_outcome(job, outcome, retries);
@@ -329,10 +291,20 @@ class eu_test_upfront_soft extends eu_test_soft_base;
     // code 7 is used as -15.
     for (int t = 0; t < eu_pkg::LLR_TABLES; t++) env.regs.set_llr_table(t, flat);
     env.regs.set_llr_table(cfg.llr_table(env.ptype_of_page(40), 7), sharp);
+    // The sharp table is not odd in the code, so the plan is chosen on the
+    // page as written.
     begin
       int     target = cfg.llr_table(env.ptype_of_page(40), 7);
-      eu_plan plans[$] = '{soft_case(600, 200, target, cfg.llr_table(env.ptype_of_page(40), 0))};
-      over_threshold_read(die + 4, plans, 0, 7, by_table, 40);
+      int     block = fresh_block();
+      int     cw = $urandom_range(3);
+      eu_cw_t written;
+      eu_plan plan;
+      over_threshold(die + 4, block, cfg.break_even, 0, 7);
+      env.program_random(die + 4, block, 40, cw);
+      written = env.media.stored[env.media.key(die + 4, block, 40, cw)].data;
+      plan = soft_case_on(written, 600, 200, target, cfg.llr_table(env.ptype_of_page(40), 0));
+      env.media.add_plan(die + 4, block, 40, cw, plan);
+      by_table = env.request(die + 4, block, 40, cw);
     end
     env.drain();
     expect_path(by_table, eu_pkg::OUTCOME_CORRECTED, eu_pkg::PATH_MS, 0);

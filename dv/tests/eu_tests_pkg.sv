@@ -65,11 +65,16 @@ package eu_tests_pkg;
     eu_test_rebuild_erased         rebuild_erased;
     eu_test_rebuild_deadline_reuse rebuild_deadline_reuse;
     eu_test_rebuild_reset          rebuild_reset;
+    eu_test_rebuild_member_sensings rebuild_member_sensings;
+    eu_test_rebuild_member_ms      rebuild_member_ms;
+    eu_test_rebuild_group_write    rebuild_group_write;
     eu_test_patrol_preempt   patrol_preempt;
     eu_test_patrol_count     patrol_count;
     eu_test_patrol_skip      patrol_skip;
     eu_test_patrol_threshold patrol_threshold;
     eu_test_deadline_bound   deadline_bound;
+    eu_test_patrol_stop      patrol_stop;
+    eu_test_patrol_lost      patrol_lost;
     case (name)
       "smoke": begin
         smoke = new(env);
@@ -237,6 +242,18 @@ package eu_tests_pkg;
         rebuild_reset = new(env);
         return rebuild_reset;
       end
+      "rebuild_member_sensings": begin
+        rebuild_member_sensings = new(env);
+        return rebuild_member_sensings;
+      end
+      "rebuild_member_ms": begin
+        rebuild_member_ms = new(env);
+        return rebuild_member_ms;
+      end
+      "rebuild_group_write": begin
+        rebuild_group_write = new(env);
+        return rebuild_group_write;
+      end
       "patrol_preempt": begin
         patrol_preempt = new(env);
         return patrol_preempt;
@@ -256,6 +273,14 @@ package eu_tests_pkg;
       "deadline_bound": begin
         deadline_bound = new(env);
         return deadline_bound;
+      end
+      "patrol_stop": begin
+        patrol_stop = new(env);
+        return patrol_stop;
+      end
+      "patrol_lost": begin
+        patrol_lost = new(env);
+        return patrol_lost;
       end
       default: return null;
     endcase
