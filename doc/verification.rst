@@ -832,8 +832,9 @@ fail the run (``KNOWN_FAIL`` of the Makefile).
        bit-flipping model iteration and half nine) is not in the test list.
        Its stimulus search drew uniform random errors at 60 to 110 bits
        and found no pattern that the model decodes in exactly nine
-       iterations under the reset BF_LIMITS within 300 tries, so the test
-       never reached its measurement on the small build. The small-build
+       iterations under the reset BF_LIMITS within 300 tries, and the test
+       was stopped after 150 s on the small build without reaching its
+       measurement. The small-build
        figure at five iterations on average is therefore measured only by
        ``throughput``, whose patterns are steered to at most five iterations
        on average.
