@@ -826,7 +826,10 @@ fail the run (``KNOWN_FAIL`` of the Makefile).
        cycles before it. ``top_small_backpressure`` passes with 303 clean,
        45 corrected, 1 uncorrectable and 51 deadline completions (33 heavy,
        14 planned clean and 4 decodable jobs). The large build has not run
-       the test since the change.
+       the test since the change, nor ``upfront_soft``, whose page for the
+       sharp LLR table is now chosen by the model on the page as written,
+       because that table is not odd in the code and the decode depends on
+       the data.
    * - Bimodal throughput test
      - ``throughput_bimodal`` (every codeword in error, half needing one
        bit-flipping model iteration and half nine) is not in the test list.
