@@ -111,7 +111,7 @@ class eu_test_backpressure extends eu_test;
              worst_other);
     eu_check::check(
         by_outcome[eu_pkg::OUTCOME_CLEAN] > 0 && by_outcome[eu_pkg::OUTCOME_CORRECTED] > 0
-            && by_outcome[eu_pkg::OUTCOME_UNCORRECTABLE] > 0,
+            && by_outcome[eu_pkg::OUTCOME_UNCORRECTABLE] + by_deadline[eu_pkg::OUTCOME_UNCORRECTABLE] > 0,
         "clean, decoded and status completions seen");
   endtask
 endclass

@@ -291,20 +291,10 @@ class eu_test_upfront_soft extends eu_test_soft_base;
     // code 7 is used as -15.
     for (int t = 0; t < eu_pkg::LLR_TABLES; t++) env.regs.set_llr_table(t, flat);
     env.regs.set_llr_table(cfg.llr_table(env.ptype_of_page(40), 7), sharp);
-    // The sharp table is not odd in the code, so the plan is chosen on the
-    // page as written.
     begin
       int     target = cfg.llr_table(env.ptype_of_page(40), 7);
-      int     block = fresh_block();
-      int     cw = $urandom_range(3);
-      eu_cw_t written;
-      eu_plan plan;
-      over_threshold(die + 4, block, cfg.break_even, 0, 7);
-      env.program_random(die + 4, block, 40, cw);
-      written = env.media.stored[env.media.key(die + 4, block, 40, cw)].data;
-      plan = soft_case_on(written, 600, 200, target, cfg.llr_table(env.ptype_of_page(40), 0));
-      env.media.add_plan(die + 4, block, 40, cw, plan);
-      by_table = env.request(die + 4, block, 40, cw);
+      eu_plan plans[$] = '{soft_case(600, 200, target, cfg.llr_table(env.ptype_of_page(40), 0))};
+      over_threshold_read(die + 4, plans, 0, 7, by_table, 40);
     end
     env.drain();
     expect_path(by_table, eu_pkg::OUTCOME_CORRECTED, eu_pkg::PATH_MS, 0);
