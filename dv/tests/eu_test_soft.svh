@@ -49,44 +49,6 @@ virtual class eu_test_soft_base extends eu_test;
     return plan;
   endfunction
 
-  // A soft plan that bit-flipping cannot correct and min-sum corrects through
-  // table `table_index`, and not through table `fails_with` when one is given.
-  // Both decoders are symmetric in the data, so the pattern is tried on the
-  // all-zero codeword.
-  function eu_plan soft_case(int errors, int doubtful, int table_index, int fails_with = -1);
-    eu_plan   plan;
-    eu_cw_t   decisions;
-    eu_llrs_t llr;
-    bit       ok;
-    bit       wanted;
-    int       iterations;
-    int       corrected;
-    int       tries = 0;
-    do begin
-      plan = eu_media::soft_plan(errors, doubtful);
-      tries++;
-      cfg.bf.decode(plan.flips, ok, iterations, corrected, decisions);
-      wanted = !ok;
-      env.board.soft_llrs(plan.flips, plan.high_flips, plan.low_flips, table_index, llr);
-      cfg.ms.decode(llr, ok, iterations, corrected, decisions);
-      wanted &= ok && is_zero(decisions);
-      if (wanted && fails_with >= 0) begin
-        env.board.soft_llrs(plan.flips, plan.high_flips, plan.low_flips, fails_with, llr);
-        cfg.ms.decode(llr, ok, iterations, corrected, decisions);
-        wanted = !ok;
-      end
-    end while (!wanted && tries < 20);
-    eu_check::check(wanted, $sformatf(
-                    "soft plan of %0d errors for table %0d found in %0d tries", errors, table_index,
-                    tries));
-    return plan;
-  endfunction
-
-  static function bit is_zero(const ref eu_cw_t word);
-    foreach (word[b]) if (word[b] != '0) return 0;
-    return 1;
-  endfunction
-
   function void expect_path(eu_job job, eu_pkg::outcome_e outcome, eu_pkg::path_e path,
                             int retries);
     expect_outcome(job, outcome, retries);
