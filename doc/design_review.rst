@@ -11,8 +11,10 @@ resets in mid-operation, and a recomputation of the budgets. Each finding below
 was shown with a failing case or with arithmetic, and the architecture was
 changed to fix it. The last column names the test or run that covers the fix,
 or says that none exists yet. R1 to R9 came from the first reading of the
-plan, R10 to R14 from a second reading against the requirements, and R15 and
-R16 from a review of the landed control logic.
+plan, R10 to R14 from a second reading against the requirements, R15 and
+R16 from a review of the landed control logic, R17 to R22 from a review of
+the soft path, rebuild, patrol and the unit timing runs, and R23 to R27 from
+a review of the closure plan that answers them.
 
 .. list-table::
    :header-rows: 1
@@ -184,7 +186,124 @@ R16 from a review of the landed control logic.
      - The sweep takes the job table at least once in every four cycles, so a
        full pass takes at most 4 x NUM_JOBS cycles.
      - The sweep-interval assertion of the ``eu_seq`` checker in every run,
-       and ``top_*_deadline`` and ``top_*_random_s1`` under traffic
+       the ``seq_sweep`` proof of ``make formal``, and ``top_*_deadline`` and
+       ``top_*_random_s1`` under traffic
+   * - R17
+     - At sigma 0.476 the floating reference failed 47 of 2,000 codewords and
+       the offset min-sum model 552, at 0.478 118 against 978, where at most
+       twice is allowed. Unquantised offset min-sum was still about five
+       times worse, so no table or offset setting could close the gap.
+     - High
+     - The check node was redesigned after screening in the NumPy port. It
+       forms a log-sum of table weights in half-bit steps, leaves out the own
+       weight of the two least inputs, and rebuilds the posterior from the
+       8-bit extrinsic value (functional specification, section 7.2).
+     - ``make accuracy``: 85 against 47 frame errors at 0.476 (ratio 1.81,
+       met) and 269 against 118 at 0.478 (ratio 2.28, missed and listed).
+       ``ms_unit`` and ``ms_unit_long`` bit-exact against the model, and
+       ``accuracy_check`` (model against the port)
+   * - R18
+     - ``eu_ms`` missed 400 MHz by 1,877.7 ps, because the schedule lookup,
+       the pending check and the issue decision drove a 91-load enable and
+       address net in one cycle. Reads of a pending column only stalled.
+     - High
+     - The schedule entry is held a cycle ahead, the scoreboard lookup is
+       registered, so the issue decision uses registers only, every macro
+       enable and address has a register of its own, and a read takes a
+       posterior from the write pipeline when it exists.
+     - ``make synth UNIT=eu_ms`` and ``make timing UNIT=eu_ms`` (README,
+       Synthesis), and ``ms_unit`` with the stalls and forwarded reads of
+       every 1, 5 and 20-iteration decode compared with the generator
+   * - R19
+     - The read-port grants of ``eu_ingress`` failed their own path group by
+       609 to 847 ps and chained at the top into their readers. ``eu_rec``,
+       ``eu_rec_arb`` and ``eu_patrol`` kept input-to-output paths, so the
+       clock of the block was unknown.
+     - High
+     - A patrol request is never withdrawn, and ``eu_seq`` refuses one for a
+       busy die at the handshake. The assembled top timing and the register
+       slices on the other links are not built.
+     - ``make pnr UNIT=eu_patrol`` passes with no input-to-output path, and
+       ``patrol_unit`` checks the held request. The grant paths of
+       ``eu_ingress``, the ``eu_rec`` readies and ``eu_rec_arb`` have no fix
+       and no top-level timing run (verification plan, known issues)
+   * - R20
+     - ``eu_rec`` missed by 160.2 ps on the acceptance decision, which drove
+       the tag and record array addresses through a 17-load net.
+     - Medium
+     - The array address comes from the first pipeline register, and the
+       pipeline Murphi model was changed to the four-stage hold rule first.
+     - ``make synth UNIT=eu_rec`` (+112.7 ps), ``make model`` (no error in
+       either model, and a counterexample when either hold is removed), and
+       the hold sweeps of ``rec_unit`` and ``rec_unit_small``
+   * - R21
+     - No top-level test ran on the ASAP7 macro models, whose read data is
+       defined only in the cycle after a read, so a reader that relied on a
+       held RAM output would reach silicon.
+     - High
+     - Every consumer takes RAM read data in the cycle after the read or
+       reads again.
+     - MACRO_ROW
+   * - R22
+     - ``eu_patrol`` did not reset its cursor fields, so control state relied
+       on initial values, and the gate-level X start covered only an empty
+       pass.
+     - Medium
+     - Every cursor, result and record request field is reset.
+     - ``make gate UNIT=eu_patrol`` on the routed netlist from X, with a pass
+       over three blocks running, and the random-initial-state top tests
+   * - R23
+     - With forwarding, a column shared by layers l - 2, l - 1 and l + 1 has
+       two writes owed after l - 1 forwards from l - 2. A single pending bit
+       cleared by the older write let l + 1 read a stale RAM value.
+     - High
+     - The scoreboard keeps a count of owed writes and the layer of the
+       newest reader of each column, a read forwards only the newest write,
+       and a read of the column issued the cycle before stalls.
+     - The shared-columns case of ``ms_unit`` (14 columns in three layers in
+       a row), and the ``eu_ms`` checker assertions on every read value, on
+       every forwarded value against the RAM once the write lands, and on
+       the owed count
+   * - R24
+     - A deeper write pipeline could let writes of iteration i + 1 land
+       before the zero test of iteration i, so a decode that stopped held
+       bits the model never wrote.
+     - High
+     - The first write of an iteration waits for the last zero test, and a
+       decode ends only with no write in flight and the scoreboard clear.
+     - The decode-end assertions of the ``eu_ms`` checker, and the early-stop,
+       limit and ended-job cases of ``ms_unit``, which fails when a kind of
+       decode end is missing
+   * - R25
+     - An ``eu_bf`` buffer reloaded only after its unload and turned round in
+       about 138 cycles, so a mix of one- and nine-iteration codewords would
+       run at about 0.96 M codewords a second on the small build.
+     - Medium
+     - The next load of a buffer follows its unload word by word and never
+       overtakes it.
+     - The bimodal case of ``bf_array_single`` (381.8 cycles a codeword, 396.0
+       before) and the load-after-read assertion of the ``eu_bf`` checker.
+       The nine-iteration codewords of that case fail at the limit, so a
+       65-beat unload after nine iterations is not exercised, and no
+       top-level bimodal run exists (verification plan, known issues)
+   * - R26
+     - Registers added on cross-unit links would eat the bypass margin, and a
+       ready taken from a plain register would hand ``eu_rec`` a lookup in
+       the cycle its MSHRs fill.
+     - High
+     - Links get register slices with full-rate handshakes and ready from a
+       flop, credit links a delayed credit, and the clean-port read may start
+       from the last bank write with the verdict gating the output.
+     - No link register has been added yet. The bypass-latency tests of both
+       builds run in ``make test``
+   * - R27
+     - The first layout scope left the decoders and the lane datapaths
+       unlaid.
+     - High
+     - Every unit is laid out, whole, at a reduced lane count or by its
+       engines.
+     - Not done. ``eu_patrol`` and ``eu_rec_arb`` have layouts (README, Place
+       and Route)
 
 A further point from the budget review is kept as a requirement rather than a
 fault. Reads of blocks over the threshold carry three planes, so their rate is
