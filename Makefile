@@ -13,6 +13,23 @@ VFLAGS = --binary --timing --assert -Wall -Wno-fatal -j 2 \
          -Wno-UNUSEDPARAM -Wno-DECLFILENAME
 LINT_FLAGS = --lint-only -Wall -Wno-UNUSEDPARAM
 
+# -----------------------------------------------------------------------------
+# Compiler cache
+# -----------------------------------------------------------------------------
+# Every bench compiles through ccache, with the cache in the build folder, so
+# a mutant copy rebuilds only the objects its fault changes. The mutant runner
+# points its copies at this cache. Verilator's precompiled headers need the
+# sloppiness settings.
+CCACHE       ?= $(shell command -v ccache)
+EU_CCACHE_DIR ?= $(abspath $(BUILD))/ccache
+ifneq ($(CCACHE),)
+export OBJCACHE          = $(CCACHE)
+export CCACHE_DIR        = $(EU_CCACHE_DIR)
+export CCACHE_SLOPPINESS = pch_defines,time_macros,include_file_mtime,include_file_ctime
+export CCACHE_NOHASHDIR  = true
+export CCACHE_MAXSIZE    = 20G
+endif
+
 # Package constants are shared by every unit and no unit uses all of them,
 # so unused package parameters are not reported. Width casts are kept where a
 # width follows a parameter even when one build makes them no-ops.

@@ -20,6 +20,7 @@ COLUMNS = ("id", "unit", "kind", "file", "old", "new", "test", "status", "note")
 MAX_WAIVED = 2
 RUN_LIMIT_S = 3600
 SLOTS = threading.Semaphore(1)
+CACHE = None
 
 
 def read_table():
@@ -95,8 +96,9 @@ def run_make(tree, test, log_path):
     start = time.time()
     with open(log_path, "w") as log:
         try:
-            proc = subprocess.run(["make", "--no-print-directory", "BUILD=build", "JOBS=1",
-                                   "test-%s" % test], cwd=tree, stdout=log,
+            cache = ["EU_CCACHE_DIR=%s" % CACHE] if CACHE else []
+            proc = subprocess.run(["make", "--no-print-directory", "BUILD=build", "JOBS=1"] +
+                                  cache + ["test-%s" % test], cwd=tree, stdout=log,
                                   stderr=subprocess.STDOUT, timeout=RUN_LIMIT_S)
             code = proc.returncode
         except subprocess.TimeoutExpired:
@@ -207,6 +209,11 @@ def main():
     source = os.path.join(out, "source")
     make_copy(source, files, ROOT)
     results = os.path.join(build, "results")
+
+    # Copies compile through the tree's own compiler cache, which make test
+    # fills with the baseline objects
+    global CACHE
+    CACHE = os.path.join(build, "ccache")
 
     print("mutants: %d in the table, %d jobs at a time" % (len(rows), args.jobs), flush=True)
     failures = []
