@@ -1,23 +1,29 @@
 # =============================================================================
-# xinit.mk : top-level runs from random initial state
+# xinit.mk : macro-model top builds run from random initial state
 # =============================================================================
 
-# Every variable and unreset flop starts from a seeded random value, so a run
-# fails when control state or a checker depends on the value before reset.
-# The binary builds like the plain large one. Smoke and random together take
-# about 3 minutes of wall time a seed.
-XINIT_FLAGS  = --x-assign unique --x-initial unique
-XINIT_BUILDS = large
-XINIT_SEEDS  = s1 s2
-XINIT_CASES  = smoke random
+# Each build has a second binary on the ASAP7 macro models of the RAM
+# wrappers, whose read data is random outside the cycle after a read. The
+# same binary starts every variable and unreset flop from a seeded random
+# value, so a run fails when control state or a checker depends on the value
+# before reset, or when a reader takes RAM data outside its read cycle.
+XINIT_FLAGS  = --x-assign unique --x-initial unique +define+EU_ASAP7_MACROS -f rtl/lib/asap7.f
+XINIT_BUILDS = large small
 
 XINIT_SEED_s1 = 1
 XINIT_SEED_s2 = 2
 
-XINIT_TESTS = $(foreach b,$(XINIT_BUILDS),$(foreach s,$(XINIT_SEEDS),top_$(b)_xinit_$(s)))
+# Smoke and random together, one run a seed, then single tests on seed 1
+XINIT_SEEDS_large = s1 s2
+XINIT_SEEDS_small = s1
+XINIT_CASES       = smoke random
+MACRO_CASES       = rebuild_odd soft
+
+XINIT_TESTS = $(foreach b,$(XINIT_BUILDS),$(foreach s,$(XINIT_SEEDS_$(b)),top_$(b)_xinit_$(s)) \
+                $(addprefix top_$(b)_macro_,$(MACRO_CASES)))
 
 TOP_TESTS     += $(XINIT_TESTS)
-TEST_BINARIES += $(foreach b,$(XINIT_BUILDS),$(BUILD)/xinit_$(b)/Veu_tb)
+TEST_BINARIES += $(foreach b,$(XINIT_BUILDS),$(BUILD)/macro_$(b)/Veu_tb)
 
 .PHONY: $(addprefix test-,$(XINIT_TESTS))
 
@@ -25,10 +31,10 @@ TEST_BINARIES += $(foreach b,$(XINIT_BUILDS),$(BUILD)/xinit_$(b)/Veu_tb)
 # One testbench binary a build
 # -----------------------------------------------------------------------------
 define xinit_build_rule
-$$(BUILD)/xinit_$(1)/Veu_tb: $$(TOP_TB_DEPS)
-	mkdir -p $$(BUILD)/xinit_$(1)
-	$$(VERILATOR) $$(VFLAGS) $$(XINIT_FLAGS) --top-module eu_tb -Mdir $$(BUILD)/xinit_$(1) -o Veu_tb \
-	  $$(TOP_DEFINES_$(1)) -f rtl/eu_$(1).f -f rtl/eu_checkers.f -f dv/model/files.f \
+$$(BUILD)/macro_$(1)/Veu_tb: $$(TOP_TB_DEPS)
+	mkdir -p $$(BUILD)/macro_$(1)
+	$$(VERILATOR) $$(VFLAGS) $$(TOP_VFLAGS) $$(XINIT_FLAGS) --top-module eu_tb -Mdir $$(BUILD)/macro_$(1) \
+	  -o Veu_tb $$(TOP_DEFINES_$(1)) -f rtl/eu_$(1).f -f rtl/eu_checkers.f -f dv/model/files.f \
 	  $$(TOP_TB_INC) $$(TOP_TB_FILES)
 endef
 
@@ -37,10 +43,18 @@ $(foreach b,$(XINIT_BUILDS),$(eval $(call xinit_build_rule,$(b))))
 # -----------------------------------------------------------------------------
 # Runs, the test seed doubles as the initial-state seed
 # -----------------------------------------------------------------------------
+xinit_args = +SEED=$(1) +verilator+rand+reset+2 +verilator+seed+$(1)
+
 define xinit_run_rule
-test-top_$(1)_xinit_$(2): $$(BUILD)/xinit_$(1)/Veu_tb
-	$$(foreach t,$$(XINIT_CASES),$$(BUILD)/xinit_$(1)/Veu_tb +TEST=$$(t) +SEED=$$(XINIT_SEED_$(2)) \
-	  +verilator+rand+reset+2 +verilator+seed+$$(XINIT_SEED_$(2)) &&) true
+test-top_$(1)_xinit_$(2): $$(BUILD)/macro_$(1)/Veu_tb
+	$$(foreach t,$$(XINIT_CASES),$$(BUILD)/macro_$(1)/Veu_tb +TEST=$$(t) \
+	  $$(call xinit_args,$$(XINIT_SEED_$(2))) $$(call cov_file,top_$(1)_xinit_$(2).$$(t)) &&) true
 endef
 
-$(foreach b,$(XINIT_BUILDS),$(foreach s,$(XINIT_SEEDS),$(eval $(call xinit_run_rule,$(b),$(s)))))
+define macro_run_rule
+test-top_$(1)_macro_$(2): $$(BUILD)/macro_$(1)/Veu_tb
+	$$(BUILD)/macro_$(1)/Veu_tb +TEST=$(2) $$(call xinit_args,1) $$(call cov_file,top_$(1)_macro_$(2))
+endef
+
+$(foreach b,$(XINIT_BUILDS),$(foreach s,$(XINIT_SEEDS_$(b)),$(eval $(call xinit_run_rule,$(b),$(s)))))
+$(foreach b,$(XINIT_BUILDS),$(foreach t,$(MACRO_CASES),$(eval $(call macro_run_rule,$(b),$(t)))))
