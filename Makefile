@@ -14,6 +14,17 @@ VFLAGS = --binary --timing --assert -Wall -Wno-fatal -j 2 \
 LINT_FLAGS = --lint-only -Wall -Wno-UNUSEDPARAM
 
 # -----------------------------------------------------------------------------
+# Coverage
+# -----------------------------------------------------------------------------
+# Every bench of make test is built with line, branch and cover-property
+# coverage, and every run writes its own data file named after its test, so
+# make coverage reads the results of make test and runs nothing again.
+COVERAGE   ?= 1
+COV_DIR     = $(abspath $(BUILD))/coverage
+COV_VFLAGS  = $(if $(filter 1,$(COVERAGE)),--coverage-line --coverage-user)
+cov_file    = $(if $(filter 1,$(COVERAGE)),+verilator+coverage+file+$(COV_DIR)/$(1).dat)
+
+# -----------------------------------------------------------------------------
 # Compiler cache
 # -----------------------------------------------------------------------------
 # Every bench compiles through ccache, with the cache in the build folder, so
@@ -39,7 +50,7 @@ BUILDS     = large small
 UNIT_TESTS =
 TOP_TESTS  =
 
-.PHONY: all lint test elab model code-check synth pnr clean
+.PHONY: all lint test coverage elab model code-check synth pnr clean
 
 all: lint test elab
 
@@ -84,7 +95,7 @@ RESULTS     = $(BUILD)/results
 TEST_BINARIES ?=
 
 test: code-check
-	rm -rf $(RESULTS) && mkdir -p $(RESULTS)
+	rm -rf $(RESULTS) $(COV_DIR) && mkdir -p $(RESULTS) $(COV_DIR)
 	$(if $(TEST_BINARIES),$(MAKE) --no-print-directory -j$(JOBS) $(TEST_BINARIES))
 	$(MAKE) --no-print-directory -k -j$(JOBS) $(addprefix result-,$(ALL_TESTS))
 	@pass=0; fail=0; known=0; \
@@ -104,6 +115,11 @@ test: code-check
 result-%:
 	@mkdir -p $(RESULTS)
 	@$(MAKE) --no-print-directory test-$* > $(RESULTS)/$*.log 2>&1; echo $$? > $(RESULTS)/$*.status
+
+# Merged coverage of the make test runs, with the limits and cover points
+coverage:
+	$(PYTHON) dv/coverage/summary.py --data $(COV_DIR) --results $(RESULTS) \
+	  --tests "$(ALL_TESTS)" --known "$(KNOWN_FAIL)"
 
 # -----------------------------------------------------------------------------
 # Elaboration

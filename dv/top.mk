@@ -11,6 +11,11 @@ TOP_TB_DEPS  = $(wildcard dv/tb/*.sv dv/env/*.sv dv/env/*.svh dv/tests/*.sv dv/t
 TOP_DEFINES_large =
 TOP_DEFINES_small = +define+EU_SMALL
 
+# A top build is on the critical path of make test, so its C++ compiles with
+# more jobs than a unit bench
+TOP_BUILD_JOBS ?= $(shell echo $$(( $$(nproc) > 2 ? $$(nproc) / 2 : 2 )))
+TOP_VFLAGS      = $(COV_VFLAGS) --build-jobs $(TOP_BUILD_JOBS)
+
 # -----------------------------------------------------------------------------
 # Test list
 # -----------------------------------------------------------------------------
@@ -61,7 +66,7 @@ TOP_TESTS += $(foreach b,$(BUILDS),$(addprefix top_$(b)_,$(TOP_CASES)))
 # -----------------------------------------------------------------------------
 $(BUILD)/top_%/Veu_tb: $(TOP_TB_DEPS)
 	mkdir -p $(BUILD)/top_$*
-	$(VERILATOR) $(VFLAGS) --top-module eu_tb -Mdir $(BUILD)/top_$* -o Veu_tb \
+	$(VERILATOR) $(VFLAGS) $(TOP_VFLAGS) --top-module eu_tb -Mdir $(BUILD)/top_$* -o Veu_tb \
 	  $(TOP_DEFINES_$*) -f rtl/eu_$*.f -f rtl/eu_checkers.f -f dv/model/files.f \
 	  $(TOP_TB_INC) $(TOP_TB_FILES)
 
@@ -70,7 +75,8 @@ $(BUILD)/top_%/Veu_tb: $(TOP_TB_DEPS)
 # -----------------------------------------------------------------------------
 define top_run_rule
 test-top_$(1)_$(2): $$(BUILD)/top_$(1)/Veu_tb
-	$$(BUILD)/top_$(1)/Veu_tb +TEST=$$(call top_test,$(2)) +SEED=$$(call top_seed,$(2))
+	$$(BUILD)/top_$(1)/Veu_tb +TEST=$$(call top_test,$(2)) +SEED=$$(call top_seed,$(2)) \
+	  $$(call cov_file,top_$(1)_$(2))
 endef
 
 $(foreach b,$(BUILDS),$(foreach t,$(TOP_CASES),$(eval $(call top_run_rule,$(b),$(t)))))

@@ -204,6 +204,19 @@ module eu_bf_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       res_valid && res_hdr |-> res_last == !res_ok);
 
+  // Cover points
+  c_decode_iter0 :
+  cover property (@(posedge clk) disable iff (!rst_n) res_valid && res_ready && res_hdr && res_ok && res_iterations == '0);
+
+  c_decode_iter1 :
+  cover property (@(posedge clk) disable iff (!rst_n) res_valid && res_ready && res_hdr && res_ok && res_iterations == ITER_W'(1));
+
+  c_decode_iter_many :
+  cover property (@(posedge clk) disable iff (!rst_n) res_valid && res_ready && res_hdr && res_ok && res_iterations > ITER_W'(1));
+
+  c_decode_fail :
+  cover property (@(posedge clk) disable iff (!rst_n) res_valid && res_ready && res_hdr && !res_ok);
+
 endmodule
 
 bind eu_bf eu_bf_chk u_eu_bf_chk (

@@ -19,6 +19,10 @@ module eu_ingress_bank_chk #(
   a_count_range :
   assert property (@(posedge clk) disable iff (!rst_n) int'(count) <= QUEUE);
 
+  // Cover points
+  c_queue_full :
+  cover property (@(posedge clk) disable iff (!rst_n) int'(count) == QUEUE);
+
 endmodule
 
 bind eu_ingress_bank eu_ingress_bank_chk #(

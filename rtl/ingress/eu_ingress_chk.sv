@@ -138,6 +138,16 @@ module eu_ingress_chk
       pair_result |-> int'(arrival_job) < NUM_JOBS && pair_open[arrival_job] &&
                       arrival_kind inside {ARRIVAL_SOFT_DONE, ARRIVAL_SOFT_FAIL, ARRIVAL_DRAINED});
 
+  // Cover points
+  c_read_fail :
+  cover property (@(posedge clk) disable iff (!rst_n) arrival_valid && arrival_kind == ARRIVAL_READ_FAIL);
+
+  c_drained :
+  cover property (@(posedge clk) disable iff (!rst_n) arrival_valid && arrival_kind == ARRIVAL_DRAINED);
+
+  c_beat_error :
+  cover property (@(posedge clk) disable iff (!rst_n) beat_valid && beat_err);
+
 endmodule
 
 bind eu_ingress eu_ingress_chk #(

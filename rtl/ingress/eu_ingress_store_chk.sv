@@ -119,6 +119,10 @@ module eu_ingress_store_chk
   a_bulk_no_extra :
   assert property (@(posedge clk) disable iff (!rst_n) !bulk_gnt |-> ##SLOT_RD_LAT !bulk_rvalid);
 
+  // Cover points
+  c_clean_bulk_compete :
+  cover property (@(posedge clk) disable iff (!rst_n) clean_req && bulk_req && !(clean_gnt && bulk_gnt));
+
 endmodule
 
 bind eu_ingress_store eu_ingress_store_chk #(

@@ -466,6 +466,16 @@ module eu_out_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       host_tvalid && host_tlast |-> host_tdata[BEAT_W-1:META_W] == '0);
 
+  // Cover points
+  c_bypass_fire :
+  cover property (@(posedge clk) disable iff (!rst_n) clean_fire);
+
+  c_host_stall :
+  cover property (@(posedge clk) disable iff (!rst_n) host_tvalid && !host_tready);
+
+  c_claim_lost :
+  cover property (@(posedge clk) disable iff (!rst_n) |(claim_valid & ~claim_won));
+
 endmodule
 
 bind eu_out eu_out_chk #(

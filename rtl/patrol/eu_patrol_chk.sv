@@ -169,6 +169,13 @@ module eu_patrol_chk
   a_rec_fire_held :
   assert property (@(posedge clk) disable iff (!rst_n) rec_fire |-> rec_valid);
 
+  // Cover points
+  c_patrol_errors :
+  cover property (@(posedge clk) disable iff (!rst_n) rpt_valid && rpt_result == PATROL_ERRORS);
+
+  c_patrol_skip :
+  cover property (@(posedge clk) disable iff (!rst_n) rpt_valid && rpt_result == PATROL_SKIP);
+
 endmodule
 
 bind eu_patrol eu_patrol_chk #(

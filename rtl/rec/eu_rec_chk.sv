@@ -77,6 +77,16 @@ module eu_rec_chk
   a_waiter_room :
   assert property (@(posedge clk) disable iff (!rst_n) wait_alloc |-> wait_free_count != '0);
 
+  // Cover points
+  c_rec_hit :
+  cover property (@(posedge clk) disable iff (!rst_n) client_hit);
+
+  c_rec_merge :
+  cover property (@(posedge clk) disable iff (!rst_n) cam_hit);
+
+  c_rec_fill :
+  cover property (@(posedge clk) disable iff (!rst_n) fill_done);
+
 endmodule
 
 bind eu_rec eu_rec_chk #(

@@ -667,6 +667,31 @@ module eu_seq_chk
       rec_head
   ));
 
+  // Cover points
+  c_retry :
+  cover property (@(posedge clk) disable iff (!rst_n) c_valid && c_act.evt.retry);
+
+  c_uncorrectable :
+  cover property (@(posedge clk) disable iff (!rst_n) c_valid && c_act.evt.uncorrectable);
+
+  c_deadline_queue :
+  cover property (@(posedge clk) disable iff (!rst_n) c_valid && c_act.end_push && c_act.evt.deadline && c_state.queued);
+
+  c_deadline_lookup :
+  cover property (@(posedge clk) disable iff (!rst_n) c_valid && c_act.end_push && c_act.evt.deadline && c_state.lookup);
+
+  c_deadline_decode :
+  cover property (@(posedge clk) disable iff (!rst_n) c_valid && c_act.end_push && c_act.evt.deadline && c_state.decoding);
+
+  c_deadline_planes :
+  cover property (@(posedge clk) disable iff (!rst_n) c_valid && c_act.end_push && c_act.evt.deadline && (c_state.hard_out || c_state.planes_out));
+
+  c_guard_fail :
+  cover property (@(posedge clk) disable iff (!rst_n) note_valid && note_ready && note_result == NOTE_GUARD_FAIL);
+
+  c_note_lost :
+  cover property (@(posedge clk) disable iff (!rst_n) note_valid && note_ready && note_result == NOTE_LOST);
+
 endmodule
 
 bind eu_seq eu_seq_chk #(

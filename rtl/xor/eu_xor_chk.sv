@@ -386,6 +386,19 @@ module eu_xor_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       res_valid && res_last |-> res_data[BEAT_W-1:Z] == '0);
 
+  // Cover points
+  c_rebuild_streamed :
+  cover property (@(posedge clk) disable iff (!rst_n) evt_valid && evt_ready && evt_kind == REBUILD_STREAMED);
+
+  c_rebuild_failed :
+  cover property (@(posedge clk) disable iff (!rst_n) evt_valid && evt_ready && evt_kind == REBUILD_FAILED);
+
+  c_rebuild_abort :
+  cover property (@(posedge clk) disable iff (!rst_n) evt_valid && evt_ready && evt_kind == REBUILD_ABORT);
+
+  c_member_failed :
+  cover property (@(posedge clk) disable iff (!rst_n) rpt_valid && rpt_result == MEMBER_FAILED);
+
 endmodule
 
 bind eu_xor eu_xor_chk #(

@@ -16,9 +16,9 @@ UNIT_TESTS += model_selftest $(BF_TESTS)
 # -----------------------------------------------------------------------------
 test-model_selftest:
 	mkdir -p $(BUILD)/test/model_selftest
-	$(VERILATOR) $(VFLAGS) --top-module tb_model_selftest -Mdir $(BUILD)/test/model_selftest \
+	$(VERILATOR) $(VFLAGS) $(COV_VFLAGS) --top-module tb_model_selftest -Mdir $(BUILD)/test/model_selftest \
 	  $(MODEL_FILES) dv/model/tests/tb_model_selftest.sv
-	$(BUILD)/test/model_selftest/Vtb_model_selftest
+	$(BUILD)/test/model_selftest/Vtb_model_selftest $(call cov_file,model_selftest)
 
 # -----------------------------------------------------------------------------
 # eu_bf_array with four instances and with one
@@ -28,6 +28,6 @@ BF_NUM_bf_array_single = 1
 
 $(addprefix test-,$(BF_TESTS)): test-%:
 	mkdir -p $(BUILD)/test/$*
-	$(VERILATOR) $(VFLAGS) --top-module tb_bf_array -GNUM_BF=$(BF_NUM_$*) -Mdir $(BUILD)/test/$* \
+	$(VERILATOR) $(VFLAGS) $(COV_VFLAGS) --top-module tb_bf_array -GNUM_BF=$(BF_NUM_$*) -Mdir $(BUILD)/test/$* \
 	  $(BF_FILES) dv/unit/bf/tb_bf_array.sv
-	$(BUILD)/test/$*/Vtb_bf_array
+	$(BUILD)/test/$*/Vtb_bf_array $(call cov_file,$*)

@@ -20,11 +20,12 @@ UNIT_TESTS += $(MS_TESTS)
 $(BUILD)/test/ms_unit/Vtb_ms: $(wildcard dv/unit/ms/*.sv dv/model/*.svh dv/model/*.sv \
                               rtl/ms/*.sv rtl/ms/*.f)
 	mkdir -p $(BUILD)/test/ms_unit
-	$(VERILATOR) $(VFLAGS) --top-module tb_ms -Mdir $(BUILD)/test/ms_unit $(MS_FILES) \
+	$(VERILATOR) $(VFLAGS) $(COV_VFLAGS) --top-module tb_ms -Mdir $(BUILD)/test/ms_unit $(MS_FILES) \
 	  dv/unit/ms/tb_ms_if.sv dv/unit/ms/tb_ms.sv
 
 test-ms_unit: $(BUILD)/test/ms_unit/Vtb_ms
-	$(BUILD)/test/ms_unit/Vtb_ms +SEED=$(MS_SEED) $(if $(MS_CASES),+CASES=$(MS_CASES))
+	$(BUILD)/test/ms_unit/Vtb_ms +SEED=$(MS_SEED) $(if $(MS_CASES),+CASES=$(MS_CASES)) \
+	  $(call cov_file,ms_unit)
 
 test-ms_unit_long: $(BUILD)/test/ms_unit/Vtb_ms
-	$(BUILD)/test/ms_unit/Vtb_ms +SEED=$(MS_SEED) +LONG
+	$(BUILD)/test/ms_unit/Vtb_ms +SEED=$(MS_SEED) +LONG $(call cov_file,ms_unit_long)

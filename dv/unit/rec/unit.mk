@@ -17,16 +17,16 @@ UNIT_TESTS += rec_unit rec_unit_small
 # -----------------------------------------------------------------------------
 $(BUILD)/test/rec_unit/Vtb_rec: $(REC_DEPS)
 	mkdir -p $(BUILD)/test/rec_unit
-	$(VERILATOR) $(VFLAGS) --top-module tb_rec -Mdir $(BUILD)/test/rec_unit \
+	$(VERILATOR) $(VFLAGS) $(COV_VFLAGS) --top-module tb_rec -Mdir $(BUILD)/test/rec_unit \
 	  -GENTRIES=2048 -GMSHRS=16 $(REC_FILES) dv/tb/eu_tb_if.sv dv/unit/rec/tb_rec.sv
 
 $(BUILD)/test/rec_unit_small/Vtb_rec: $(REC_DEPS)
 	mkdir -p $(BUILD)/test/rec_unit_small
-	$(VERILATOR) $(VFLAGS) --top-module tb_rec -Mdir $(BUILD)/test/rec_unit_small \
+	$(VERILATOR) $(VFLAGS) $(COV_VFLAGS) --top-module tb_rec -Mdir $(BUILD)/test/rec_unit_small \
 	  -GENTRIES=512 -GMSHRS=16 $(REC_FILES) dv/tb/eu_tb_if.sv dv/unit/rec/tb_rec.sv
 
 test-rec_unit: $(BUILD)/test/rec_unit/Vtb_rec
-	$(BUILD)/test/rec_unit/Vtb_rec +SEED=$(REC_SEED)
+	$(BUILD)/test/rec_unit/Vtb_rec +SEED=$(REC_SEED) $(call cov_file,rec_unit)
 
 test-rec_unit_small: $(BUILD)/test/rec_unit_small/Vtb_rec
-	$(BUILD)/test/rec_unit_small/Vtb_rec +SEED=$(REC_SEED)
+	$(BUILD)/test/rec_unit_small/Vtb_rec +SEED=$(REC_SEED) $(call cov_file,rec_unit_small)

@@ -16,16 +16,16 @@ UNIT_TESTS += xor_unit xor_unit_small
 # -----------------------------------------------------------------------------
 $(BUILD)/test/xor_unit/Vtb_xor: $(XOR_DEPS)
 	mkdir -p $(BUILD)/test/xor_unit
-	$(VERILATOR) $(VFLAGS) --top-module tb_xor -Mdir $(BUILD)/test/xor_unit \
+	$(VERILATOR) $(VFLAGS) $(COV_VFLAGS) --top-module tb_xor -Mdir $(BUILD)/test/xor_unit \
 	  -GNUM_ACC=2 -GNUM_JOBS=256 $(XOR_FILES) dv/unit/xor/tb_xor.sv
 
 $(BUILD)/test/xor_unit_small/Vtb_xor: $(XOR_DEPS)
 	mkdir -p $(BUILD)/test/xor_unit_small
-	$(VERILATOR) $(VFLAGS) --top-module tb_xor -Mdir $(BUILD)/test/xor_unit_small \
+	$(VERILATOR) $(VFLAGS) $(COV_VFLAGS) --top-module tb_xor -Mdir $(BUILD)/test/xor_unit_small \
 	  -GNUM_ACC=1 -GNUM_JOBS=64 $(XOR_FILES) dv/unit/xor/tb_xor.sv
 
 test-xor_unit: $(BUILD)/test/xor_unit/Vtb_xor
-	$(BUILD)/test/xor_unit/Vtb_xor +SEED=$(XOR_SEED)
+	$(BUILD)/test/xor_unit/Vtb_xor +SEED=$(XOR_SEED) $(call cov_file,xor_unit)
 
 test-xor_unit_small: $(BUILD)/test/xor_unit_small/Vtb_xor
-	$(BUILD)/test/xor_unit_small/Vtb_xor +SEED=$(XOR_SEED)
+	$(BUILD)/test/xor_unit_small/Vtb_xor +SEED=$(XOR_SEED) $(call cov_file,xor_unit_small)
