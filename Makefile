@@ -90,14 +90,23 @@ KNOWN_FAIL ?= top_large_backpressure top_small_backpressure top_small_upfront_so
 ALL_TESTS   = $(UNIT_TESTS) $(TOP_TESTS)
 RESULTS     = $(BUILD)/results
 
-# Binaries shared by several tests are built first, so parallel runs never
-# build the same one twice.
+# A binary shared by several tests is a prerequisite of each of their results,
+# so it is built once, and the unit tests run while the top builds compile.
+# Goals are taken in order, so the builds and the longest top-level runs
+# start first.
 TEST_BINARIES ?=
+LONG_CASES     = soft_rate soft_timing upfront_soft bypass_latency rebuild_deadline_reuse \
+                 rebuild_even rebuild_reset soft sensing_error rebuild_second_fail rebuild_odd \
+                 patrol_count patrol_preempt deadline_bound backpressure
+LONG_TESTS     = $(filter $(foreach c,$(LONG_CASES),top_large_$(c) top_small_$(c)),$(TOP_TESTS))
+TEST_ORDER     = $(LONG_TESTS) $(filter-out $(LONG_TESTS),$(TOP_TESTS)) $(UNIT_TESTS)
+
+result-accuracy_check: $(ACC_BENCH)
 
 test: code-check
 	rm -rf $(RESULTS) $(COV_DIR) && mkdir -p $(RESULTS) $(COV_DIR)
-	$(if $(TEST_BINARIES),$(MAKE) --no-print-directory -j$(JOBS) $(TEST_BINARIES))
-	$(MAKE) --no-print-directory -k -j$(JOBS) $(addprefix result-,$(ALL_TESTS))
+	$(MAKE) --no-print-directory -k -j$(JOBS) TEST_RUN=1 $(filter $(BUILD)/top_%,$(TEST_BINARIES)) \
+	  $(filter-out $(BUILD)/top_%,$(TEST_BINARIES)) $(addprefix result-,$(TEST_ORDER))
 	@pass=0; fail=0; known=0; \
 	for t in $(ALL_TESTS); do \
 	  if [ "$$(cat $(RESULTS)/$$t.status 2>/dev/null)" = "0" ]; then \

@@ -80,3 +80,4 @@ test-top_$(1)_$(2): $$(BUILD)/top_$(1)/Veu_tb
 endef
 
 $(foreach b,$(BUILDS),$(foreach t,$(TOP_CASES),$(eval $(call top_run_rule,$(b),$(t)))))
+$(foreach b,$(BUILDS),$(foreach t,$(TOP_CASES),$(eval result-top_$(b)_$(t): $(BUILD)/top_$(b)/Veu_tb)))

@@ -40,6 +40,12 @@ endef
 
 $(foreach b,$(XINIT_BUILDS),$(eval $(call xinit_build_rule,$(b))))
 
+# In make test a macro build waits for the plain one, so that at most two top
+# builds are in memory at a time
+ifeq ($(TEST_RUN),1)
+$(foreach b,$(XINIT_BUILDS),$(eval $(BUILD)/macro_$(b)/Veu_tb: | $(BUILD)/top_$(b)/Veu_tb))
+endif
+
 # -----------------------------------------------------------------------------
 # Runs, the test seed doubles as the initial-state seed
 # -----------------------------------------------------------------------------
@@ -58,3 +64,4 @@ endef
 
 $(foreach b,$(XINIT_BUILDS),$(foreach s,$(XINIT_SEEDS_$(b)),$(eval $(call xinit_run_rule,$(b),$(s)))))
 $(foreach b,$(XINIT_BUILDS),$(foreach t,$(MACRO_CASES),$(eval $(call macro_run_rule,$(b),$(t)))))
+$(foreach t,$(XINIT_TESTS),$(eval result-$(t): $(BUILD)/macro_$(word 2,$(subst _, ,$(t)))/Veu_tb))
