@@ -53,19 +53,75 @@ Target            What it runs
 ================= ================================================================
 ``make lint``     Verilator ``-Wall`` and slang on both builds
 ``make test``     The code-table checks, every unit test and every top-level test
-``make mutants``  The 30 mutants of section 3.5, each against its test. In CI
-                  they run beside ``make test`` at a lower priority and take
-                  each test's baseline from its result
+``make coverage`` The merged coverage of the ``make test`` runs against its
+                  limits (section 2.1)
+``make mutants``  The 30 mutants of section 3.5, each against its test
 ``make elab``     Yosys ``read_slang`` on both builds, with no latch and no
                   problem reported by ``check -assert``
 ``make formal``   The SymbiYosys proofs and cover runs of section 3.4
 ================= ================================================================
+
+``.ci/run`` starts ``make lint``, ``make elab`` with ``make formal``, and
+``make mutants`` beside ``make test``, the last two at a lower priority. The
+mutants take each test's baseline from its ``make test`` result. ``make
+coverage`` runs once ``make test`` has finished, and the run fails when any of
+the five targets fails.
+
+``make test`` hands every test to one parallel make run with ``nproc`` jobs.
+The four top-level binaries (``top_large``, ``top_small``, ``macro_large``
+and ``macro_small`` under ``build/``) start first, and each macro-model build
+waits for the plain build of its configuration, so at most two of them
+compile at a time. The unit tests run while they compile, and the longest
+top-level tests start as soon as their binary exists. A top build compiles
+its C++ with half of ``nproc`` jobs.
+
+Every bench compiles through ccache (Debian package ``ccache``, installed by
+``.ci/run``), with the cache in ``build/ccache``. A mutant copy uses the same
+cache, so it recompiles only the objects that its fault changes. The bench of
+``seq_kinds`` took 57.6 s to compile from an empty cache and 15.6 s for the
+copy of mutant m11, with the machine busy, because only the object holding the
+flattened model of ``eu_seq`` missed.
 
 ``make model`` runs the two Murphi models of the record cache outside CI. It
 needs the Debian package ``rumur``. ``make accuracy`` runs the min-sum
 accuracy comparison of section 3.3, also outside CI.
 ``make pnr UNIT=<unit>`` lays out one unit and ``make gate UNIT=<unit>``
 simulates its routed netlist (section 3.6), both outside CI.
+
+2.1 Coverage
+~~~~~~~~~~~~
+
+Every Verilator bench of ``make test`` is built with ``--coverage-line`` and
+``--coverage-user``, and every run writes its own data file to
+``build/coverage`` (``<test>.dat``, or ``<test>.<run>.dat`` for a test of
+several runs). ``make coverage`` merges them with ``verilator_coverage`` and
+runs ``dv/coverage/summary.py`` on the result, so no test runs twice. The
+figures are taken over ``rtl/`` and both builds. A line counts as covered
+when any line point over it was reached in any parameterisation of its
+module, and a branch when its ``if``, ``else`` or ternary arm was reached.
+
+The summary fails when fewer than 90 % of the lines or 90 % of the branches
+are covered, when a test that passed wrote no data file, when a data file
+has a line it cannot parse, when ``verilator_coverage`` is missing or fails,
+and when a cover point of section 4 has no cover property or was never
+reached. A listed known issue that failed without writing data is reported
+but does not fail the summary. It prints the files with the most uncovered
+lines and branches.
+
+The code left out of the figures is listed with its reason in
+``dv/coverage/exclude.txt``, as the following table shows. Nothing else is
+excluded.
+
+============================ ================================================================
+Excluded                     Reason
+============================ ================================================================
+``rtl/**/*_chk.sv``          Bound checker modules, which are verification code
+``rtl/pkg/eu_code_pkg.sv``   Generated code table, checked by ``code-check``
+``rtl/lib/eu_edge_pkg.sv``   Generated beat edge tables, checked by ``code-check``
+``rtl/lib/asap7/*.sv``       Simulation models of the ASAP7 macros
+``regs_header``              Test without simulation (header against the register document)
+``accuracy_check``           Test without RTL (reference model against the NumPy port)
+============================ ================================================================
 
 3 Tests
 -------
@@ -332,12 +388,27 @@ Target                                 Figure                         Requiremen
 ``make test-top_small_throughput``     1.395 M codewords a second     1.0 M          PASS
 ====================================== ============================== ============== ======
 
-The runs ``top_large_xinit_s1`` and ``top_large_xinit_s2`` repeat smoke and
-random on the large build from a random initial state, with seeds 1 and 2 for
-both the test and the initial values. Their binary is built with Verilator
-``--x-assign unique --x-initial unique`` and run with
-``+verilator+rand+reset+2`` (``dv/xinit.mk``). A flop or checker that depends
-on its value before the first reset edge fails these runs.
+Each build has a second top-level binary on the ASAP7 macro models of the RAM
+wrappers (``+define+EU_ASAP7_MACROS`` with ``rtl/lib/asap7.f``), whose read
+data is random in every cycle but the one after a read. The same binary is
+built with Verilator ``--x-assign unique --x-initial unique`` and run with
+``+verilator+rand+reset+2`` (``dv/xinit.mk``), so every variable and unreset
+flop also starts from a seeded random value. A reader that takes RAM data
+outside its read cycle, or a flop or checker that depends on its value before
+the first reset edge, fails these runs. The runs are given in the following
+table.
+
+================================== ==========================================================
+Run                                Tests, with the seed of the test and of the initial values
+================================== ==========================================================
+``top_large_xinit_s1``             smoke and random, seed 1
+``top_large_xinit_s2``             smoke and random, seed 2
+``top_small_xinit_s1``             smoke and random, seed 1
+``top_large_macro_rebuild_odd``    rebuild_odd, seed 1
+``top_small_macro_rebuild_odd``    rebuild_odd, seed 1
+``top_large_macro_soft``           soft, seed 1
+``top_small_macro_soft``           soft, seed 1
+================================== ==========================================================
 
 3.3 Min-Sum Accuracy
 ~~~~~~~~~~~~~~~~~~~~
@@ -693,38 +764,95 @@ No timing is simulated (the cell models are run without delays).
 4 Cover Points
 --------------
 
-The cover points of the test plan are the following. Each names the test that
-reaches it.
+The cover points of the test plan are listed in the following table with the
+test that reaches each and the SVA cover properties of the bound checkers
+that count it. ``dv/coverage/cover_points.txt`` lists the labels that ``make
+coverage`` requires. A cover point without a property is listed there under a
+label that no checker holds yet, so the summary reports it as missing and
+fails.
 
-============================================================ ====================
-Cover point                                                  Test
-============================================================ ====================
-Clean bypass with the host ready and with backpressure       smoke, random_s1
-Clean reader and bulk reader competing for a bank            bypass_latency
-Bank write queue full (TREADY low)                           bypass_latency
-Decode succeeding at 0, 1 and several iterations             decode, bf_array
-Decode stopped by the iteration limit and by the stall rule  bf_array
-Guard failure after decoder success                          zero_syndrome
-Retry at each table entry                                    retry
-Uncorrectable after the last retry                           retry
-Deadline in die queue, FIFO, decoder, record miss, planes    deadline
-Gate claim lost by a late result                             deadline
-Record hit, miss, merge into a miss, write-back wait         record_race
-Miss behind a write-back whose B response is held            record_wb_wait
-Record write-back error response                             record_wb_error
-DRAM error response                                          dram_error
-Every protocol error kind                                    protocol
-Reset with jobs in every rung                                reset
-Host read offered during a patrol sensing of its die         patrol_preempt
-Patrol pages marked by decode, erased and failed reads       patrol_count
-Listed block skipped for its detected flag                   patrol_skip
-Patrol list longer than the cursors                          deadline_bound
-Rebuild with K (odd stripe) and without (even stripe)        rebuild_odd, rebuild_even
-Rebuild of the parity member                                 rebuild_odd
-Rebuild ended by a failed member and by erased members       rebuild_second_fail, rebuild_erased1
-Parent deadline with members in flight, accumulator reuse    rebuild_deadline_reuse
-Reset mid-rebuild                                            rebuild_reset
-============================================================ ====================
+.. list-table::
+   :header-rows: 1
+   :widths: 40 22 38
+
+   * - Cover point
+     - Test
+     - Cover properties
+   * - Clean bypass with the host ready and with backpressure
+     - smoke, random_s1
+     - ``c_bypass_fire``, ``c_host_stall``
+   * - Clean reader and bulk reader competing for a bank
+     - bypass_latency
+     - ``c_clean_bulk_compete``
+   * - Bank write queue full (TREADY low)
+     - bypass_latency
+     - ``c_queue_full``
+   * - Decode succeeding at 0, 1 and several iterations
+     - decode, bf_array
+     - ``c_decode_iter0``, ``c_decode_iter1``, ``c_decode_iter_many``
+   * - Decode stopped by the iteration limit and by the stall rule
+     - bf_array
+     - None (``c_decode_fail`` counts every failed decode)
+   * - Guard failure after decoder success
+     - zero_syndrome
+     - ``c_guard_fail``
+   * - Retry at each table entry
+     - retry
+     - None (``c_retry`` counts every retry)
+   * - Uncorrectable after the last retry
+     - retry
+     - ``c_uncorrectable`` (any rung)
+   * - Deadline in die queue, FIFO, decoder, record miss, planes
+     - deadline
+     - ``c_deadline_queue``, ``c_deadline_decode`` (decoder and its FIFO), ``c_deadline_lookup``, ``c_deadline_planes``
+   * - Gate claim lost by a late result
+     - deadline
+     - ``c_claim_lost``, ``c_note_lost``
+   * - Record hit, miss, merge into a miss, write-back wait
+     - record_race
+     - ``c_rec_hit``, ``c_rec_fill``, ``c_rec_merge``
+   * - Miss behind a write-back whose B response is held
+     - record_wb_wait
+     - None
+   * - Record write-back error response
+     - record_wb_error
+     - None
+   * - DRAM error response
+     - dram_error
+     - None
+   * - Every protocol error kind
+     - protocol
+     - ``c_read_fail``, ``c_drained``, ``c_beat_error``
+   * - Reset with jobs in every rung
+     - reset
+     - None
+   * - Host read offered during a patrol sensing of its die
+     - patrol_preempt
+     - None
+   * - Patrol pages marked by decode, erased and failed reads
+     - patrol_count
+     - ``c_patrol_errors``
+   * - Listed block skipped for its detected flag
+     - patrol_skip
+     - ``c_patrol_skip``
+   * - Patrol list longer than the cursors
+     - deadline_bound
+     - None
+   * - Rebuild with K (odd stripe) and without (even stripe)
+     - rebuild_odd, rebuild_even
+     - ``c_rebuild_streamed`` (both together)
+   * - Rebuild of the parity member
+     - rebuild_odd
+     - None
+   * - Rebuild ended by a failed member and by erased members
+     - rebuild_second_fail, rebuild_erased1
+     - ``c_member_failed``, ``c_rebuild_failed``, ``c_rebuild_abort``
+   * - Parent deadline with members in flight, accumulator reuse
+     - rebuild_deadline_reuse
+     - None
+   * - Reset mid-rebuild
+     - rebuild_reset
+     - None
 
 5 Known Issues
 --------------

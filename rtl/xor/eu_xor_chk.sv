@@ -399,6 +399,9 @@ module eu_xor_chk
   c_member_failed :
   cover property (@(posedge clk) disable iff (!rst_n) rpt_valid && rpt_result == MEMBER_FAILED);
 
+  c_reset_rebuild :
+  cover property (@(posedge clk) rst_n ##1 !rst_n && |acc_run);
+
 endmodule
 
 bind eu_xor eu_xor_chk #(

@@ -78,14 +78,16 @@ The two shipped builds are `eu_top_large` (eight channels) and `eu_top_small`
 
 ## Use
 
-CI runs `bash .ci/run`, which runs `make lint`, `make test` with `make mutants`
-beside it, `make elab` and `make formal`. A fresh clone took 37 min 52 s on the
-8-core build machine, over the 30-minute aim (see Known Issues).
+CI runs `bash .ci/run`, which runs `make test` with `make lint`, `make elab`,
+`make formal` and `make mutants` beside it, then `make coverage` on the data
+of the `make test` runs. The benches compile through ccache with the cache in
+`build/ccache`, so the mutant copies reuse the objects of `make test`.
 
 | Target      | Runs |
 |-------------|------|
 | `make lint` | Verilator `-Wall` and slang on both builds |
-| `make test` | Code-table checks, unit tests and top-level tests; ends with `N passed, M failed` |
+| `make test` | Code-table checks, unit tests and top-level tests, including the macro-model builds from random initial state; ends with `N passed, M failed` |
+| `make coverage` | Line, branch and cover-point coverage of the RTL merged over the `make test` runs; fails below 90 % of the lines or branches or on an unreached cover point |
 | `make elab` | Yosys elaboration of both builds, failing on latches and netlist problems |
 | `make mutants` | 30 one-line RTL faults, each in a copy of the tree against its test; fails on a survivor that is neither proved equivalent nor waived |
 | `make formal` | SymbiYosys proofs at reduced sizes, each with a cover run |
@@ -97,7 +99,8 @@ beside it, `make elab` and `make formal`. A fresh clone took 37 min 52 s on the
 
 The tools are the ones of the machine image: Verilator 5.052, slang, Yosys with
 `read_slang`, SymbiYosys, eqy, OpenSTA and the OpenROAD flow scripts with ASAP7. The accuracy
-scripts use NumPy (Debian package `python3-numpy`, installed by `.ci/run`).
+scripts use NumPy (Debian package `python3-numpy`), and the benches ccache (Debian package
+`ccache`), both installed by `.ci/run`.
 
 ## Measured Results
 
