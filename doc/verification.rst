@@ -852,7 +852,7 @@ fails.
      - None
    * - Reset mid-rebuild
      - rebuild_reset
-     - None
+     - ``c_reset_rebuild``
 
 5 Known Issues
 --------------
