@@ -75,6 +75,13 @@ module eu_bf_core_chk
   a_start_idle :
   assert property (@(posedge clk) disable iff (!rst_n) start && !busy |=> busy);
 
+  // Cover points
+  c_decode_limit :
+  cover property (@(posedge clk) disable iff (!rst_n) stop_now && !converged ##1 limit_wait);
+
+  c_decode_stall :
+  cover property (@(posedge clk) disable iff (!rst_n) stop_now && !converged ##1 !limit_wait);
+
 endmodule
 
 bind eu_bf_core eu_bf_core_chk u_eu_bf_core_chk (
