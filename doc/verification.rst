@@ -792,7 +792,7 @@ fails.
      - ``c_decode_iter0``, ``c_decode_iter1``, ``c_decode_iter_many``
    * - Decode stopped by the iteration limit and by the stall rule
      - bf_array
-     - None (``c_decode_fail`` counts every failed decode)
+     - ``c_decode_limit``, ``c_decode_stall``
    * - Guard failure after decoder success
      - zero_syndrome
      - ``c_guard_fail``
