@@ -849,7 +849,7 @@ fails.
      - ``c_member_failed``, ``c_rebuild_failed``, ``c_rebuild_abort``
    * - Parent deadline with members in flight, accumulator reuse
      - rebuild_deadline_reuse
-     - None
+     - ``c_acc_reuse`` (abort of the owner with members in flight)
    * - Reset mid-rebuild
      - rebuild_reset
      - ``c_reset_rebuild``

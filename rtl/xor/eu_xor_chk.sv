@@ -318,6 +318,11 @@ module eu_xor_chk
     assert property (@(posedge clk) disable iff (!rst_n)
         member_offer && int'(member_acc) == a |-> !aborted);
 
+    c_acc_reuse :
+    cover property (@(posedge clk) disable iff (!rst_n)
+        evt_valid && evt_ready && evt_kind == REBUILD_ABORT && evt_job == acc_owner[a] &&
+        flight != '0);
+
     a_return_drained :
     assert property (@(posedge clk) disable iff (!rst_n)
         !acc_idle[a] ##1 acc_idle[a] |-> flight == '0 && released == sections &&
