@@ -923,9 +923,13 @@ fail the run (``KNOWN_FAIL`` of the Makefile).
      - Reads of a column with a write pending stall and never take a
        forwarded value (section 7.4 of the functional specification gives the
        reason).
-   * - Random initial state
-     - Run on the large build only (``top_large_xinit_s1`` and ``_s2``), to
-       save CI time.
+   * - Random initial state and macro models
+     - Only smoke and random (seeds 1 and 2 on the large build, seed 1 on the
+       small build), rebuild_odd and soft run on the macro-model builds from
+       random initial state (section 3.2.2). ``top_small_xinit_s1``,
+       ``top_small_macro_rebuild_odd`` and ``top_small_macro_soft`` passed
+       in a run outside ``make test``. The large-build runs on the macro
+       models have not yet been run.
    * - Timing of eu_rec and eu_ms
      - Negative setup slack before placement after two attempts or more
        (eu_rec -160.2 ps, eu_ms as a whole -1,877.7 ps on unbuffered
@@ -945,19 +949,33 @@ fail the run (``KNOWN_FAIL`` of the Makefile).
        rule of the top-level ports would not.
    * - CI time
      - ``bash .ci/run`` in a fresh clone took 37 min 52 s on the 8-core
-       build machine, against an aim of 30 minutes. The three top-level
-       builds take the first 9.5 minutes while the unit tests wait for them,
-       the top-level tests end at 22 minutes, and the mutants, which wait for
-       each unit test's result before they start, end at 34.5 minutes. A
-       trial that ran the unit tests beside the top-level builds and started
-       every mutant at once ended its tests at the same 22.5 minutes, with
-       the mutants still running after 33 minutes, because the tests keep
-       every core busy and the mutants rebuild their benches from scratch.
-       That trial was not merged.
+       build machine before coverage and the macro-model builds joined it,
+       against an aim of 30 minutes. The three top-level builds took the
+       first 9.5 minutes while the unit tests waited for them. ``make test``
+       now runs the unit tests beside the top builds and starts the longest
+       top-level runs first, the lint, elaboration and proofs run beside it,
+       and the mutants reuse the compiled objects of ``make test`` through
+       ccache. The run with coverage and the macro-model builds has not been
+       timed. The ``macro_small`` build alone took 647 s (``--build-jobs 4``)
+       on the shared machine.
    * - Coverage target
-     - Not built. Every unit now runs at the top level, so it is due. Line
-       and branch coverage of the RTL are not measured, and the cover points
-       of section 4 are reached by the tests named there but not counted.
+     - ``make coverage`` fails. Nine cover points of section 4 have no cover
+       property, because the bound checkers do not see the signals they need:
+       retry at each table entry, the write-back wait, the write-back and
+       fetch error responses, the rungs of the jobs at reset, a host read
+       during a patrol sensing of its die, a patrol list longer than the
+       cursors, K in a rebuild and the rebuild of the parity member. Over
+       the unit tests and the three small-build macro-model runs, the
+       deadline covers of the die queue, the decoder and the record miss,
+       the lost notice at ``eu_seq`` and the reset mid-rebuild were not
+       reached, and 92.8 % of the lines and 97.0 % of the branches of
+       ``rtl/`` were covered (2,138 lines and 1,316 branches). The figures
+       of a full ``make test`` have not been taken. The line points of the
+       constant functions in ``eu_ram_1rw_macro`` and ``eu_ram_1r1w_macro``
+       are evaluated at elaboration only and count as uncovered. Coverage
+       slowed the ``bf_array_single`` bench by 5 % to 12 % (15.5 s to 16.3 s
+       and 15.6 s to 17.5 s of user time). The slow-down of a top-level test
+       has not been measured.
    * - Formal and mutant limits
      - ``make formal`` (section 3.4) proves its properties at reduced sizes
        only, and ``eu_res_merge``, ``eu_bulk_share`` and ``eu_rec_wait`` have
