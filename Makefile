@@ -24,6 +24,12 @@ COV_DIR     = $(abspath $(BUILD))/coverage
 COV_VFLAGS  = $(if $(filter 1,$(COVERAGE)),--coverage-line --coverage-user)
 cov_file    = $(if $(filter 1,$(COVERAGE)),+verilator+coverage+file+$(COV_DIR)/$(1).dat)
 
+# A bench stops with an error when it cannot write its data file, so the
+# folder is made for every make run, also in the mutant copies
+ifeq ($(COVERAGE),1)
+$(shell mkdir -p $(COV_DIR))
+endif
+
 # -----------------------------------------------------------------------------
 # Compiler cache
 # -----------------------------------------------------------------------------
