@@ -77,10 +77,12 @@ its C++ with half of ``nproc`` jobs.
 
 Every bench compiles through ccache (Debian package ``ccache``, installed by
 ``.ci/run``), with the cache in ``build/ccache``. A mutant copy uses the same
-cache, so it recompiles only the objects that its fault changes. The bench of
-``seq_kinds`` took 57.6 s to compile from an empty cache and 15.6 s for the
-copy of mutant m11, with the machine busy, because only the object holding the
-flattened model of ``eu_seq`` missed.
+cache, so it recompiles only the objects that its fault changes. Without
+coverage, the bench of ``seq_kinds`` took 57.6 s to compile from an empty
+cache and 15.6 s for the copy of mutant m11, because only the object holding
+the flattened model of ``eu_seq`` missed. With coverage, the bench of
+``lib_syn`` took 153 s in ``make test`` and 58 s for the copy of mutant m30.
+Both pairs were measured on the shared machine with every core busy.
 
 ``make model`` runs the two Murphi models of the record cache outside CI. It
 needs the Debian package ``rumur``. ``make accuracy`` runs the min-sum
