@@ -928,10 +928,8 @@ fail the run (``KNOWN_FAIL`` of the Makefile).
    * - Random initial state and macro models
      - Only smoke and random (seeds 1 and 2 on the large build, seed 1 on the
        small build), rebuild_odd and soft run on the macro-model builds from
-       random initial state (section 3.2.2). ``top_small_xinit_s1``,
-       ``top_small_macro_rebuild_odd`` and ``top_small_macro_soft`` passed
-       in a run outside ``make test``. The large-build runs on the macro
-       models have not yet been run.
+       random initial state (section 3.2.2). The seven runs passed when
+       run one by one outside a full ``make test``.
    * - Timing of eu_rec and eu_ms
      - Negative setup slack before placement after two attempts or more
        (eu_rec -160.2 ps, eu_ms as a whole -1,877.7 ps on unbuffered
@@ -958,8 +956,8 @@ fail the run (``KNOWN_FAIL`` of the Makefile).
        top-level runs first, the lint, elaboration and proofs run beside it,
        and the mutants reuse the compiled objects of ``make test`` through
        ccache. The run with coverage and the macro-model builds has not been
-       timed. The ``macro_small`` build alone took 647 s (``--build-jobs 4``)
-       on the shared machine.
+       timed. The ``macro_small`` and ``macro_large`` builds alone took 647 s
+       and 476 s (``--build-jobs 4``) on the shared machine.
    * - Coverage target
      - ``make coverage`` fails. Nine cover points of section 4 have no cover
        property, because the bound checkers do not see the signals they need:
@@ -967,11 +965,11 @@ fail the run (``KNOWN_FAIL`` of the Makefile).
        fetch error responses, the rungs of the jobs at reset, a host read
        during a patrol sensing of its die, a patrol list longer than the
        cursors, K in a rebuild and the rebuild of the parity member. Over
-       the unit tests and the three small-build macro-model runs, the
-       deadline covers of the die queue, the decoder and the record miss,
-       the lost notice at ``eu_seq`` and the reset mid-rebuild were not
-       reached, and 92.8 % of the lines and 97.0 % of the branches of
-       ``rtl/`` were covered (2,138 lines and 1,316 branches). The figures
+       the unit tests and the seven macro-model runs, the deadline covers of
+       the die queue, the decoder and the record miss, the lost notice at
+       ``eu_seq`` and the reset mid-rebuild were not reached, and 93.2 % of
+       the lines and 97.2 % of the branches of ``rtl/`` were covered (2,138
+       lines and 1,316 branches). The figures
        of a full ``make test`` have not been taken. The line points of the
        constant functions in ``eu_ram_1rw_macro`` and ``eu_ram_1r1w_macro``
        are evaluated at elaboration only and count as uncovered. Coverage
