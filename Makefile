@@ -13,6 +13,40 @@ VFLAGS = --binary --timing --assert -Wall -Wno-fatal -j 2 \
          -Wno-UNUSEDPARAM -Wno-DECLFILENAME
 LINT_FLAGS = --lint-only -Wall -Wno-UNUSEDPARAM
 
+# -----------------------------------------------------------------------------
+# Coverage
+# -----------------------------------------------------------------------------
+# Every bench of make test is built with line, branch and cover-property
+# coverage, and every run writes its own data file named after its test, so
+# make coverage reads the results of make test and runs nothing again.
+COVERAGE   ?= 1
+COV_DIR     = $(abspath $(BUILD))/coverage
+COV_VFLAGS  = $(if $(filter 1,$(COVERAGE)),--coverage-line --coverage-user)
+cov_file    = $(if $(filter 1,$(COVERAGE)),+verilator+coverage+file+$(COV_DIR)/$(1).dat)
+
+# A bench stops with an error when it cannot write its data file, so the
+# folder is made for every make run, also in the mutant copies
+ifeq ($(COVERAGE),1)
+$(shell mkdir -p $(COV_DIR))
+endif
+
+# -----------------------------------------------------------------------------
+# Compiler cache
+# -----------------------------------------------------------------------------
+# Every bench compiles through ccache, with the cache in the build folder, so
+# a mutant copy rebuilds only the objects its fault changes. The mutant runner
+# points its copies at this cache. Verilator's precompiled headers need the
+# sloppiness settings.
+CCACHE       ?= $(shell command -v ccache)
+EU_CCACHE_DIR ?= $(abspath $(BUILD))/ccache
+ifneq ($(CCACHE),)
+export OBJCACHE          = $(CCACHE)
+export CCACHE_DIR        = $(EU_CCACHE_DIR)
+export CCACHE_SLOPPINESS = pch_defines,time_macros,include_file_mtime,include_file_ctime
+export CCACHE_NOHASHDIR  = true
+export CCACHE_MAXSIZE    = 20G
+endif
+
 # Package constants are shared by every unit and no unit uses all of them,
 # so unused package parameters are not reported. Width casts are kept where a
 # width follows a parameter even when one build makes them no-ops.
@@ -22,7 +56,7 @@ BUILDS     = large small
 UNIT_TESTS =
 TOP_TESTS  =
 
-.PHONY: all lint test elab model code-check synth timing pnr clean
+.PHONY: all lint test coverage elab model code-check synth timing pnr clean
 
 all: lint test elab
 
@@ -62,14 +96,23 @@ KNOWN_FAIL ?= top_large_backpressure top_small_upfront_soft
 ALL_TESTS   = $(UNIT_TESTS) $(TOP_TESTS)
 RESULTS     = $(BUILD)/results
 
-# Binaries shared by several tests are built first, so parallel runs never
-# build the same one twice.
+# A binary shared by several tests is a prerequisite of each of their results,
+# so it is built once, and the unit tests run while the top builds compile.
+# Goals are taken in order, so the builds and the longest top-level runs
+# start first.
 TEST_BINARIES ?=
+LONG_CASES     = soft_rate soft_timing upfront_soft bypass_latency rebuild_deadline_reuse \
+                 rebuild_even rebuild_reset soft sensing_error rebuild_second_fail rebuild_odd \
+                 patrol_count patrol_preempt deadline_bound backpressure
+LONG_TESTS     = $(filter $(foreach c,$(LONG_CASES),top_large_$(c) top_small_$(c)),$(TOP_TESTS))
+TEST_ORDER     = $(LONG_TESTS) $(filter-out $(LONG_TESTS),$(TOP_TESTS)) $(UNIT_TESTS)
+
+result-accuracy_check: $(ACC_BENCH)
 
 test: code-check
-	rm -rf $(RESULTS) && mkdir -p $(RESULTS)
-	$(if $(TEST_BINARIES),$(MAKE) --no-print-directory -j$(JOBS) $(TEST_BINARIES))
-	$(MAKE) --no-print-directory -k -j$(JOBS) $(addprefix result-,$(ALL_TESTS))
+	rm -rf $(RESULTS) $(COV_DIR) && mkdir -p $(RESULTS) $(COV_DIR)
+	$(MAKE) --no-print-directory -k -j$(JOBS) TEST_RUN=1 $(filter $(BUILD)/top_%,$(TEST_BINARIES)) \
+	  $(filter-out $(BUILD)/top_%,$(TEST_BINARIES)) $(addprefix result-,$(TEST_ORDER))
 	@pass=0; fail=0; known=0; \
 	for t in $(ALL_TESTS); do \
 	  if [ "$$(cat $(RESULTS)/$$t.status 2>/dev/null)" = "0" ]; then \
@@ -87,6 +130,11 @@ test: code-check
 result-%:
 	@mkdir -p $(RESULTS)
 	@$(MAKE) --no-print-directory test-$* > $(RESULTS)/$*.log 2>&1; echo $$? > $(RESULTS)/$*.status
+
+# Merged coverage of the make test runs, with the limits and cover points
+coverage:
+	$(PYTHON) dv/coverage/summary.py --data $(COV_DIR) --results $(RESULTS) \
+	  --tests "$(ALL_TESTS)" --known "$(KNOWN_FAIL)"
 
 # -----------------------------------------------------------------------------
 # Elaboration

@@ -318,6 +318,11 @@ module eu_xor_chk
     assert property (@(posedge clk) disable iff (!rst_n)
         member_offer && int'(member_acc) == a |-> !aborted);
 
+    c_acc_reuse :
+    cover property (@(posedge clk) disable iff (!rst_n)
+        evt_valid && evt_ready && evt_kind == REBUILD_ABORT && evt_job == acc_owner[a] &&
+        flight != '0);
+
     a_return_drained :
     assert property (@(posedge clk) disable iff (!rst_n)
         !acc_idle[a] ##1 acc_idle[a] |-> flight == '0 && released == sections &&
@@ -385,6 +390,22 @@ module eu_xor_chk
   a_res_upper_zero :
   assert property (@(posedge clk) disable iff (!rst_n)
       res_valid && res_last |-> res_data[BEAT_W-1:Z] == '0);
+
+  // Cover points
+  c_rebuild_streamed :
+  cover property (@(posedge clk) disable iff (!rst_n) evt_valid && evt_ready && evt_kind == REBUILD_STREAMED);
+
+  c_rebuild_failed :
+  cover property (@(posedge clk) disable iff (!rst_n) evt_valid && evt_ready && evt_kind == REBUILD_FAILED);
+
+  c_rebuild_abort :
+  cover property (@(posedge clk) disable iff (!rst_n) evt_valid && evt_ready && evt_kind == REBUILD_ABORT);
+
+  c_member_failed :
+  cover property (@(posedge clk) disable iff (!rst_n) rpt_valid && rpt_result == MEMBER_FAILED);
+
+  c_reset_rebuild :
+  cover property (@(posedge clk) rst_n ##1 !rst_n && |acc_run);
 
 endmodule
 
