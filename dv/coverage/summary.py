@@ -109,12 +109,15 @@ def main():
     parser.add_argument("--known", default="")
     parser.add_argument("--exclude", default=os.path.join(HERE, "exclude.txt"))
     parser.add_argument("--points", default=os.path.join(HERE, "cover_points.txt"))
+    parser.add_argument("--gaps", default=os.path.join(HERE, "known_gaps.txt"))
     parser.add_argument("--tool", default="verilator_coverage")
     args = parser.parse_args()
 
     files, lines, no_data = read_exclusions(args.exclude)
     plan = read_points(args.points)
+    gaps = dict(read_points(args.gaps))
     failures = []
+    listed_gaps = []
 
     # Every test has its data files
     runs = sorted(glob.glob(os.path.join(args.data, "*.dat")))
@@ -226,8 +229,13 @@ def main():
         listed.add(label)
         if label not in user:
             print("  %-28s %8s  %s" % (label, "MISSING", text))
-            failures.append("cover point %s has no cover property in the data" % label)
+            if label in gaps:
+                listed_gaps.append("%s (%s)" % (label, gaps[label]))
+            else:
+                failures.append("cover point %s has no cover property in the data" % label)
             continue
+        if label in gaps:
+            failures.append("cover point %s is listed as a gap but has a cover property" % label)
         print("  %-28s %8d  %s" % (label, user[label], text))
         if user[label] == 0:
             failures.append("cover point %s never reached" % label)
@@ -236,9 +244,14 @@ def main():
         if user[label] == 0:
             failures.append("cover property %s never reached" % label)
 
+    for label in sorted(set(gaps) - listed):
+        failures.append("listed gap %s is not a cover point of the plan" % label)
+    for line in listed_gaps:
+        print("KNOWN %s" % line)
     for line in failures:
         print("FAIL  %s" % line)
-    print("coverage: %s" % ("FAIL" if failures else "PASS"))
+    print("coverage: %s, %d listed cover-point gaps" % ("FAIL" if failures else "PASS",
+                                                        len(listed_gaps)))
     return 1 if failures else 0
 
 
