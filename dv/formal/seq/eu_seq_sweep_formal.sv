@@ -107,9 +107,9 @@ module eu_seq_sweep_formal
   always_comb begin
     if (started && rst_n) begin
       a_sweep_share : assert (sweep_gap < 3'd4);
-      a_hold_bound : assert (int'(u_dut.sweep_hold) <= SWEEP_HOLD);
+      a_hold_bound : assert (int'(u_dut.u_arb.sweep_hold) <= SWEEP_HOLD);
       a_forced :
-      assert (!(int'(u_dut.sweep_hold) == SWEEP_HOLD && u_dut.sweep_want && u_dut.end_space) ||
+      assert (!(int'(u_dut.u_arb.sweep_hold) == SWEEP_HOLD && u_dut.u_arb.sweep_want && u_dut.end_space) ||
               u_dut.take_sweep);
       a_ptr_range : assert (int'(u_dut.sweep_ptr) < NUM_JOBS);
     end
@@ -121,7 +121,7 @@ module eu_seq_sweep_formal
   always_comb begin
     if (started && rst_n) begin
       c_longest_gap : cover (sweep_gap == 3'd3 && u_dut.end_space);
-      c_forced_ahead : cover (u_dut.sweep_force && u_dut.head_busy);
+      c_forced_ahead : cover (u_dut.u_arb.sweep_force && u_dut.u_arb.head_busy);
       c_wrap : cover (u_dut.sweep_ptr == '0 && last_ptr == JOB_W'(NUM_JOBS - 1) && sweep_gap == 3'd2);
     end
   end
