@@ -153,8 +153,8 @@ lib_ram_asap7       The same with the ASAP7 macro tiling and the macro models
 lib_syn             Syndrome contribution and accumulator against H times the word
 model_selftest      Reference CRC, encoder, verdict, bit-flipping decoder against a
                     bit-by-bit decoder, and the die model's offset response
-bf_array_single     One eu_bf against the model, bit for bit, with backpressure, and
-                    its throughput
+bf_array_single     One eu_bf against the model, bit for bit, with backpressure, its
+                    throughput, and a bimodal mix of one- and nine-iteration codewords
 bf_array            Four eu_bf instances against the model, bit for bit, with and
                     without the dispatch keep bit
 ingress_smoke       Slot store, credits, failed and drained planes, precheck verdicts,
@@ -210,7 +210,9 @@ rec_unit            ``eu_rec`` (2,048 entries, 16 MSHRs) against a record model 
                     record and error flag of every answer, one answer a request, the
                     write-back data, WSTRB and address, the memory after each flush,
                     the hit, miss, write-back and error events, resets under traffic,
-                    and the hits and misses of blocks filled one at a time after a reset
+                    and the hits and misses of blocks filled one at a time after a reset.
+                    Three sweeps move a second operation on the same set over 24 cycles
+                    behind a miss, a read and a set offset, and fail when no step held
 rec_unit_small      The same with 512 entries
 =================== =================================================================
 
@@ -1089,8 +1091,8 @@ fail the run (``KNOWN_FAIL`` of the Makefile).
        the job table empty 222 cycles after the last completion and
        ``top_small_backpressure`` 347 cycles, both with seed 1.
    * - Patrol checks at the ports
-     - A cursor checks DIE_IDLE when it requests, which the ports do not show.
-       The patrol model therefore only requires an idle cycle of the die at
+     - ``eu_seq`` refuses a patrol request for a busy die at the handshake,
+       which the ports do not show. The patrol model therefore only requires an idle cycle of the die at
        the channel since its last patrol read, and cannot see a host
        descriptor that waits in the block's own die queue.
    * - Min-sum accuracy
@@ -1154,34 +1156,31 @@ fail the run (``KNOWN_FAIL`` of the Makefile).
        measurement. The small-build
        figure at five iterations on average is therefore measured only by
        ``throughput``, whose patterns are steered to at most five iterations
-       on average.
-   * - ``eu_ms`` hazard handling
-     - Reads of a column with a write pending stall and never take a
-       forwarded value (section 7.4 of the functional specification gives the
-       reason).
+       on average. The bimodal case of ``bf_array_single`` runs one ``eu_bf``
+       with half its codewords at one model iteration and half at the
+       iteration limit of nine, because the successful model decodes of
+       random errors converge in about six iterations or fewer. Its
+       nine-iteration codewords all fail and unload their header alone, so
+       a 65-beat unload after a nine-iteration decode is not exercised.
    * - Random initial state and macro models
      - Only smoke and random (seeds 1 and 2 on the large build, seed 1 on the
        small build), rebuild_odd and soft run on the macro-model builds from
        random initial state (section 3.2.2). The seven runs passed when
        run one by one outside a full ``make test``.
-   * - Timing of eu_rec and eu_ms
-     - Negative setup slack before placement after two attempts or more
-       (eu_rec -160.2 ps, eu_ms as a whole -1,877.7 ps on unbuffered
-       high-fanout nets at its macro pins), and input-to-output paths kept in
-       eu_ingress (read-port grants), eu_rec (request readies), eu_patrol
-       (``die_idle`` to ``req_valid``) and eu_rec_arb (unbuffered requests).
-       The README gives the figures and reasons (Synthesis).
+   * - Timing of eu_ms and the input-to-output paths
+     - EU_MS_TIMING The input-to-output paths of eu_ingress (read-port
+       grants), eu_rec (request readies) and eu_rec_arb (unbuffered requests)
+       are kept, and no run times them across units. The README gives the
+       figures and reasons (Synthesis).
    * - Rebuild and patrol seeds and builds
      - The rebuild and patrol tests run on seed 1, and only
        ``rebuild_odd_s2`` and ``patrol_preempt_s2`` repeat a test with seed
        2, on the small build (``deadline_bound`` also ran on seed 2 outside
        CI). ``rebuild_member_sensings``, ``rebuild_member_ms``,
        ``rebuild_group_write``, ``patrol_stop`` and ``patrol_lost`` run on
-       the small build only. A guard failure of a
-       rebuilt codeword raises the miscorrection event like a decoded one.
-       ``eu_patrol`` withdraws a patrol request when its die stops being idle
-       before the handshake, which ``eu_seq`` accepts but the valid and ready
-       rule of the top-level ports would not.
+       the small build only. No top-level test checks the REBUILD_GUARD
+       status bit and counter of a rebuilt codeword that fails the guard.
+       ``out_smoke`` and the register benches check them at unit level.
    * - CI time
      - ``bash .ci/run`` in a fresh clone took 37 min 52 s on the 8-core
        build machine before coverage and the macro-model builds joined it,
@@ -1213,8 +1212,10 @@ fail the run (``KNOWN_FAIL`` of the Makefile).
        has not been measured.
    * - Formal and mutant limits
      - ``make formal`` (section 3.4) proves its properties at reduced sizes
-       only, and ``eu_res_merge``, ``eu_bulk_share`` and ``eu_rec_wait`` have
-       no proof. Mutants m04 and m12 are waived (section 3.5). Of 18 further one-line
+       only. The ``seq_sweep`` proof cuts the other job-table sources free,
+       and the count of dropped claims is checked in simulation only. Mutant
+       m04 is proved equivalent by eqy only for a well-formed result stream
+       (a header opens every result), and m12 is waived (section 3.5). Of 18 further one-line
        faults planted outside the table in ``eu_rec``, ``eu_rec_mshr`` and
        ``eu_rec_wait`` while ``rec_unit`` was written, four pass it: the
        default of the lowest free MSHR index, the OR of the waiter valid
@@ -1223,18 +1224,19 @@ fail the run (``KNOWN_FAIL`` of the Makefile).
        three change nothing at the ports (the index is used only with a free
        entry, the OR is covered in ``stat.busy`` by the busy MSHRs, and an
        allocation sets the ready flag again), and the fourth changes the
-       first cycle after reset. None has a proof.
+       first cycle after reset. The ``rec_wait`` proof now asserts the OR of
+       the waiter valid bits, and that fault has not been run again.
    * - Layout (``make pnr``) and synthesis of the whole top
      - The whole top is neither synthesized nor laid out. Units are
        synthesized one at a time (``make synth UNIT=...``) and laid out one
        at a time (``make pnr UNIT=...``), and only units under 35,000 cells
        can be laid out on the build machine, so eu_regs and every larger unit
-       have no layout. eu_rec_arb and eu_patrol are routed with no DRC
-       violation and fail their summaries on input-to-output paths only,
-       which carry 3000 ps of boundary delay in a 2500 ps cycle (eu_rec_arb
-       -768.8 ps at WC and -629.8 ps at BC, eu_patrol ``die_idle`` to
-       ``req_valid`` -844.5 ps at WC and -663.9 ps at BC). No layout can
-       close these paths under the unit constraints. No synthesized netlist
+       have no layout, and no unit is laid out at a reduced lane count.
+       eu_patrol passes its summary (+215.4 ps setup at WC). eu_rec_arb is
+       routed with no DRC violation and fails its summary on input-to-output
+       paths only, which carry 3000 ps of boundary delay in a 2500 ps cycle
+       (-768.8 ps at WC and -629.8 ps at BC), and no layout can close them
+       under the unit constraints. No synthesized netlist
        has run a top-level test. The gate-level checks
        of section 3.6 are unit-level only. The README gives the figures
        (Place and Route).

@@ -40,10 +40,13 @@ Correction Method for SSD to Improve the Read Performance".
 * Soft reads with two extra sensings, combined into 3-bit codes and mapped to
   5-bit LLRs through 64 programmable tables chosen by page type and block
   record.
-* Two layered offset min-sum decoders (one in the small build) with 256 lanes,
-  one circulant a cycle, 6-bit messages and 8-bit posteriors, a pending-write
-  scoreboard over all 145 columns, and exact early stop, bit-exact to the
-  reference model.
+* Two layered min-sum decoders (one in the small build) with 256 lanes, one
+  circulant a cycle, 6-bit check messages and 8-bit posteriors, bit-exact to
+  the reference model. The check node takes a log-sum of table weights in
+  half-bit steps with the two least inputs found as in min-sum and a register
+  offset, and the posterior is rebuilt from the 8-bit extrinsic value. A
+  pending-write scoreboard over all 145 columns forwards a posterior from the
+  write pipeline or stalls, and early stop is exact.
 * CRC miscorrection guard on every decoded result before it leaves.
 * Job table with per-die descriptor queues, die credits, the Hard, Retry,
   Soft and Rebuild rungs of the recovery ladder, the up-front soft read of
@@ -115,11 +118,11 @@ scripts use NumPy (Debian package `python3-numpy`), and the benches ccache (Debi
 | eu_bf cycles a codeword at 4.93 model iterations | 355.1 | 400 (small), 457 (large) | `make test-bf_array_single` |
 | eu_bf cycles a codeword, 30 codewords at 1 model iteration and 30 at 9 (iteration limit 9, every one a failure), two of each in turn | 381.8 | 400 (small), 457 (large) | `make test-bf_array_single` |
 | Large build simulation speed, 16,146 cycles on a shared 8-core machine | 785 cycles/s | | `make test-top_large_throughput` |
-| eu_ms cycles a codeword at 5 and at 20 model iterations, one codeword at a time | 3,040 and 11,240 | | `make test-ms_unit` |
+| eu_ms cycles a codeword at 5 and at 20 model iterations, one codeword at a time | 3,043 and 11,242 | | `make test-ms_unit` |
 | Host reads of blocks over the break-even threshold, 4 us a sensing (large and small) | 1.83 M codewords/s | 1.8 M (input bound) | `make test-top_large_soft_rate`, `make test-top_small_soft_rate` |
 | Deadline bound, random traffic through every rung with patrol running and the host at 90 % acceptance, DEADLINE_GUARD 20 us, worst margin before the deadline (large, small) | 21.91 us, 18.82 us | 0 or more | `make test-top_large_deadline_bound`, `make test-top_small_deadline_bound` |
 | Deadline bound, worst wait of a host read behind patrol sensings (large and small) | 1 sensing | at most 1 | `make test-top_large_deadline_bound`, `make test-top_small_deadline_bound` |
-| Min-sum frame error rate against floating sum-product, sigma 0.476 and 0.478, 2,000 codewords each, reference model with the log-sum rule, table 15/4 | 0.0425 against 0.0235, 0.1345 against 0.0590 (ratios 1.81 and 2.28) | at most 2 x | `make accuracy` |
+| Min-sum frame error rate against floating sum-product, sigma 0.476 and 0.478, 2,000 codewords each, log-sum check node (reference model, bit-exact to eu_ms in `make test-ms_unit`), table 15/4, offset 0 | 0.0425 against 0.0235, 0.1345 against 0.0590 (ratios 1.81 and 2.28) | at most 2 x | `make accuracy` |
 
 ### Synthesis
 
@@ -153,7 +156,7 @@ setup slack of the register-bounded paths, each from one run of
 | eu_ms | 510,092 | 128 fakeregfile_128x64 and 90 fakeregfile_32x46 | -1,877.7 ps | `u_read/sign_raddr[4]` to `u_read/s1[11]`, 11 cells | none | `make synth UNIT=eu_ms` |
 | eu_xor | 33,919 | 20 fakeregfile_128x64 | +131.1 ps | `stripes[679]` to the output register of the request queue, 32 cells | none | `make synth UNIT=eu_xor` |
 | eu_llr | 72,048 | none | +510.1 ps | `llr[0].ready` to `u_code_fifo.mem[0][1455]`, 14 cells | none | `make synth UNIT=eu_llr` |
-| eu_patrol | 11,232 | none | +300.5 ps | `seq.die_idle[10]` to a die claim flop, 22 cells | `seq.die_idle` to `seq.req_valid` (11 cells), `cfg` to `seq.req_valid` (3 cells) | `make synth UNIT=eu_patrol` |
+| eu_patrol | 11,232 | none | +300.5 ps | `seq.die_idle[10]` to a die claim flop, 22 cells | `seq.die_idle` to `seq.req_valid` (11 cells), `cfg` to `seq.req_valid` (3 cells), from the design before the patrol request was held (see Place and Route for the current one) | `make synth UNIT=eu_patrol` |
 | eu_rec_arb | 256 | none | +680.7 ps | `locked` to the `server.req_die[2]` output, 7 cells | 40 port pairs, every client request field to the server port and the server ready to the client readies (1 to 7 cells), because requests are not buffered | `make synth UNIT=eu_rec_arb` |
 
 The RAM wrappers tile an array over 4,096 bits with the macro kind of least
@@ -289,27 +292,23 @@ are in ps and cells are counted after layout, without fill and tap cells.
 | Unit | Cells | Utilization | Setup WNS WC | Hold WNS WC | Setup WNS BC | Hold WNS BC | DRC | Routed nets | Summary | Measured by |
 |------|-------|-------------|--------------|-------------|--------------|-------------|-----|-------------|---------|-------------|
 | eu_rec_arb | 379 | 48.6 % | -768.8 | +97.6 | -629.8 | +49.1 | 0 | 556 of 556 | fail | `make pnr UNIT=eu_rec_arb` |
-| eu_patrol | 12,107 | 42.9 % | -844.5 | +102.3 | -663.9 | +49.1 | 0 | 13,580 of 13,580 | fail | `make pnr UNIT=eu_patrol` |
+| eu_patrol | 11,800 | 42.8 % | +215.4 | +100.3 | +658.9 | +49.8 | 0 | 13,274 of 13,274 | pass | `make pnr UNIT=eu_patrol` |
 
-Both units fail on input-to-output paths only, which carry 3000 ps of
+eu_rec_arb fails on input-to-output paths only, which carry 3000 ps of
 boundary delay in a 2500 ps cycle, so no layout can meet them under the unit
-constraints. Every net is routed with no router DRC violation and no slew or
-load violation, and every hold slack is positive. The reset port drives one
-input buffer in each unit, and in eu_patrol the flow spreads the reset from
-it through further buffers to the 655 registers.
+constraints. Its nets are routed with no router DRC violation and no slew or
+load violation, and every hold slack is positive. eu_patrol holds a request
+until it is taken, and eu_seq refuses one for a busy die at the handshake
+(functional specification, section 10.1.1), so no input reaches an output of
+eu_patrol and its layout passes at both corners, with its reset paths
+meeting at +631.3 ps setup at WC. `make gate UNIT=eu_patrol` runs that
+routed netlist from unknown state through an empty pass and a pass over
+three blocks with refused requests.
 
 eu_rec_arb passes its requests and responses through without a register, and
 its register-bounded paths meet (+594.2 ps at WC, +806.4 ps at BC). Its core
 is set to 30 % utilization, because its 338 ports do not fit around a 40 %
 core.
-
-eu_patrol fails on one endpoint, `seq.req_valid`, which is reached from
-`seq.die_idle` in the same cycle because a request is withdrawn while its die
-is busy (functional specification, section 10.1.1). Its register-bounded
-paths meet (+64.8 ps at WC, +566.9 ps at BC), and every reset path meets
-(+549.2 ps setup at WC). The detailed route of this run was stopped by the
-machine (out of memory while other builds ran) and was taken up again from
-the global route result.
 
 ## Known Issues
 
