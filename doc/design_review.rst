@@ -243,7 +243,10 @@ a review of the closure plan that answers them.
      - High
      - Every consumer takes RAM read data in the cycle after the read or
        reads again.
-     - MACRO_ROW
+     - The macro-model builds of ``make test``, which start from random
+       initial state: ``top_*_macro_rebuild_odd``, ``top_*_macro_soft`` and
+       ``top_*_xinit_s1`` (smoke and random) on both builds, and
+       ``top_large_xinit_s2``. No reader failed on them
    * - R22
      - ``eu_patrol`` did not reset its cursor fields, so control state relied
        on initial values, and the gate-level X start covered only an empty

@@ -1119,32 +1119,13 @@ fail the run (``KNOWN_FAIL`` of the Makefile).
        met the exact cycle pair of the model counterexample. Case 3 uses a
        firmware write in place of a set offset, because only the register port
        can be timed to the cycle.
-   * - ``top_large_backpressure``
-     - Listed until it has run on the large build. The test takes its
-       expected outcomes from the model, and a job whose deadline passes may
-       end by it whatever its plan, because a failing Soft-rung decode runs
-       20 iterations (11,240 cycles) against the 60 us deadline. The
-       scoreboard still fails a deadline completion before the deadline
-       cycle, and one of a job whose clean read arrived more than 2,000
-       cycles before it. ``top_small_backpressure`` passes with 303 clean,
-       45 corrected, 1 uncorrectable and 51 deadline completions (33 heavy,
-       14 planned clean and 4 decodable jobs). On the large build the
-       scoreboard agreed with every completion (613 clean, 119 corrected and
-       68 deadline, every heavy job by its deadline), and the test failed
-       only its own check for a status completion, which counted
-       uncorrectable ones alone. That check now counts the deadline
-       completions of heavy jobs too, and has not run on the large build.
-   * - ``top_small_upfront_soft``
-     - Known failing. The scoreboard agrees with the block on every
-       completion, but the page that the test expects ``eu_ms`` to correct
-       through the sharp LLR table (tag 5) is not corrected by the reference
-       model either. The plan is tried on the all-zero codeword, which holds
-       only for a table that is odd in the code, and the sharp table is not,
-       so the decode depends on the page data. Choosing the plan on the page
-       as written made the small build pass, but changed the random draws of
-       the later pages, and on the large build the model then failed a
-       25-error page that the test expects bit-flipping to correct (tag 6),
-       so that change was not kept. Every page of the test needs its plan
+   * - Fixed plans of ``upfront_soft``
+     - ``top_*_upfront_soft`` passes on both builds. Its pages follow fixed
+       flip plans, and the page that ``eu_ms`` should correct through the
+       sharp LLR table (tag 5) was tried on the all-zero codeword, which
+       holds only for a table that is odd in the code. With the offset
+       min-sum check node the reference model did not correct that page on
+       the small build, and the test failed there. The plans are still not
        chosen by the model on the page as written.
    * - Bimodal throughput test
      - ``throughput_bimodal`` (every codeword in error, half needing one

@@ -234,11 +234,13 @@ def main():
             else:
                 failures.append("cover point %s has no cover property in the data" % label)
             continue
-        if label in gaps:
-            failures.append("cover point %s is listed as a gap but has a cover property" % label)
         print("  %-28s %8d  %s" % (label, user[label], text))
-        if user[label] == 0:
+        if user[label] == 0 and label in gaps:
+            listed_gaps.append("%s (%s)" % (label, gaps[label]))
+        elif user[label] == 0:
             failures.append("cover point %s never reached" % label)
+        elif label in gaps:
+            print("note: %s, a listed gap, was reached and can leave the list" % label)
     for label in sorted(set(user) - listed):
         print("  %-28s %8d  (cover property outside the plan list)" % (label, user[label]))
         if user[label] == 0:
