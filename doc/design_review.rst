@@ -211,7 +211,9 @@ a review of the closure plan that answers them.
        registered, so the issue decision uses registers only, every macro
        enable and address has a register of its own, and a read takes a
        posterior from the write pipeline when it exists.
-     - ``make synth UNIT=eu_ms`` and ``make timing UNIT=eu_ms`` (README,
+     - ``make synth UNIT=eu_ms`` (+245.8 ps) and ``make timing UNIT=eu_ms``
+       (+1,593.4 ps buffered, without wire delay) on the design before the
+       log-sum check node, which has no complete run yet (README,
        Synthesis), and ``ms_unit`` with the stalls and forwarded reads of
        every 1, 5 and 20-iteration decode compared with the generator
    * - R19
