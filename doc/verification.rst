@@ -1171,9 +1171,13 @@ fail the run (``KNOWN_FAIL`` of the Makefile).
        status bit and counter of a rebuilt codeword that fails the guard.
        ``out_smoke`` and the register benches check them at unit level.
    * - CI time
-     - ``bash .ci/run`` in a fresh clone with an empty HOME and CI=true took
-       29 min 57 s (1,797 s) on the 8-core build machine, with coverage and
-       the macro-model builds in it, against an aim of 30 minutes. The two
+     - Two runs of ``bash .ci/run`` in a fresh clone with an empty HOME and
+       CI=true took 29 min 57 s (1,797 s) and 31 min 44 s (1,904 s) on the
+       8-core build machine, with coverage and the macro-model builds in
+       them, against an aim of 30 minutes. The first failed in ``make
+       coverage`` on the unreached ``c_note_lost``, since listed as a gap,
+       and the second passed every check while an ``eu_ms`` synthesis shared
+       the machine for its last 19 minutes. The two
        plain top-level builds with coverage took about 11 minutes while the
        unit tests ran beside them, the macro-model builds followed, the
        top-level tests ended after about 24 minutes, and the mutants ended

@@ -85,9 +85,12 @@ The two shipped builds are `eu_top_large` (eight channels) and `eu_top_small`
 CI runs `bash .ci/run`, which runs `make test` with `make lint`, `make elab`,
 `make formal` and `make mutants` beside it, then `make coverage` on the data
 of the `make test` runs. The benches compile through ccache with the cache in
-`build/ccache`, so the mutant copies reuse the objects of `make test`. A
-fresh clone took 29 min 57 s on the 8-core build machine (`bash .ci/run`
-with an empty HOME and CI=true), with 138 tests passed and none failed.
+`build/ccache`, so the mutant copies reuse the objects of `make test`. Two
+runs of `bash .ci/run` in a fresh clone with an empty HOME and CI=true on
+the 8-core build machine took 29 min 57 s and 31 min 44 s. Both had 138 tests
+passed and none failed. The first failed in `make coverage` on one cover
+point never reached, which is now a listed gap, and the second passed every
+check with an eu_ms synthesis sharing the machine for its last 19 minutes.
 
 | Target      | Runs |
 |-------------|------|
