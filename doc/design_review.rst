@@ -159,8 +159,9 @@ a review of the closure plan that answers them.
        first.
      - ``out_smoke`` (90 % host acceptance, the longest wait of an other
        completion bounded) and the wait-bound assertion of the ``eu_out``
-       checker in every run. ``top_*_backpressure`` is written but fails for
-       another reason (verification plan, known issues)
+       checker in every run, and ``top_*_backpressure`` (about 90 % host
+       acceptance with clean, decoded and status completions, every
+       completion checked against the model and its deadline)
    * - R14
      - One soft credit taken at the first transfer held a soft slot while the
        die sensed twice more, capping reads over the threshold near 160 k a

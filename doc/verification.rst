@@ -1069,8 +1069,9 @@ fails.
 --------------
 
 The known issues and features not yet built are listed in the following
-table. A test listed here runs in CI and is reported, but its failure does not
-fail the run (``KNOWN_FAIL`` of the Makefile).
+table. A failing test listed here would run in CI and be reported without
+failing the run (``KNOWN_FAIL`` of the Makefile), and no test is listed so
+today.
 
 .. list-table::
    :header-rows: 1
