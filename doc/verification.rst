@@ -1158,7 +1158,8 @@ today.
        ``make timing UNIT=eu_ms``, without wire delay). The design of this
        tree, with the log-sum check node, has no complete synthesis, because
        two runs were stopped out of memory in ABC on ``eu_ms_read`` while
-       other builds ran beside them. The input-to-output paths of eu_ingress (read-port
+       other builds ran beside them, and a third, run alone, was still in ABC
+       on ``eu_ms_read`` after 14 minutes at 10.6 GB. Its timing is unknown. The input-to-output paths of eu_ingress (read-port
        grants), eu_rec (request readies) and eu_rec_arb (unbuffered requests)
        are kept, and no run times them across units. The README gives the
        figures and reasons (Synthesis).

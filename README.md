@@ -233,7 +233,8 @@ the same run missed by 1,877.7 ps (510,092 cells) on a 91-load net from the
 issue decision to the macro pins. The design of this tree, with the log-sum
 check node, has no complete synthesis. Two runs of `make synth UNIT=eu_ms`
 were stopped by the machine, out of memory in ABC on `eu_ms_read` (9.4 GB
-for ABC alone) while other builds ran beside them. The engines were also
+for ABC alone) while other builds ran beside them, and a third, run alone on
+the machine, was still in ABC on `eu_ms_read` after 14 minutes at 10.6 GB. The engines were also
 synthesized on their own. Their RAM and engine-to-engine signals are unit
 ports in these runs and get the 1500 ps boundary budget, which is tighter
 than a register or a macro pin in context.
