@@ -1,5 +1,5 @@
 // =============================================================================
-// eu_ms_read.sv : min-sum read engine and check-node minimum search
+// eu_ms_read.sv : min-sum read engine and check-node lanes
 // =============================================================================
 
 module eu_ms_read
@@ -38,11 +38,6 @@ module eu_ms_read
 );
 
   localparam logic [SIDX_W-1:0] LAST_SIDX = SIDX_W'(SCHED_LEN - 1);
-  localparam int DIFF_W = POST_W + 1;
-  localparam logic signed [DIFF_W-1:0] MSG_LIMIT = DIFF_W'((1 << MSG_MAG_W) - 1);
-  localparam logic signed [DIFF_W-1:0] POST_LIMIT = DIFF_W'((1 << (POST_W - 1)) - 1);
-  localparam int KEY_W = MSG_MAG_W + COL_W;
-  localparam int LEAD_W = $clog2(SUM_W);
   localparam logic [1:0] LAYERS_OPEN_MAX = 2'(MSG_BANKS);
 
   typedef struct packed {
@@ -71,52 +66,6 @@ module eu_ms_read
     logic [COL_W-1:0]   col;
     logic [SHIFT_W-1:0] shift;
   } stage_t;
-
-  // Term sum and the least two keys of the layer so far
-  typedef struct packed {
-    logic [SUM_W-1:0] total;
-    logic [KEY_W-1:0] key1;
-    logic [KEY_W-1:0] key2;
-    logic [POS_W-1:0] first;
-    logic [POS_W-1:0] second;
-    logic             parity;
-  } acc_t;
-
-  typedef struct packed {
-    logic [SUM_W-1:0] all;
-    logic [SUM_W-1:0] rest1;
-    logic [SUM_W-1:0] rest2;
-    logic [POS_W-1:0] first;
-    logic [POS_W-1:0] second;
-    logic             parity;
-  } sums_t;
-
-  // Twice the base-2 logarithm of v in half steps, from its leading one and
-  // the next FRAC_W bits, taken from LOG_BIAS and less the offset
-  function automatic logic [MSG_MAG_W-1:0] log_mag(logic [SUM_W-1:0] value,
-                                                   logic [MSG_MAG_W-1:0] less);
-    logic [      LEAD_W-1:0] lead;
-    logic [SUM_W+FRAC_W-1:0] wide;
-    logic [      FRAC_W-1:0] frac;
-    int                      half_steps;
-    int                      mag;
-    lead = '0;
-    for (int b = 0; b < SUM_W; b++) begin
-      if (value[b]) begin
-        lead = LEAD_W'(b);
-      end
-    end
-    wide       = {value, FRAC_W'(0)};
-    frac       = wide[lead+:FRAC_W];
-    half_steps = 2 * int'(lead) + int'(frac >= FRAC_W'(3)) + int'(frac >= FRAC_W'(11));
-    mag        = LOG_BIAS - half_steps - int'(less);
-    if (mag < 0) begin
-      mag = 0;
-    end else if (mag > MAGS - 1) begin
-      mag = MAGS - 1;
-    end
-    return MSG_MAG_W'(mag);
-  endfunction
 
   function automatic entry_t sched_entry(logic [SIDX_W-1:0] index);
     entry_t entry;
@@ -167,18 +116,9 @@ module eu_ms_read
 
   post_vec_t                               landed;
   post_vec_t                               post_in;
-  msg_vec_t                                r1_msg;
-  msg_vec_t                                r2_msg;
-  msg_vec_t                                r3_msg;
   post_vec_t                               r3_post;
-  post_vec_t                               x3;
-  msg_vec_t                                q3;
-  logic      [         Z-1:0]              hard3;
   post_vec_t                               x4;
-  msg_vec_t                                q4;
   logic      [         Z-1:0]              hard4;
-  acc_t      [         Z-1:0]              acc;
-  sums_t     [         Z-1:0]              sums;
 
   // ---------------------------------------------------------------------------
   // Schedule walk
@@ -410,30 +350,8 @@ module eu_ms_read
   end
 
   // ---------------------------------------------------------------------------
-  // Stage 1: old check messages and posterior rotation
+  // Stage 1: posterior rotation
   // ---------------------------------------------------------------------------
-  always_comb begin
-    for (int m = 0; m < Z; m++) begin
-      logic         [MSG_MAG_W-1:0] mag;
-      check_state_t                 state;
-      state = state_rdata[m];
-      if (s1.pos == state.first) begin
-        mag = state.mag1;
-      end else if (s1.pos == state.second) begin
-        mag = state.mag2;
-      end else begin
-        mag = state.mag0;
-      end
-      if (s1.zero_msg) begin
-        r1_msg[m] = '0;
-      end else if (sign_rdata[m]) begin
-        r1_msg[m] = -MSG_W'(mag);
-      end else begin
-        r1_msg[m] = MSG_W'(mag);
-      end
-    end
-  end
-
   eu_ms_lane_rot #(
       .LANES (Z),
       .LANE_W(POST_W),
@@ -445,44 +363,39 @@ module eu_ms_read
       .out  (r3_post)
   );
 
-  always_ff @(posedge clk) begin
-    r2_msg <= r1_msg;
-    r3_msg <= r2_msg;
+  // ---------------------------------------------------------------------------
+  // Stages 1 to 6: check-node lanes
+  // ---------------------------------------------------------------------------
+  // Each lane is a module of its own to keep every technology mapping run to
+  // one lane, because ABC ran out of memory on all 256 lanes in one module.
+  for (genvar m = 0; m < Z; m++) begin : g_lane
+    eu_ms_check u_check (
+        .clk       (clk),
+        .state     (state_rdata[m]),
+        .sign      (sign_rdata[m]),
+        .read_pos  (s1.pos),
+        .zero_msg  (s1.zero_msg),
+        .post      (r3_post[m]),
+        .term_valid(s4.valid),
+        .term_first(s4.first),
+        .term_col  (s4.col),
+        .term_pos  (s4.pos),
+        .sum_load  (s5.valid && s5.last),
+        .offset    (offset),
+        .ext       (x4[m]),
+        .hard      (hard4[m]),
+        .hold      (token_state[m])
+    );
+
+    assign state_wdata[m].first  = token_state[m].first;
+    assign state_wdata[m].second = token_state[m].second;
+    assign state_wdata[m].mag0   = token_state[m].mag0;
+    assign state_wdata[m].mag1   = token_state[m].mag1;
+    assign state_wdata[m].mag2   = token_state[m].mag2;
   end
 
   // ---------------------------------------------------------------------------
-  // Stage 3: extrinsic values and variable messages
-  // ---------------------------------------------------------------------------
-  always_comb begin
-    for (int m = 0; m < Z; m++) begin
-      logic signed [DIFF_W-1:0] diff;
-      diff = DIFF_W'(post_t'(r3_post[m])) - DIFF_W'(msg_t'(r3_msg[m]));
-      if (diff > POST_LIMIT) begin
-        x3[m] = POST_W'(POST_LIMIT);
-      end else if (diff < -POST_LIMIT) begin
-        x3[m] = POST_W'(-POST_LIMIT);
-      end else begin
-        x3[m] = POST_W'(diff);
-      end
-      if (diff > MSG_LIMIT) begin
-        q3[m] = MSG_W'(MSG_LIMIT);
-      end else if (diff < -MSG_LIMIT) begin
-        q3[m] = MSG_W'(-MSG_LIMIT);
-      end else begin
-        q3[m] = MSG_W'(diff);
-      end
-      hard3[m] = r3_post[m][POST_W-1];
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    x4    <= x3;
-    q4    <= q3;
-    hard4 <= hard3;
-  end
-
-  // ---------------------------------------------------------------------------
-  // Stage 4: message buffer write, term sum and least two term keys
+  // Stage 4: message buffer write
   // ---------------------------------------------------------------------------
   always_ff @(posedge clk) begin
     if (!rst_n || abort) begin
@@ -497,84 +410,11 @@ module eu_ms_read
   end
 
   assign msg_wdata.hard = hard4;
-  assign msg_wdata.ext  = x4;
-
-  // A key is the magnitude above the column, so ties go to the lower column
-  // whatever the read order.
-  always_ff @(posedge clk) begin
-    if (s4.valid) begin
-      for (int m = 0; m < Z; m++) begin
-        logic [MSG_MAG_W-1:0] mag;
-        logic                 negative;
-        logic [    KEY_W-1:0] key;
-        negative = q4[m][MSG_W-1];
-        mag      = negative ? MSG_MAG_W'(-q4[m]) : q4[m][MSG_MAG_W-1:0];
-        key      = {mag, s4.col};
-        if (s4.first) begin
-          acc[m].total  <= SUM_W'(LOG_TERM[mag]);
-          acc[m].key1   <= key;
-          acc[m].key2   <= '1;
-          acc[m].first  <= s4.pos;
-          acc[m].second <= s4.pos;
-          acc[m].parity <= negative;
-        end else begin
-          acc[m].total <= acc[m].total + SUM_W'(LOG_TERM[mag]);
-          if (key < acc[m].key1) begin
-            acc[m].key1   <= key;
-            acc[m].key2   <= acc[m].key1;
-            acc[m].first  <= s4.pos;
-            acc[m].second <= acc[m].first;
-          end else if (key < acc[m].key2) begin
-            acc[m].key2   <= key;
-            acc[m].second <= s4.pos;
-          end
-          acc[m].parity <= acc[m].parity ^ negative;
-        end
-      end
-    end
-  end
+  assign msg_wdata.ext = x4;
 
   // ---------------------------------------------------------------------------
-  // Stage 5: sums without the least two terms
+  // Stage 6: check state write and hand-over
   // ---------------------------------------------------------------------------
-  always_ff @(posedge clk) begin
-    if (s5.valid && s5.last) begin
-      for (int m = 0; m < Z; m++) begin
-        logic [MSG_MAG_W-1:0] mag1;
-        logic [MSG_MAG_W-1:0] mag2;
-        mag1 = acc[m].key1[KEY_W-1:COL_W];
-        mag2 = acc[m].key2[KEY_W-1:COL_W];
-        sums[m].all    <= acc[m].total;
-        sums[m].rest1  <= acc[m].total - SUM_W'(LOG_TERM[mag1]);
-        sums[m].rest2  <= acc[m].total - SUM_W'(LOG_TERM[mag2]);
-        sums[m].first  <= acc[m].first;
-        sums[m].second <= acc[m].second;
-        sums[m].parity <= acc[m].parity;
-      end
-    end
-  end
-
-  // ---------------------------------------------------------------------------
-  // Stage 6: magnitudes, stored check state and hand-over
-  // ---------------------------------------------------------------------------
-  // One block a lane, which keeps the leading-one loops within the unroll
-  // limit of the elaboration
-  for (genvar m = 0; m < Z; m++) begin : g_lane_mag
-    always_comb begin
-      token_state[m].parity = sums[m].parity;
-      token_state[m].first  = sums[m].first;
-      token_state[m].second = sums[m].second;
-      token_state[m].mag0   = log_mag(sums[m].all, offset);
-      token_state[m].mag1   = log_mag(sums[m].rest1, offset);
-      token_state[m].mag2   = log_mag(sums[m].rest2, offset);
-      state_wdata[m].first  = token_state[m].first;
-      state_wdata[m].second = token_state[m].second;
-      state_wdata[m].mag0   = token_state[m].mag0;
-      state_wdata[m].mag1   = token_state[m].mag1;
-      state_wdata[m].mag2   = token_state[m].mag2;
-    end
-  end
-
   assign token = s6.valid && s6.last;
 
   for (genvar g = 0; g < STATE_GROUPS; g++) begin : g_state_write
