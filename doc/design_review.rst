@@ -212,10 +212,10 @@ a review of the closure plan that answers them.
        registered, so the issue decision uses registers only, every macro
        enable and address has a register of its own, and a read takes a
        posterior from the write pipeline when it exists.
-     - ``make synth UNIT=eu_ms`` (+245.8 ps) and ``make timing UNIT=eu_ms``
-       (+1,593.4 ps buffered, without wire delay) on the design before the
-       log-sum check node, which has no complete run yet (README,
-       Synthesis), and ``ms_unit`` with the stalls and forwarded reads of
+     - ``make synth UNIT=eu_ms`` (+110.8 ps) and ``make timing UNIT=eu_ms``
+       (+1,364.3 ps buffered, without wire delay) on the design with the
+       log-sum check node in lane modules (``make synth UNIT=eu_ms_check``,
+       +92.7 ps), and ``ms_unit`` with the stalls and forwarded reads of
        every 1, 5 and 20-iteration decode compared with the generator
    * - R19
      - The read-port grants of ``eu_ingress`` failed their own path group by

@@ -1151,15 +1151,8 @@ today.
        small build), rebuild_odd and soft run on the macro-model builds from
        random initial state (section 3.2.2). The seven runs passed when
        run one by one outside a full ``make test``.
-   * - Timing of eu_ms and the input-to-output paths
-     - ``eu_ms`` with the registered issue and forwarding but the offset
-       min-sum check node meets before placement (+245.8 ps, ``make synth
-       UNIT=eu_ms``) and after buffering (+1,593.4 ps register to register,
-       ``make timing UNIT=eu_ms``, without wire delay). The design of this
-       tree, with the log-sum check node, has no complete synthesis, because
-       two runs were stopped out of memory in ABC on ``eu_ms_read`` while
-       other builds ran beside them, and a third, run alone, was still in ABC
-       on ``eu_ms_read`` after 14 minutes at 10.6 GB. Its timing is unknown. The input-to-output paths of eu_ingress (read-port
+   * - Input-to-output paths across units
+     - The input-to-output paths of eu_ingress (read-port
        grants), eu_rec (request readies) and eu_rec_arb (unbuffered requests)
        are kept, and no run times them across units. The README gives the
        figures and reasons (Synthesis).

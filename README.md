@@ -159,7 +159,7 @@ setup slack of the register-bounded paths, each from one run of
 | eu_rec | 50,213 | 16 fakeregfile_128x64 | +112.7 ps | `fw_port.req_die[0]` to `p1` (set bits), 26 cells | 16 pairs, every `req_*` field of both ports to both `req_ready` | `make synth UNIT=eu_rec` |
 | eu_seq | 115,613 | 14 fakeregfile_128x64 | +193.1 ps | `time_us[1]` to `guard_time[30]`, 24 cells | `desc_ready` to `ctx.ended`, `ctx.info`, `ctx.job` and `ctx.valid` (4 to 7 cells) | `make synth UNIT=eu_seq` |
 | eu_regs | 42,757 | none | +308.0 ps | `paddr[3]` to `u_cfg/patrol_cap[6]`, 17 cells | none | `make synth UNIT=eu_regs` |
-| eu_ms, with the registered issue and forwarding, before the log-sum check node | 534,195 | 128 fakeregfile_128x64 and 90 fakeregfile_32x46 | +245.8 ps | `llr.beat[1]` to a register of the `u_syn` rotator, 23 cells | none | `make synth UNIT=eu_ms` |
+| eu_ms | 1,172,153 | 136 fakeregfile_128x64 and 153 fakeregfile_32x46 | +110.8 ps | `u_read/s4` term column bit 6 (1,282 loads, unbuffered) to `acc` of lane 9, 14 cells | none | `make synth UNIT=eu_ms` |
 | eu_xor | 33,919 | 20 fakeregfile_128x64 | +131.1 ps | `stripes[679]` to the output register of the request queue, 32 cells | none | `make synth UNIT=eu_xor` |
 | eu_llr | 72,048 | none | +510.1 ps | `llr[0].ready` to `u_code_fifo.mem[0][1455]`, 14 cells | none | `make synth UNIT=eu_llr` |
 | eu_patrol | 11,232 | none | +300.5 ps | `seq.die_idle[10]` to a die claim flop, 22 cells | `seq.die_idle` to `seq.req_valid` (11 cells), `cfg` to `seq.req_valid` (3 cells), from the design before the patrol request was held (see Place and Route for the current one) | `make synth UNIT=eu_patrol` |
@@ -227,14 +227,14 @@ beats are registered before they are written. A read reaches its macros one
 cycle after the issue, and a read of a column whose new posterior is still in
 the write engine takes it from there (specification section 7.4).
 
-The eu_ms row of the table is the design with the registered issue decision
-and forwarding but still the offset min-sum check node. Before these changes
-the same run missed by 1,877.7 ps (510,092 cells) on a 91-load net from the
-issue decision to the macro pins. The design of this tree, with the log-sum
-check node, has no complete synthesis. Two runs of `make synth UNIT=eu_ms`
-were stopped by the machine, out of memory in ABC on `eu_ms_read` (9.4 GB
-for ABC alone) while other builds ran beside them, and a third, run alone on
-the machine, was still in ABC on `eu_ms_read` after 14 minutes at 10.6 GB. The engines were also
+Before these changes the same run missed by 1,877.7 ps (510,092 cells) on a
+91-load net from the issue decision to the macro pins. The check-node
+datapath of the read stages is a lane module, eu_ms_check, placed 256 times.
+The flow keeps each instance and maps it in an ABC run of its own, because a
+run of `make synth UNIT=eu_ms` with the 256 lanes written as loops in
+eu_ms_read needed about 10.6 GB in Yosys and as much again in ABC, and was
+stopped out of memory every time. The run in the table took 33 min at a peak
+of 5.0 GB. The engines were also
 synthesized on their own. Their RAM and engine-to-engine signals are unit
 ports in these runs and get the 1500 ps boundary budget, which is tighter
 than a register or a macro pin in context.
@@ -245,6 +245,7 @@ The table below gives the engine runs of eu_ms.
 |--------|-------------|-------|-------------|------------|-----------------------|
 | eu_ms_read, before the registered issue | `make synth UNIT=eu_ms_read` | 130,349 | +46.4 ps | `sign_raddr[0]` (the schedule index) through the schedule table, the scoreboard and the issue decision to `sign_re`, 25 cells | `offset` to `token_state` (13 cells) and to `state_wdata` (12 cells) |
 | eu_ms_read, registered issue, before the log-sum check node | `make synth UNIT=eu_ms_read` | not recorded | +442.2 ps | `acc` to `token_state`, 13 cells | not recorded |
+| eu_ms_check, one check-node lane, log-sum check node | `make synth UNIT=eu_ms_check` | 2,455 | +92.7 ps | `sums` to `hold[5]` (stage 6), 27 cells, and +1,600.4 ps register to register (`var4` to `acc`, 24 cells) | `offset` to `hold` (8 cells) |
 | eu_ms_syn | `make synth UNIT=eu_ms_syn` | 170,130 | +252.7 ps | `load_beat[5]` to a register of the `u_contrib` rotator, 20 cells | none |
 | eu_ms_write | `SYNTH_MEMORY_MAX_BITS=8704 make synth UNIT=eu_ms_write` | 136,044 | +227.4 ps | `slot[0]` to `msg_raddr[5]`, 18 cells | 4 engine-to-engine pairs (`release_iter` and `token` to `layer_done` and `msg_re`) |
 
@@ -267,11 +268,11 @@ the figure holds the logic and fanout delay only and leaves out the wire
 delay that placement adds. The target fails when OpenROAD fails or a figure
 cannot be read, and it does not fail on a negative slack.
 
-On the eu_ms netlist of the table above (registered issue and forwarding,
-offset min-sum check node) the repair grows the design from 534,195 to
-586,642 cells, and every register-to-register path meets. The worst, at
-+1,593.4 ps, runs from `u_write/slot[2]` to a read address of a message
-buffer macro, 25 cells, measured by `make timing UNIT=eu_ms`. On the earlier
+On the eu_ms netlist of the table above the repair inserts 116,902 buffers
+(1,172,153 to 1,289,055 cells), and every register-to-register path meets.
+The worst, at +1,364.3 ps, runs from `u_write/w1[46]` to `u_write/p2[1681]`,
+32 cells, measured by `make timing UNIT=eu_ms` (9 min 43 s, 6.0 GB). The
+design before the log-sum check node met at +1,593.4 ps in the same run. On the earlier
 netlist that missed by 1,877.7 ps, the repair inserted 49,422 buffers and the
 worst path met at +1,347.3 ps, from `u_read/sign_raddr[1]` to the read enable
 of a sign macro (4 min 19 s and 2.7 GB).
