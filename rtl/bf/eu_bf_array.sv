@@ -16,44 +16,53 @@ module eu_bf_array
 );
 
   localparam int IDX_W = ($clog2(NUM_BF) > 0) ? $clog2(NUM_BF) : 1;
-  localparam int RETURN_LAT = SLOT_RD_LAT + 1;
+  // Reads open between a grant here and its data: two in the slice of the
+  // bulk sharer, SLOT_RD_LAT + 2 at the store and one in the return register
+  localparam int OPEN_MAX = SLOT_RD_LAT + 5;
 
   // ---------------------------------------------------------------------------
   // Declarations
   // ---------------------------------------------------------------------------
-  logic   [    NUM_BF-1:0]                 job_ready;
-  logic   [    NUM_BF-1:0]                 job_pick;
-  logic   [    NUM_BF-1:0]                 job_valid;
+  logic   [            NUM_BF-1:0]                 job_ready;
+  logic   [            NUM_BF-1:0]                 job_pick;
+  logic   [            NUM_BF-1:0]                 job_valid;
 
-  logic   [    NUM_BF-1:0]                 rd_req;
-  logic   [    NUM_BF-1:0][    SLOT_W-1:0] rd_slot;
-  plane_e [    NUM_BF-1:0]                 rd_plane;
-  logic   [    NUM_BF-1:0][BEAT_IDX_W-1:0] rd_beat;
-  logic   [    NUM_BF-1:0]                 rd_last;
-  logic   [    NUM_BF-1:0]                 rd_rel;
-  logic   [    NUM_BF-1:0]                 rd_gnt;
-  logic   [    NUM_BF-1:0]                 rd_rvalid;
-  logic   [    NUM_BF-1:0]                 bulk_sel;
-  logic   [     IDX_W-1:0]                 bulk_idx;
-  logic                                    bulk_any;
-  logic                                    bulk_fire;
-  logic   [RETURN_LAT-1:0]                 return_valid;
-  logic   [RETURN_LAT-1:0][     IDX_W-1:0] return_idx;
-  logic                                    rdata_valid;
-  logic   [    BEAT_W-1:0]                 rdata_q;
+  logic   [            NUM_BF-1:0]                 rd_req;
+  logic   [            NUM_BF-1:0][    SLOT_W-1:0] rd_slot;
+  plane_e [            NUM_BF-1:0]                 rd_plane;
+  logic   [            NUM_BF-1:0][BEAT_IDX_W-1:0] rd_beat;
+  logic   [            NUM_BF-1:0]                 rd_last;
+  logic   [            NUM_BF-1:0]                 rd_rel;
+  logic   [            NUM_BF-1:0]                 rd_gnt;
+  logic   [            NUM_BF-1:0]                 rd_rvalid;
+  logic   [            NUM_BF-1:0]                 bulk_sel;
+  logic   [             IDX_W-1:0]                 bulk_idx;
+  logic                                            bulk_any;
+  logic                                            bulk_fire;
+  logic   [             IDX_W-1:0]                 return_idx;
+  logic   [             IDX_W-1:0]                 rdata_idx;
+  // The return queue holds at most the reads open on the port, and its flags
+  // are left to the checker
+  // verilator lint_off UNUSEDSIGNAL
+  logic                                            return_ready;
+  logic                                            return_valid;
+  logic   [$clog2(OPEN_MAX+1)-1:0]                 return_count;
+  // verilator lint_on UNUSEDSIGNAL
+  logic                                            rdata_valid;
+  logic   [            BEAT_W-1:0]                 rdata_q;
 
-  logic   [    NUM_BF-1:0]                 res_valid;
-  logic   [    NUM_BF-1:0]                 res_ready;
-  logic   [    NUM_BF-1:0]                 res_hdr;
-  logic   [    NUM_BF-1:0][     JOB_W-1:0] res_job;
-  logic   [    NUM_BF-1:0]                 res_ok;
-  logic   [    NUM_BF-1:0][    ITER_W-1:0] res_iterations;
-  logic   [    NUM_BF-1:0][    CORR_W-1:0] res_corrected;
-  logic   [    NUM_BF-1:0][    BEAT_W-1:0] res_data;
-  logic   [    NUM_BF-1:0]                 res_last;
-  logic   [    NUM_BF-1:0]                 res_sel;
-  logic   [     IDX_W-1:0]                 res_idx;
-  logic                                    res_any;
+  logic   [            NUM_BF-1:0]                 res_valid;
+  logic   [            NUM_BF-1:0]                 res_ready;
+  logic   [            NUM_BF-1:0]                 res_hdr;
+  logic   [            NUM_BF-1:0][     JOB_W-1:0] res_job;
+  logic   [            NUM_BF-1:0]                 res_ok;
+  logic   [            NUM_BF-1:0][    ITER_W-1:0] res_iterations;
+  logic   [            NUM_BF-1:0][    CORR_W-1:0] res_corrected;
+  logic   [            NUM_BF-1:0][    BEAT_W-1:0] res_data;
+  logic   [            NUM_BF-1:0]                 res_last;
+  logic   [            NUM_BF-1:0]                 res_sel;
+  logic   [             IDX_W-1:0]                 res_idx;
+  logic                                            res_any;
 
   // ---------------------------------------------------------------------------
   // Dispatch to the lowest instance that can take a load
@@ -120,20 +129,30 @@ module eu_bf_array
   assign bulk_fire     = bulk_rd.req && bulk_rd.gnt;
   assign rd_gnt        = bulk_fire ? bulk_sel : '0;
 
-  // Read data is registered once here and steered to the instance that
-  // was granted RETURN_LAT cycles before.
+  // Read data returns in grant order. It is registered once here and steered
+  // to the instance at the head of the return queue.
+  eu_fifo #(
+      .WIDTH(IDX_W),
+      .DEPTH(OPEN_MAX)
+  ) u_return (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (bulk_fire),
+      .in_ready (return_ready),
+      .in_data  (bulk_idx),
+      .out_valid(return_valid),
+      .out_ready(bulk_rd.rvalid),
+      .out_data (return_idx),
+      .count    (return_count)
+  );
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      return_valid <= '0;
-      return_idx   <= '0;
-      rdata_valid  <= 1'b0;
+      rdata_valid <= 1'b0;
+      rdata_idx   <= '0;
     end else begin
-      return_valid  <= RETURN_LAT'({return_valid, bulk_fire});
-      return_idx[0] <= bulk_idx;
-      for (int p = 1; p < RETURN_LAT; p++) begin
-        return_idx[p] <= return_idx[p-1];
-      end
       rdata_valid <= bulk_rd.rvalid;
+      rdata_idx   <= return_idx;
     end
   end
 
@@ -143,8 +162,8 @@ module eu_bf_array
 
   always_comb begin
     rd_rvalid = '0;
-    if (rdata_valid && return_valid[RETURN_LAT-1]) begin
-      rd_rvalid[return_idx[RETURN_LAT-1]] = 1'b1;
+    if (rdata_valid) begin
+      rd_rvalid[rdata_idx] = 1'b1;
     end
   end
 

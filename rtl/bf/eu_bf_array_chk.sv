@@ -21,6 +21,7 @@ module eu_bf_array_chk #(
     input logic [   NUM_BF-1:0] rd_rvalid,
     input logic                 rdata_valid,
     input logic                 return_valid,
+    input logic                 return_ready,
     input logic                 res_valid,
     input logic                 res_ready,
     input logic                 res_last,
@@ -28,6 +29,8 @@ module eu_bf_array_chk #(
     input logic [   NUM_BF-1:0] res_valid_each,
     input logic [   NUM_BF-1:0] res_ready_each
 );
+
+  localparam int OPEN_W = 5;
 
   logic [NUM_BF-1:0] bulk_owner;
   logic              bulk_locked;
@@ -74,8 +77,27 @@ module eu_bf_array_chk #(
   assert property (@(posedge clk) disable iff (!rst_n)
       bulk_locked |-> bulk_req == ((rd_req & bulk_owner) != '0));
 
+  // Read data comes back in grant order, one beat for each grant
+  a_return_room :
+  assert property (@(posedge clk) disable iff (!rst_n) bulk_req && bulk_gnt |-> return_ready);
+
   a_return_match :
-  assert property (@(posedge clk) disable iff (!rst_n) rdata_valid == return_valid);
+  assert property (@(posedge clk) disable iff (!rst_n) bulk_rvalid |-> return_valid);
+
+  for (genvar i = 0; i < NUM_BF; i++) begin : g_order
+    logic [OPEN_W-1:0] open_reads;
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        open_reads <= '0;
+      end else begin
+        open_reads <= open_reads + OPEN_W'(rd_gnt[i]) - OPEN_W'(rd_rvalid[i]);
+      end
+    end
+
+    a_rvalid_granted :
+    assert property (@(posedge clk) disable iff (!rst_n) rd_rvalid[i] |-> open_reads != '0);
+  end
 
   a_rvalid_onehot :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
@@ -140,7 +162,8 @@ bind eu_bf_array eu_bf_array_chk #(
     .rd_gnt        (rd_gnt),
     .rd_rvalid     (rd_rvalid),
     .rdata_valid   (rdata_valid),
-    .return_valid  (return_valid[SLOT_RD_LAT]),
+    .return_valid  (return_valid),
+    .return_ready  (return_ready),
     .res_valid     (res.valid),
     .res_ready     (res.ready),
     .res_last      (res.last),

@@ -94,60 +94,120 @@ module eu_ingress_store
   endfunction
 
   // ---------------------------------------------------------------------------
-  // Read grants, the clean port first
+  // Request slices, one a port
+  // ---------------------------------------------------------------------------
+  typedef struct packed {
+    logic [SLOT_W-1:0]     slot;
+    plane_e                plane;
+    logic [BEAT_IDX_W-1:0] beat;
+    logic                  last;
+    logic                  rel;
+  } read_req_t;
+
+  read_req_t clean_in;
+  read_req_t bulk_in;
+  read_req_t clean_head;
+  read_req_t bulk_head;
+  logic      clean_head_valid;
+  logic      bulk_head_valid;
+  logic      clean_issue;
+  logic      bulk_issue;
+
+  // A request is taken into a skid slice and read from there, so the grant
+  // is the registered ready of the slice and no port input reaches an output
+  assign clean_in = '{
+          slot: clean_rd.slot,
+          plane: clean_rd.plane,
+          beat: clean_rd.beat,
+          last: clean_rd.last,
+          rel: clean_rd.rel
+      };
+  assign bulk_in = '{
+          slot: bulk_rd.slot,
+          plane: bulk_rd.plane,
+          beat: bulk_rd.beat,
+          last: bulk_rd.last,
+          rel: bulk_rd.rel
+      };
+
+  eu_skid #(
+      .WIDTH($bits(read_req_t))
+  ) u_clean_slice (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (clean_rd.req),
+      .in_ready (clean_rd.gnt),
+      .in_data  (clean_in),
+      .out_valid(clean_head_valid),
+      .out_ready(clean_issue),
+      .out_data (clean_head)
+  );
+
+  eu_skid #(
+      .WIDTH($bits(read_req_t))
+  ) u_bulk_slice (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (bulk_rd.req),
+      .in_ready (bulk_rd.gnt),
+      .in_data  (bulk_in),
+      .out_valid(bulk_head_valid),
+      .out_ready(bulk_issue),
+      .out_data (bulk_head)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Read issue from the slice heads, the clean port first
   // ---------------------------------------------------------------------------
   logic [ HARD_SLOTS-1:0]                 readable;
   logic [SOFT_STORES-1:0][SOFT_SLOTS-1:0] soft_readable;
   logic [HARD_BANK_W-1:0]                 clean_bank;
   logic [HARD_BANK_W-1:0]                 bulk_bank;
-  logic                                   clean_gnt;
   logic                                   clean_hard;
   logic                                   clean_ok;
   logic                                   bulk_ok;
   logic                                   bulk_yields;
   logic                                   bulk_hard;
   logic                                   bulk_soft;
-  logic                                   bulk_hard_gnt;
-  logic                                   bulk_soft_gnt;
+  logic                                   bulk_hard_issue;
+  logic                                   bulk_soft_issue;
   logic [ SOFT_IDX_W-1:0]                 bulk_index;
   logic                                   bulk_store;
   logic [HARD_ADDR_W-1:0]                 clean_addr;
   logic [HARD_ADDR_W-1:0]                 bulk_addr;
   logic [SOFT_ADDR_W-1:0]                 bulk_soft_addr;
 
-  assign clean_bank = clean_rd.beat[HARD_BANK_W-1:0];
-  assign bulk_bank = bulk_rd.beat[HARD_BANK_W-1:0];
-  assign bulk_index = soft_index(bulk_rd.slot);
-  assign bulk_store = (bulk_rd.plane == PLANE_SOFT_LO);
-  assign bulk_hard = (bulk_rd.plane == PLANE_HARD);
-  assign bulk_soft = (bulk_rd.plane == PLANE_SOFT_HI) || (bulk_rd.plane == PLANE_SOFT_LO);
+  assign clean_bank = clean_head.beat[HARD_BANK_W-1:0];
+  assign bulk_bank = bulk_head.beat[HARD_BANK_W-1:0];
+  assign bulk_index = soft_index(bulk_head.slot);
+  assign bulk_store = (bulk_head.plane == PLANE_SOFT_LO);
+  assign bulk_hard = (bulk_head.plane == PLANE_HARD);
+  assign bulk_soft = (bulk_head.plane == PLANE_SOFT_HI) || (bulk_head.plane == PLANE_SOFT_LO);
 
   // The bulk port yields a bank to a clean request whether or not that
-  // request is granted, so the bank choice waits only on the two readable
+  // request is issued, so the bank choice waits only on the two readable
   // lookups, which run side by side. A clean request to a plane that is not
   // readable leaves the bank to its write queue.
-  assign clean_hard = clean_rd.req && (clean_rd.plane == PLANE_HARD);
-  assign clean_ok = pick_hard(readable, clean_rd.slot);
-  assign bulk_ok = pick_hard(readable, bulk_rd.slot);
+  assign clean_hard = clean_head_valid && (clean_head.plane == PLANE_HARD);
+  assign clean_ok = pick_hard(readable, clean_head.slot);
+  assign bulk_ok = pick_hard(readable, bulk_head.slot);
   assign bulk_yields = clean_hard && (clean_bank == bulk_bank);
 
-  assign clean_gnt = clean_hard && clean_ok;
-  assign bulk_hard_gnt = bulk_rd.req && bulk_hard && bulk_ok && !bulk_yields;
-  assign bulk_soft_gnt = bulk_rd.req && bulk_soft && soft_slot(
-      bulk_rd.slot
+  assign clean_issue = clean_hard && clean_ok;
+  assign bulk_hard_issue = bulk_head_valid && bulk_hard && bulk_ok && !bulk_yields;
+  assign bulk_soft_issue = bulk_head_valid && bulk_soft && soft_slot(
+      bulk_head.slot
   ) && soft_readable[bulk_store][bulk_index];
+  assign bulk_issue = bulk_hard_issue || bulk_soft_issue;
 
-  assign clean_rd.gnt = clean_gnt;
-  assign bulk_rd.gnt = bulk_hard_gnt || bulk_soft_gnt;
+  assign clean_addr = hard_addr(clean_head.slot, clean_head.beat[BEAT_IDX_W-1:HARD_BANK_W]);
+  assign bulk_addr = hard_addr(bulk_head.slot, bulk_head.beat[BEAT_IDX_W-1:HARD_BANK_W]);
+  assign bulk_soft_addr = soft_addr(bulk_index, bulk_head.beat[BEAT_IDX_W-1:1]);
 
-  assign clean_addr = hard_addr(clean_rd.slot, clean_rd.beat[BEAT_IDX_W-1:HARD_BANK_W]);
-  assign bulk_addr = hard_addr(bulk_rd.slot, bulk_rd.beat[BEAT_IDX_W-1:HARD_BANK_W]);
-  assign bulk_soft_addr = soft_addr(bulk_index, bulk_rd.beat[BEAT_IDX_W-1:1]);
-
-  assign clean_rel = clean_gnt && clean_rd.last && clean_rd.rel;
-  assign clean_rel_slot = clean_rd.slot;
-  assign bulk_rel = bulk_rd.gnt && bulk_rd.last && bulk_rd.rel;
-  assign bulk_rel_slot = bulk_rd.slot;
+  assign clean_rel = clean_issue && clean_head.last && clean_head.rel;
+  assign clean_rel_slot = clean_head.slot;
+  assign bulk_rel = bulk_issue && bulk_head.last && bulk_head.rel;
+  assign bulk_rel_slot = bulk_head.slot;
 
   // ---------------------------------------------------------------------------
   // Hard banks, beat b in bank b mod 4
@@ -173,7 +233,7 @@ module eu_ingress_store
 
     assign clean_asks  = clean_hard && (int'(clean_bank) == b);
     assign read_here   = (clean_asks && clean_ok) || (bulk_asks && bulk_ok);
-    assign bulk_asks   = bulk_rd.req && bulk_hard && !bulk_yields && (int'(bulk_bank) == b);
+    assign bulk_asks   = bulk_head_valid && bulk_hard && !bulk_yields && (int'(bulk_bank) == b);
     assign write_here  = hard_write && (int'(wr_beat[HARD_BANK_W-1:0]) == b);
     assign staged_here = hard_staged && (int'(staged_bank) == b);
 
@@ -222,7 +282,7 @@ module eu_ingress_store
       logic             staged_here;
       logic [CNT_W-1:0] count;
 
-      assign read_here = bulk_soft_gnt && (int'(bulk_store) == t) && (int'(bulk_rd.beat[0]) == b);
+      assign read_here = bulk_soft_issue && (int'(bulk_store) == t) && (int'(bulk_head.beat[0]) == b);
       assign write_here = wr_valid && (wr_plane != PLANE_HARD) && (store_of(
           wr_plane
       ) == t) && (int'(wr_beat[0]) == b);
@@ -329,7 +389,7 @@ module eu_ingress_store
   end
 
   // ---------------------------------------------------------------------------
-  // Read data, SLOT_RD_LAT cycles after the grant
+  // Read data, SLOT_RD_LAT cycles after the issue
   // ---------------------------------------------------------------------------
   logic                   clean_valid_q;
   logic [HARD_BANK_W-1:0] clean_bank_q;
@@ -345,8 +405,8 @@ module eu_ingress_store
       clean_rd.rvalid <= 1'b0;
       bulk_rd.rvalid  <= 1'b0;
     end else begin
-      clean_valid_q   <= clean_gnt;
-      bulk_valid_q    <= bulk_rd.gnt;
+      clean_valid_q   <= clean_issue;
+      bulk_valid_q    <= bulk_issue;
       clean_rd.rvalid <= clean_valid_q;
       bulk_rd.rvalid  <= bulk_valid_q;
     end

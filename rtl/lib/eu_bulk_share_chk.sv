@@ -5,38 +5,48 @@
 module eu_bulk_share_chk
   import eu_pkg::*;
 #(
-    parameter int N     = 2,
-    parameter int IDX_W = 1
+    parameter int N        = 2,
+    parameter int IDX_W    = 1,
+    parameter int OPEN_MAX = 4
 ) (
-    input logic                                 clk,
-    input logic                                 rst_n,
-    input logic [     N-1:0]                    req,
-    input logic [     N-1:0]                    last,
-    input logic [     N-1:0][    SLOT_W-1:0]    slot,
-    input logic [     N-1:0][BEAT_IDX_W-1:0]    beat,
-    input logic [     N-1:0]                    rel,
-    input logic [    SLOT_W-1:0]                store_slot,
-    input logic [BEAT_IDX_W-1:0]                store_beat,
-    input logic                                 store_rel,
-    input logic [     N-1:0]                    sel,
-    input logic [ IDX_W-1:0]                    sel_idx,
-    input logic                                 fire,
-    input logic                                 store_req,
-    input logic                                 store_gnt,
-    input logic                                 store_last,
-    input logic                                 store_rvalid,
-    input logic [     N-1:0]                    client_gnt,
-    input logic [     N-1:0]                    client_rvalid
+    input logic                                  clk,
+    input logic                                  rst_n,
+    input logic [         N-1:0]                 client_req,
+    input logic [         N-1:0]                 client_gnt,
+    input logic [         N-1:0]                 client_rvalid,
+    input logic [         N-1:0]                 req,
+    input logic [         N-1:0]                 take,
+    input logic [         N-1:0]                 last,
+    input logic [         N-1:0][    SLOT_W-1:0] slot,
+    input logic [         N-1:0][BEAT_IDX_W-1:0] beat,
+    input logic [         N-1:0]                 rel,
+    input logic [    SLOT_W-1:0]                 store_slot,
+    input logic [BEAT_IDX_W-1:0]                 store_beat,
+    input logic                                  store_rel,
+    input logic [         N-1:0]                 sel,
+    input logic [     IDX_W-1:0]                 sel_idx,
+    input logic                                  fire,
+    input logic                                  store_req,
+    input logic                                  store_gnt,
+    input logic                                  store_last,
+    input logic                                  store_rvalid,
+    input logic                                  return_valid,
+    input logic                                  return_ready,
+    input logic [     IDX_W-1:0]                 return_idx
 );
 
   localparam int WAIT_W = $clog2(N + 1) + 1;
+  localparam int OPEN_W = $clog2(OPEN_MAX + 4) + 1;
 
   logic                         in_transfer;
   logic [IDX_W-1:0]             transfer_idx;
   logic [    N-1:0]             open;
   logic [    N-1:0][WAIT_W-1:0] passed_over;
+  logic [    N-1:0][OPEN_W-1:0] client_open;
 
-  // Transfer in progress, from the first grant to the read marked last
+  // ---------------------------------------------------------------------------
+  // Transfer in progress, from the first read to the read marked last
+  // ---------------------------------------------------------------------------
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       in_transfer  <= 1'b0;
@@ -47,7 +57,7 @@ module eu_bulk_share_chk
     end
   end
 
-  // Transfers open at the clients, and transfers started while one waited
+  // Transfers open at the slices, and transfers started while one waited
   eu_open_wait #(
       .N     (N),
       .WAIT_W(WAIT_W)
@@ -55,7 +65,7 @@ module eu_bulk_share_chk
       .clk   (clk),
       .rst_n (rst_n),
       .req   (req),
-      .fire  (client_gnt),
+      .fire  (take),
       .last  (last),
       .start (fire && !in_transfer),
       .sel   (sel),
@@ -63,14 +73,29 @@ module eu_bulk_share_chk
       .passed(passed_over)
   );
 
-  a_gnt_onehot :
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(client_gnt));
+  // Reads taken from a client and not yet answered
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      client_open <= '0;
+    end else begin
+      for (int i = 0; i < N; i++) begin
+        client_open[i] <= client_open[i] + OPEN_W'(client_req[i] && client_gnt[i]) -
+            OPEN_W'(client_rvalid[i]);
+      end
+    end
+  end
 
-  a_gnt_to_requester :
-  assert property (@(posedge clk) disable iff (!rst_n) (client_gnt & ~req) == '0);
+  // ---------------------------------------------------------------------------
+  // Store side
+  // ---------------------------------------------------------------------------
+  a_take_onehot :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(take));
 
-  a_gnt_is_store_gnt :
-  assert property (@(posedge clk) disable iff (!rst_n) (client_gnt != '0) == fire);
+  a_take_requested :
+  assert property (@(posedge clk) disable iff (!rst_n) (take & ~req) == '0);
+
+  a_take_is_fire :
+  assert property (@(posedge clk) disable iff (!rst_n) (take != '0) == fire);
 
   a_fire :
   assert property (@(posedge clk) disable iff (!rst_n) fire == (store_req && store_gnt));
@@ -81,18 +106,6 @@ module eu_bulk_share_chk
   // No other client reads between the first and last read of a transfer
   a_whole_transfer :
   assert property (@(posedge clk) disable iff (!rst_n) in_transfer |-> sel_idx == transfer_idx);
-
-  a_rvalid_steered :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      fire |-> ##SLOT_RD_LAT client_rvalid == (N'(1) << $past(
-      sel_idx, SLOT_RD_LAT
-  )));
-
-  a_rvalid_only_granted :
-  assert property (@(posedge clk) disable iff (!rst_n) !fire |-> ##SLOT_RD_LAT client_rvalid == '0);
-
-  a_rvalid_from_store :
-  assert property (@(posedge clk) disable iff (!rst_n) (client_rvalid != '0) |-> store_rvalid);
 
   a_last_known :
   assert property (@(posedge clk) disable iff (!rst_n) store_req |-> !$isunknown(
@@ -112,15 +125,47 @@ module eu_bulk_share_chk
     assert property (@(posedge clk) disable iff (!rst_n) int'(passed_over[i]) < N);
   end
 
+  // ---------------------------------------------------------------------------
+  // Read data, one registered stage behind the store, in request order
+  // ---------------------------------------------------------------------------
+  a_return_room :
+  assert property (@(posedge clk) disable iff (!rst_n) fire |-> return_ready);
+
+  a_rvalid_expected :
+  assert property (@(posedge clk) disable iff (!rst_n) store_rvalid |-> return_valid);
+
+  a_rvalid_steered :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      store_rvalid |=> client_rvalid == (N'(1) << $past(
+      return_idx
+  )));
+
+  a_rvalid_only_returned :
+  assert property (@(posedge clk) disable iff (!rst_n) !store_rvalid |=> client_rvalid == '0);
+
+  for (genvar i = 0; i < N; i++) begin : g_order
+    a_rvalid_requested :
+    assert property (@(posedge clk) disable iff (!rst_n) client_rvalid[i] |-> client_open[i] != '0);
+  end
+
+  c_switch_in_flight :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      fire && !in_transfer && return_valid && return_idx != sel_idx);
+
 endmodule
 
 bind eu_bulk_share eu_bulk_share_chk #(
-    .N    (N),
-    .IDX_W(IDX_W)
+    .N       (N),
+    .IDX_W   (IDX_W),
+    .OPEN_MAX(OPEN_MAX)
 ) u_eu_bulk_share_chk (
     .clk          (clk),
     .rst_n        (rst_n),
+    .client_req   (client_req),
+    .client_gnt   (client_gnt),
+    .client_rvalid(client_rvalid),
     .req          (req),
+    .take         (take),
     .last         (last),
     .slot         (slot),
     .beat         (beat),
@@ -135,6 +180,7 @@ bind eu_bulk_share eu_bulk_share_chk #(
     .store_gnt    (store.gnt),
     .store_last   (store.last),
     .store_rvalid (store.rvalid),
-    .client_gnt   (client_gnt),
-    .client_rvalid(client_rvalid)
+    .return_valid (return_valid),
+    .return_ready (return_ready),
+    .return_idx   (return_idx)
 );

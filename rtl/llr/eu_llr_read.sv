@@ -41,7 +41,7 @@ module eu_llr_read
   // Requests, beat b of planes 0, 1 and 2 in turn
   // ---------------------------------------------------------------------------
   // A beat is opened only while a place is free for it downstream, because
-  // read data arrives SLOT_RD_LAT cycles after a grant and cannot be stalled.
+  // read data returns in grant order some cycles later and cannot be stalled.
   assign final_read    = (beat == LAST_IDX) && (plane == PLANE_SOFT_LO);
   assign opens_beat    = (plane == PLANE_HARD);
   assign bulk_rd.req   = reading && (!opens_beat || (held < HELD_MAX));

@@ -63,6 +63,7 @@ module eu_out_chk
     input logic                                             clean_rel,
     input logic                                             clean_rvalid,
     input logic                                             clean_expect,
+    input logic                                             clean_flight_room,
     input logic                                             clean_buf_ready,
     input logic                                             clean_queue_push,
     input logic                                             clean_queue_ready,
@@ -165,8 +166,7 @@ module eu_out_chk
       dup_open == int'(dup_backlog) + int'(dup_event));
 
   a_dup_reported :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      lost_claims != '0 |=> dup_event);
+  assert property (@(posedge clk) disable iff (!rst_n) lost_claims != '0 |=> dup_event);
 
   // ---------------------------------------------------------------------------
   // Section conservation
@@ -330,8 +330,9 @@ module eu_out_chk
   a_clean_rel_last :
   assert property (@(posedge clk) disable iff (!rst_n) clean_req && clean_rel |-> clean_last);
 
+  // Read data comes back in request order, one beat for each read taken
   a_clean_rvalid :
-  assert property (@(posedge clk) disable iff (!rst_n) clean_rvalid == clean_expect);
+  assert property (@(posedge clk) disable iff (!rst_n) clean_rvalid |-> clean_expect);
 
   a_clean_buf_room :
   assert property (@(posedge clk) disable iff (!rst_n) clean_rvalid |-> clean_buf_ready);
@@ -342,8 +343,8 @@ module eu_out_chk
   a_fill_buf_room :
   assert property (@(posedge clk) disable iff (!rst_n) fill_push |-> fill_buf_ready);
 
-  a_clean_gnt_req :
-  assert property (@(posedge clk) disable iff (!rst_n) clean_gnt |-> clean_req);
+  a_clean_flight_room :
+  assert property (@(posedge clk) disable iff (!rst_n) clean_req && clean_gnt |-> clean_flight_room);
 
   // ---------------------------------------------------------------------------
   // Output arbiter
@@ -561,7 +562,8 @@ bind eu_out eu_out_chk #(
     .clean_last         (clean_rd.last),
     .clean_rel          (clean_rd.rel),
     .clean_rvalid       (clean_rd.rvalid),
-    .clean_expect       (u_clean.flight[eu_pkg::SLOT_RD_LAT-1].valid),
+    .clean_expect       (u_clean.flight_valid),
+    .clean_flight_room  (u_clean.flight_in_ready),
     .clean_buf_ready    (u_clean.buf_in_ready),
     .clean_queue_push   (u_clean.queue_push),
     .clean_queue_ready  (u_clean.queue_in_ready),

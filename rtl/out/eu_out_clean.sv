@@ -49,7 +49,6 @@ module eu_out_clean
   } read_t;
 
   typedef struct packed {
-    logic               valid;
     logic               last;
     logic [TAG_W-1:0]   tag;
     logic [RETRY_W-1:0] retries;
@@ -137,24 +136,24 @@ module eu_out_clean
   // ---------------------------------------------------------------------------
   // Reader, one beat a cycle while the beat buffer has room
   // ---------------------------------------------------------------------------
-  logic                      read_active;
-  read_t                     read_cur;
-  logic    [ BEAT_IDX_W-1:0] read_beat;
-  logic                      read_credit;
-  logic                      read_fire;
-  logic                      read_done;
-  logic                      read_next;
-  flight_t [SLOT_RD_LAT-1:0] flight;
-  logic    [  BUF_CNT_W-1:0] flight_count;
-  logic    [  BUF_CNT_W-1:0] buf_count;
-  logic                      buf_in_ready;
-
-  always_comb begin
-    flight_count = '0;
-    for (int stage = 0; stage < SLOT_RD_LAT; stage++) begin
-      flight_count = flight_count + BUF_CNT_W'(flight[stage].valid);
-    end
-  end
+  logic                     read_active;
+  read_t                    read_cur;
+  logic    [BEAT_IDX_W-1:0] read_beat;
+  logic                     read_credit;
+  logic                     read_fire;
+  logic                     read_done;
+  logic                     read_next;
+  flight_t                  flight_in;
+  flight_t                  flight_head;
+  logic    [ BUF_CNT_W-1:0] flight_count;
+  logic    [ BUF_CNT_W-1:0] buf_count;
+  logic                     buf_in_ready;
+  // The credit keeps the reads in flight within the buffer depth, so the
+  // context queue never refuses a read and its flags are left to the checker
+  // verilator lint_off UNUSEDSIGNAL
+  logic                     flight_in_ready;
+  logic                     flight_valid;
+  // verilator lint_on UNUSEDSIGNAL
 
   assign read_credit    = ((int'(flight_count) + int'(buf_count)) < BUF_DEPTH) && buf_in_ready;
   assign clean_rd.req   = read_active && read_credit;
@@ -184,22 +183,27 @@ module eu_out_clean
     end
   end
 
-  // Beat context travels beside the store's fixed read latency
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      flight <= '0;
-    end else begin
-      flight[0] <= '{
-          valid: read_fire,
+  // Beat context waits here for its data, which returns in request order
+  assign flight_in = '{
           last: (read_beat == META_IDX),
           tag: read_cur.tag,
           retries: read_cur.retries
       };
-      for (int stage = 1; stage < SLOT_RD_LAT; stage++) begin
-        flight[stage] <= flight[stage-1];
-      end
-    end
-  end
+
+  eu_fifo #(
+      .WIDTH($bits(flight_t)),
+      .DEPTH(BUF_DEPTH)
+  ) u_flight (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (read_fire),
+      .in_ready (flight_in_ready),
+      .in_data  (flight_in),
+      .out_valid(flight_valid),
+      .out_ready(clean_rd.rvalid),
+      .out_data (flight_head),
+      .count    (flight_count)
+  );
 
   // ---------------------------------------------------------------------------
   // Beat buffer, CRC fields and column 129 removed from beat 64
@@ -209,9 +213,9 @@ module eu_out_clean
 
   always_comb begin
     arrived.data    = clean_rd.rdata;
-    arrived.tag     = flight[SLOT_RD_LAT-1].tag;
-    arrived.retries = flight[SLOT_RD_LAT-1].retries;
-    arrived.last    = flight[SLOT_RD_LAT-1].last;
+    arrived.tag     = flight_head.tag;
+    arrived.retries = flight_head.retries;
+    arrived.last    = flight_head.last;
     if (arrived.last) begin
       arrived.data[BEAT_W-1:META_W] = '0;
     end

@@ -52,6 +52,9 @@ module eu_xor_chk
     input logic                                       bulk_last,
     input logic                                       bulk_rel,
     input logic                                       bulk_rvalid,
+    input logic                                       tag_in_ready,
+    input logic                                       clean_take,
+    input logic                                       held_valid,
     input logic                                       res_valid,
     input logic                                       res_ready,
     input logic                                       res_hdr,
@@ -149,16 +152,36 @@ module eu_xor_chk
       bulk_req |-> bulk_plane == PLANE_HARD && bulk_beat == next_read &&
       bulk_last == (bulk_beat == LAST_OUT_BEAT) && bulk_rel == bulk_last);
 
-  a_bulk_latency :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      bulk_req && bulk_gnt |-> ##SLOT_RD_LAT bulk_rvalid);
+  // Read data returns in grant order, at most TAG_OPEN reads open
+  localparam int TAG_OPEN = SLOT_RD_LAT + 5;
 
-  a_bulk_no_extra :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      !(bulk_req && bulk_gnt) |-> ##SLOT_RD_LAT !bulk_rvalid);
+  a_tag_room :
+  assert property (@(posedge clk) disable iff (!rst_n) bulk_req && bulk_gnt |-> tag_in_ready);
 
-  a_beat_not_with_bulk :
-  assert property (@(posedge clk) disable iff (!rst_n) beat_valid && beat_ready |-> !bulk_rvalid);
+  a_bulk_open_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) int'(reads_out) <= TAG_OPEN);
+
+  // A returned beat enters the read-modify-write at once or one cycle later,
+  // and member beats wait while it is held
+  logic [1:0] clean_waiting;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      clean_waiting <= '0;
+    end else begin
+      clean_waiting <= clean_waiting + 2'(bulk_rvalid) - 2'(clean_take);
+    end
+  end
+
+  a_clean_held_once :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      int'(clean_waiting) <= 1 && (clean_waiting != '0) == held_valid);
+
+  a_beat_not_with_held :
+  assert property (@(posedge clk) disable iff (!rst_n) beat_valid && beat_ready |-> !held_valid);
+
+  c_clean_held :
+  cover property (@(posedge clk) disable iff (!rst_n) held_valid && bulk_rvalid);
 
   a_bulk_data_requested :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -457,6 +480,9 @@ bind eu_xor eu_xor_chk #(
     .bulk_last       (bulk_rd.last),
     .bulk_rel        (bulk_rd.rel),
     .bulk_rvalid     (bulk_rd.rvalid),
+    .tag_in_ready    (u_data.tag_in_ready),
+    .clean_take      (u_data.clean_take),
+    .held_valid      (u_data.held_valid),
     .res_valid       (res.valid),
     .res_ready       (res.ready),
     .res_hdr         (res.hdr),

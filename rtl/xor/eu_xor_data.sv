@@ -34,7 +34,9 @@ module eu_xor_data
            eu_dec_res_if.src                                res
 );
 
-  localparam int TAG_DEPTH = SLOT_RD_LAT + 2;
+  // Reads open between a grant here and its data: two in the slice of the
+  // bulk sharer, SLOT_RD_LAT + 2 at the store and one in the return register
+  localparam int TAG_DEPTH = SLOT_RD_LAT + 5;
   localparam logic [BEAT_IDX_W-1:0] LAST_OUT_BEAT = BEAT_IDX_W'(HOST_BEATS - 1);
 
   typedef struct packed {
@@ -86,7 +88,12 @@ module eu_xor_data
   // verilator lint_on UNUSEDSIGNAL
 
   logic                                               member_fire;
-  logic   [          SLOT_RD_LAT-1:0]                 granted;
+  tag_t                                               held_tag;
+  logic   [               BEAT_W-1:0]                 held_data;
+  logic                                               held_valid;
+  tag_t                                               clean_tag;
+  logic   [               BEAT_W-1:0]                 clean_data;
+  logic                                               clean_take;
   logic   [           BEAT_IDX_W-1:0]                 member_index;
   logic   [            ACC_IDX_W-1:0]                 member_acc;
   logic                                               member_counted;
@@ -192,18 +199,29 @@ module eu_xor_data
   // ---------------------------------------------------------------------------
   // Released members: sections from eu_out, one after another
   // ---------------------------------------------------------------------------
-  // Slot data cannot wait, so a returning bulk read takes the cycle. Its
-  // arrival is known from the grant SLOT_RD_LAT cycles before, which keeps
+  // Slot data cannot wait. A beat that returns beside a member beat is held
+  // for one cycle, and member beats wait while one is held, which keeps
   // rvalid off the ready output.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      granted <= '0;
+      held_valid <= 1'b0;
     end else begin
-      granted <= SLOT_RD_LAT'({granted, read_fire});
+      held_valid <= bulk_rd.rvalid && (held_valid || member_fire);
     end
   end
 
-  assign member_beat.ready = !granted[SLOT_RD_LAT-1];
+  always_ff @(posedge clk) begin
+    if (bulk_rd.rvalid) begin
+      held_tag  <= tag_head;
+      held_data <= bulk_rd.rdata;
+    end
+  end
+
+  assign clean_take = held_valid || (bulk_rd.rvalid && !member_fire);
+  assign clean_tag = held_valid ? held_tag : tag_head;
+  assign clean_data = held_valid ? held_data : bulk_rd.rdata;
+
+  assign member_beat.ready = !held_valid;
   assign member_fire = member_beat.valid && member_beat.ready;
   assign member_acc = ACC_IDX_W'(member_beat.acc);
   assign member_counted    = (int'(member_beat.acc) < NUM_ACC) && acc_run[member_acc] &&
@@ -222,14 +240,14 @@ module eu_xor_data
   // ---------------------------------------------------------------------------
   always_comb begin
     beat_in = '0;
-    if (bulk_rd.rvalid) begin
+    if (clean_take) begin
       beat_in.valid = 1'b1;
-      beat_in.acc   = tag_head.acc;
-      beat_in.beat  = tag_head.beat;
-      beat_in.keep  = tag_head.counted && acc_keep[tag_head.acc];
-      beat_in.drain = tag_head.counted && tag_head.last;
+      beat_in.acc   = clean_tag.acc;
+      beat_in.beat  = clean_tag.beat;
+      beat_in.keep  = clean_tag.counted && acc_keep[clean_tag.acc];
+      beat_in.drain = clean_tag.counted && clean_tag.last;
       beat_in.clean = 1'b1;
-      beat_in.data  = bulk_rd.rdata;
+      beat_in.data  = clean_data;
     end else if (member_fire) begin
       beat_in.valid = 1'b1;
       beat_in.acc   = member_acc;

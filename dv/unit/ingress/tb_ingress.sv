@@ -14,6 +14,7 @@ module tb_ingress;
   localparam int ERASED_ZEROS = 1000;
   localparam int SLOT_BANKS = 4;
   localparam int BUSY_TAIL = 6;
+  localparam int READ_WAIT = 16;
   localparam int POOL_SIZE[NUM_POOLS] = '{NORMAL_SLOTS, SOFT_SLOTS, REBUILD_SLOTS};
 
   typedef logic [BEAT_W-1:0] plane_t[CW_BEATS];
@@ -246,6 +247,48 @@ module tb_ingress;
   end
 
   // ---------------------------------------------------------------------------
+  // Read data, checked in request order
+  // ---------------------------------------------------------------------------
+  logic [BEAT_W-1:0] clean_due [$];
+  logic [BEAT_W-1:0] bulk_due  [$];
+  int                clean_bad;
+  int                bulk_bad;
+  int                clean_seen;
+  int                bulk_seen;
+
+  initial begin
+    clean_bad  = 0;
+    bulk_bad   = 0;
+    clean_seen = 0;
+    bulk_seen  = 0;
+    forever begin
+      @(negedge clk);
+      #(SAMPLE);
+      if (rst_n && clean_link.rvalid) begin
+        clean_seen++;
+        if (clean_due.size() == 0) clean_bad++;
+        else if (clean_link.rdata != clean_due.pop_front()) clean_bad++;
+      end
+      if (rst_n && bulk_link.rvalid) begin
+        bulk_seen++;
+        if (bulk_due.size() == 0) bulk_bad++;
+        else if (bulk_link.rdata != bulk_due.pop_front()) bulk_bad++;
+      end
+    end
+  end
+
+  // Every read taken is answered within READ_WAIT cycles
+  task automatic wait_reads();
+    int waited;
+    waited = 0;
+    while ((clean_due.size() != 0 || bulk_due.size() != 0) && waited < READ_WAIT) begin
+      @(negedge clk);
+      waited++;
+    end
+    #(SAMPLE);
+  endtask
+
+  // ---------------------------------------------------------------------------
   // Drivers
   // ---------------------------------------------------------------------------
   task automatic wait_cycles(input int n);
@@ -307,8 +350,9 @@ module tb_ingress;
     int got;
     int beat;
     bit granted_now;
-    errors = 0;
-    got    = 0;
+    // Reads still open from before are counted in the starting point
+    errors = bulk ? bulk_bad : clean_bad;
+    got    = bulk ? bulk_seen + bulk_due.size() : clean_seen + clean_due.size();
     for (int b = 0; b < count; b++) begin
       beat = (first + b) % count;
       @(negedge clk);
@@ -334,21 +378,15 @@ module tb_ingress;
         #(SAMPLE);
         granted_now = bulk ? bulk_link.gnt : clean_link.gnt;
       end
-      fork
-        begin
-          automatic int beat_index = beat;
-          repeat (SLOT_RD_LAT) @(negedge clk);
-          #(SAMPLE);
-          if (!(bulk ? bulk_link.rvalid : clean_link.rvalid)) errors++;
-          else if ((bulk ? bulk_link.rdata : clean_link.rdata) != cw[beat_index]) errors++;
-          got++;
-        end
-      join_none
+      if (bulk) bulk_due.push_back(cw[beat]);
+      else clean_due.push_back(cw[beat]);
     end
     @(negedge clk);
     clean_link.req = 1'b0;
     bulk_link.req  = 1'b0;
-    wait_cycles(SLOT_RD_LAT + 2);
+    wait_reads();
+    errors = (bulk ? bulk_bad : clean_bad) - errors;
+    got    = (bulk ? bulk_seen : clean_seen) - got;
     check(errors == 0 && got == count, $sformatf(
           "%s: %0d of %0d beats read back", what, got - errors, count));
   endtask
@@ -368,7 +406,7 @@ module tb_ingress;
     sent      = 0;
     after     = 0;
     busy_beat = LAST_BEAT % SLOT_BANKS;
-    errors    = 0;
+    errors    = bulk_bad;
     reads     = 0;
     while (after < BUSY_TAIL) begin
       @(negedge clk);
@@ -386,14 +424,7 @@ module tb_ingress;
       bulk_link.rel       = 1'b0;
       #(SAMPLE);
       if (bulk_link.req && bulk_link.gnt) begin
-        fork
-          begin
-            automatic int beat_index = busy_beat;
-            repeat (SLOT_RD_LAT) @(negedge clk);
-            #(SAMPLE);
-            if (!bulk_link.rvalid || bulk_link.rdata != busy_cw[beat_index]) errors++;
-          end
-        join_none
+        bulk_due.push_back(busy_cw[busy_beat]);
         reads++;
         busy_beat = (busy_beat + SLOT_BANKS) % (CW_BEATS + SLOT_BANKS - 1);
       end
@@ -401,6 +432,7 @@ module tb_ingress;
       else if (rd_tready) sent++;
     end
     read_slot(1'b1, slot, plane, CW_BEATS, cw, what, LAST_BEAT);
+    errors = bulk_bad - errors;
     check(
         errors == 0 && reads > BUSY_TAIL, $sformatf(
         "%s: %0d of %0d reads of slot %0d during the plane", what, reads - errors, reads, busy_slot
