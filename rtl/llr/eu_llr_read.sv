@@ -31,7 +31,7 @@ module eu_llr_read
   plane_e                  plane;
   logic                    final_read;
   logic                    fire;
-  logic                    opens_beat;
+  logic                    closes_beat;
   logic   [    HELD_W-1:0] held;
   plane_e                  return_plane;
   logic   [    BEAT_W-1:0] hard_q;
@@ -40,11 +40,14 @@ module eu_llr_read
   // ---------------------------------------------------------------------------
   // Requests, beat b of planes 0, 1 and 2 in turn
   // ---------------------------------------------------------------------------
-  // A beat is opened only while a place is free for it downstream, because
-  // read data returns in grant order some cycles later and cannot be stalled.
+  // The last plane of a beat is read only while a place is free for the beat
+  // downstream, because read data cannot be stalled. Data returns in request
+  // order, so the first two planes of the next beat cannot overtake it, and
+  // holding back the last plane rather than the first keeps the bulk port at
+  // full rate over the longer return path.
   assign final_read    = (beat == LAST_IDX) && (plane == PLANE_SOFT_LO);
-  assign opens_beat    = (plane == PLANE_HARD);
-  assign bulk_rd.req   = reading && (!opens_beat || (held < HELD_MAX));
+  assign closes_beat   = (plane == PLANE_SOFT_LO);
+  assign bulk_rd.req   = reading && (!closes_beat || (held < HELD_MAX));
   assign bulk_rd.slot  = slot;
   assign bulk_rd.plane = plane;
   assign bulk_rd.beat  = beat;
@@ -78,13 +81,13 @@ module eu_llr_read
     end
   end
 
-  // Beats opened and not yet handed to the decoder
+  // Beats with every plane read and not yet handed to the decoder
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       held <= '0;
-    end else if (fire && opens_beat && !beat_done) begin
+    end else if (fire && closes_beat && !beat_done) begin
       held <= held + 1'b1;
-    end else if (beat_done && !(fire && opens_beat)) begin
+    end else if (beat_done && !(fire && closes_beat)) begin
       held <= held - 1'b1;
     end
   end

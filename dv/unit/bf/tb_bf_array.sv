@@ -409,30 +409,38 @@ module tb_bf_array #(
   // ---------------------------------------------------------------------------
   // Slot store on the bulk port
   // ---------------------------------------------------------------------------
-  // A read is granted only for the hard plane of a slot that holds a dispatched plane.
-  always_comb begin
-    bulk_bus.gnt = bulk_bus.req && gnt_on && bulk_bus.plane == PLANE_HARD &&
-                   int'(bulk_bus.beat) < CW_BEATS && slot_held[bulk_bus.slot];
-  end
+  // The ready is registered and random. A read taken in one cycle returns
+  // SLOT_RD_LAT + 1 cycles later in request order, or up to two cycles more at
+  // a ready rate below 100 %, with at most STORE_OPEN reads open, as at the
+  // store.
+  localparam int STORE_OPEN = SLOT_RD_LAT + 2;
 
-  // Slot state that gnt depends on changes by nonblocking assignment, so the reader
-  // samples the gnt of the same edge. A freed slot returns to the free list a cycle later.
+  assign bulk_bus.gnt = gnt_on;
+
+  // A freed slot returns to the free list a cycle later.
   task automatic store_loop();
-    bit       stage_valid;
-    eu_beat_t stage_data;
+    eu_beat_t due_data  [$];
+    int       due_cycle [$];
+    int       store_cycle;
+    int       last_due;
+    int       due;
+    bit       out_valid;
     int       slot;
     int       beat;
-    int       released    [$];
-    stage_valid = 1'b0;
-    stage_data  = '0;
+    int       released  [$];
+    store_cycle = 0;
+    last_due    = 0;
     forever begin
       @(posedge clk);
+      store_cycle++;
       while (released.size() != 0) free_slots.push_back(released.pop_front());
       while (kept_freed.size() != 0) free_slots.push_back(kept_freed.pop_front());
-      bulk_bus.rvalid <= stage_valid;
-      bulk_bus.rdata  <= stage_data;
-      stage_valid = 1'b0;
-      stage_data  = '0;
+      out_valid = due_cycle.size() != 0 && due_cycle[0] <= store_cycle;
+      bulk_bus.rvalid <= out_valid;
+      if (out_valid) begin
+        bulk_bus.rdata <= due_data.pop_front();
+        void'(due_cycle.pop_front());
+      end
       slot        = int'(bulk_bus.slot);
       beat        = int'(bulk_bus.beat);
 
@@ -449,8 +457,11 @@ module tb_bf_array #(
       end
 
       if (rst_n && bulk_bus.req && bulk_bus.gnt) begin
-        stage_valid = 1'b1;
-        stage_data = store.beat(slot, beat);
+        due = store_cycle + SLOT_RD_LAT + ((gnt_pct < 100) ? $urandom_range(2) : 0);
+        if (due <= last_due) due = last_due + 1;
+        last_due = due;
+        due_data.push_back(store.beat(slot, beat));
+        due_cycle.push_back(due);
         slot_read[slot][beat] = 1'b1;
         if (bulk_bus.last) begin
           check(bulk_bus.rel == !slot_keep[slot], $sformatf(
@@ -468,7 +479,8 @@ module tb_bf_array #(
         end
       end
 
-      gnt_on <= ($urandom_range(99) < gnt_pct);
+      gnt_on <= ($urandom_range(99) < gnt_pct) &&
+          (due_cycle.size() + int'(out_valid) + 1 <= STORE_OPEN);
     end
   endtask
 

@@ -95,32 +95,54 @@ module tb_llr #(
   endtask
 
   // ---------------------------------------------------------------------------
-  // Slot store model: random grants, data SLOT_RD_LAT cycles later
+  // Slot store model: registered random ready, data in request order
   // ---------------------------------------------------------------------------
-  logic [SLOT_RD_LAT-1:0]             pipe_valid;
-  logic [SLOT_RD_LAT-1:0][BEAT_W-1:0] pipe_data;
+  // A read taken in one cycle returns SLOT_RD_LAT + 1 cycles later, or up to
+  // two cycles more at a ready rate below 100 %, and at most STORE_OPEN reads
+  // are open, as at the store.
+  localparam int STORE_OPEN = SLOT_RD_LAT + 2;
+
   logic                               gnt_roll;
+  logic                               rvalid_q;
+  logic [BEAT_W-1:0]                  rdata_q;
+  logic [BEAT_W-1:0]                  store_data[$];
+  int                                 store_due [$];
+  int                                 store_cycle;
+  int                                 store_last_due;
 
-  always @(posedge clk) gnt_roll <= ($urandom_range(99) < gnt_pct);
-
-  assign store.gnt = store.req && gnt_roll;
+  assign store.gnt    = gnt_roll;
+  assign store.rvalid = rvalid_q;
+  assign store.rdata  = rdata_q;
 
   always @(posedge clk) begin
+    int due;
     if (!rst_n) begin
-      pipe_valid <= '0;
+      store_data.delete();
+      store_due.delete();
+      store_cycle    = 0;
+      store_last_due = 0;
+      rvalid_q <= 1'b0;
+      gnt_roll <= 1'b0;
     end else begin
-      pipe_valid[0] <= store.req && store.gnt;
-      pipe_data[0]  <= planes[store.slot][store.plane][store.beat];
-      for (int p = 1; p < SLOT_RD_LAT; p++) begin
-        pipe_valid[p] <= pipe_valid[p-1];
-        pipe_data[p]  <= pipe_data[p-1];
+      store_cycle++;
+      if (store.req && store.gnt) begin
+        due = store_cycle + SLOT_RD_LAT + ((gnt_pct < 100) ? $urandom_range(2) : 0);
+        if (due <= store_last_due) due = store_last_due + 1;
+        store_last_due = due;
+        store_data.push_back(planes[store.slot][store.plane][store.beat]);
+        store_due.push_back(due);
+      end
+      if (store_due.size() != 0 && store_due[0] <= store_cycle) begin
+        rvalid_q <= 1'b1;
+        rdata_q  <= store_data.pop_front();
+        void'(store_due.pop_front());
+        gnt_roll <= ($urandom_range(99) < gnt_pct) && (store_data.size() + 2 <= STORE_OPEN);
+      end else begin
+        rvalid_q <= 1'b0;
+        gnt_roll <= ($urandom_range(99) < gnt_pct) && (store_data.size() + 1 <= STORE_OPEN);
       end
     end
   end
-
-  // The last stage is the store output register
-  assign store.rvalid = pipe_valid[SLOT_RD_LAT-1];
-  assign store.rdata  = pipe_data[SLOT_RD_LAT-1];
 
   // ---------------------------------------------------------------------------
   // Plane-load reader on the other share port
