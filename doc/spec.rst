@@ -291,8 +291,48 @@ The hard slot store serves one write and two reads every cycle. A slot's beats
 are spread over four single-port banks by beat index mod 4. Reads win a bank
 (the clean port first, then the bulk port), and ingress writes wait in a
 two-beat queue for each bank. The bulk port yields a bank to a clean request
-even when that request is not granted. A plane becomes readable only when
+even when that request cannot yet be read. A plane becomes readable only when
 every beat is in its bank.
+
+4.1 Read ports
+~~~~~~~~~~~~~~
+
+``eu_out`` reads clean codewords through the clean port (``clean_rd``), and
+``eu_bf``, ``eu_llr`` and ``eu_xor`` share the bulk port (``bulk_rd``) through
+``eu_bulk_share``. Both ports carry the signals of the following table.
+
+======== ====== ===== ===========================================================
+Signal   Driver Width Description
+======== ====== ===== ===========================================================
+req      reader 1     Read request
+slot     reader 6     Slot to read
+plane    reader 2     Plane (hard, soft high or soft low); the clean port reads
+                      only the hard plane
+beat     reader 7     Beat index, 0 to 72
+last     reader 1     Last read of a transfer
+rel      reader 1     Free the slot with this read, set only together with last
+gnt      store  1     Ready, from a register; a read is taken in a cycle where
+                      req and gnt are both high
+rvalid   store  1     Read data valid, one cycle for every read taken
+rdata    store  512   Beat read
+======== ====== ===== ===========================================================
+
+The store takes each request into a two-entry skid slice, so gnt never waits
+on the request of its own cycle, and the read is issued to its bank from the
+slice. Data returns in the order the reads were taken, SLOT_RD_LAT + 1 = 3
+cycles after a read is taken when its bank is free and its plane readable,
+and later otherwise. A read held in the slice for its plane or bank lowers gnt
+only once both entries are full, so an uncontended port takes a read every
+cycle. At most SLOT_RD_LAT + 2 = 4 reads are open on a port of the store. A
+slot is freed when its read marked rel is issued to its bank.
+
+``eu_bulk_share`` takes the requests of each client into a slice of its own,
+grants the store port to one client from its first read to the read marked
+last, and returns the data one registered cycle after the store. A bulk read
+therefore returns 5 or more cycles after the reader's transfer, with at most
+7 reads open for a reader. Read data cannot be stalled, so a reader requests
+only with room for the data, and a request that has not been taken may be
+withdrawn or changed.
 
 5 Precheck
 ----------
@@ -954,7 +994,8 @@ Step                                                Done by cycle
 =================================================== ============
 Last beat folded into syndrome, CRCs and zero count 2
 Verdict                                             4
-Gate claim and first clean-port bank access         6
+Gate claim and first clean-port read taken          6
+First clean-port bank access                        7
 First output beat valid                             11 (target 12)
 Last output beat (65 beats, host ready)             76 (target 80)
 =================================================== ============

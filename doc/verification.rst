@@ -794,13 +794,16 @@ reach the server port.
        its own last beat
    * - ``bulk_share``
      - ``eu_bulk_share``, 3 clients
-     - The grant is one-hot, goes only to the requesting owner and equals
-       the store grant, and the store sees exactly the owner's request. A
-       client keeps the port from its first read to the one marked last.
-       Read data returns to exactly the client granted SLOT_RD_LAT cycles
-       before, once a read. A waiting client sees at most N - 1 other
+     - A client's grant is high exactly while its slice holds fewer than two
+       requests. The store takes one request a cycle, from the owner's slice
+       head and with its fields, and a client keeps the port from its first
+       read to the one marked last. Each answer of the store reaches, one
+       cycle later and with its data, exactly the client whose read it
+       answers in request order. A waiting client sees at most N - 1 other
        transfers start.
-     - The store answers every granted read exactly SLOT_RD_LAT cycles later
+     - The store takes a read only while fewer than SLOT_RD_LAT + 2 are open
+       or one is answered in the same cycle, and answers open reads in
+       request order after any delay
    * - ``seq_sweep``
      - ``eu_seq``, 4 jobs, 2 dies, 1 accumulator
      - The sweep pointer moves at least once in every four cycles with room
