@@ -114,6 +114,9 @@ module tb_llr #(
   assign store.rvalid = rvalid_q;
   assign store.rdata  = rdata_q;
 
+  // The model's queues and cycle count change by blocking writes at the
+  // rising edge, so a read taken and one answered at that edge are seen in order
+  // verilator lint_off BLKSEQ
   always @(posedge clk) begin
     int due;
     if (!rst_n) begin
@@ -143,6 +146,7 @@ module tb_llr #(
       end
     end
   end
+  // verilator lint_on BLKSEQ
 
   // ---------------------------------------------------------------------------
   // Plane-load reader on the other share port
