@@ -9,17 +9,18 @@ module eu_bulk_share_formal
 #(
     parameter int N = 3
 ) (
-    input logic                                clk,
-    input logic                                rst_n,
-    input logic   [     N-1:0]                 req,
-    input logic   [     N-1:0][    SLOT_W-1:0] slot,
-    input plane_e [     N-1:0]                 plane,
-    input logic   [     N-1:0][BEAT_IDX_W-1:0] beat,
-    input logic   [     N-1:0]                 last,
-    input logic   [     N-1:0]                 rel,
-    input logic                                store_ready,
-    input logic                                store_answer,
-    input logic   [BEAT_W-1:0]                 store_rdata
+    input logic                                        clk,
+    input logic                                        rst_n,
+    input logic   [             N-1:0]                 req,
+    input logic   [             N-1:0][    SLOT_W-1:0] slot,
+    input plane_e [             N-1:0]                 plane,
+    input logic   [             N-1:0][BEAT_IDX_W-1:0] beat,
+    input logic   [             N-1:0]                 last,
+    input logic   [             N-1:0]                 rel,
+    input logic                                        store_ready,
+    input logic                                        store_answer,
+    input logic   [        BEAT_W-1:0]                 store_rdata,
+    input logic   [$clog2(BEAT_W)-1:0]                 lane
 );
 
   localparam int IDX_W = ($clog2(N) > 0) ? $clog2(N) : 1;
@@ -28,24 +29,25 @@ module eu_bulk_share_formal
   localparam int OPEN_W = $clog2(OPEN_MAX + 1);
   localparam int HELD_W = 2;
 
-  logic [       N-1:0]             gnt;
-  logic [       N-1:0]             rvalid;
-  logic [       N-1:0][BEAT_W-1:0] rdata;
-  logic [       N-1:0]             head_valid;
-  logic [       N-1:0]             take;
-  logic                            fire;
-  logic [       N-1:0]             open;
-  logic                            in_transfer;
-  logic [   IDX_W-1:0]             transfer_idx;
-  logic [       N-1:0]             sel;
-  logic [   IDX_W-1:0]             sel_idx;
-  logic [       N-1:0][WAIT_W-1:0] passed_over;
-  logic [       N-1:0][HELD_W-1:0] held;
-  logic [  OPEN_W-1:0]             store_open;
-  logic [OPEN_MAX-1:0][ IDX_W-1:0] return_order;
-  logic                            answered;
-  logic [   IDX_W-1:0]             answered_idx;
-  logic [  BEAT_W-1:0]             answered_data;
+  logic [             N-1:0]             gnt;
+  logic [             N-1:0]             rvalid;
+  logic [             N-1:0][BEAT_W-1:0] rdata;
+  logic [             N-1:0]             head_valid;
+  logic [             N-1:0]             take;
+  logic                                  fire;
+  logic [             N-1:0]             open;
+  logic                                  in_transfer;
+  logic [         IDX_W-1:0]             transfer_idx;
+  logic [             N-1:0]             sel;
+  logic [         IDX_W-1:0]             sel_idx;
+  logic [             N-1:0][WAIT_W-1:0] passed_over;
+  logic [             N-1:0][HELD_W-1:0] held;
+  logic [        OPEN_W-1:0]             store_open;
+  logic [      OPEN_MAX-1:0][ IDX_W-1:0] return_order;
+  logic                                  answered;
+  logic [         IDX_W-1:0]             answered_idx;
+  logic                                  answered_bit;
+  logic [$clog2(BEAT_W)-1:0]             lane_q;
 
   eu_slot_rd_if client[N] ();
   eu_slot_rd_if store ();
@@ -114,7 +116,8 @@ module eu_bulk_share_formal
       answered     <= store.rvalid;
       answered_idx <= return_order[0];
     end
-    answered_data <= store_rdata;
+    answered_bit <= store_rdata[lane];
+    lane_q       <= lane;
   end
 
   // ---------------------------------------------------------------------------
@@ -155,6 +158,14 @@ module eu_bulk_share_formal
   // ---------------------------------------------------------------------------
   // Properties
   // ---------------------------------------------------------------------------
+  // The lane of read data checked is free but held, so the proof covers every
+  // lane without a copy of the beat
+  always_comb begin
+    if (started) begin
+      assume (lane == lane_q);
+    end
+  end
+
   always_comb begin
     if (started && rst_n) begin
       a_take_onehot : assert ((take & (take - 1'b1)) == '0);
@@ -178,7 +189,7 @@ module eu_bulk_share_formal
                 (store.slot == u_dut.slot[i] && store.plane == u_dut.plane[i] &&
                  store.beat == u_dut.beat[i] && store.last == u_dut.last[i] &&
                  store.rel == u_dut.rel[i]));
-        a_rdata : assert (!rvalid[i] || rdata[i] == answered_data);
+        a_rdata : assert (!rvalid[i] || rdata[i][lane_q] == answered_bit);
         a_fair : assert (int'(passed_over[i]) < N);
       end
     end
