@@ -799,8 +799,9 @@ reach the server port.
        head and with its fields, and a client keeps the port from its first
        read to the one marked last. Each answer of the store reaches, one
        cycle later and with its data, exactly the client whose read it
-       answers in request order. A waiting client sees at most N - 1 other
-       transfers start.
+       answers in request order. The data is checked on one lane, chosen
+       freely and then held, so every lane is covered. A waiting client sees
+       at most N - 1 other transfers start.
      - The store takes a read only while fewer than SLOT_RD_LAT + 2 are open
        or one is answered in the same cycle, and answers open reads in
        request order after any delay
