@@ -116,8 +116,8 @@ scripts use NumPy (Debian package `python3-numpy`), and the benches ccache (Debi
 
 | Figure | Value | Target | Measured by |
 |--------|-------|--------|-------------|
-| Clean bypass, worst first host beat after the last input beat, 32 jobs in recovery (large and small) | 10 cycles | 12 | `make test-top_large_bypass_latency`, `make test-top_small_bypass_latency` |
-| Clean bypass, worst last host beat after the last input beat, 32 jobs in recovery (large and small) | 74 cycles | 80 | `make test-top_large_bypass_latency`, `make test-top_small_bypass_latency` |
+| Clean bypass, worst first host beat after the last input beat, 32 jobs in recovery (large and small) | 11 cycles | 12 | `make test-top_large_bypass_latency`, `make test-top_small_bypass_latency` |
+| Clean bypass, worst last host beat after the last input beat, 32 jobs in recovery (large and small) | 75 cycles | 80 | `make test-top_large_bypass_latency`, `make test-top_small_bypass_latency` |
 | Large build, every codeword in error, 4.34 model iterations on average | 5.367 M codewords/s | 3.5 M | `make test-top_large_throughput` |
 | Small build, every codeword in error, 4.15 model iterations on average | 1.395 M codewords/s | 1 M | `make test-top_small_throughput` |
 | eu_bf cycles a codeword at 4.93 model iterations | 355.1 | 400 (small), 457 (large) | `make test-bf_array_single` |
@@ -153,14 +153,14 @@ setup slack of the register-bounded paths, each from one run of
 |------|-------|--------|-------------|------------|-----------------------|-------------|
 | eu_bf | 349,605 | 32 fakeregfile_128x64 | +598.4 ps | `rd_rvalid` to the write enable of a buffer macro, 3 cells | none | `make synth UNIT=eu_bf` |
 | eu_precheck | 149,575 | none | +441.4 ps | `beat.data[53]` to `u_crc.stage_beat_contrib[12]`, 13 cells | none | `make synth UNIT=eu_precheck` |
-| eu_ingress | 115,451 | 56 fakeram7_256x256 | +129.2 ps | `clean_rd.slot[0]` to a bank 0 macro pin, 16 cells | 10 pairs, every read request field to `clean_rd.gnt` and `bulk_rd.gnt` (failing their group by 609.0 to 847.1 ps) | `make synth UNIT=eu_ingress` |
+| eu_ingress | 115,964 | 56 fakeram7_256x256 | +370.9 ps | `new_plane[0]` to the `rd_tready` output, 12 cells | none | `make synth UNIT=eu_ingress` |
 | eu_enc | 187,272 | 12 fakeregfile_32x46 | +14.9 ps | `enc_in_tvalid` to `u_stage.g_ram.u_ram/wr_ptr[1]`, 13 cells | none | `make synth UNIT=eu_enc` |
 | eu_out | 81,949 | 28 fakeregfile_128x64 | +127.9 ps | `gate_clr.valid` to `mem[15][10]` of the clean queue, 23 cells | none | `make synth UNIT=eu_out` |
 | eu_rec | 50,213 | 16 fakeregfile_128x64 | +112.7 ps | `fw_port.req_die[0]` to `p1` (set bits), 26 cells | 16 pairs, every `req_*` field of both ports to both `req_ready` | `make synth UNIT=eu_rec` |
 | eu_seq | 115,613 | 14 fakeregfile_128x64 | +193.1 ps | `time_us[1]` to `guard_time[30]`, 24 cells | `desc_ready` to `ctx.ended`, `ctx.info`, `ctx.job` and `ctx.valid` (4 to 7 cells) | `make synth UNIT=eu_seq` |
 | eu_regs | 42,757 | none | +308.0 ps | `paddr[3]` to `u_cfg/patrol_cap[6]`, 17 cells | none | `make synth UNIT=eu_regs` |
 | eu_ms | 1,172,153 | 136 fakeregfile_128x64 and 153 fakeregfile_32x46 | +110.8 ps | `u_read/s4` term column bit 6 (1,282 loads, unbuffered) to `acc` of lane 9, 14 cells | none | `make synth UNIT=eu_ms` |
-| eu_xor | 33,919 | 20 fakeregfile_128x64 | +131.1 ps | `stripes[679]` to the output register of the request queue, 32 cells | none | `make synth UNIT=eu_xor` |
+| eu_xor | 34,759 | 20 fakeregfile_128x64 | +123.4 ps | `stripes[734]` to a register of the request queue, 31 cells | none | `make synth UNIT=eu_xor` |
 | eu_llr | 72,048 | none | +510.1 ps | `llr[0].ready` to `u_code_fifo.mem[0][1455]`, 14 cells | none | `make synth UNIT=eu_llr` |
 | eu_patrol | 11,232 | none | +300.5 ps | `seq.die_idle[10]` to a die claim flop, 22 cells | `seq.die_idle` to `seq.req_valid` (11 cells), `cfg` to `seq.req_valid` (3 cells), from the design before the patrol request was held (see Place and Route for the current one) | `make synth UNIT=eu_patrol` |
 | eu_rec_arb | 256 | none | +680.7 ps | `locked` to the `server.req_die[2]` output, 7 cells | 40 port pairs, every client request field to the server port and the server ready to the client readies (1 to 7 cells), because requests are not buffered | `make synth UNIT=eu_rec_arb` |
@@ -195,20 +195,22 @@ request source, a rebuild event and a notice that meets an admission turn
 wait one cycle more.
 
 The event pulses of eu_xor leave a cycle after the step they count, and the
-ready of its member-section input is taken from the bulk grant SLOT_RD_LAT
-cycles before instead of the read data valid. A first run without these
-changes had three input-to-output paths (`bulk_rd.rvalid` to
-`member_beat.ready`, and `member.req_ready` and `stripes` to `evt`).
+ready of its member-section input is low only while a slot beat that came back
+beside a member beat is held. A first run without these changes had three
+input-to-output paths (`bulk_rd.rvalid` to `member_beat.ready`, and
+`member.req_ready` and `stripes` to `evt`).
 
 eu_llr raises `dispatch.ready` only while its code FIFO has room, so it has no
 input-to-output path. eu_ingress registers the read stream before the job
 lookup and the slot frees before the pools, so slot credits, arrival results
-and events leave one cycle later. Its read ports still grant in the cycle of
-the request, because the shared read-port protocol of eu_out, eu_bf and
-eu_llr depends on it, so those 10 pairs are kept and chain at the top into
-the registered readers. eu_rec takes a request in its handshake cycle with no
-input buffer (record cache case 5), so its 16 request-to-ready pairs are kept
-too. An earlier eu_rec run (47,334 cells) missed by 160.2 ps on the
+and events leave one cycle later. Each read port takes its requests into a
+two-entry skid slice whose registered ready is the grant, and the read is
+issued from the slice. eu_bulk_share slices each bulk client and registers the
+returned data, and eu_out, eu_bf, eu_llr and eu_xor take read data in request
+order (functional specification, section 4.1). This adds one cycle on the
+clean path, and the first clean beat leaves at cycle 11 of 12. eu_rec takes a
+request in its handshake cycle with no input buffer (record cache case 5), so
+its 16 request-to-ready pairs are kept. An earlier eu_rec run (47,334 cells) missed by 160.2 ps on the
 acceptance decision, which drove the tag and record array addresses of all
 16 macros through an unbuffered 17-load net. The arrays are now read from
 the set in the P1 register, which adds a pipeline stage, and the set hold
