@@ -48,6 +48,8 @@ TOP_CASES += rebuild_odd rebuild_even rebuild_second_fail rebuild_erased1 rebuil
 # every core busy: patrol_preempt 155 s and 143 s, patrol_count 164 s, patrol_skip 53 s
 # and 26 s, patrol_threshold 40 s and 23 s, deadline_bound 148 s on the large build
 TOP_CASES += patrol_preempt patrol_count patrol_skip patrol_threshold deadline_bound
+# Guard events of decoded and rebuilt codewords
+TOP_CASES += rebuild_guard
 
 # Small build only, wall time with most cores busy: rebuild_odd_s2 37 s,
 # patrol_preempt_s2 33 s, rebuild_member_sensings 15 s, rebuild_member_ms 18 s,
@@ -55,6 +57,8 @@ TOP_CASES += patrol_preempt patrol_count patrol_skip patrol_threshold deadline_b
 TOP_SMALL_CASES = rebuild_odd_s2 patrol_preempt_s2
 TOP_SMALL_CASES += rebuild_member_sensings rebuild_member_ms rebuild_group_write \
                    patrol_stop patrol_lost
+# A decoded result that reaches the gate after the deadline completion of its job
+TOP_SMALL_CASES += note_lost
 
 TOP_TEST_random_s1 = random
 TOP_SEED_random_s1 = 1

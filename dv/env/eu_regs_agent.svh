@@ -61,6 +61,7 @@ class eu_regs_agent;
   localparam int IRQ_ENC_LENGTH = 8;
   localparam int IRQ_FW_DONE = 9;
   localparam int IRQ_PATROL_DONE = 10;
+  localparam int IRQ_REBUILD_GUARD = 11;
 
   // Statistics counters
   localparam int STAT_PROTOCOL_ERROR = 0;
@@ -91,6 +92,10 @@ class eu_regs_agent;
   localparam int STAT_PATROL_READ = 25;
   localparam int STAT_PATROL_BLOCK = 26;
   localparam int STAT_PATROL_PASS = 27;
+  localparam int STAT_REBUILD_GUARD = 28;
+
+  // Counters in the map, so STAT_BASE + 4 * STAT_COUNT is the first unmapped word
+  localparam int STAT_COUNT = 29;
 
   localparam int REC_OP_READ = 0;
   localparam int REC_OP_WRITE = 1;

@@ -16,6 +16,9 @@ class eu_prediction;
 
   // Systematic beats that a member sends to its accumulator
   eu_cw_t           source;
+
+  // Every member arrived, so a rebuilt codeword went to the guard
+  bit               rebuilt;
 endclass
 
 class eu_scoreboard;
@@ -520,6 +523,7 @@ class eu_scoreboard;
       return;
     end
 
+    p.rebuilt = 1'b1;
     if (count % 2 == 0) begin
       sum[eu_pkg::META_BEAT][eu_pkg::CRC_A_LSB+:16] ^= crc_k;
       sum[eu_pkg::META_BEAT][eu_pkg::CRC_B_LSB+:16] ^= crc_k;

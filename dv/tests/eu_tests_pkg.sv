@@ -21,6 +21,7 @@ package eu_tests_pkg;
   `include "eu_test_backpressure.svh"
   `include "eu_test_rebuild.svh"
   `include "eu_test_patrol.svh"
+  `include "eu_test_guard.svh"
 
   function automatic eu_test make_test(string name, eu_env env);
     eu_test_smoke            smoke;
@@ -75,6 +76,10 @@ package eu_tests_pkg;
     eu_test_deadline_bound   deadline_bound;
     eu_test_patrol_stop      patrol_stop;
     eu_test_patrol_lost      patrol_lost;
+
+    // Guard events and late results
+    eu_test_rebuild_guard    rebuild_guard;
+    eu_test_note_lost        note_lost;
     case (name)
       "smoke": begin
         smoke = new(env);
@@ -281,6 +286,16 @@ package eu_tests_pkg;
       "patrol_lost": begin
         patrol_lost = new(env);
         return patrol_lost;
+      end
+
+      // Guard events and late results
+      "rebuild_guard": begin
+        rebuild_guard = new(env);
+        return rebuild_guard;
+      end
+      "note_lost": begin
+        note_lost = new(env);
+        return note_lost;
       end
       default: return null;
     endcase
