@@ -323,6 +323,19 @@ deadline_bound      Random traffic over the ladder with patrol running, explicit
                     than one patrol sensing
 =================== =================================================================
 
+The following test runs on the small build only.
+
+=================== =================================================================
+Test                Checks
+=================== =================================================================
+note_lost           A decoded result waits for a result section behind two decoded
+                    completions that the stopped host holds, and reaches the gate
+                    after the deadline completion of its job. The job gets its
+                    deadline completion only, the result is dropped as one
+                    duplicate claim (STAT_DUP_CLAIM, IRQ_STATUS.DUP_CLAIM and its
+                    clear), and the freed entries serve new jobs
+=================== =================================================================
+
 Every test ends with an idle check. Once the channel, host, DRAM and encoder
 models are idle, JOBS must read zero within 750 cycles of the last completion,
 which is the stop of an ended ``eu_ms`` decode after its first iteration and
@@ -361,6 +374,13 @@ rebuild_deadline_reuse A parent deadline with two members held at the channel, t
                        the next rebuild on its accumulator returns its own data (R11)
 rebuild_reset          Reset mid-rebuild, every pool, credit, entry and accumulator at
                        its reset value, then a rebuild from scratch
+rebuild_guard          Two members whose Hard reads fail the guard after a decoder
+                       success count in STAT_MISCORRECTION and set MISCORRECTION,
+                       while rebuilds with and without K and a group without the
+                       failed die leave STAT_REBUILD_GUARD and REBUILD_GUARD as the
+                       model predicts, with the irq pin and the clear of both bits.
+                       STAT_REBUILD_GUARD (0x08B0) is the last mapped counter and
+                       0x08B4 gets PSLVERR
 ====================== ==============================================================
 
 The following rebuild tests run on the small build only.
@@ -1002,7 +1022,7 @@ fails.
      - deadline
      - ``c_deadline_queue``, ``c_deadline_decode`` (decoder and its FIFO), ``c_deadline_lookup``, ``c_deadline_planes``
    * - Gate claim lost by a late result
-     - deadline
+     - deadline, note_lost
      - ``c_claim_lost``, ``c_note_lost``
    * - Record hit, miss, merge into a miss, write-back wait
      - record_race
@@ -1169,9 +1189,18 @@ today.
        2, on the small build (``deadline_bound`` also ran on seed 2 outside
        CI). ``rebuild_member_sensings``, ``rebuild_member_ms``,
        ``rebuild_group_write``, ``patrol_stop`` and ``patrol_lost`` run on
-       the small build only. No top-level test checks the REBUILD_GUARD
-       status bit and counter of a rebuilt codeword that fails the guard.
-       ``out_smoke`` and the register benches check them at unit level.
+       the small build only.
+   * - Rebuild guard failure at the top level
+     - No top-level test makes a rebuilt codeword fail the guard. Every
+       member has passed a CRC check (its clean verdict or the guard) before
+       it enters the accumulator, and the XOR of such members with the K
+       rule passes both CRCs (section 2.3.1 of the functional
+       specification), so no stimulus at the ports reaches the event.
+       ``out_smoke`` and the register benches check the REBUILD_GUARD bit
+       and STAT_REBUILD_GUARD of a failing rebuilt codeword at unit level.
+       ``rebuild_guard`` checks at the top level only that the model
+       predicts no such failure, that both stay clear, and that the decoded
+       guard failures of members raise MISCORRECTION alone.
    * - CI time
      - Two runs of ``bash .ci/run`` in a fresh clone with an empty HOME and
        CI=true took 29 min 57 s (1,797 s) and 31 min 44 s (1,904 s) on the
@@ -1190,16 +1219,16 @@ today.
      - ``make coverage`` passes its limits over every ``make test`` run of
        the fresh-clone CI run: 95.1 % of the lines (2,136 of 2,245) and
        97.9 % of the branches (1,314 of 1,342) of ``rtl/`` after the
-       exclusions of section 2.1. Ten cover points of section 4 are listed
+       exclusions of section 2.1. Nine cover points of section 4 are listed
        gaps in ``dv/coverage/known_gaps.txt``, each with the test that would
-       close it. Nine have no cover property, because the bound checkers do
+       close it. None has a cover property, because the bound checkers do
        not see the signals they need: retry at each table entry, the
        write-back wait, the write-back and fetch error responses, the rungs
        of the jobs at reset, a host read during a patrol sensing of its die,
        a patrol list longer than the cursors, K in a rebuild and the rebuild
        of the parity member. The lost notice at ``eu_seq``
-       (``c_note_lost``) was never reached, because no test lets a decode
-       succeed after the deadline completion of its job has won the gate.
+       (``c_note_lost``) left the list when ``top_small_note_lost`` reached
+       it, and the figures above are from the run before that test.
        The line points of the constant functions in ``eu_ram_1rw_macro`` and
        ``eu_ram_1r1w_macro`` are evaluated at elaboration only and count as
        uncovered. Coverage slowed the ``bf_array_single`` bench by 5 % to
