@@ -46,9 +46,9 @@ class eu_event_marks;
     env.regs.irq_status(status);
     env.regs.read(eu_regs_agent::IRQ_ENABLE, enable);
     env.cycles(2);
-    eu_check::check(env.clock.irq === |(status & enable), $sformatf(
-                    "%s: irq %b with IRQ_STATUS %h and IRQ_ENABLE %h", when, env.clock.irq,
-                    status, enable));
+    eu_check::check(
+        env.clock.irq === |(status & enable), $sformatf(
+        "%s: irq %b with IRQ_STATUS %h and IRQ_ENABLE %h", when, env.clock.irq, status, enable));
   endtask
 endclass
 
@@ -120,16 +120,16 @@ class eu_test_rebuild_guard extends eu_test_rebuild_base;
     eu_job member = env.board.member_on(parent, die);
     eu_check::check(member != null, $sformatf("the member on die %0d was read", die));
     if (member == null || member.reads.size() < 2) return;
-    eu_check::check(member.reads[0].bf_ran && member.reads[0].decode_ok
-                    && !member.reads[0].guard_ok, $sformatf(
-                    "%s first read decodes and fails the guard in the model", member.name()));
+    eu_check::check(
+        member.reads[0].bf_ran && member.reads[0].decode_ok && !member.reads[0].guard_ok, $sformatf(
+        "%s first read decodes and fails the guard in the model", member.name()));
     eu_check::check(member.reads.size() == 2, $sformatf(
                     "%s completed at Retry 1 (%0d reads)", member.name(), member.reads.size()));
   endtask
 
   task body();
-    int           five[$];
-    int           four[$];
+    int           five                        [$];
+    int           four                        [$];
     int           block = fresh_block();
     int           other_block = fresh_block();
     int           rebuilt = 0;
@@ -140,7 +140,7 @@ class eu_test_rebuild_guard extends eu_test_rebuild_base;
     eu_job        odd_parent;
     eu_job        even_parent;
     eu_job        outside;
-    eu_job        parents[$];
+    eu_job        parents                     [$];
 
     setup();
     check_map_end();
@@ -160,10 +160,8 @@ class eu_test_rebuild_guard extends eu_test_rebuild_base;
     write_stripe(four, 3, block, 25, 2);
     make_failing(5, block);
     make_failing(10, block);
-    eu_check::check(soft_rung_fails(5, block, 24, 1),
-                    "die model: the soft rung of die 5 fails");
-    eu_check::check(soft_rung_fails(10, block, 25, 2),
-                    "die model: the soft rung of die 10 fails");
+    eu_check::check(soft_rung_fails(5, block, 24, 1), "die model: the soft rung of die 5 fails");
+    eu_check::check(soft_rung_fails(10, block, 25, 2), "die model: the soft rung of die 10 fails");
     eu_check::check(stripe_rebuilds(3, 5, block, 24, 1), "stored stripe of five rebuilds die 5");
     eu_check::check(stripe_rebuilds(1, 10, block, 25, 2), "stored stripe of four rebuilds die 10");
 
@@ -199,11 +197,14 @@ class eu_test_rebuild_guard extends eu_test_rebuild_base;
       if (p.complete && p.outcome == eu_pkg::OUTCOME_UNCORRECTABLE) uncorrectable++;
       decoded_failures += decoded_guard_failures(parents[i]);
     end
-    $display("figures: model %0d rebuilt codewords, %0d rebuild guard failures, %0d decoded guard failures",
-             rebuilt, rebuild_failures, decoded_failures);
+    $display(
+        "figures: model %0d rebuilt codewords, %0d rebuild guard failures, %0d decoded guard failures",
+        rebuilt, rebuild_failures, decoded_failures);
     eu_check::check(rebuilt == 2 && decoded_failures >= 2, $sformatf(
                     "model: 2 rebuilt codewords and at least 2 decoded guard failures (%0d, %0d)",
-                    rebuilt, decoded_failures));
+                    rebuilt,
+                    decoded_failures
+                    ));
     events.check_count(eu_regs_agent::STAT_MISCORRECTION, "STAT_MISCORRECTION", decoded_failures);
     events.check_count(eu_regs_agent::STAT_REBUILD_GUARD, "STAT_REBUILD_GUARD", rebuild_failures);
     events.check_count(eu_regs_agent::STAT_REBUILT, "STAT_REBUILT", rebuilt);
@@ -264,15 +265,15 @@ class eu_test_note_lost extends eu_test;
   endfunction
 
   task body();
-    eu_job     held[$];
-    eu_job     after[$];
-    eu_job     late;
-    eu_read    read;
-    longint    start;
-    longint    due;
-    bit [31:0] value;
-    int        count;
-    int        late_successes = 0;
+    eu_job         held               [$];
+    eu_job         after              [$];
+    eu_job         late;
+    eu_read        read;
+    longint        start;
+    longint        due;
+    bit     [31:0] value;
+    int            count;
+    int            late_successes = 0;
 
     events.clear_irq(LATE_BITS);
     events.mark();
@@ -289,7 +290,7 @@ class eu_test_note_lost extends eu_test;
                     "SECTIONS_FREE reads %0d with the host stopped", value[2:0]));
 
     // The late job decodes while no section is free
-    late = decoded_read(8, env.board.now_us() + DEADLINE_US);
+    late  = decoded_read(8, env.board.now_us() + DEADLINE_US);
     start = eu_check::now();
     while (!(late.reads.size() > 0 && late.reads[0].delivered) && eu_check::now() - start < 20000)
       env.cycles(1);
@@ -299,28 +300,31 @@ class eu_test_note_lost extends eu_test;
     read = late.reads[0];
     due  = env.board.deadline_cycle(late);
     env.board.evaluate(read);
-    eu_check::check(read.verdict == eu_pkg::VERDICT_DECODE && read.bf_ran && read.guard_ok,
-                    $sformatf("model: %s decodes in %0d iterations and passes the guard",
-                              late.name(), read.iterations));
+    eu_check::check(
+        read.verdict == eu_pkg::VERDICT_DECODE && read.bf_ran && read.guard_ok, $sformatf(
+        "model: %s decodes in %0d iterations and passes the guard", late.name(), read.iterations));
     eu_check::check(read.last_cycle + DECODE_CYCLES < due, $sformatf(
                     "%s plane in at %0d, deadline cycle %0d", late.name(), read.last_cycle, due));
     if (read.bf_ran && read.guard_ok && read.last_cycle + DECODE_CYCLES < due) late_successes = 1;
 
     // Past the deadline, with the result still waiting for a section
     while (eu_check::now() < due + RELEASE_CYCLES) env.cycles(1);
-    eu_check::check(!late.done, $sformatf("%s not completed while the host is stopped",
-                                          late.name()));
+    eu_check::check(!late.done, $sformatf("%s not completed while the host is stopped", late.name()
+                    ));
     env.regs.stat(eu_regs_agent::STAT_DUP_CLAIM, count);
     eu_check::check(count == events.start[eu_regs_agent::STAT_DUP_CLAIM], $sformatf(
                     "STAT_DUP_CLAIM counted %0d before a section was free",
-                    count - events.start[eu_regs_agent::STAT_DUP_CLAIM]));
+                    count - events.start[eu_regs_agent::STAT_DUP_CLAIM]
+                    ));
     env.host.ready_flow.set(FLOW_FULL);
     env.wait_done(late, 20000);
     env.wait_all(held, 20000);
     expect_outcome(late, eu_pkg::OUTCOME_DEADLINE, 0);
     eu_check::check(late.path == eu_pkg::PATH_BF, $sformatf(
                     "%s deadline completion on path %s, expected the bit-flipping path",
-                    late.name(), late.path.name()));
+                    late.name(),
+                    late.path.name()
+                    ));
     foreach (held[i]) expect_outcome(held[i], eu_pkg::OUTCOME_CORRECTED, 0);
     $display("figures: %s deadline completion at %0d, %0d cycles after the deadline cycle",
              late.name(), late.done_cycle, late.done_cycle - due);
@@ -329,20 +333,21 @@ class eu_test_note_lost extends eu_test;
     for (int i = 0; i < 4; i++) after.push_back(i % 2 == 0 ? decoded_read(8) : clean_read(8));
     env.drain();
     foreach (after[i]) begin
-      eu_check::check(after[i].done && after[i].outcome inside
-                      {eu_pkg::OUTCOME_CLEAN, eu_pkg::OUTCOME_CORRECTED}, $sformatf(
-                      "%s after the late result returned data", after[i].name()));
+      eu_check::check(
+          after[i].done && after[i].outcome inside
+                      {eu_pkg::OUTCOME_CLEAN, eu_pkg::OUTCOME_CORRECTED},
+          $sformatf("%s after the late result returned data", after[i].name()));
     end
 
     // Counts from the model's outcomes
     events.check_count(eu_regs_agent::STAT_DUP_CLAIM, "STAT_DUP_CLAIM", late_successes);
     events.check_count(eu_regs_agent::STAT_DEADLINE, "STAT_DEADLINE", 1);
     events.check_count(eu_regs_agent::STAT_CPL_STATUS, "STAT_CPL_STATUS", 1);
-    events.check_count(eu_regs_agent::STAT_CPL_CORRECTED, "STAT_CPL_CORRECTED",
-                       count_outcome(held, eu_pkg::OUTCOME_CORRECTED)
-                       + count_outcome(after, eu_pkg::OUTCOME_CORRECTED));
-    events.check_count(eu_regs_agent::STAT_CPL_CLEAN, "STAT_CPL_CLEAN",
-                       count_outcome(after, eu_pkg::OUTCOME_CLEAN));
+    events.check_count(eu_regs_agent::STAT_CPL_CORRECTED, "STAT_CPL_CORRECTED", count_outcome(
+                       held, eu_pkg::OUTCOME_CORRECTED) + count_outcome(
+                       after, eu_pkg::OUTCOME_CORRECTED));
+    events.check_count(eu_regs_agent::STAT_CPL_CLEAN, "STAT_CPL_CLEAN", count_outcome(
+                       after, eu_pkg::OUTCOME_CLEAN));
     events.check_count(eu_regs_agent::STAT_MISCORRECTION, "STAT_MISCORRECTION", 0);
     events.check_count(eu_regs_agent::STAT_DEC_FAIL, "STAT_DEC_FAIL", 0);
 
