@@ -48,7 +48,8 @@ TOP_CASES += rebuild_odd rebuild_even rebuild_second_fail rebuild_erased1 rebuil
 # every core busy: patrol_preempt 155 s and 143 s, patrol_count 164 s, patrol_skip 53 s
 # and 26 s, patrol_threshold 40 s and 23 s, deadline_bound 148 s on the large build
 TOP_CASES += patrol_preempt patrol_count patrol_skip patrol_threshold deadline_bound
-# Guard events of decoded and rebuilt codewords
+# Guard events of decoded and rebuilt codewords, wall time on the large and small
+# builds with most cores busy: rebuild_guard 34 s and 25 s
 TOP_CASES += rebuild_guard
 
 # Small build only, wall time with most cores busy: rebuild_odd_s2 37 s,
@@ -57,7 +58,8 @@ TOP_CASES += rebuild_guard
 TOP_SMALL_CASES = rebuild_odd_s2 patrol_preempt_s2
 TOP_SMALL_CASES += rebuild_member_sensings rebuild_member_ms rebuild_group_write \
                    patrol_stop patrol_lost
-# A decoded result that reaches the gate after the deadline completion of its job
+# A decoded result that reaches the gate after the deadline completion of its job,
+# wall time 6 s
 TOP_SMALL_CASES += note_lost
 
 TOP_TEST_random_s1 = random
