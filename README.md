@@ -333,9 +333,10 @@ has not been timed as a whole, because the top of neither build has been
 assembled from the unit netlists, and eu_ingress, eu_rec and eu_rec_arb keep
 input-to-output paths that chain across units. eu_rec_arb fails its layout
 summary on them, only units under 35,000 cells have been laid out, and no
-synthesized netlist has run a top-level test. Ten cover points of the test
-plan are listed gaps of `make coverage` (nine without a cover property and
-one never reached). No top-level test runs a bimodal mix of one- and
+synthesized netlist has run a top-level test. Nine cover points of the test
+plan are listed gaps of `make coverage`, each without a cover property. No
+top-level stimulus makes a rebuilt codeword fail its CRC guard, so the
+REBUILD_GUARD event is checked at unit level only. No top-level test runs a bimodal mix of one- and
 nine-iteration codewords, and the bimodal case of `make test-bf_array_single`
 has no successful nine-iteration decode. Mutant m12 is waived, and m04 is
 proved equivalent only for a well-formed result stream. The full list is in
