@@ -9,6 +9,7 @@ rtl/lib/eu_ram_1r1w_chk.sv
 rtl/lib/eu_fifo_chk.sv
 rtl/lib/eu_fifo_ram_chk.sv
 rtl/lib/eu_skid_chk.sv
+rtl/lib/eu_slice_pair_chk.sv
 rtl/lib/eu_rr_arb_chk.sv
 rtl/lib/eu_syn_contrib_chk.sv
 rtl/lib/eu_syn_acc_chk.sv

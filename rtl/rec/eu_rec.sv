@@ -185,6 +185,7 @@ module eu_rec
   eu_record_t [           1:0]            rsp_record;
   logic       [           1:0]            rsp_err;
   logic       [           1:0]            accept_ready;
+  logic                                   ports_busy;
 
   // ---------------------------------------------------------------------------
   // Configuration
@@ -230,6 +231,7 @@ module eu_rec
       .req_die        ({fw_port.req_die, seq_port.req_die}),
       .req_block      ({fw_port.req_block, seq_port.req_block}),
       .req_record     ({fw_port.req_record, seq_port.req_record}),
+      .ports_busy     (ports_busy),
       .walk_valid     (walk_valid),
       .walk_idle      (!walk_busy),
       .walk_set       (walk_set),
@@ -575,7 +577,7 @@ module eu_rec
 
   always_comb begin
     stat = '0;
-    stat.busy       = init_busy || p1_valid || p2_valid || p3_valid || (|mshr_busy) || wait_any || walk_busy;
+    stat.busy       = init_busy || ports_busy || p1_valid || p2_valid || p3_valid || (|mshr_busy) || wait_any || walk_busy;
     stat.mshrs_used = MSHRS_USED_MAX - mshr_free_count;
     stat.flush_busy = walk_busy;
   end

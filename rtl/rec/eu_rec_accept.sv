@@ -28,6 +28,7 @@ module eu_rec_accept
     input  logic       [        1:0][  DIE_W-1:0] req_die,
     input  logic       [        1:0][BLOCK_W-1:0] req_block,
     input  eu_record_t [        1:0]              req_record,
+    output logic                                  ports_busy,
 
     // Flush walker and fills
     input logic             walk_valid,
@@ -73,6 +74,7 @@ module eu_rec_accept
   localparam int SRC_WALK = 2;
 
   localparam logic [SRC_W-1:0] WALK_IDX = SRC_W'(SRC_WALK);
+  localparam int PORT_W = $bits(rec_op_e) + JOB_W + DIE_W + BLOCK_W + $bits(eu_record_t);
 
   typedef struct packed {
     rec_op_e          op;
@@ -99,46 +101,87 @@ module eu_rec_accept
     return set;
   endfunction
 
-  logic [        1:0] in_valid;
-  logic [        1:0] in_ready;
-  req_t [        1:0] in_req;
-  logic [        1:0] in_lookup;
-  logic [        1:0] in_flush;
+  logic [        1:0]             in_valid;
+  logic [        1:0]             in_ready;
+  req_t [        1:0]             in_req;
+  logic [        1:0]             in_lookup;
+  logic [        1:0]             in_flush;
 
-  logic [SOURCES-1:0] src_valid;
-  logic [SOURCES-1:0] src_go;
-  logic [SOURCES-1:0] src_gnt;
-  logic               src_any;
-  logic [  SET_W-1:0] src_set          [SOURCES];
-  logic               src_flush        [SOURCES];
-  logic               src_lookup       [SOURCES];
-  logic               fill_set_free;
-  logic               take_src;
+  logic [SOURCES-1:0]             src_valid;
+  logic [SOURCES-1:0]             src_go;
+  logic [SOURCES-1:0]             src_gnt;
+  logic                           src_any;
+  logic [  SET_W-1:0]             src_set          [SOURCES];
+  logic                           src_flush        [SOURCES];
+  logic                           src_lookup       [SOURCES];
+  logic                           fill_set_free;
+  logic                           take_src;
 
-  logic [        2:0] reserved_mshrs;
-  logic [        2:0] reserved_waiters;
-  logic               mshr_room;
-  logic               wait_room;
+  logic [        2:0]             reserved_mshrs;
+  logic [        2:0]             reserved_waiters;
+  logic                           mshr_room;
+  logic                           wait_room;
 
   // ---------------------------------------------------------------------------
   // Request ports
   // ---------------------------------------------------------------------------
-  // Requests are taken straight from the ports, so that the handshake order
-  // of both ports is the order in which operations take effect.
+  // Each port ends in a slice, so that its ready comes from a register. The
+  // slices count for every head the words of the other port that arrived
+  // before it, and a head is held behind an older one of the other port on
+  // its set, so that the operations on a block take effect in port
+  // handshake order.
+  logic [        1:0][PORT_W-1:0] port_word;
+  logic [        1:0][PORT_W-1:0] head_word;
+  logic [        1:0][       1:0] behind;
+  logic [        1:0]             order_hold;
+
+  for (genvar p = 0; p < 2; p++) begin : g_port
+    assign port_word[p] = {req_op[p], req_id[p], req_die[p], req_block[p], req_record[p]};
+  end
+
+  eu_slice_pair #(
+      .WIDTH(PORT_W)
+  ) u_ports (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (req_valid),
+      .in_ready (req_ready),
+      .in_data  (port_word),
+      .out_valid(in_valid),
+      .out_ready(in_ready),
+      .out_data (head_word),
+      .behind   (behind)
+  );
+
+  assign ports_busy = |in_valid;
+
   always_comb begin
     for (int p = 0; p < 2; p++) begin
-      in_req[p].op     = req_op[p];
-      in_req[p].id     = req_id[p];
-      in_req[p].row    = table_row(req_die[p], req_block[p], block_width, block_mask);
-      in_req[p].set    = set_of(in_req[p].row);
-      in_req[p].record = req_record[p];
-      in_flush[p]      = (in_req[p].op == REC_FLUSH);
-      in_lookup[p]     = (in_req[p].op == REC_LOOKUP) || (in_req[p].op == REC_FW_READ);
+      rec_op_e                  op;
+      logic       [  JOB_W-1:0] id;
+      logic       [  DIE_W-1:0] die;
+      logic       [BLOCK_W-1:0] block;
+      eu_record_t               record;
+      {op, id, die, block, record} = head_word[p];
+      in_req[p].op                 = op;
+      in_req[p].id                 = id;
+      in_req[p].row                = table_row(die, block, block_width, block_mask);
+      in_req[p].set                = set_of(in_req[p].row);
+      in_req[p].record             = record;
+      in_flush[p]                  = (op == REC_FLUSH);
+      in_lookup[p]                 = (op == REC_LOOKUP) || (op == REC_FW_READ);
     end
   end
 
-  assign in_valid  = req_valid;
-  assign req_ready = in_ready;
+  // Two older words can only be told apart by the second, which the slice
+  // does not show, so a head behind two waits for the first to leave. A flush
+  // waits for every older operation, so that they precede its walk.
+  always_comb begin
+    for (int p = 0; p < 2; p++) begin
+      order_hold[p] = (behind[p] == 2'd2) || ((behind[p] == 2'd1) && (in_flush[p] ||
+          (!in_flush[1-p] && (in_req[1-p].set == in_req[p].set))));
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // Set hazard and resource check
@@ -167,7 +210,7 @@ module eu_rec_accept
       src_set[s]    = in_req[s].set;
       src_flush[s]  = in_flush[s];
       src_lookup[s] = in_lookup[s];
-      src_valid[s]  = in_valid[s];
+      src_valid[s]  = in_valid[s] && !order_hold[s];
     end
     src_set[SRC_WALK]    = walk_set;
     src_flush[SRC_WALK]  = 1'b0;

@@ -18,7 +18,9 @@ module eu_rec_arb_formal
     input logic                                server_ready,
     input logic                                server_rsp_valid,
     input logic       [JOB_W-1:0]              server_rsp_id,
-    input rec_op_e                             server_rsp_op
+    input rec_op_e                             server_rsp_op,
+    input logic                                pick,
+    input logic                                pick_client
 );
 
   localparam int ROUTE_BIT = JOB_W - 1;
@@ -28,13 +30,22 @@ module eu_rec_arb_formal
   logic [1:0] rsp_valid;
   logic [1:0][JOB_W-1:0] rsp_id;
   rec_op_e [1:0] rsp_op;
-  logic [1:0] rsp_owed;
   logic [1:0] server_owed;
-  logic [1:0][1:0] waits;
   logic [1:0][1:0] server_waits;
   logic [1:0] route_fire;
   logic [1:0] route_rsp;
   rec_op_e [1:0] route_rsp_op;
+  logic [1:0][2:0] held;
+  logic tracking;
+  logic track_client;
+  logic [2:0] ahead;
+  logic [2:0] earlier;
+  logic at_server;
+  logic [$bits(rec_op_e)+JOB_W-2:0] track_word;
+  logic [$bits(rec_op_e)+JOB_W-2:0] server_plain;
+  logic last_rsp_valid;
+  logic [JOB_W-1:0] last_rsp_id;
+  rec_op_e last_rsp_op;
   logic server_stalled;
   logic [1:0] req_stalled;
   logic [$bits(rec_op_e)+JOB_W+DIE_W+BLOCK_W+$bits(eu_record_t)-1:0] server_word;
@@ -91,19 +102,6 @@ module eu_rec_arb_formal
     assign req_word[c] = {req_op[c], req_id[c], req_die[c], req_block[c], req_record[c]};
   end
 
-  // Answers owed and waits seen at the clients
-  eu_rec_arb_track u_track (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .req_valid(req_valid),
-      .req_fire (req_fire),
-      .req_op   (req_op),
-      .rsp_valid(rsp_valid),
-      .rsp_op   (rsp_op),
-      .rsp_owed (rsp_owed),
-      .waits    (waits)
-  );
-
   // Answers owed as the server sees them, by the route bit of each id
   assign route_fire[0] = server.req_valid && server_ready && !server.req_id[ROUTE_BIT];
   assign route_fire[1] = server.req_valid && server_ready && server.req_id[ROUTE_BIT];
@@ -125,6 +123,66 @@ module eu_rec_arb_formal
 
   `EU_FORMAL_STALL(server_stalled, stalled_word, server.req_valid, server_ready, server_word)
   `EU_FORMAL_STALL(req_stalled, req_stalled_word, req_valid, req_ready, req_word)
+
+  // ---------------------------------------------------------------------------
+  // Words of each client between its handshake and the server handshake
+  // ---------------------------------------------------------------------------
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      held <= '0;
+    end else begin
+      for (int c = 0; c < 2; c++) begin
+        held[c] <= held[c] + 3'(req_fire[c]) - 3'(route_fire[c]);
+      end
+    end
+  end
+
+  // One word, chosen by the free inputs, with the words of its own client
+  // ahead of it and the words of the other client handed over before it, the
+  // first client's counting as the earlier in one cycle. Its operation and
+  // id are compared, the other fields travel beside them.
+  assign server_plain = {server.req_op, server.req_id[ROUTE_BIT-1:0]};
+  assign at_server = tracking && (ahead == '0) && route_fire[track_client];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      tracking     <= 1'b0;
+      track_client <= 1'b0;
+      ahead        <= '0;
+      earlier      <= '0;
+    end else if (tracking) begin
+      if (at_server) begin
+        tracking <= 1'b0;
+      end else if (route_fire[track_client]) begin
+        ahead <= ahead - 1'b1;
+      end
+      if (route_fire[!track_client] && (earlier != '0)) begin
+        earlier <= earlier - 1'b1;
+      end
+    end else if (pick && req_fire[pick_client]) begin
+      tracking <= 1'b1;
+      track_client <= pick_client;
+      ahead <= held[pick_client] - 3'(route_fire[pick_client]);
+      earlier <= held[!pick_client] - 3'(route_fire[!pick_client]) + 3'(pick_client && req_fire[0]);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!tracking && pick && req_fire[pick_client]) begin
+      track_word <= {req_op[pick_client], req_id[pick_client][ROUTE_BIT-1:0]};
+    end
+  end
+
+  // Server responses of the cycle before
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      last_rsp_valid <= 1'b0;
+    end else begin
+      last_rsp_valid <= server_rsp_valid;
+    end
+    last_rsp_id <= server_rsp_id;
+    last_rsp_op <= server_rsp_op;
+  end
 
   // ---------------------------------------------------------------------------
   // Environment
@@ -153,25 +211,22 @@ module eu_rec_arb_formal
   // ---------------------------------------------------------------------------
   always_comb begin
     if (started && rst_n) begin
-      a_one_ready : assert (!(req_ready[0] && req_ready[1]));
-      a_ready_served : assert ((req_fire != '0) == (server.req_valid && server_ready));
-      a_fire_route :
-      assert (!(server.req_valid && server_ready) || server.req_id[ROUTE_BIT] == req_fire[1]);
+      a_held_first : assert (held[0] <= 3'd3);
+      a_held_second : assert (held[1] <= 3'd3);
+      a_held_total : assert ({1'b0, held[0]} + {1'b0, held[1]} <= 4'd5);
+      a_tracked_word : assert (!at_server || server_plain == track_word);
+      a_tracked_older : assert (!at_server || earlier == '0);
+      a_younger_after : assert (!(tracking && route_fire[!track_client] && earlier == '0));
       a_server_stable :
       assert (!server_stalled || (server.req_valid && server_word == stalled_word));
-      a_fair_first : assert (waits[0] < 2'd2);
-      a_fair_second : assert (waits[1] < 2'd2);
       a_rsp_one_client : assert (!(rsp_valid[0] && rsp_valid[1]));
       a_rsp_routed :
-      assert (!server_rsp_valid ||
-                             (rsp_valid[server_rsp_id[ROUTE_BIT]] &&
-                              rsp_id[server_rsp_id[ROUTE_BIT]] ==
-                              {1'b0, server_rsp_id[ROUTE_BIT-1:0]} &&
-                              rsp_op[server_rsp_id[ROUTE_BIT]] == server_rsp_op));
-      a_rsp_from_server : assert (rsp_valid == '0 || server_rsp_valid);
-      a_owed_agree : assert (u_track.owed == u_server_track.owed);
-      a_rsp_owed_first : assert (!rsp_valid[0] || rsp_owed[0]);
-      a_rsp_owed_second : assert (!rsp_valid[1] || rsp_owed[1]);
+      assert (!last_rsp_valid ||
+                             (rsp_valid[last_rsp_id[ROUTE_BIT]] &&
+                              rsp_id[last_rsp_id[ROUTE_BIT]] ==
+                              {1'b0, last_rsp_id[ROUTE_BIT-1:0]} &&
+                              rsp_op[last_rsp_id[ROUTE_BIT]] == last_rsp_op));
+      a_rsp_from_server : assert (rsp_valid == '0 || last_rsp_valid);
     end
   end
 
@@ -180,8 +235,10 @@ module eu_rec_arb_formal
   // ---------------------------------------------------------------------------
   always_comb begin
     if (started && rst_n) begin
-      c_longest_wait : cover (req_fire[0] && waits[0] == 2'd1);
-      c_stall_both : cover (server_stalled && req_valid == 2'b11 && server_rsp_valid);
+      c_order_wait : cover (at_server && track_client && held[0] != '0);
+      c_behind_three : cover (tracking && earlier == 3'd3);
+      c_full_both : cover (held[0] == 3'd3 && held[1] == 3'd2);
+      c_stall_both : cover (server_stalled && req_valid == 2'b11 && last_rsp_valid);
     end
   end
 

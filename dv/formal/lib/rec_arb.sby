@@ -12,7 +12,7 @@ prove: abc pdr
 cover: smtbmc yices
 
 [script]
-read_slang --top eu_rec_arb_formal eu_pkg.sv eu_rec_if.sv eu_formal_reset.sv eu_rec_arb_track.sv eu_rec_arb.sv eu_rec_arb_formal.sv
+read_slang --top eu_rec_arb_formal eu_pkg.sv eu_rec_if.sv eu_formal_reset.sv eu_rec_arb_track.sv eu_skid.sv eu_slice_pair.sv eu_rec_arb.sv eu_rec_arb_formal.sv
 prep -top eu_rec_arb_formal
 memory_map
 
@@ -22,5 +22,7 @@ memory_map
 ../eu_formal_common.svh
 ../eu_formal_reset.sv
 ../../../rtl/lib/eu_rec_arb_track.sv
+../../../rtl/lib/eu_skid.sv
+../../../rtl/lib/eu_slice_pair.sv
 ../../../rtl/lib/eu_rec_arb.sv
 eu_rec_arb_formal.sv

@@ -22,6 +22,15 @@ module tb_rec_arb #(
     longint           due;
   } answer_t;
 
+  typedef struct {
+    rec_op_e            op;
+    logic [JOB_W-1:0]   id;
+    logic [DIE_W-1:0]   die;
+    logic [BLOCK_W-1:0] block;
+    eu_record_t         record;
+    longint             cycle;
+  } sent_t;
+
   // ---------------------------------------------------------------------------
   // Bench signals
   // ---------------------------------------------------------------------------
@@ -103,6 +112,8 @@ module tb_rec_arb #(
   logic       [1:0]              rsp_err;
 
   answer_t                       owed        [2] [$];
+  sent_t                         sent        [2] [$];
+  int                            both_taken;
   answer_t                       answers     [$];
   int                            fires       [2];
   int                            both_cycles;
@@ -140,23 +151,33 @@ module tb_rec_arb #(
       end else begin
         both_cycles += int'(req_valid == 2'b11);
 
-        // What the server takes must be the request of the client that was served
+        // The server takes the oldest word handed over by either client, the
+        // first client's being the earlier of one cycle
         if (server.req_valid && server.req_ready) begin
-          int c;
+          int    c;
+          sent_t oldest;
+          int    from;
           c = int'(server.req_id[ROUTE_BIT]);
-          check(req_valid[c] && req_ready[c] && !req_ready[1-c], "server took no client request");
-          check(
-              (server.req_op == req_op[c]) && (server.req_die == req_die[c]) &&
-                (server.req_block == req_block[c]) && (server.req_record == req_record[c]) &&
-                (server.req_id[ROUTE_BIT-1:0] == req_id[c][ROUTE_BIT-1:0]),
-              $sformatf("server request differs from client %0d", c));
+          if (sent[0].size() == 0 && sent[1].size() == 0) begin
+            check(0, "server took a request no client handed over");
+          end else begin
+            if (sent[0].size() == 0) from = 1;
+            else if (sent[1].size() == 0) from = 0;
+            else from = (sent[1][0].cycle < sent[0][0].cycle) ? 1 : 0;
+            oldest = sent[from].pop_front();
+            check(c == from, $sformatf(
+                  "server took client %0d ahead of the older request of client %0d", c, from));
+            check(
+                (server.req_op == oldest.op) && (server.req_die == oldest.die) &&
+                  (server.req_block == oldest.block) && (server.req_record == oldest.record) &&
+                  (server.req_id[ROUTE_BIT-1:0] == oldest.id[ROUTE_BIT-1:0]),
+                $sformatf("server request differs from client %0d", from));
+          end
           if (answered(server.req_op)) begin
             answers.push_back('{id: server.req_id, op: server.req_op,
                               record: image(server.req_op, server.req_die, server.req_block),
                               due: cycle + 2 + longint'(rand_below(30))});
           end
-        end else begin
-          check((req_valid & req_ready) == 2'b00, "client handshake without a server handshake");
         end
         server.req_ready <= chance(ready_pct);
 
@@ -198,6 +219,9 @@ module tb_rec_arb #(
           // Requests held until taken
           if (req_valid[c] && req_ready[c]) begin
             fires[c]++;
+            sent[c].push_back('{op: req_op[c], id: req_id[c], die: req_die[c],
+                              block: req_block[c], record: req_record[c], cycle: cycle});
+            both_taken += int'(c == 1 && req_valid[0] && req_ready[0]);
             if (answered(req_op[c])) begin
               owed[c].push_back('{id: req_id[c], op: req_op[c],
                                 record: image(req_op[c], req_die[c], req_block[c]), due: 0});
@@ -239,6 +263,7 @@ module tb_rec_arb #(
     cycle       = 0;
     fires       = '{0, 0};
     both_cycles = 0;
+    both_taken  = 0;
     ending      = 1'b0;
     request_pct = '{30, 30};
     ready_pct   = 50;
@@ -264,9 +289,11 @@ module tb_rec_arb #(
     check(owed[0].size() == 0 && owed[1].size() == 0, $sformatf(
           "answers missing: %0d first, %0d second", owed[0].size(), owed[1].size()));
     check(req_valid == 2'b00, "request still waiting");
+    check(sent[0].size() == 0 && sent[1].size() == 0, "request held in the arbiter");
+    check(both_taken > 0, "no cycle with a handshake of both clients");
     check((fires[0] > 1000) && (fires[1] > 1000), "a client was hardly served");
-    $display("requests %0d first, %0d second, %0d cycles with both asking", fires[0], fires[1],
-             both_cycles);
+    $display("requests %0d first, %0d second, %0d cycles with both asking, %0d with both taken",
+             fires[0], fires[1], both_cycles, both_taken);
     `EU_UNIT_SUMMARY("tb_rec_arb", passed, failed)
   end
 

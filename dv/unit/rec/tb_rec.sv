@@ -104,6 +104,15 @@ module tb_rec #(
     logic   [AXI_DATA_W/8-1:0] strb;
     longint                    cycle;
   endclass
+
+  // Operation handed over at a port and not yet taken from its slice
+  class pend_c;
+    row_c                   row;
+    rec_op_e                op;
+    logic       [JOB_W-1:0] id;
+    eu_record_t             record;
+    longint                 cycle;
+  endclass
   // verilator lint_on UNUSEDSIGNAL
 
   // ---------------------------------------------------------------------------
@@ -164,6 +173,19 @@ module tb_rec #(
       .evt          (evt),
       .stat         (stat)
   );
+
+  // Operations the cache takes from its port slices
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      inner_takes <= '{0, 0};
+    end else begin
+      for (int p = 0; p < 2; p++) begin
+        if (dut.u_accept.in_valid[p] && dut.u_accept.in_ready[p]) begin
+          inner_takes[p] <= inner_takes[p] + 1;
+        end
+      end
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // Bench state
@@ -258,6 +280,10 @@ module tb_rec #(
 
   // Counts over the whole run
   longint                           total_ops;
+  longint                           both_taken;
+  longint                           order_checks;
+  pend_c                            pend                      [      2] [$];
+  longint                           inner_takes               [      2];
   longint                           total_lookups;
   longint                           total_merges;
   longint                           total_joins;
@@ -306,6 +332,7 @@ module tb_rec #(
   function automatic bit anything_open();
     if (open[SEQ].num() > 0 || open[FW].num() > 0) return 1;
     if (drv_valid[SEQ] || drv_valid[FW] || forced[SEQ] || forced[FW]) return 1;
+    if (pend[SEQ].size() > 0 || pend[FW].size() > 0) return 1;
     return !axi_idle();
   endfunction
 
@@ -476,40 +503,40 @@ module tb_rec #(
   endfunction
 
   // ---------------------------------------------------------------------------
-  // Operation arrival at a port handshake
+  // Operation taking effect as the cache takes it from its port slice
   // ---------------------------------------------------------------------------
-  function automatic void arrive(int port);
-    row_c    r = drv_row[port];
+  function automatic void arrive(int port, pend_c e);
+    row_c    r = e.row;
     op_c     op = new();
     expect_c response = null;
     last_progress = cycle;
     total_ops++;
-    if (drv_op[port] == REC_FLUSH) begin
+    if (e.op == REC_FLUSH) begin
       response       = new();
       response.op    = REC_FLUSH;
       response.port  = port;
-      response.id    = int'(drv_id[port]);
+      response.id    = int'(e.id);
       response.cycle = cycle;
       foreach (writes_open[number]) response.writes_open.push_back(number);
       response.first_write = write_number;
       foreach (pool[i]) if (dirty_in_way(pool[i])) response.dirty_rows.push_back(pool[i]);
-      open[port][int'(drv_id[port])] = response;
+      open[port][int'(e.id)] = response;
       flush_open = 1;
       total_flushes++;
       return;
     end
     ops_counted++;
-    op.op    = drv_op[port];
-    op.mask  = op_mask(drv_op[port]);
-    op.data  = drv_op[port] == REC_RESET ? '0 : drv_record[port];
+    op.op    = e.op;
+    op.mask  = op_mask(e.op);
+    op.data  = e.op == REC_RESET ? '0 : e.record;
     op.cycle = cycle;
     if (r.reading) total_merges++;
     if (r.writing) total_joins++;
-    if (responds(drv_op[port])) begin
+    if (responds(e.op)) begin
       response              = new();
-      response.op           = drv_op[port];
+      response.op           = e.op;
       response.port         = port;
-      response.id           = int'(drv_id[port]);
+      response.id           = int'(e.id);
       response.row          = r.row;
       response.value        = r.value;
       response.err_clear_ok = 1;
@@ -518,7 +545,7 @@ module tb_rec #(
       if (r.error_fill && cycle <= r.error_fill_cycle + ERR_SLACK) begin
         response.err_set_ok = !(&r.error_mask);
       end
-      open[port][int'(drv_id[port])] = response;
+      open[port][int'(e.id)] = response;
       total_lookups++;
     end
     op.response = response;
@@ -937,7 +964,7 @@ module tb_rec #(
     if (hot_only > 0) r = hot[$urandom_range(hot.size()-1)];
     else if (roll(40)) r = pool[$urandom_range(pool.size()/4)];
     else r = pool[$urandom_range(pool.size()-1)];
-    do id = int'($urandom_range(255)); while (open[port].exists(id));
+    do id = int'($urandom_range(255)); while (open[port].exists(id) || pending_id(port, id));
     high = int'($urandom_range(32'hFFFF));
     drv_op[port] = choose_op(port);
     if (forced[port]) begin
@@ -957,14 +984,66 @@ module tb_rec #(
     drv_valid[port] = 1;
   endfunction
 
+  // The slices keep the handshake order of both ports, in which an operation
+  // of the sequencer port counts as the earlier of a cycle. An operation on a
+  // row must not pass an older one of the other port, and a flush must not
+  // pass any older operation.
+  function automatic void take_inside(int port);
+    pend_c e;
+    int    other = 1 - port;
+    if (pend[port].size() == 0) begin
+      check(0, $sformatf("port %0d operation taken from an empty slice", port));
+      return;
+    end
+    e = pend[port].pop_front();
+    foreach (pend[other][i]) begin
+      pend_c o = pend[other][i];
+      bit    older = (o.cycle < e.cycle) || (o.cycle == e.cycle && other == SEQ);
+      if (older && o.op != REC_FLUSH && (e.op == REC_FLUSH || o.row == e.row)) begin
+        check(0, $sformatf(
+              "port %0d %s of row %0h (cycle %0d) taken ahead of %s of port %0d (cycle %0d)",
+              port,
+              e.op.name(),
+              e.row.row,
+              e.cycle,
+              o.op.name(),
+              other,
+              o.cycle
+              ));
+      end
+    end
+    order_checks++;
+    arrive(port, e);
+  endfunction
+
+  function automatic bit pending_id(int port, int id);
+    foreach (pend[port][i]) if (int'(pend[port][i].id) == id) return 1;
+    return 0;
+  endfunction
+
+  function automatic bit in_flight(int port, int id);
+    return forced[port] || drv_valid[port] || pending_id(port, id) || open[port].exists(id);
+  endfunction
+
   function automatic void driver_step();
     bit taken[2];
     taken[SEQ] = seq_if.req_valid && seq_if.req_ready;
     taken[FW]  = fw_if.req_valid && fw_if.req_ready;
-    check(!(taken[SEQ] && taken[FW]), "one operation taken a cycle");
+    both_taken += longint'(taken[SEQ] && taken[FW]);
+    for (int port = 0; port < 2; port++) begin
+      if (dut.u_accept.in_valid[port] && dut.u_accept.in_ready[port]) begin
+        take_inside(port);
+      end
+    end
     for (int port = 0; port < 2; port++) begin
       if (taken[port]) begin
-        arrive(port);
+        pend_c e = new();
+        e.row    = drv_row[port];
+        e.op     = drv_op[port];
+        e.id     = drv_id[port];
+        e.record = drv_record[port];
+        e.cycle  = cycle;
+        pend[port].push_back(e);
         drv_valid[port] = 0;
       end
       if (!drv_valid[port] && forced[port]) begin
@@ -1070,6 +1149,8 @@ module tb_rec #(
     end
     open[SEQ].delete();
     open[FW].delete();
+    pend[SEQ].delete();
+    pend[FW].delete();
     flush_open = 0;
     drv_valid[SEQ] = 0;
     drv_valid[FW] = 0;
@@ -1184,7 +1265,7 @@ module tb_rec #(
     forced_row[port] = r;
     forced[port]     = 1;
     @(posedge clk);
-    while (forced[port] || drv_valid[port] || open[port].exists(id)) @(posedge clk);
+    while (in_flight(port, id)) @(posedge clk);
   endtask
 
   // Flush with nothing else open, then the memory holds every record
@@ -1321,15 +1402,18 @@ module tb_rec #(
     end
   endtask
 
-  // Offer one operation and return the cycles until its handshake
+  // Offer one operation and return the cycles until the cache takes it from
+  // its port slice, where the set hold acts
   task automatic offer(input int port, input rec_op_e op, input row_c r, output int waited);
+    longint start;
     forced_op[port]  = op;
     forced_id[port]  = 210 + port;
     forced_row[port] = r;
     forced[port]     = 1;
     waited           = 0;
+    start            = inner_takes[port];
     @(posedge clk);
-    while (forced[port] || drv_valid[port]) begin
+    while (inner_takes[port] == start) begin
       waited++;
       @(posedge clk);
     end
@@ -1474,6 +1558,10 @@ module tb_rec #(
       end
       run_phase($sformatf("random %0d", round), 30000);
     end
+
+    check(both_taken > 0, "no cycle with a handshake on both ports");
+    $display("%0d cycles with a handshake on both ports, %0d operations checked for order",
+             both_taken, order_checks);
 
     // Second operation swept over the pipeline and the fill of a first miss
     hold_sweep("sweep miss then write", REC_LOOKUP, REC_FW_WRITE, 4, 24);
