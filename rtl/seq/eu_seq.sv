@@ -160,9 +160,14 @@ module eu_seq
   // Configuration
   // ---------------------------------------------------------------------------
   // The registers are sampled on entry, so no path starts at eu_regs. The
-  // copy is loaded in every cycle of the reset as well.
+  // copy is cleared by reset and loaded from the next cycle, and its zero
+  // limits admit no job in that cycle.
   always_ff @(posedge clk) begin
-    cfg_q <= cfg;
+    if (!rst_n) begin
+      cfg_q <= '0;
+    end else begin
+      cfg_q <= cfg;
+    end
   end
 
   // ---------------------------------------------------------------------------
@@ -406,6 +411,7 @@ module eu_seq
   ) u_end (
       .clk            (clk),
       .rst_n          (rst_n),
+      .desc_valid     (desc_valid),
       .desc_take      (desc_valid && desc_ready),
       .desc_job       (desc.job),
       .desc_ctx       (desc_ctx),

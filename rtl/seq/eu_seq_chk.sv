@@ -621,17 +621,33 @@ module eu_seq_chk
 
   a_sweep_moves :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (take_sweep || !sweep_want) |=> sweep_hold == '0 && sweep_ptr != $past(sweep_ptr));
+      (take_sweep || !sweep_want) |=> sweep_hold == '0 && sweep_ptr != $past(
+      sweep_ptr
+  ));
+
+  // First cycle of each descriptor offer, in which its issue pulse goes out
+  logic desc_offered;
+  logic desc_first;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      desc_offered <= 1'b0;
+    end else begin
+      desc_offered <= desc_valid && !desc_ready;
+    end
+  end
+
+  assign desc_first = desc_valid && !desc_offered;
 
   a_reend_after_issue :
   assert property (@(posedge clk) disable iff (!rst_n)
-      desc_valid && desc_ready && ended_jobs[desc.job[JOB_IDX_W-1:0]] |=>
+      desc_first && ended_jobs[desc.job[JOB_IDX_W-1:0]] |=>
       ctx_valid && ctx_ended && ctx_job == $past(
       desc.job
   ));
 
   a_reend_alone :
-  assert property (@(posedge clk) disable iff (!rst_n) reend_valid |-> !(desc_valid && desc_ready));
+  assert property (@(posedge clk) disable iff (!rst_n) reend_valid |-> !desc_first);
 
   // ---------------------------------------------------------------------------
   // Handshakes
@@ -644,12 +660,11 @@ module eu_seq_chk
 
   a_ctx_with_desc :
   assert property (@(posedge clk) disable iff (!rst_n)
-      desc_valid && desc_ready |-> ctx_valid && !ctx_ended && ctx_job == desc.job &&
+      desc_first |-> ctx_valid && !ctx_ended && ctx_job == desc.job &&
       ctx_ctx.pool == desc.pool && ctx_ctx.sensings == desc.sensings);
 
   a_ctx_only_with_desc :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      ctx_valid && !ctx_ended |-> desc_valid && desc_ready);
+  assert property (@(posedge clk) disable iff (!rst_n) ctx_valid && !ctx_ended |-> desc_first);
 
   a_ms_stable :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -12,6 +12,7 @@ module eu_seq_end
     input logic rst_n,
 
     // Descriptor handshake
+    input logic                   desc_valid,
     input logic                   desc_take,
     input logic    [   JOB_W-1:0] desc_job,
     input eu_ctx_t                desc_ctx,
@@ -49,27 +50,43 @@ module eu_seq_end
   logic                   end_free;
   logic                   end_send;
   logic                   reend_send;
+  logic                   told;
+  logic                   issue_send;
   logic       [JOB_W-1:0] reend_job;
   eu_ctx_t                reend_ctx;
 
   // ---------------------------------------------------------------------------
   // Context pulses
   // ---------------------------------------------------------------------------
-  // The issue takes the cycle of its handshake and the end pulse of a
-  // deadline goes out as soon as the port is free, even while the job still
-  // holds the descriptor register. The deadline status is queued only with
-  // the end pulse, so that eu_out holds the tag when it claims. The issue
-  // pulse of a descriptor taken after its job ended clears the ended flag in
-  // eu_ingress again, so a second end pulse follows it, in the next cycle
-  // because descriptor handshakes are at least four cycles apart.
-  assign reend_send = reend_valid && !desc_take;
-  assign end_free   = !desc_take && !reend_valid && !step_push;
+  // The issue pulse goes out in the first cycle in which a descriptor is
+  // offered, so that the pulse does not wait for desc_ready. An offered
+  // descriptor is always taken, so the context is never written for a read
+  // that is not made. The end pulse of a deadline goes out as soon as the
+  // port is free, even while the job still holds the descriptor register. The
+  // deadline status is queued only with the end pulse, so that eu_out holds
+  // the tag when it claims. The issue pulse of a descriptor offered after its
+  // job ended clears the ended flag in eu_ingress again, so a second end pulse
+  // follows it, in the next cycle because offers are at least two cycles
+  // apart.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      told <= 1'b0;
+    end else if (desc_take) begin
+      told <= 1'b0;
+    end else if (issue_send) begin
+      told <= 1'b1;
+    end
+  end
+
+  assign issue_send = desc_valid && !told;
+  assign reend_send = reend_valid && !issue_send;
+  assign end_free   = !issue_send && !reend_valid && !step_push;
   assign end_send   = end_valid && end_free;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       reend_valid <= 1'b0;
-    end else if (desc_take) begin
+    end else if (issue_send) begin
       reend_valid <= ended_jobs[desc_job[JOB_IDX_W-1:0]];
     end else if (reend_send) begin
       reend_valid <= 1'b0;
@@ -77,7 +94,7 @@ module eu_seq_end
   end
 
   always_ff @(posedge clk) begin
-    if (desc_take) begin
+    if (issue_send) begin
       reend_job         <= desc_job;
       reend_ctx         <= '0;
       reend_ctx.pool    <= POOL_NORMAL;
@@ -88,9 +105,9 @@ module eu_seq_end
   end
 
   always_comb begin
-    ctx_valid = desc_take || reend_send || end_send;
-    ctx_ended = !desc_take;
-    if (desc_take) begin
+    ctx_valid = issue_send || reend_send || end_send;
+    ctx_ended = !issue_send;
+    if (issue_send) begin
       ctx_job  = desc_job;
       ctx_info = desc_ctx;
     end else if (reend_send) begin
