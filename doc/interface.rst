@@ -195,7 +195,7 @@ Deadline against a decode result or a clean bypass    Whichever claims the gate 
 Record update against a miss to the same block        Applied in arrival order; later lookups see the update
 Miss to a block with an unacknowledged write-back     The miss waits for the B response
 Fetch and write-back error responses in one cycle     One record error, REC_ERR_ADDR takes the write-back
-Firmware record reset against jobs in flight          Ordered with their record operations by arrival
+Firmware record reset against jobs in flight          Ordered with their record operations by arrival at the cache
 APB write to a table in use                           Reaches the operations that sample it after the write
 LLR table write during a codeword's LLR stream        Reaches the codewords whose stream starts after the write
 Slot credit against a transfer in the same cycle      Independent; credits are counted, never lost

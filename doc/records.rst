@@ -7,15 +7,22 @@ write-back. A block is identified by its table row {die, block[block_bits-1:0]},
 and the set index is the XOR of the row's bits folded to the index width.
 The tag array, the record array and the LRU bits are 1R1W RAMs.
 
-An operation is taken from a port in the cycle of its handshake, and the two
-ports are served round-robin with the flush walker. The handshake order is
-the order in which operations on a block take effect. The pipeline has four
-stages, as the following table shows.
+Each port ends in a two-entry slice whose ready comes from a register, so a
+port takes an operation in every cycle in which its slice is not full. The
+handshake order of the two ports is the order in which operations on a block
+take effect, and an operation of the sequencer port counts as the earlier of
+two handed over in the same cycle. Each slice entry counts the operations of
+the other slice that arrived before it. A slice head waits while the one
+older head of the other port is on its set, and while the other slice holds
+two older operations, because only its head is compared. A flush waits while
+any older operation of the other port is held. The slice heads are served
+round-robin with the flush walker. The pipeline has four stages after the
+slices, as the following table shows.
 
 ===== ======================================================================
 Stage Work
 ===== ======================================================================
-P0    Arbitration, set hazard check, resource check
+P0    Order hold, arbitration, set hazard check, resource check
 P1    Tag and record read from the registered set
 P2    Tag compare of four ways, LRU read, search of the 16 MSHRs
 P3    Victim, array writes, MSHR allocation or merge, waiter allocation
@@ -35,8 +42,8 @@ only when a waiter is free on the same terms, so P3 never stalls. The free
 counts used are those of the previous cycle, with the allocation of that
 cycle reserved. Fills have priority over the ports and the flush walker. A
 fill that is held on its set holds them as well, for at most the two cycles
-in which P1 and P2 drain, so the port ready does not depend on the set of the
-fill.
+in which P1 and P2 drain, so the choice at P0 does not wait for the set
+compare of the fill.
 
 Each of the 16 MSHRs owns one AXI ID for reads and writes. A miss allocates
 an MSHR, which reads the 16-byte word that contains the record. Later
@@ -122,9 +129,10 @@ No. Case                                             Decision
     taken in the next cycle (no P1 hold)              is in P1, so its MSHR search sees the allocation.
 4   The fill of A is in P2 when a lookup of A is      An operation is held while an older one on its set
     taken (no P2 hold)                                is in P2, so its array read sees the fill.
-5   A set offset on A from the sequencer, then a      Requests are taken in the cycle of the port
-    firmware read of A one cycle later, behind an     handshake, without an input buffer, so the
-    input buffer                                      handshake order is the arrival order.
+5   A set offset on A from the sequencer, then a      The port slices count the older operations of
+    firmware read of A one cycle later, behind an     the other port, and a head waits behind an
+    input buffer                                      older one on its set, so the handshake order
+                                                      is the arrival order.
 6   Two sets in a row each hold two dirty ways when   The walker cursor only moves back, so a second
     a flush is requested                              revisit in flight cannot skip the first.
 === ================================================ ==================================================
@@ -163,7 +171,11 @@ The models leave out the following, to finish within the time limit.
   the write-back data leave at once, and the DRAM answers at any later edge.
   Its acceptance counts the MSHRs and waiters of the current state, where the
   cache uses the counts of the previous cycle, which can only refuse more.
-* Neither model has the port arbitration, the reset sweep of the arrays or
-  the address arithmetic. Deadlock freedom is checked as a local progress
+* Neither model has the port slices, the port arbitration, the reset sweep
+  of the arrays or the address arithmetic. The order counts of the slices
+  are proved for ``eu_slice_pair`` (``make formal``, proof ``slice_pair``),
+  and the ``rec_unit`` bench checks at every take from a slice that no older
+  operation of the other port on the same block, or before a flush, is still
+  held. Deadlock freedom is checked as a local progress
   condition, because each step it names moves an MSHR or an operation
   strictly forward.

@@ -169,6 +169,10 @@ last plane of that descriptor has been delivered.
 When a descriptor is issued, its job context (pool, planes expected,
 destination, host tag, rung, retries used) is written to ``eu_ingress`` and
 ``eu_out``, so neither the clean path nor a completion consults ``eu_seq``.
+The context is written in the first cycle in which the descriptor is offered
+on ``desc_*``, which can precede its handshake, so the context port does not
+depend on ``desc_ready``. An offered descriptor is always taken (section 11),
+so no context is written for a read that is not made.
 
 3.2 Ladder
 ~~~~~~~~~~
@@ -814,12 +818,17 @@ die_idle    in  64    DIE_IDLE, used by the select only
 
 A finished block queues one write patrol result operation on the second
 client port of ``eu_rec_arb``, with ``req_id`` zero. ``eu_rec`` answers only
-lookups, firmware reads and flushes, so patrol receives no response. The
-arbiter serves its two clients round-robin and holds a request on the server
-port until it is taken, so a waiting client is passed over at most once. It
-sets the top bit of ``req_id`` to the client number on the way in and clears
-it on the way out, so responses return in any order to the right client.
-Both clients must keep that bit at zero, which the register block does.
+lookups, firmware reads and flushes, so patrol receives no response. Each
+client port of the arbiter ends in a two-entry slice whose ready comes from a
+register. The older of the two slice heads is loaded into a request register
+that drives the server port, and the register block counts as the earlier
+client when both hand over in the same cycle. Requests therefore reach
+``eu_rec`` in the order of the client handshakes, and a waiting request is
+passed over at most twice. The arbiter sets the top bit of ``req_id`` to the
+client number on the way in and clears it on the way out, so responses return
+in any order to the right client. Responses are registered and reach the
+client one cycle after ``eu_rec`` gives them. Both clients must keep the top
+bit at zero, which the register block does.
 
 The following rules cover a stopped pass and firmware settings outside the
 normal range.

@@ -140,68 +140,87 @@ module tb_gate_rec_arb;
   // ---------------------------------------------------------------------------
   // Request and response rules
   // ---------------------------------------------------------------------------
-  bit               watch;
-  bit               shown_before;
-  int               shown_client;
-  logic [JOB_W-1:0] shown_id;
-  int               served       [2];
-  int               last_served;
-  int               passed_over  [2];
-  int               count        [2];
+  // Client handshakes in order, the first client's ahead in a shared cycle
+  localparam int ORDER_DEPTH = 16;
+
+  bit                     watch;
+  bit                     shown_before;
+  logic       [JOB_W-1:0] shown_id;
+  int                     served          [          2];
+  int                     count           [          2];
+  int                     order_client    [ORDER_DEPTH];
+  int                     order_count     [ORDER_DEPTH];
+  eu_record_t             order_record    [ORDER_DEPTH];
+  int                     order_head;
+  int                     order_tail;
+  bit                     last_rsp_valid;
+  logic       [JOB_W-1:0] last_rsp_id;
+  rec_op_e                last_rsp_op;
+  eu_record_t             last_rsp_record;
+  logic                   last_rsp_err;
 
   always @(posedge clk) begin
     if (watch) begin
-      int client;
       check_known("traffic");
 
-      // The shown client is the one whose ready follows the server ready
-      client = srv_req_id[ROUTE_BIT];
-      check(srv_req_valid === req_valid[client], "server valid is not the shown client's");
-      check(req_ready[client] === srv_req_ready && req_ready[1-client] === 1'b0, $sformatf(
-            "readies %b for client %0d with server ready %b", req_ready, client, srv_req_ready));
+      // The server shows the oldest request handed over, whole
       if (srv_req_valid === 1'b1) begin
+        int client;
+        int number;
+        client = order_client[order_head%ORDER_DEPTH];
+        number = order_count[order_head%ORDER_DEPTH];
+        check(order_head != order_tail, "server request with none handed over");
         check(
-            (srv_req_op == req_op[client]) &&
-              (srv_req_id[ROUTE_BIT-1:0] == req_id[client][ROUTE_BIT-1:0]) &&
-              (srv_req_die == req_die[client]) && (srv_req_block == req_block[client]) &&
-              (srv_req_record == req_record[client]),
-            $sformatf("server request is not client %0d's", client));
+            (srv_req_id[ROUTE_BIT] == client) &&
+              (srv_req_op == ((client == 0) ? REC_FW_READ : REC_SET_PATROL)) &&
+              (srv_req_id[ROUTE_BIT-1:0] == JOB_W'(number % (1 << ROUTE_BIT))) &&
+              (srv_req_die == DIE_W'(client * 32 + number % 32)) &&
+              (srv_req_block == BLOCK_W'(client * 16'h8000 + number)) &&
+              (srv_req_record == order_record[order_head % ORDER_DEPTH]),
+            $sformatf("server request is not request %0d of client %0d", number, client));
         if (shown_before) begin
-          check((client == shown_client) && (srv_req_id == shown_id),
-                "a request shown and not taken changed");
+          check(srv_req_id == shown_id, "a request shown and not taken changed");
+        end
+        if (srv_req_ready) begin
+          served[client] = served[client] + 1;
+          order_head = order_head + 1;
         end
       end
+      shown_before = (srv_req_valid === 1'b1) && !srv_req_ready;
+      shown_id     = srv_req_id;
 
-      // A handshake ends the showing, and the other client goes next when it waits
-      if ((srv_req_valid === 1'b1) && srv_req_ready) begin
-        served[client] = served[client] + 1;
-        if (req_valid[1-client] && (last_served == client)) begin
-          passed_over[1-client] = passed_over[1-client] + 1;
+      // Client handshakes join the order, and each client shows its next
+      for (int c = 0; c < 2; c++) begin
+        if (req_valid[c] && (req_ready[c] === 1'b1)) begin
+          order_client[order_tail%ORDER_DEPTH] = c;
+          order_count[order_tail%ORDER_DEPTH] = count[c];
+          order_record[order_tail%ORDER_DEPTH] = req_record[c];
+          order_tail = order_tail + 1;
+          count[c] = count[c] + 1;
+          drive_request(c, count[c]);
         end
-        last_served   = client;
-        shown_before  = 1'b0;
-        count[client] = count[client] + 1;
-        drive_request(client, count[client]);
-      end else begin
-        shown_before = (srv_req_valid === 1'b1);
-        shown_client = client;
-        shown_id     = srv_req_id;
       end
+      check(order_tail - order_head <= 5, "more than five requests held");
 
-      // Responses go by the route bit, with that bit cleared
-      if (srv_rsp_valid) begin
+      // Responses of the cycle before go by the route bit, with that bit cleared
+      if (last_rsp_valid) begin
         int target;
-        target = srv_rsp_id[ROUTE_BIT];
+        target = last_rsp_id[ROUTE_BIT];
         check((rsp_valid[target] === 1'b1) && (rsp_valid[1-target] === 1'b0), $sformatf(
-              "response with id %h reached clients %b", srv_rsp_id, rsp_valid));
+              "response with id %h reached clients %b", last_rsp_id, rsp_valid));
         check(
-            (rsp_id[target] == {1'b0, srv_rsp_id[ROUTE_BIT-1:0]}) &&
-              (rsp_op[target] == srv_rsp_op) && (rsp_record[target] == srv_rsp_record) &&
-              (rsp_err[target] == srv_rsp_err),
+            (rsp_id[target] == {1'b0, last_rsp_id[ROUTE_BIT-1:0]}) &&
+              (rsp_op[target] == last_rsp_op) && (rsp_record[target] == last_rsp_record) &&
+              (rsp_err[target] == last_rsp_err),
             "response fields");
       end else begin
         check(rsp_valid === 2'b00, "response valid without a server response");
       end
+      last_rsp_valid  = srv_rsp_valid;
+      last_rsp_id     = srv_rsp_id;
+      last_rsp_op     = srv_rsp_op;
+      last_rsp_record = srv_rsp_record;
+      last_rsp_err    = srv_rsp_err;
 
       srv_req_ready  <= (next_rand() % 100) < 60;
       srv_rsp_valid  <= (next_rand() % 100) < 40;
@@ -221,17 +240,18 @@ module tb_gate_rec_arb;
   // ---------------------------------------------------------------------------
   initial begin
     int served_start;
-    cycle        = 0;
-    passed       = 0;
-    failed       = 0;
-    rng          = 1;
-    watch        = 1'b0;
-    shown_before = 1'b0;
-    last_served  = -1;
+    cycle          = 0;
+    passed         = 0;
+    failed         = 0;
+    rng            = 1;
+    watch          = 1'b0;
+    shown_before   = 1'b0;
+    order_head     = 0;
+    order_tail     = 0;
+    last_rsp_valid = 1'b0;
     for (int c = 0; c < 2; c++) begin
-      served[c]      = 0;
-      passed_over[c] = 0;
-      count[c]       = 0;
+      served[c] = 0;
+      count[c]  = 0;
     end
 
     // Reset with unknown inputs for the first half, as at power-up
@@ -266,12 +286,11 @@ module tb_gate_rec_arb;
     repeat (BUSY_CYCLES) @(posedge clk);
     check((served[0] > 10) && (served[1] > 10), $sformatf("served %0d and %0d", served[0], served[1]
           ));
-    check((passed_over[0] == 0) && (passed_over[1] == 0), $sformatf(
-          "a waiting client was passed over (%0d, %0d)", passed_over[0], passed_over[1]));
     for (int c = 0; c < 2; c++) begin
       served_start = served[c];
       @(posedge clk);
-      while (srv_req_valid === 1'b1 && !srv_req_ready) @(posedge clk);
+      // The other client keeps its request until a handshake takes it
+      while (req_ready[1-c] !== 1'b1) @(posedge clk);
       req_valid <= 2'b01 << c;
       repeat (BUSY_CYCLES / 2) @(posedge clk);
       check(served[c] > served_start + 10, $sformatf(
