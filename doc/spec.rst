@@ -827,7 +827,10 @@ client when both hand over in the same cycle. Requests therefore reach
 passed over at most twice. The arbiter sets the top bit of ``req_id`` to the
 client number on the way in and clears it on the way out, so responses return
 in any order to the right client. Responses are registered and reach the
-client one cycle after ``eu_rec`` gives them. Both clients must keep the top
+client one cycle after ``eu_rec`` gives them. A record write leaves its
+cursor when the arbiter takes it, so a pass can end while its last writes
+are still held in the arbiter, and a firmware read issued after PATROL_DONE
+is ordered behind them. Both clients must keep the top
 bit at zero, which the register block does.
 
 The following rules cover a stopped pass and firmware settings outside the

@@ -151,6 +151,7 @@ module tb_patrol #(
   logic          [MAX_DIES-1:0] idle_bits;
   int                           reads_seen;
   int                           writes_seen;
+  int                           writes_handed;
   int                           evt_reads;
   int                           evt_writes;
   int                           evt_passes;
@@ -180,7 +181,7 @@ module tb_patrol #(
       idle_cursors &= !model[c].active;
     end
     return idle_cursors && (pool.size() == 0) && (stopped || (taken == length)) &&
-        (writes_due.size() == 0) && (reports.size() == 0);
+        (writes_due.size() == writes_handed - writes_seen) && (reports.size() == 0);
   endfunction
 
   // Result of one read, from the block profile of the scenario
@@ -404,6 +405,7 @@ module tb_patrol #(
         fw_waiting = 1'b0;
       end else begin
         check(!patrol_rec.rsp_valid, "response routed to patrol");
+        writes_handed += int'(patrol_rec.req_valid && patrol_rec.req_ready);
 
         // Operations taken by the server
         if (server.req_valid && server.req_ready) begin
@@ -570,7 +572,9 @@ module tb_patrol #(
     end
   endtask
 
-  // Waits for the end of the pass and checks the totals
+  // Waits for the end of the pass and checks the totals. A record write leaves
+  // a cursor when the arbiter takes it, so a pass can end while its last
+  // writes are still held there on their way to the server.
   task automatic finish_pass(string name, int passes_before, int start_reads, int start_writes);
     int waited;
     waited = 0;
@@ -591,8 +595,8 @@ module tb_patrol #(
     check(evt_passes == passes_before + 1, $sformatf("%s: %0d pass events", name, evt_passes));
     check(evt_reads == reads_seen, $sformatf(
           "%s: %0d read events for %0d reads", name, evt_reads, reads_seen));
-    check(evt_writes == writes_seen, $sformatf(
-          "%s: %0d write events for %0d writes", name, evt_writes, writes_seen));
+    check(evt_writes == writes_handed, $sformatf(
+          "%s: %0d write events for %0d writes", name, evt_writes, writes_handed));
     check(int'(stat.next) == length, $sformatf("%s: next %0d, length %0d", name, stat.next, length
           ));
     $display("%s: %0d reads, %0d writes, %0d cycles", name, reads_seen - start_reads,
@@ -622,6 +626,7 @@ module tb_patrol #(
     cycle            = 0;
     reads_seen       = 0;
     writes_seen      = 0;
+    writes_handed    = 0;
     evt_reads        = 0;
     evt_writes       = 0;
     evt_passes       = 0;
@@ -767,6 +772,12 @@ module tb_patrol #(
     repeat (DRAIN_CYCLES) @(posedge clk);
     check(!fw_waiting, "firmware answer missing");
     check(!fw_rec.req_valid, "firmware operation still waiting");
+    check(writes_due.size() == 0 && writes_seen == writes_handed, $sformatf(
+          "%0d record writes owed, %0d handed to the arbiter and %0d seen by the server",
+          writes_due.size(),
+          writes_handed,
+          writes_seen
+          ));
     $display("firmware answers %0d, patrol refusals %0d", fw_answers, refusals);
     check(refusals > 0, "no patrol request refused");
 
