@@ -125,11 +125,9 @@ module eu_rec_accept
   // ---------------------------------------------------------------------------
   // Request ports
   // ---------------------------------------------------------------------------
-  // Each port ends in a slice, so that its ready comes from a register. The
-  // slices count for every head the words of the other port that arrived
-  // before it, and a head is held behind an older one of the other port on
-  // its set, so that the operations on a block take effect in port
-  // handshake order.
+  // Each port ends in a slice, so that its ready comes from a register. A
+  // head is held behind an older one of the other port on its set, so that
+  // the operations on a block take effect in port handshake order.
   logic [        1:0][PORT_W-1:0] port_word;
   logic [        1:0][PORT_W-1:0] head_word;
   logic [        1:0][       1:0] behind;
@@ -173,9 +171,9 @@ module eu_rec_accept
     end
   end
 
-  // Two older words can only be told apart by the second, which the slice
-  // does not show, so a head behind two waits for the first to leave. A flush
-  // waits for every older operation, so that they precede its walk.
+  // Only the head of the other slice can be compared, so a head behind two
+  // older words waits until the first has left. A flush waits for every older
+  // operation, so that they reach the cache before its walk starts.
   always_comb begin
     for (int p = 0; p < 2; p++) begin
       order_hold[p] = (behind[p] == 2'd2) || ((behind[p] == 2'd1) && (in_flush[p] ||
