@@ -224,12 +224,21 @@ a review of the closure plan that answers them.
        clock of the block was unknown.
      - High
      - A patrol request is never withdrawn, and ``eu_seq`` refuses one for a
-       busy die at the handshake. The assembled top timing and the register
-       slices on the other links are not built.
+       busy die at the handshake. Each slot-store read port takes requests
+       into a two-entry skid slice whose registered ready is the grant, and
+       ``eu_bulk_share`` slices each client and registers the returned data,
+       with the readers taking data in request order. The record ports of
+       ``eu_rec`` and the clients of ``eu_rec_arb`` end in order-keeping
+       slice pairs, ``eu_rec_arb`` registers its request and responses, and
+       the context pulse of ``eu_seq`` no longer depends on ``desc_ready``.
      - ``make pnr UNIT=eu_patrol`` passes with no input-to-output path, and
-       ``patrol_unit`` checks the held request. The grant paths of
-       ``eu_ingress``, the ``eu_rec`` readies and ``eu_rec_arb`` have no fix
-       and no top-level timing run (verification plan, known issues)
+       ``patrol_unit`` checks the held request. ``make synth`` of
+       ``eu_ingress`` (+370.9 ps), ``eu_xor`` (+123.4 ps), ``eu_rec``
+       (+201.5 ps), ``eu_rec_arb`` (+708.1 ps) and ``eu_seq`` (+8.3 ps) with
+       no input-to-output pair, the ``bulk_share``, ``slice_pair`` and
+       ``rec_arb`` proofs, and ``rec_unit`` with the order of every take
+       from a slice checked. The assembled top timing is in the README
+       (Synthesis)
    * - R20
      - ``eu_rec`` missed by 160.2 ps on the acceptance decision, which drove
        the tag and record array addresses through a 17-load net.
@@ -300,8 +309,13 @@ a review of the closure plan that answers them.
      - Links get register slices with full-rate handshakes and ready from a
        flop, credit links a delayed credit, and the clean-port read may start
        from the last bank write with the verdict gating the output.
-     - No link register has been added yet. The bypass-latency tests of both
-       builds run in ``make test``
+     - One stage is added on the clean path, at the read-port slice of the
+       store, and the first clean beat leaves at cycle 11 of 12 and the last
+       at 75 of 80 in ``make test-top_large_bypass_latency`` and ``make
+       test-top_small_bypass_latency``, so the clean read still starts after
+       the verdict. The record links use ``eu_slice_pair`` (skid buffers with
+       ready from a flop, proved by ``slice_pair``), so ``eu_rec`` keeps its
+       acceptance on the MSHR and waiter counts
    * - R27
      - The first layout scope left the decoders and the lane datapaths
        unlaid.

@@ -205,7 +205,9 @@ patrol_unit         ``eu_patrol`` and ``eu_rec_arb`` (8 cursors, 64 dies) agains
                     dies outside the build and the count held at 4,095
 patrol_unit_small   The same with 2 cursors and 32 dies
 rec_arb_unit        ``eu_rec_arb`` with two random clients and out-of-order answers,
-                    checking the taken request, routing and one answer a request
+                    checking that the server takes the oldest request handed over
+                    (the first client first in a shared cycle), its fields, routing
+                    and one answer a request
 rec_unit            ``eu_rec`` (2,048 entries, 16 MSHRs) against a record model in the
                     bench and an AXI memory with random latency, backpressure,
                     reordering between IDs and fetch and write-back errors. Checks the
@@ -749,12 +751,13 @@ reach the server port.
      - ``release_now`` only with a selected request
    * - ``rec_arb``
      - ``eu_rec_arb``, at its only size (two clients)
-     - Only one client sees ready, and a client handshake happens exactly
-       with a server handshake whose route bit names it. A stalled request
-       holds at the server port. A waiting client sees at most one request
-       of the other taken. Every response goes to exactly the client that
-       asked, and the answers owed at the clients equal those owed at the
-       server.
+     - Each client's requests reach the server in its own order with their
+       operation and id, and no later request of the other client goes first
+       (the first client first in a shared cycle). A stalled request holds at
+       the server port. Every response goes to exactly the client that asked,
+       one cycle after the server gives it. The count of answers owed is not
+       proved, because that property ran past 10 minutes undecided. It is
+       checked in ``rec_arb_unit`` only.
      - Clients hold a request until it is taken and keep the route bit of
        its id at zero. The server answers only operations it took.
    * - ``seq_disp``
@@ -960,10 +963,11 @@ Bench          Directed sequence after reset
                event, PASSES at one and no request. The request fields are
                checked for known values whenever a request is valid.
 ``eu_rec_arb`` Random traffic from both clients and from the server port, where
-               a shown request must hold until taken, the readies and the route
-               bit must follow the shown client, neither waiting client may be
-               served twice in a row while the other waits, and responses must
-               reach the client named by the route bit with that bit cleared
+               the server must show the oldest request handed over and hold it
+               until taken, and responses must reach the client named by the
+               route bit one cycle later with that bit cleared. Run against the
+               synthesis netlist only (``make gate-x`` with ``GATE_NETLIST``),
+               because the unit has not been laid out again
 ============== ================================================================
 
 For eu_patrol ``make gate`` also runs the unit bench ``tb_patrol`` (large
@@ -1176,10 +1180,18 @@ today.
        random initial state (section 3.2.2). The seven runs passed when
        run one by one outside a full ``make test``.
    * - Input-to-output paths across units
-     - The input-to-output paths of eu_ingress (read-port
-       grants), eu_rec (request readies) and eu_rec_arb (unbuffered requests)
-       are kept, and no run times them across units. The README gives the
-       figures and reasons (Synthesis).
+     - The units of the README synthesis table have no input-to-output path
+       in their latest ``make synth`` run, except eu_patrol, whose row is of
+       the design before its request was held (its layout has none).
+       eu_bulk_share and eu_res_merge have no run of their own. The assembled
+       top of the two builds is the only run that times the paths between
+       units (README, Synthesis).
+   * - Record port slice order
+     - The two record port slices of ``eu_rec`` keep the handshake order of
+       both ports. A head that has two older operations of the other port
+       ahead of it, the first a flush waiting for a running walk, waits for
+       the whole walk, although its own set may be free. This was found by
+       reading the design and has no test that measures its cost.
    * - Rebuild and patrol seeds and builds
      - The rebuild and patrol tests run on seed 1, and only
        ``rebuild_odd_s2`` and ``patrol_preempt_s2`` repeat a test with seed

@@ -156,14 +156,14 @@ setup slack of the register-bounded paths, each from one run of
 | eu_ingress | 115,964 | 56 fakeram7_256x256 | +370.9 ps | `new_plane[0]` to the `rd_tready` output, 12 cells | none | `make synth UNIT=eu_ingress` |
 | eu_enc | 187,272 | 12 fakeregfile_32x46 | +14.9 ps | `enc_in_tvalid` to `u_stage.g_ram.u_ram/wr_ptr[1]`, 13 cells | none | `make synth UNIT=eu_enc` |
 | eu_out | 81,949 | 28 fakeregfile_128x64 | +127.9 ps | `gate_clr.valid` to `mem[15][10]` of the clean queue, 23 cells | none | `make synth UNIT=eu_out` |
-| eu_rec | 50,213 | 16 fakeregfile_128x64 | +112.7 ps | `fw_port.req_die[0]` to `p1` (set bits), 26 cells | 16 pairs, every `req_*` field of both ports to both `req_ready` | `make synth UNIT=eu_rec` |
-| eu_seq | 115,613 | 14 fakeregfile_128x64 | +193.1 ps | `time_us[1]` to `guard_time[30]`, 24 cells | `desc_ready` to `ctx.ended`, `ctx.info`, `ctx.job` and `ctx.valid` (4 to 7 cells) | `make synth UNIT=eu_seq` |
+| eu_rec | 51,389 | 16 fakeregfile_128x64 | +201.5 ps | `u_mshr/state[5]` to the `stat` output (MSHRs in use), 17 cells | none | `make synth UNIT=eu_rec` |
+| eu_seq | 116,176 | 14 fakeregfile_128x64 | +8.3 ps | `patrol.req_valid` to the job table macro through `u_arb`, 20 cells | none | `make synth UNIT=eu_seq` |
 | eu_regs | 42,757 | none | +308.0 ps | `paddr[3]` to `u_cfg/patrol_cap[6]`, 17 cells | none | `make synth UNIT=eu_regs` |
 | eu_ms | 1,172,153 | 136 fakeregfile_128x64 and 153 fakeregfile_32x46 | +110.8 ps | `u_read/s4` term column bit 6 (1,282 loads, unbuffered) to `acc` of lane 9, 14 cells | none | `make synth UNIT=eu_ms` |
 | eu_xor | 34,759 | 20 fakeregfile_128x64 | +123.4 ps | `stripes[734]` to a register of the request queue, 31 cells | none | `make synth UNIT=eu_xor` |
 | eu_llr | 72,048 | none | +510.1 ps | `llr[0].ready` to `u_code_fifo.mem[0][1455]`, 14 cells | none | `make synth UNIT=eu_llr` |
 | eu_patrol | 11,232 | none | +300.5 ps | `seq.die_idle[10]` to a die claim flop, 22 cells | `seq.die_idle` to `seq.req_valid` (11 cells), `cfg` to `seq.req_valid` (3 cells), from the design before the patrol request was held (see Place and Route for the current one) | `make synth UNIT=eu_patrol` |
-| eu_rec_arb | 256 | none | +680.7 ps | `locked` to the `server.req_die[2]` output, 7 cells | 40 port pairs, every client request field to the server port and the server ready to the client readies (1 to 7 cells), because requests are not buffered | `make synth UNIT=eu_rec_arb` |
+| eu_rec_arb | 1,889 | none | +708.1 ps | `server.req_ready` to the skid register of client slice 1, 8 cells | none | `make synth UNIT=eu_rec_arb` |
 
 The RAM wrappers tile an array over 4,096 bits with the macro kind of least
 placed area, counted as the LEF footprint with the 2 um placement halo. Kinds
@@ -208,9 +208,15 @@ two-entry skid slice whose registered ready is the grant, and the read is
 issued from the slice. eu_bulk_share slices each bulk client and registers the
 returned data, and eu_out, eu_bf, eu_llr and eu_xor take read data in request
 order (functional specification, section 4.1). This adds one cycle on the
-clean path, and the first clean beat leaves at cycle 11 of 12. eu_rec takes a
-request in its handshake cycle with no input buffer (record cache case 5), so
-its 16 request-to-ready pairs are kept. An earlier eu_rec run (47,334 cells) missed by 160.2 ps on the
+clean path, and the first clean beat leaves at cycle 11 of 12. The record ports of eu_rec and
+the client ports of eu_rec_arb end in a pair of two-entry skid slices
+(`eu_slice_pair`) with ready from a flop. The pair keeps the handshake order
+of the two ports, port 0 first in a shared cycle, so the slices do not reorder
+operations on one set (record cache case 5). eu_rec_arb loads the older slice
+head into a request register and registers the responses, which arrive one
+cycle later. The context pulse of eu_seq goes out in the first cycle of a
+descriptor offer instead of at its handshake, so it no longer depends on
+`desc_ready`. An earlier eu_rec run (47,334 cells) missed by 160.2 ps on the
 acceptance decision, which drove the tag and record array addresses of all
 16 macros through an unbuffered 17-load net. The arrays are now read from
 the set in the P1 register, which adds a pipeline stage, and the set hold
