@@ -916,6 +916,11 @@ the same statement.
    an enumeration name to the next).
 5. Tie the right-hand side to zero.
 
+When a drawn line is rewritten or moved, its row of the mutant table follows
+the new line with the same fault. m03 now ties the bank taken from the head
+of the bulk request slice, and m12 and m13 name ``eu_seq_arb``, to which the
+sweep and verdict logic moved.
+
 In the CI run of commit e4799c3 (``bash .ci/run`` in a fresh clone), 28
 mutants were killed, m04 and m12 survived and are waived with the reasons of
 the table, and none survived otherwise. Five mutants survived the benches as
