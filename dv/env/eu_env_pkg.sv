@@ -14,6 +14,7 @@ package eu_env_pkg;
   `include "eu_env_cfg.svh"
   `include "eu_stripe.svh"
   `include "eu_media.svh"
+  `include "eu_bf_search.svh"
   `include "eu_scoreboard.svh"
   `include "eu_patrol_model.svh"
   `include "eu_apb_driver.svh"

@@ -84,52 +84,66 @@ endclass
 // Decode throughput with errors in every codeword
 // -----------------------------------------------------------------------------
 class eu_test_throughput extends eu_test;
-  function new(eu_env env);
-    super.new("throughput", env);
+  int     total;
+  int     warmup;
+  real    target;
+  int     errors = 70;
+  longint chosen = 0;
+  eu_job  jobs   [$];
+
+  function new(eu_env env, string name = "throughput");
+    super.new(name, env);
+  endfunction
+
+  virtual function void setup();
+    total  = cfg.small_build ? 60 : 200;
+    warmup = total / 8;
+  endfunction
+
+  // Error patterns that the model decodes, steered to an average near five iterations.
+  // A bit-flipping decode depends on the error pattern only, so it is tried on the
+  // all-zero codeword.
+  virtual function eu_plan next_plan(int i);
+    eu_plan plan;
+    eu_cw_t zero;
+    eu_cw_t decisions;
+    bit     ok;
+    int     taken;
+    int     corrected;
+    do begin
+      plan = eu_media::flip_plan(errors);
+      foreach (zero[b]) zero[b] = plan.flips[b];
+      cfg.bf.decode(zero, ok, taken, corrected, decisions);
+    end while (!ok || taken == 0);
+    chosen += taken;
+    if (real'(chosen) / (i + 1) < 4.75) errors = errors < 90 ? errors + 2 : errors;
+    else errors = errors > 20 ? errors - 2 : errors;
+    return plan;
+  endfunction
+
+  virtual function void prepared();
+    $display("figures: %0d codewords prepared, %0.2f model iterations on average", total,
+             real'(chosen) / total);
   endfunction
 
   task body();
-    int     total = cfg.small_build ? 60 : 200;
-    int     warmup = total / 8;
-    real    target = cfg.small_build ? 1.0e6 : 3.5e6;
-    int     errors = 70;
-    eu_job  jobs                                     [$];
     longint start;
     longint stop;
     real    rate;
     real    average;
     longint iterations = 0;
     int     counted = 0;
-    longint chosen = 0;
 
+    target = cfg.small_build ? 1.0e6 : 3.5e6;
+    setup();
     env.chan.latency_min = 4;
     env.chan.latency_max = 12;
 
-    // Error patterns that the model decodes, steered to an average near five iterations.
-    // A bit-flipping decode depends on the error pattern only, so it is tried on the
-    // all-zero codeword.
     for (int i = 0; i < total; i++) begin
-      eu_plan plan;
-      eu_cw_t zero;
-      eu_cw_t decisions;
-      bit     ok;
-      int     taken;
-      int     corrected;
-      do begin
-        plan = eu_media::flip_plan(errors);
-        foreach (zero[b]) zero[b] = plan.flips[b];
-        cfg.bf.decode(zero, ok, taken, corrected, decisions);
-      end while (!ok || taken == 0);
-      chosen += taken;
-      if (real'(chosen) / (i + 1) < 4.75) errors = errors < 90 ? errors + 2 : errors;
-      else errors = errors > 20 ? errors - 2 : errors;
-      begin
-        eu_plan plans[$] = '{plan};
-        jobs.push_back(scripted_read(i % cfg.num_dies, plans));
-      end
+      eu_plan plans[$] = '{next_plan(i)};
+      jobs.push_back(scripted_read(i % cfg.num_dies, plans));
     end
-    $display("figures: %0d codewords prepared, %0.2f model iterations on average", total,
-             real'(chosen) / total);
+    prepared();
     while (env.board.completions < warmup) env.cycles(1);
     start = eu_check::now();
     while (env.board.completions < total && eu_check::now() - start < 2_000_000) env.cycles(1);

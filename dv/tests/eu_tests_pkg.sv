@@ -16,6 +16,7 @@ package eu_tests_pkg;
   `include "eu_test_ladder.svh"
   `include "eu_test_records.svh"
   `include "eu_test_system.svh"
+  `include "eu_test_throughput_bimodal.svh"
   `include "eu_test_soft.svh"
   `include "eu_test_rec_cache.svh"
   `include "eu_test_backpressure.svh"
@@ -38,6 +39,7 @@ package eu_tests_pkg;
     eu_test_record_race      record_race;
     eu_test_bypass_latency   bypass_latency;
     eu_test_throughput       throughput;
+    eu_test_throughput_bimodal throughput_bimodal;
     eu_test_table_full       table_full;
     eu_test_die_isolation    die_isolation;
     eu_test_reset            reset;
@@ -135,6 +137,10 @@ package eu_tests_pkg;
       "throughput": begin
         throughput = new(env);
         return throughput;
+      end
+      "throughput_bimodal": begin
+        throughput_bimodal = new(env);
+        return throughput_bimodal;
       end
       "table_full": begin
         table_full = new(env);
