@@ -283,6 +283,9 @@ table_full          Request backpressure when the host share is full
 die_isolation       A die in recovery does not hold back another die
 reset               Reset with jobs mid-ladder, then clean traffic
 throughput          Codewords a second with every codeword in error
+throughput_bimodal  Codewords a second with every codeword in error, half corrected
+                    by the model in one iteration and half in nine, each nine-iteration
+                    success unloaded with its 65 beats
 backpressure        Host at 90 % acceptance under mostly clean load with decoded and
                     heavy jobs, every completion as the model predicts or by its
                     deadline
@@ -330,6 +333,23 @@ zero test (604 cycles, section 7.3 of the functional specification) and the
 73-cycle loads of the two codewords that ``eu_llr`` may hold. One sweep pass
 (4 x NUM_JOBS cycles) is added when a rebuild parent ended by its deadline
 with members, because its members are marked ended within that pass.
+
+The nine-iteration codewords of ``throughput_bimodal`` are grown from the seed
+at the reset BF_LIMITS (MAX_ITER 40, STALL_LIMIT 4), because random errors that
+the model corrects rarely take more than six iterations. A start of 80 random
+errors that the model corrects gains one error at a time, chosen among the bits
+that share a check with an existing error. Up to 48 candidates are tried a
+round, and the first that the model still corrects in more iterations (nine at
+most) is kept, or else one that keeps the count. Eight patterns are grown on
+the large build and four on the small. Each nine-iteration codeword is one of
+them with every column rotated by the same random amount, which the
+quasi-cyclic code and the column order of the decoder map onto the same
+decode, and the model decodes every rotated pattern again before it is used.
+The one-iteration codewords carry 32 random errors that the model corrects in
+one iteration. The codewords come in pairs of one of each in random order, and
+the warm-up ahead of the measurement is a whole number of pairs, so the
+measured codewords average exactly five model iterations. The test checks the
+iteration count that the scoreboard's model gives for every delivered plane.
 
 The case numbers are those of section 9.3 of the functional specification.
 The top level cannot see the cycle in which a port hands an operation to the
@@ -422,18 +442,22 @@ patrol_lost            A patrol read held at the channel past its deadline ends 
 patrol_preempt_s2      patrol_preempt with seed 2
 ====================== ==============================================================
 
-The figures of the deadline bound and of the small-build throughput, measured
-with seed 1, are given in the following table.
+The figures of the deadline bound and of the throughput tests, measured with
+seed 1, are given in the following table.
 
-====================================== ============================== ============== ======
-Target                                 Figure                         Requirement    Result
-====================================== ============================== ============== ======
-``make test-top_large_deadline_bound`` Worst margin 21.91 us          0 us or more   PASS
-``make test-top_large_deadline_bound`` Patrol wait worst 1 sensing    At most 1      PASS
-``make test-top_small_deadline_bound`` Worst margin 18.82 us          0 us or more   PASS
-``make test-top_small_deadline_bound`` Patrol wait worst 1 sensing    At most 1      PASS
-``make test-top_small_throughput``     1.395 M codewords a second     1.0 M          PASS
-====================================== ============================== ============== ======
+============================================ ================================= ============== ======
+Target                                       Figure                            Requirement    Result
+============================================ ================================= ============== ======
+``make test-top_large_deadline_bound``       Worst margin 21.91 us             0 us or more   PASS
+``make test-top_large_deadline_bound``       Patrol wait worst 1 sensing       At most 1      PASS
+``make test-top_small_deadline_bound``       Worst margin 18.82 us             0 us or more   PASS
+``make test-top_small_deadline_bound``       Patrol wait worst 1 sensing       At most 1      PASS
+``make test-top_small_throughput``           1.395 M codewords a second        1.0 M          PASS
+``make test-top_large_throughput_bimodal``   4.274 M codewords a second        3.5 M          PASS
+``make test-top_large_throughput_bimodal``   5.00 model iterations on average  At most 5      PASS
+``make test-top_small_throughput_bimodal``   1.113 M codewords a second        1.0 M          PASS
+``make test-top_small_throughput_bimodal``   5.00 model iterations on average  At most 5      PASS
+============================================ ================================= ============== ======
 
 Each build has a second top-level binary on the ASAP7 macro models of the RAM
 wrappers (``+define+EU_ASAP7_MACROS`` with ``rtl/lib/asap7.f``), whose read
@@ -1130,22 +1154,6 @@ today.
        min-sum check node the reference model did not correct that page on
        the small build, and the test failed there. The plans are still not
        chosen by the model on the page as written.
-   * - Bimodal throughput test
-     - ``throughput_bimodal`` (every codeword in error, half needing one
-       bit-flipping model iteration and half nine) is not in the test list.
-       Its stimulus search drew uniform random errors at 60 to 110 bits
-       and found no pattern that the model decodes in exactly nine
-       iterations under the reset BF_LIMITS within 300 tries, and the test
-       was stopped after 150 s on the small build without reaching its
-       measurement. The small-build
-       figure at five iterations on average is therefore measured only by
-       ``throughput``, whose patterns are steered to at most five iterations
-       on average. The bimodal case of ``bf_array_single`` runs one ``eu_bf``
-       with half its codewords at one model iteration and half at the
-       iteration limit of nine, because the successful model decodes of
-       random errors converge in about six iterations or fewer. Its
-       nine-iteration codewords all fail and unload their header alone, so
-       a 65-beat unload after a nine-iteration decode is not exercised.
    * - Random initial state and macro models
      - Only smoke and random (seeds 1 and 2 on the large build, seed 1 on the
        small build), rebuild_odd and soft run on the macro-model builds from

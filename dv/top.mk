@@ -48,6 +48,7 @@ TOP_CASES += rebuild_odd rebuild_even rebuild_second_fail rebuild_erased1 rebuil
 # every core busy: patrol_preempt 155 s and 143 s, patrol_count 164 s, patrol_skip 53 s
 # and 26 s, patrol_threshold 40 s and 23 s, deadline_bound 148 s on the large build
 TOP_CASES += patrol_preempt patrol_count patrol_skip patrol_threshold deadline_bound
+# Bimodal throughput, wall time on the large and small builds: 24 s and 13 s
 TOP_CASES += throughput_bimodal
 
 # Small build only, wall time with most cores busy: rebuild_odd_s2 37 s,
