@@ -10,6 +10,7 @@ class eu_bf_search;
   // Growth limits
   // ---------------------------------------------------------------------------
   int       start_errors = 80;
+  int       start_tries  = 100;
   int       rounds       = 60;
   int       candidates   = 48;
   int       starts       = 8;
@@ -90,11 +91,14 @@ class eu_bf_search;
       int     errors[$];
       bit     ok;
       int     taken;
+      int     tries = 0;
 
       do begin
         plan = eu_media::flip_plan(start_errors);
         decode(plan.flips, ok, taken);
-      end while (!ok);
+        tries++;
+      end while (!ok && tries < start_tries);
+      if (!ok) continue;
       flips = plan.flips;
       for (int index = 0; index < N_BITS; index++) if (get(flips, index)) errors.push_back(index);
 
@@ -102,7 +106,7 @@ class eu_bf_search;
         int level = -1;
         int added = -1;
         for (int n = 0; n < candidates && level <= taken; n++) begin
-          int     near[$];
+          int     near  [$];
           int     index;
           int     seen;
           eu_cw_t trial;

@@ -87,8 +87,8 @@ class eu_test_throughput extends eu_test;
   int     total;
   int     warmup;
   real    target;
-  int     errors = 70;
-  longint chosen = 0;
+  int     errors      = 70;
+  longint chosen      = 0;
   eu_job  jobs   [$];
 
   function new(eu_env env, string name = "throughput");

@@ -47,13 +47,13 @@ class eu_test_throughput_bimodal extends eu_test_throughput;
       found = search.decodes_in(plan.flips, FAST);
       tries++;
     end while (!found && tries < FAST_TRIES);
-    eu_check::check(found, $sformatf("pattern of %0d model iteration found in %0d tries", FAST,
-                                     tries));
+    eu_check::check(found, $sformatf(
+                    "pattern of %0d model iteration found in %0d tries", FAST, tries));
     return plan;
   endfunction
 
-  // A grown pattern rotated in every column by a random amount, decoded again by
-  // the model because the rotation is the test's own claim
+  // A grown pattern with every column rotated by the same random amount. The model
+  // decodes it again, so a wrong rotation fails here and not at the design.
   function eu_plan slow_plan();
     eu_plan plan = new();
     int     base;
@@ -78,8 +78,8 @@ class eu_test_throughput_bimodal extends eu_test_throughput;
   endfunction
 
   function void prepared();
-    $display("figures: %0d codewords prepared, %0d at %0d model iteration and %0d at %0d",
-             total, total - total / 2, FAST, total / 2, SLOW);
+    $display("figures: %0d codewords prepared, %0d at %0d model iteration and %0d at %0d", total,
+             total - total / 2, FAST, total / 2, SLOW);
   endfunction
 
   // ---------------------------------------------------------------------------
