@@ -51,6 +51,8 @@ TOP_CASES += patrol_preempt patrol_count patrol_skip patrol_threshold deadline_b
 # Guard events of decoded and rebuilt codewords, wall time on the large and small
 # builds with most cores busy: rebuild_guard 34 s and 25 s
 TOP_CASES += rebuild_guard
+# Bimodal throughput, wall time on the large and small builds: 24 s and 13 s
+TOP_CASES += throughput_bimodal
 
 # Small build only, wall time with most cores busy: rebuild_odd_s2 37 s,
 # patrol_preempt_s2 33 s, rebuild_member_sensings 15 s, rebuild_member_ms 18 s,
