@@ -298,9 +298,9 @@ a review of the closure plan that answers them.
        overtakes it.
      - The bimodal case of ``bf_array_single`` (381.8 cycles a codeword, 396.0
        before) and the load-after-read assertion of the ``eu_bf`` checker.
-       The nine-iteration codewords of that case fail at the limit, so a
-       65-beat unload after nine iterations is not exercised, and no
-       top-level bimodal run exists (verification plan, known issues)
+       ``top_large_throughput_bimodal`` (4.274 M codewords a second) and
+       ``top_small_throughput_bimodal`` (1.113 M against 1 M), with half the
+       codewords corrected in nine model iterations and unloaded whole
    * - R26
      - Registers added on cross-unit links would eat the bypass margin, and a
        ready taken from a plain register would hand ``eu_rec`` a lookup in

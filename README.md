@@ -120,6 +120,8 @@ scripts use NumPy (Debian package `python3-numpy`), and the benches ccache (Debi
 | Clean bypass, worst last host beat after the last input beat, 32 jobs in recovery (large and small) | 75 cycles | 80 | `make test-top_large_bypass_latency`, `make test-top_small_bypass_latency` |
 | Large build, every codeword in error, 4.34 model iterations on average | 5.367 M codewords/s | 3.5 M | `make test-top_large_throughput` |
 | Small build, every codeword in error, 4.15 model iterations on average | 1.395 M codewords/s | 1 M | `make test-top_small_throughput` |
+| Large build, every codeword in error, half at one and half at nine model iterations (5.00 on average) | 4.274 M codewords/s | 3.5 M | `make test-top_large_throughput_bimodal` |
+| Small build, every codeword in error, half at one and half at nine model iterations (5.00 on average) | 1.113 M codewords/s | 1 M | `make test-top_small_throughput_bimodal` |
 | eu_bf cycles a codeword at 4.93 model iterations | 355.1 | 400 (small), 457 (large) | `make test-bf_array_single` |
 | eu_bf cycles a codeword, 30 codewords at 1 model iteration and 30 at 9 (iteration limit 9, every one a failure), two of each in turn | 381.8 | 400 (small), 457 (large) | `make test-bf_array_single` |
 | Large build simulation speed, 16,146 cycles on a shared 8-core machine | 785 cycles/s | | `make test-top_large_throughput` |
@@ -342,8 +344,8 @@ summary on them, only units under 35,000 cells have been laid out, and no
 synthesized netlist has run a top-level test. Nine cover points of the test
 plan are listed gaps of `make coverage`, each without a cover property. No
 top-level stimulus makes a rebuilt codeword fail its CRC guard, so the
-REBUILD_GUARD event is checked at unit level only. No top-level test runs a bimodal mix of one- and
-nine-iteration codewords, and the bimodal case of `make test-bf_array_single`
-has no successful nine-iteration decode. Mutant m12 is waived, and m04 is
+REBUILD_GUARD event is checked at unit level only. The bimodal case of `make test-bf_array_single`
+has no successful nine-iteration decode, which only the top-level bimodal
+throughput tests exercise. Mutant m12 is waived, and m04 is
 proved equivalent only for a well-formed result stream. The full list is in
 the verification plan (`doc/verification.rst`, section 5).
