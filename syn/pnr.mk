@@ -13,7 +13,7 @@ export CORE_UTILIZATION ?= 40
 # -----------------------------------------------------------------------------
 # Unit exceptions
 # -----------------------------------------------------------------------------
-# eu_rec_arb is pin-limited, 338 ports around 256 cells
+# eu_rec_arb is pin-limited, 338 ports around about 2,000 cells
 ifeq ($(UNIT),eu_rec_arb)
   export CORE_UTILIZATION = 30
 endif

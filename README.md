@@ -314,13 +314,15 @@ are in ps and cells are counted after layout, without fill and tap cells.
 
 | Unit | Cells | Utilization | Setup WNS WC | Hold WNS WC | Setup WNS BC | Hold WNS BC | DRC | Routed nets | Summary | Measured by |
 |------|-------|-------------|--------------|-------------|--------------|-------------|-----|-------------|---------|-------------|
-| eu_rec_arb | 379 | 48.6 % | -768.8 | +97.6 | -629.8 | +49.1 | 0 | 556 of 556 | fail | `make pnr UNIT=eu_rec_arb` |
+| eu_rec_arb | 2,125 | 33 % | +530.2 | +96.3 | +790.5 | +47.4 | 0 | 2,285 of 2,285 | pass | `make pnr UNIT=eu_rec_arb` |
 | eu_patrol | 11,800 | 42.8 % | +215.4 | +100.3 | +658.9 | +49.8 | 0 | 13,274 of 13,274 | pass | `make pnr UNIT=eu_patrol` |
 
-eu_rec_arb fails on input-to-output paths only, which carry 3000 ps of
-boundary delay in a 2500 ps cycle, so no layout can meet them under the unit
-constraints. Its nets are routed with no router DRC violation and no slew or
-load violation, and every hold slack is positive. eu_patrol holds a request
+eu_rec_arb takes its client requests into slices and registers the request
+to the server and the responses, so it has no input-to-output path, and its
+layout passes at both corners with its reset paths meeting at +975.4 ps
+setup at WC. `make gate UNIT=eu_rec_arb` runs that routed netlist from
+unknown state under random traffic of both clients and the server port
+(2,366 checks passed). eu_patrol holds a request
 until it is taken, and eu_seq refuses one for a busy die at the handshake
 (functional specification, section 10.1.1), so no input reaches an output of
 eu_patrol and its layout passes at both corners, with its reset paths
@@ -328,10 +330,8 @@ meeting at +631.3 ps setup at WC. `make gate UNIT=eu_patrol` runs that
 routed netlist from unknown state through an empty pass and a pass over
 three blocks with refused requests.
 
-eu_rec_arb passes its requests and responses through without a register, and
-its register-bounded paths meet (+594.2 ps at WC, +806.4 ps at BC). Its core
-is set to 30 % utilization, because its 338 ports do not fit around a 40 %
-core.
+The core of eu_rec_arb is set to 30 % utilization, because its 338 ports do
+not fit around a 40 % core.
 
 ## Known Issues
 
