@@ -152,8 +152,32 @@ elab-%:
 # -----------------------------------------------------------------------------
 UNIT ?= eu_bf
 
+# Without a UNIT, or with a build top as the UNIT, make synth times the
+# assembled top from out-of-context unit netlists, which it reuses from
+# $(BUILD)/syn/units while their sources and settings are unchanged.
+# SYNTH_LOCK is a lock file held around each unit synthesis, SYNTH_LOCK_LARGE
+# the one held for the units in SYNTH_LARGE_UNITS. Units in SYNTH_SKIP are
+# never synthesized here, and EU_NETLIST_<unit>=<netlist> takes a netlist
+# made elsewhere once its sources are found equal.
+BUILD_TOPS         = eu_top_large eu_top_small
+SYNTH_TOPS         = $(if $(filter file,$(origin UNIT)),$(BUILD_TOPS),$(filter $(BUILD_TOPS),$(UNIT)))
+SYNTH_LOCK        ?=
+SYNTH_LOCK_LARGE  ?=
+SYNTH_LARGE_UNITS ?= eu_ms
+SYNTH_SKIP        ?=
+
 synth:
+ifneq ($(SYNTH_TOPS),)
+	@status=0; \
+	for top in $(SYNTH_TOPS); do \
+	  EU_LOCK="$(SYNTH_LOCK)" EU_BIG_LOCK="$(SYNTH_LOCK_LARGE)" EU_BIG_UNITS="$(SYNTH_LARGE_UNITS)" \
+	  EU_NO_SYNTH="$(SYNTH_SKIP)" EU_UNITS_DIR=$(abspath $(BUILD))/syn/units \
+	  $(PYTHON) syn/top.py $${top#eu_top_} $(BUILD)/syn/top_$${top#eu_top_} || status=1; \
+	done; \
+	exit $$status
+else
 	sh syn/run.sh $(UNIT) $(BUILD)/syn/$(UNIT)
+endif
 
 # Buffered register-to-register timing of the synthesis netlist, or of NETLIST
 timing:

@@ -9,6 +9,11 @@ export VERILOG_FILES    = $(EU_FILES)
 export VERILOG_DEFINES  = -DEU_ASAP7_MACROS
 export SDC_FILE         = $(EU_ROOT)/syn/constraint.sdc
 
+# Parameters of the instance a unit stands for, and the modules it keeps as
+# black boxes, both set by the assembled-top flow
+export VERILOG_TOP_PARAMS = $(EU_PARAMS)
+export SYNTH_BLACKBOXES   = $(EU_BLACKBOXES)
+
 # Most units take interface ports, which slang rejects on a top module by default
 export SYNTH_HDL_FRONTEND = slang
 export SYNTH_SLANG_ARGS   = --allow-toplevel-iface-ports

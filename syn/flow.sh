@@ -4,7 +4,8 @@
 
 ROOT=$(pwd)
 
-# Flattened file list of the large build, without the checkers
+# Flattened file list of the large build, without the checkers, unless the
+# caller gives its own
 expand_list() {
   while read -r entry; do
     case $entry in
@@ -14,7 +15,7 @@ expand_list() {
     esac
   done < "$1"
 }
-FILES=$(expand_list rtl/eu_large.f)
+FILES=${EU_FILES:-$(expand_list rtl/eu_large.f)}
 
 # orfs CONFIG TARGET... runs the stock flow on $UNIT into $OUT
 orfs() {

@@ -1,0 +1,218 @@
+# =============================================================================
+# top.tcl : slow-corner timing of an assembled top from unit netlists
+# =============================================================================
+
+set top   $::env(EU_TOP)
+set worst $::env(EU_WORST_PATHS)
+set scan  $::env(EU_LINK_PATHS)
+
+foreach lib $::env(EU_LIBS) {
+  read_liberty $lib
+}
+
+# -----------------------------------------------------------------------------
+# Netlists and link
+# -----------------------------------------------------------------------------
+# Every message between the two markers fails the run, because OpenSTA only
+# warns when it turns a missing module into an empty black box
+puts "== link begin"
+foreach netlist $::env(EU_NETLISTS) {
+  read_verilog $netlist
+}
+link_design $top
+puts "== link end"
+
+# Unit instances as the glue names them, each linked to its own module
+array set unit_of {}
+foreach {path unit} $::env(EU_INSTANCES) {
+  set unit_of($path) $unit
+}
+set unit_cells {}
+foreach cell [get_cells *] {
+  set name [get_full_name $cell]
+  if {![info exists unit_of($name)]} {
+    continue
+  }
+  set ref [get_property $cell ref_name]
+  if {$ref ne $unit_of($name) || ![get_property $cell is_hierarchical]} {
+    puts "unresolved unit instance $name of $ref"
+    continue
+  }
+  lappend unit_cells $cell
+  puts "unit instance $name $ref"
+}
+puts [format "unit instances %d of %d" [llength $unit_cells] [array size unit_of]]
+
+read_sdc $::env(EU_SDC)
+
+puts "== check_setup begin"
+check_setup -verbose -unconstrained_endpoints -multiple_clock -no_clock -no_input_delay \
+  -loops -generated_clocks
+puts "== check_setup end"
+
+# -----------------------------------------------------------------------------
+# Path records
+# -----------------------------------------------------------------------------
+# The unit of a pin is the unit instance at the head of its name, and a port
+# has none. Path ends are released by the next search, so each search is
+# turned into plain records at once.
+proc unit_of_pin {name} {
+  set head [lindex [split $name /] 0]
+  if {$head eq $name} {
+    return port
+  }
+  if {[info exists ::unit_of($head)]} {
+    return $head
+  }
+  return glue
+}
+
+proc records {path_ends} {
+  set result {}
+  foreach path_end $path_ends {
+    set from [get_full_name [get_property $path_end startpoint]]
+    set to   [get_full_name [get_property $path_end endpoint]]
+    lappend result [list [get_property $path_end slack] $from $to \
+      [unit_of_pin $from] [unit_of_pin $to]]
+  }
+  return $result
+}
+
+proc print_path {tag record} {
+  lassign $record slack from to from_unit to_unit
+  puts [format "%s  slack %9.1f  units %s -> %s  from %s  to %s" $tag $slack $from_unit \
+    $to_unit $from $to]
+}
+
+set registers [all_registers -clock_pins]
+set captures  [all_registers -data_pins]
+
+# -----------------------------------------------------------------------------
+# Register-to-register paths
+# -----------------------------------------------------------------------------
+puts "== worst register-to-register paths"
+set found [records [find_timing_paths -path_delay max -from $registers -to $captures \
+  -group_path_count $worst -endpoint_path_count 1 -unique_paths_to_endpoint]]
+foreach record $found {
+  print_path regreg $record
+}
+puts [format "register-to-register paths %d" [llength $found]]
+
+# -----------------------------------------------------------------------------
+# Paths that cross units
+# -----------------------------------------------------------------------------
+# A path enters a unit through its input pins, so each unit is searched from
+# every register through its own inputs, and paths that start in the same
+# unit are dropped
+puts "== unit links"
+set crossing {}
+array set link_worst {}
+array set link_count {}
+foreach cell $unit_cells {
+  set name [get_full_name $cell]
+  set inputs {}
+  foreach pin [get_pins -of_objects $cell] {
+    set port [lindex [split [get_full_name $pin] /] end]
+    if {[get_property $pin direction] eq "input" && $port ne "clk"} {
+      lappend inputs $pin
+    }
+  }
+  set entering [records [find_timing_paths -path_delay max -from $registers -through $inputs \
+    -group_path_count $scan -endpoint_path_count 1 -unique_paths_to_endpoint]]
+  foreach record $entering {
+    lassign $record slack from to from_unit to_unit
+    if {$from_unit eq $name || $to_unit ne $name} {
+      continue
+    }
+    lappend crossing $record
+    set key "$from_unit -> $to_unit"
+    if {![info exists link_worst($key)] || $slack < $link_worst($key)} {
+      set link_worst($key) $slack
+    }
+    incr link_count($key)
+  }
+}
+foreach key [lsort [array names link_worst]] {
+  puts [format "link  %-60s  paths %4d  worst %9.1f" $key $link_count($key) $link_worst($key)]
+}
+puts [format "unit links %d" [array size link_worst]]
+
+puts "== worst paths between units"
+set crossing [lrange [lsort -real -index 0 $crossing] 0 [expr {$worst - 1}]]
+foreach record [lsort -index 3 [lsort -index 4 [lsort -real -index 0 $crossing]]] {
+  print_path cross $record
+}
+puts [format "paths between units %d" [llength $crossing]]
+
+# -----------------------------------------------------------------------------
+# Top ports, one line a bus
+# -----------------------------------------------------------------------------
+proc port_bus {port} {
+  regsub {\[[0-9]+\]$} [get_full_name $port] {} bus
+  return $bus
+}
+
+puts "== top ports"
+array set buses {}
+array set direction {}
+foreach port [get_ports *] {
+  set bus [port_bus $port]
+  lappend buses($bus) $port
+  set direction($bus) [get_property $port direction]
+}
+set lines 0
+foreach bus [lsort [array names buses]] {
+  set width [llength $buses($bus)]
+  if {$bus eq "clk"} {
+    puts [format "port  %-3s  %-22s  width %4d  clock" in $bus $width]
+    incr lines
+    continue
+  }
+  if {$direction($bus) eq "input"} {
+    set dir in
+    set ends [find_timing_paths -path_delay max -from $buses($bus) -group_path_count 1 \
+      -endpoint_path_count 1]
+  } else {
+    set dir out
+    set ends [find_timing_paths -path_delay max -to $buses($bus) -group_path_count 1 \
+      -endpoint_path_count 1]
+  }
+  set best {}
+  foreach record [records $ends] {
+    if {$best eq {} || [lindex $record 0] < [lindex $best 0]} {
+      set best $record
+    }
+  }
+  if {$best eq {}} {
+    # A false path (the reset) or a port that reaches no register
+    puts [format "port  %-3s  %-22s  width %4d  no path" $dir $bus $width]
+  } else {
+    lassign $best slack from to from_unit to_unit
+    puts [format "port  %-3s  %-22s  width %4d  slack %9.1f  units %s -> %s  from %s  to %s" \
+      $dir $bus $width $slack $from_unit $to_unit $from $to]
+  }
+  incr lines
+}
+puts [format "top port buses %d" $lines]
+
+# -----------------------------------------------------------------------------
+# Totals
+# -----------------------------------------------------------------------------
+puts "== totals"
+set failing [find_timing_paths -path_delay max -slack_max 0 -group_path_count 10000000 \
+  -endpoint_path_count 1]
+set total 0.0
+foreach path_end $failing {
+  set total [expr {$total + [get_property $path_end slack]}]
+}
+set worst_slack {}
+foreach record [records [find_timing_paths -path_delay max -group_path_count 1 \
+  -endpoint_path_count 1]] {
+  if {$worst_slack eq {} || [lindex $record 0] < $worst_slack} {
+    set worst_slack [lindex $record 0]
+  }
+}
+puts [format "worst slack %.1f ps at period %.1f ps" $worst_slack \
+  [get_property [get_clocks clk] period]]
+puts [format "failing endpoints %d, total negative slack %.1f ps" [llength $failing] $total]
+puts "== end"

@@ -1,0 +1,14 @@
+#!/bin/sh
+# =============================================================================
+# unit.sh : ORFS synthesis of one unit instance
+# =============================================================================
+set -e
+
+UNIT=${1:?usage: syn/unit.sh UNIT OUT [PARAMS] [BLACKBOXES]}
+OUT=$(mkdir -p "$2" && cd "$2" && pwd)
+RESULTS=$OUT/results/asap7/$UNIT/base
+
+. syn/flow.sh
+
+rm -rf "$OUT/results" "$OUT/logs" "$OUT/reports" "$OUT/objects"
+orfs syn/config.mk EU_PARAMS="$3" EU_BLACKBOXES="$4" "$RESULTS/1_2_yosys.v"
