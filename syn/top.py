@@ -7,14 +7,12 @@ import hashlib
 import json
 import os
 import re
-import shutil
 import signal
 import subprocess
 import sys
 import time
 
 ROOT = os.getcwd()
-PDK_MACROS = "fakeram7_ fakeregfile_"
 SLANG_DEFINES = ["-DSYNTHESIS", "-DEU_ASAP7_MACROS"]
 
 # Files whose contents change a unit netlist besides its sources
@@ -352,9 +350,6 @@ def module_name(line):
     return rest[:rest.index("(")].strip()
 
 
-PORT_DECLARATION = re.compile(r"^  (input|output|inout) (\[[0-9:]+\] )?(\\\S+|\w+) ?;")
-
-
 def unique_modules(source, target, top, prefix):
     """Copy a netlist with every module but its top renamed with the unit prefix"""
     names = set()
@@ -365,14 +360,11 @@ def unique_modules(source, target, top, prefix):
     if top not in names:
         raise FlowError(f"{source} holds no module {top}")
     names.discard(top)
-    ports = []
-    in_top = False
     last = ""
     with open(source) as handle, open(target + ".part", "w") as output:
         for line in handle:
             if line.startswith("module "):
                 name = module_name(line)
-                in_top = name == top
                 if name != top:
                     rest = line[len("module "):]
                     tail = rest[rest.index(" ") + 1:] if rest.startswith("\\") else rest[rest.index("("):]
@@ -382,17 +374,13 @@ def unique_modules(source, target, top, prefix):
                 bare = token[1:] if token.startswith("\\") else token
                 if bare in names:
                     line = f"  \\{prefix}{bare} " + line[2 + len(token):].lstrip(" ")
-            if in_top:
-                match = PORT_DECLARATION.match(line)
-                if match:
-                    ports.append([match.group(3).lstrip("\\"), match.group(1)])
             if line.strip():
                 last = line.strip()
             output.write(line)
     if last != "endmodule":
         raise FlowError(f"{source} does not end with endmodule, so it is incomplete")
     os.replace(target + ".part", target)
-    return len(names), ports
+    return len(names)
 
 
 def cache_dir(units_dir, block):
@@ -411,13 +399,10 @@ def cached(units_dir, block):
 
 def store(block, folder, source, origin):
     prefix = f"{block['unit']}_{block['stamp'][:8]}__"
-    renamed, ports = unique_modules(source, os.path.join(folder, "netlist.v"), block["unit"], prefix)
-    if not ports:
-        raise FlowError(f"no ports found on {block['unit']} in {source}")
+    renamed = unique_modules(source, os.path.join(folder, "netlist.v"), block["unit"], prefix)
     record = dict(block)
     record["origin"] = origin
     record["renamed_modules"] = renamed
-    record["ports"] = ports
     with open(os.path.join(folder, "stamp.json"), "w") as handle:
         json.dump(record, handle, indent=1)
     return os.path.join(folder, "netlist.v")
@@ -450,6 +435,7 @@ def import_netlist(block, folder, netlist):
 
 def unit_netlists(plan_data, units_dir):
     netlists = {}
+    missing = []
     no_synth = os.environ.get("EU_NO_SYNTH", "").split()
     big_units = os.environ.get("EU_BIG_UNITS", "eu_ms").split()
     # Split blocks first, because they are the largest runs
@@ -464,23 +450,35 @@ def unit_netlists(plan_data, units_dir):
         elif seed:
             found = import_netlist(block, folder, seed)
         elif unit in no_synth:
-            raise FlowError(f"no netlist of {unit} for stamp {block['stamp'][:12]}, "
-                            f"and {unit} is not synthesized here")
+            missing.append(f"{unit} (stamp {block['stamp'][:12]})")
+            continue
         else:
-            lock = os.environ.get("EU_BIG_LOCK" if unit in big_units else "EU_LOCK", "")
-            params = " ".join(f"{name} {value}" for name, value in sorted(block["params"].items()))
-            with Lock(lock):
-                wait_for_memory(unit)
-                log(f"{unit}: synthesizing with parameters '{params}' into {folder}")
-                os.makedirs(folder, exist_ok=True)
-                run_step(f"synthesis {unit}",
-                         ["sh", "syn/unit.sh", unit, os.path.join(folder, "orfs"), params,
-                          " ".join(block["blackboxes"])],
-                         os.path.join(folder, "synth.log"))
-            result = os.path.join(folder, "orfs", "results", "asap7", unit, "base", "1_2_yosys.v")
-            found = store(block, folder, result, "synthesized by syn/unit.sh")
+            found = synthesize(block, folder, big_units)
         netlists[block["stamp"]] = found
+    if missing:
+        raise FlowError(f"no netlist of {', '.join(missing)}, which are not synthesized here")
     return netlists
+
+
+def synthesize(block, folder, big_units):
+    unit = block["unit"]
+    lock = os.environ.get("EU_BIG_LOCK" if unit in big_units else "EU_LOCK", "")
+    params = " ".join(f"{name} {value}" for name, value in sorted(block["params"].items()))
+    with Lock(lock):
+        # Another run sharing the cache may have made it while this one waited
+        found = cached(os.path.dirname(folder), block)
+        if found:
+            log(f"{unit}: reusing {found}")
+            return found
+        wait_for_memory(unit)
+        log(f"{unit}: synthesizing with parameters '{params}' into {folder}")
+        os.makedirs(folder, exist_ok=True)
+        run_step(f"synthesis {unit}",
+                 ["sh", "syn/unit.sh", unit, os.path.join(folder, "orfs"), params,
+                  " ".join(block["blackboxes"])],
+                 os.path.join(folder, "synth.log"))
+        result = os.path.join(folder, "orfs", "results", "asap7", unit, "base", "1_2_yosys.v")
+        return store(block, folder, result, "synthesized by syn/unit.sh")
 
 
 # -----------------------------------------------------------------------------
@@ -526,10 +524,32 @@ def glue_cells(netlist):
     return cells
 
 
-def check_boundaries(plan_data, glue_netlist, units_dir):
+PORT_DECLARATION = re.compile(r"^  (input|output|inout) (\[[0-9:]+\] )?(\\\S+ |\w+) ?;")
+
+
+def netlist_ports(netlist, top):
+    """Ports of the top module of a unit netlist, as OpenSTA will read them"""
+    ports = {}
+    inside = False
+    with open(netlist) as handle:
+        for line in handle:
+            if line.startswith("module "):
+                inside = module_name(line) == top
+            elif inside:
+                match = PORT_DECLARATION.match(line)
+                if match:
+                    ports[match.group(3).strip().lstrip("\\")] = match.group(1)
+                elif line.startswith("endmodule"):
+                    break
+    if not ports:
+        raise FlowError(f"no ports of {top} found in {netlist}")
+    return ports
+
+
+def check_boundaries(plan_data, glue_netlist, netlists):
     """Every unit cell of the glue against the ports of its netlist"""
     cells = glue_cells(glue_netlist)
-    blocks = {block["stamp"]: block for block in plan_data["blocks"]}
+    ports_of = {}
     problems = []
     for item in plan_data["instances"]:
         path = item["path"]
@@ -539,8 +559,9 @@ def check_boundaries(plan_data, glue_netlist, units_dir):
             continue
         if cell["type"] != item["unit"]:
             problems.append(f"{path}: glue cell of type {cell['type']}, not {item['unit']}")
-        stamp = json.load(open(os.path.join(cache_dir(units_dir, blocks[item["block"]]), "stamp.json")))
-        ports = {name: direction for name, direction in stamp["ports"]}
+        if item["block"] not in ports_of:
+            ports_of[item["block"]] = netlist_ports(netlists[item["block"]], item["unit"])
+        ports = ports_of[item["block"]]
         extra = sorted(cell["pins"] - set(ports))
         open_inputs = sorted(name for name, direction in ports.items()
                              if direction == "input" and name not in cell["pins"])
@@ -548,6 +569,24 @@ def check_boundaries(plan_data, glue_netlist, units_dir):
             problems.append(f"{path}: glue pins missing on the {item['unit']} netlist: {' '.join(extra)}")
         if open_inputs:
             problems.append(f"{path}: {item['unit']} inputs left open by the glue: {' '.join(open_inputs)}")
+    # Split modules inside a unit netlist, against their own netlists
+    blocks = {block["stamp"]: block for block in plan_data["blocks"]}
+    by_unit = {blocks[stamp]["unit"]: path for stamp, path in netlists.items()}
+    for stamp, path in netlists.items():
+        held = blocks[stamp]["blackboxes"]
+        if not held:
+            continue
+        inner = {name: cell for name, cell in glue_cells(path).items() if cell["type"] in held}
+        if not inner:
+            problems.append(f"{blocks[stamp]['unit']}: no instance of {' '.join(held)} in {path}")
+        for name, cell in inner.items():
+            ports = netlist_ports(by_unit[cell["type"]], cell["type"])
+            extra = sorted(cell["pins"] - set(ports))
+            open_inputs = sorted(port for port, direction in ports.items()
+                                 if direction == "input" and port not in cell["pins"])
+            if extra or open_inputs:
+                problems.append(f"{blocks[stamp]['unit']}/{name}: pins {' '.join(extra + open_inputs)} "
+                                f"do not match the {cell['type']} netlist")
     unknown = sorted(set(cells) - {item["path"] for item in plan_data["instances"]})
     for name in unknown:
         if cells[name]["type"] in plan_data["units"]:
@@ -693,6 +732,10 @@ def parse_timing(log_path, plan_data):
         raise FlowError(f"totals not understood in {log_path}")
     if not result["regreg"]:
         raise FlowError("no register-to-register path found")
+    groups = re.findall(rf"^group (\w+) (?:no path|worst ({NUMBER}) ps from (\S+) to (\S+))$", totals, re.M)
+    if sorted(group[0] for group in groups) != ["clk", "feedthrough"]:
+        raise FlowError(f"path group totals not understood in {log_path}")
+    result["groups"] = groups
     result["worst"] = float(worst.group(1))
     result["period"] = float(worst.group(2))
     result["failing"] = int(failing.group(1))
@@ -718,6 +761,9 @@ def write_summary(plan_data, result, work, netlists):
     out.append(f"period            {result['period']:.1f} ps")
     out.append(f"worst slack       {result['worst']:.1f} ps")
     out.append(f"failing endpoints {result['failing']}, total negative slack {result['tns']:.1f} ps")
+    for name, slack, start, end in result["groups"]:
+        text = f"{float(slack):.1f} ps, {start} -> {end}" if slack else "no path"
+        out.append(f"group {name:<11} {text}")
     out.append("constraints       syn/constraint.sdc, 1500 ps input and output delay, rst_n a false path")
     out.append("")
     out.append("-" * 79)
@@ -779,23 +825,36 @@ def write_summary(plan_data, result, work, netlists):
 # Main
 # -----------------------------------------------------------------------------
 def main():
-    if len(sys.argv) < 3 or sys.argv[1] not in ("large", "small"):
-        print("usage: syn/top.py large|small OUT [units]")
+    modes = ("all", "units", "summary")
+    if len(sys.argv) not in (3, 4) or sys.argv[1] not in ("large", "small") \
+            or (len(sys.argv) == 4 and sys.argv[3] not in modes):
+        print("usage: syn/top.py large|small OUT [all|units|summary]")
         return 2
     build, work = sys.argv[1], os.path.abspath(sys.argv[2])
-    only_units = sys.argv[3:] == ["units"]
+    mode = sys.argv[3] if len(sys.argv) == 4 else "all"
     units_dir = os.path.abspath(os.environ.get("EU_UNITS_DIR", os.path.join(work, "..", "units")))
     os.makedirs(work, exist_ok=True)
     try:
-        plan_data = plan(build, work)
-        log(f"{plan_data['top']}: {len(plan_data['instances'])} unit instances, "
-            f"{len(plan_data['blocks'])} netlists")
-        netlists = unit_netlists(plan_data, units_dir)
-        if only_units:
-            return 0
-        glue_netlist = glue(plan_data, work)
-        check_boundaries(plan_data, glue_netlist, units_dir)
-        log_path = timing(plan_data, work, netlists, glue_netlist)
+        # A summary is read again from the timing log of the last run
+        if mode == "summary":
+            plan_data = json.load(open(os.path.join(work, "plan.json")))
+            netlists = {block["stamp"]: cached(units_dir, block) for block in plan_data["blocks"]}
+            if None in netlists.values():
+                raise FlowError("a unit netlist of the last run is gone from the cache")
+            log_path = os.path.join(work, "sta.log")
+            STEPS.extend(json.load(open(os.path.join(work, "steps.json"))))
+        else:
+            plan_data = plan(build, work)
+            log(f"{plan_data['top']}: {len(plan_data['instances'])} unit instances, "
+                f"{len(plan_data['blocks'])} netlists")
+            netlists = unit_netlists(plan_data, units_dir)
+            if mode == "units":
+                return 0
+            glue_netlist = glue(plan_data, work)
+            check_boundaries(plan_data, glue_netlist, netlists)
+            log_path = timing(plan_data, work, netlists, glue_netlist)
+            with open(os.path.join(work, "steps.json"), "w") as handle:
+                json.dump(STEPS, handle)
         result = parse_timing(log_path, plan_data)
         text, verdict = write_summary(plan_data, result, work, netlists)
         print(text, end="")

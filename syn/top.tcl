@@ -206,10 +206,17 @@ foreach path_end $failing {
   set total [expr {$total + [get_property $path_end slack]}]
 }
 set worst_slack {}
-foreach record [records [find_timing_paths -path_delay max -group_path_count 1 \
-  -endpoint_path_count 1]] {
-  if {$worst_slack eq {} || [lindex $record 0] < $worst_slack} {
-    set worst_slack [lindex $record 0]
+foreach group {clk feedthrough} {
+  set record [lindex [records [find_timing_paths -path_delay max -path_group $group \
+    -group_path_count 1 -endpoint_path_count 1]] 0]
+  if {$record eq {}} {
+    puts "group $group no path"
+    continue
+  }
+  lassign $record slack from to
+  puts [format "group %s worst %.1f ps from %s to %s" $group $slack $from $to]
+  if {$worst_slack eq {} || $slack < $worst_slack} {
+    set worst_slack $slack
   }
 }
 puts [format "worst slack %.1f ps at period %.1f ps" $worst_slack \
