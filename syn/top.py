@@ -3,6 +3,7 @@
 # top.py : assembled-top synthesis from unit netlists and timing
 # =============================================================================
 
+import gzip
 import hashlib
 import json
 import os
@@ -485,6 +486,7 @@ def synthesize(block, folder, big_units):
 # Glue
 # -----------------------------------------------------------------------------
 GLUE_CELL = re.compile(r"^  (\\?\S+) (\\\S+ |\S+) +\($")
+LIBERTY_CELL = re.compile(r'^\s*cell\s*\(\s*"?([A-Za-z_][\w$]*)"?\s*\)')
 GLUE_PIN = re.compile(r"^    \.(\\\S+ |[A-Za-z_]\w*)\s*\(")
 
 
@@ -596,9 +598,22 @@ def check_boundaries(plan_data, glue_netlist, netlists):
     log(f"boundaries: {len(cells)} glue cells match their unit netlists")
 
 
-def check_unique(netlist_files):
-    """A module defined by two netlists would be taken from one of them silently"""
+def liberty_cells(libs):
+    cells = set()
+    for path in libs:
+        opener = gzip.open if path.endswith(".gz") else open
+        with opener(path, "rt") as handle:
+            for line in handle:
+                match = LIBERTY_CELL.match(line)
+                if match:
+                    cells.add(match.group(1))
+    return cells
+
+
+def check_netlists(netlist_files, libs):
+    """Every module defined once, and every cell type a module or a library cell"""
     owner = {}
+    used = {}
     clashes = []
     for path in netlist_files:
         with open(path) as handle:
@@ -608,9 +623,20 @@ def check_unique(netlist_files):
                     if name in owner and owner[name] != path:
                         clashes.append(f"{name} in {owner[name]} and {path}")
                     owner[name] = path
+                    continue
+                match = GLUE_CELL.match(line)
+                if match:
+                    used.setdefault(match.group(1).lstrip("\\"), path)
     if clashes:
         raise FlowError("modules defined twice:\n  " + "\n  ".join(clashes[:20]))
-    log(f"modules: {len(owner)} defined once each over {len(netlist_files)} netlists")
+    known = liberty_cells(libs)
+    unresolved = sorted(f"{name} (in {path})" for name, path in used.items()
+                        if name not in owner and name not in known)
+    if unresolved:
+        raise FlowError("cell types that are neither a module nor a library cell:\n  "
+                        + "\n  ".join(unresolved[:20]))
+    log(f"netlists: {len(owner)} modules defined once each over {len(netlist_files)} netlists, "
+        f"{len(used)} cell types resolved")
 
 
 # -----------------------------------------------------------------------------
@@ -633,17 +659,18 @@ def timing(plan_data, work, netlists, glue_netlist):
     for path in files:
         if not os.path.isfile(path):
             raise FlowError(f"missing netlist {path}")
-    check_unique(files)
+    libs = flow_libs()
+    check_netlists(files, libs)
     instances = " ".join(f"{{{item['path']}}} {item['unit']}" for item in plan_data["instances"])
     env = dict(os.environ)
     env.update({
         "EU_TOP": plan_data["top"],
         "EU_WORST_PATHS": os.environ.get("EU_WORST_PATHS", "20"),
         "EU_LINK_PATHS": os.environ.get("EU_LINK_PATHS", "200"),
-        "EU_LIBS": " ".join(flow_libs()),
+        "EU_LIBS": " ".join(libs),
         "EU_NETLISTS": " ".join(files),
         "EU_INSTANCES": instances,
-        "EU_SDC": os.path.join(ROOT, "syn", "constraint.sdc"),
+        "EU_SDC": os.path.abspath(os.environ.get("EU_TOP_SDC", "syn/constraint.sdc")),
     })
     log_path = os.path.join(work, "sta.log")
     sta = os.environ.get("OPENSTA_EXE", "sta")
@@ -767,13 +794,19 @@ def write_summary(plan_data, result, work, netlists):
     out.append("constraints       syn/constraint.sdc, 1500 ps input and output delay, rst_n a false path")
     out.append("")
     out.append("-" * 79)
-    out.append("Unit netlists")
+    out.append("Unit netlists, stamp, synthesis time and peak memory, parameters")
     out.append("-" * 79)
     blocks = {block["stamp"]: block for block in plan_data["blocks"]}
     for stamp, path in sorted(netlists.items(), key=lambda entry: blocks[entry[0]]["unit"]):
         block = blocks[stamp]
         params = " ".join(f"{name}={value}" for name, value in sorted(block["params"].items())) or "-"
-        out.append(f"{block['unit']:<14} {stamp[:12]}  {params:<40} {os.path.relpath(path)}")
+        times = os.path.join(os.path.dirname(path), "synth.log.time")
+        fields = open(times).read().split() if os.path.exists(times) else []
+        if len(fields) >= 2:
+            made = f"{float(fields[-2]):6.0f} s {int(fields[-1]) / (1 << 20):5.2f} GB"
+        else:
+            made = "imported       "
+        out.append(f"{block['unit']:<14} {stamp[:12]}  {made}  {params}")
     out.append("")
     out.append("-" * 79)
     out.append(f"Worst {len(result['regreg'])} register-to-register paths")
