@@ -27,6 +27,10 @@ MIN_FREE_GB = float(os.environ.get("EU_MIN_FREE_GB", "6"))
 ABORT_FREE_GB = float(os.environ.get("EU_ABORT_FREE_GB", "1.5"))
 
 
+# Netlists taken from other sources on request, which make the run fail
+OTHER_SOURCES = []
+
+
 class FlowError(Exception):
     pass
 
@@ -427,11 +431,20 @@ def import_netlist(block, folder, netlist):
         other = os.path.join(source_root, path)
         if not os.path.isfile(other) or sha_file(other) != digest:
             differ.append(path)
-    if differ:
+    if differ and unit not in os.environ.get("EU_OTHER_SOURCES", "").split():
         raise FlowError(f"{netlist} was made from other sources of {unit}: {' '.join(differ)}")
-    log(f"{unit}: importing {netlist}, {len(block['sources'])} source files equal")
+    if differ:
+        # Kept apart from the stamp of these sources, so it is never reused as theirs
+        folder = os.path.join(os.path.dirname(folder), f"{unit}-other-{sha_file(netlist)[:12]}")
+        OTHER_SOURCES.append(f"{unit} from {netlist}, {len(differ)} source files differ "
+                             f"({' '.join(differ)})")
+        log(f"{unit}: importing {netlist} made from other sources, {len(differ)} files differ")
+        origin = f"imported from {netlist}, other sources in {source_root}: {' '.join(differ)}"
+    else:
+        log(f"{unit}: importing {netlist}, {len(block['sources'])} source files equal")
+        origin = f"imported from {netlist}, sources in {source_root}"
     os.makedirs(folder, exist_ok=True)
-    return store(block, folder, netlist, f"imported from {netlist}, sources in {source_root}")
+    return store(block, folder, netlist, origin)
 
 
 def unit_netlists(plan_data, units_dir):
@@ -784,6 +797,8 @@ def write_summary(plan_data, result, work, netlists):
     out.append("=" * 79)
     out.append(f"{plan_data['top']} : assembled-top timing at the ASAP7 slow corner")
     out.append("=" * 79)
+    for text in OTHER_SOURCES:
+        out.append(f"NOT A MEASUREMENT OF THESE SOURCES: {text}")
     out.append(f"result            {verdict} against 0 ps")
     out.append(f"period            {result['period']:.1f} ps")
     out.append(f"worst slack       {result['worst']:.1f} ps")
@@ -871,11 +886,11 @@ def main():
         # A summary is read again from the timing log of the last run
         if mode == "summary":
             plan_data = json.load(open(os.path.join(work, "plan.json")))
-            netlists = {block["stamp"]: cached(units_dir, block) for block in plan_data["blocks"]}
-            if None in netlists.values():
-                raise FlowError("a unit netlist of the last run is gone from the cache")
+            last = json.load(open(os.path.join(work, "run.json")))
+            netlists = last["netlists"]
+            STEPS.extend(last["steps"])
+            OTHER_SOURCES.extend(last["other_sources"])
             log_path = os.path.join(work, "sta.log")
-            STEPS.extend(json.load(open(os.path.join(work, "steps.json"))))
         else:
             plan_data = plan(build, work)
             log(f"{plan_data['top']}: {len(plan_data['instances'])} unit instances, "
@@ -886,13 +901,16 @@ def main():
             glue_netlist = glue(plan_data, work)
             check_boundaries(plan_data, glue_netlist, netlists)
             log_path = timing(plan_data, work, netlists, glue_netlist)
-            with open(os.path.join(work, "steps.json"), "w") as handle:
-                json.dump(STEPS, handle)
+            with open(os.path.join(work, "run.json"), "w") as handle:
+                json.dump({"netlists": netlists, "steps": STEPS, "other_sources": OTHER_SOURCES},
+                          handle, indent=1)
         result = parse_timing(log_path, plan_data)
         text, verdict = write_summary(plan_data, result, work, netlists)
         print(text, end="")
         log(f"{plan_data['top']}: {verdict}, worst slack {result['worst']:.1f} ps, "
             f"summary in {os.path.relpath(os.path.join(work, 'summary.txt'))}")
+        if OTHER_SOURCES:
+            raise FlowError("netlists made from other sources: " + "; ".join(OTHER_SOURCES))
     except FlowError as error:
         log(f"FAIL {error}")
         return 1
