@@ -366,8 +366,20 @@ def unique_modules(source, target, top, prefix):
         raise FlowError(f"{source} holds no module {top}")
     names.discard(top)
     last = ""
+    parameters = None
     with open(source) as handle, open(target + ".part", "w") as output:
         for line in handle:
+            # A black-box cell carries the local parameters of its module,
+            # which the netlist reader does not take, so they are dropped
+            if parameters is not None:
+                if line.startswith("  ) "):
+                    line = parameters + line[len("  ) "):]
+                    parameters = None
+                else:
+                    continue
+            elif line.startswith("  ") and line.endswith(" #(\n"):
+                parameters = line[:-len("#(\n")]
+                continue
             if line.startswith("module "):
                 name = module_name(line)
                 if name != top:
