@@ -699,6 +699,7 @@ def timing(plan_data, work, netlists, glue_netlist):
     })
     log_path = os.path.join(work, "sta.log")
     sta = os.environ.get("OPENSTA_EXE", "sta")
+    wait_for_memory("timing")
     run_step("timing", [sta, "-exit", "-no_splash", "syn/top.tcl"], log_path, env=env)
     return log_path
 
