@@ -285,6 +285,18 @@ def plan(build, work):
 # -----------------------------------------------------------------------------
 STEPS = []
 
+# A step runs in its own process group, so a stopped flow stops it too
+CHILDREN = []
+
+
+def stop(signum, frame):
+    for pid in CHILDREN:
+        try:
+            os.killpg(pid, signal.SIGTERM)
+        except ProcessLookupError:
+            pass
+    sys.exit(1)
+
 
 def run_step(name, command, log_path, env=None):
     """Run a command in its own process group, timed, stopped when memory runs out"""
@@ -294,6 +306,7 @@ def run_step(name, command, log_path, env=None):
     with open(log_path, "w") as output:
         process = subprocess.Popen(full, stdout=output, stderr=subprocess.STDOUT,
                                    env=env, start_new_session=True)
+        CHILDREN.append(process.pid)
         low = False
         while process.poll() is None:
             if mem_available_gb() < ABORT_FREE_GB:
@@ -302,6 +315,7 @@ def run_step(name, command, log_path, env=None):
                 process.wait()
                 break
             time.sleep(2)
+    CHILDREN.remove(process.pid)
     wall = time.time() - started
     peak_gb = 0.0
     if os.path.exists(times):
@@ -714,7 +728,7 @@ PORT_LINE = re.compile(rf"^port  (in|out) +(\S+) +width +([0-9]+)  (clock|no pat
                        rf"units (\S+) -> (\S+)  from (\S+)  to (\S+))$")
 UNIT_LINE = re.compile(r"^unit instance (\S+) (\w+)$")
 SECTIONS = ["link begin", "link end", "check_setup begin", "check_setup end",
-            "worst register-to-register paths", "unit links", "worst paths between units",
+            "untimed endpoints", "worst register-to-register paths", "unit links", "worst paths between units",
             "top ports", "totals", "end"]
 
 # The reset is a false path in the constraints, so its missing input delay is
@@ -749,11 +763,34 @@ def parse_timing(log_path, plan_data):
     if not count or int(count.group(1)) != len(plan_data["instances"]) \
             or len(linked) != len(plan_data["instances"]):
         problems.append("link: not every unit instance is linked to its netlist")
+    reset_only = set()
+    untimed_total = None
+    for line in sections["untimed endpoints"]:
+        match = re.match(r"^reset-only endpoint (\S+)$", line)
+        total = re.match(r"^untimed endpoints ([0-9]+)$", line)
+        if match:
+            reset_only.add(match.group(1))
+        elif total:
+            untimed_total = int(total.group(1))
+        elif line.strip():
+            problems.append(f"timing: {line}")
+    if untimed_total is None:
+        problems.append("timing: no total of untimed endpoints")
     setup = [line for line in sections["check_setup begin"] if line.strip()]
+    listed = []
+    for index, line in enumerate(setup):
+        if re.match(r"^Warning: There (is|are) [0-9]+ unconstrained endpoints?\.$", line):
+            listed = [name.strip() for name in setup[index + 1:] if name.startswith("  ")]
+            setup = setup[:index] + setup[index + 1 + len(listed):]
+            break
     if setup != EXPECTED_SETUP:
         problems.append("check_setup: " + " | ".join(setup))
-    if problems:
-        raise FlowError("design checks failed:\n  " + "\n  ".join(problems[:40]))
+    if untimed_total is not None and len(listed) != untimed_total:
+        problems.append(f"check_setup lists {len(listed)} unconstrained endpoints, "
+                        f"{untimed_total} were classified")
+    for name in listed:
+        if name not in reset_only:
+            problems.append(f"unconstrained endpoint {name}")
 
     def section(name, pattern, total_text):
         records = []
@@ -773,6 +810,8 @@ def parse_timing(log_path, plan_data):
         raise FlowError(f"{name}: no closing total line")
 
     result = {
+        "problems": problems,
+        "reset_only": sorted(reset_only),
         "regreg": section("worst register-to-register paths", PATH_LINE, "register-to-register paths"),
         "links": section("unit links", LINK_LINE, "unit links"),
         "cross": section("worst paths between units", PATH_LINE, "paths between units"),
@@ -812,6 +851,8 @@ def write_summary(plan_data, result, work, netlists):
     out.append("=" * 79)
     for text in OTHER_SOURCES:
         out.append(f"NOT A MEASUREMENT OF THESE SOURCES: {text}")
+    for text in result["problems"]:
+        out.append(f"DESIGN CHECK FAILED: {text}")
     out.append(f"result            {verdict} against 0 ps")
     out.append(f"period            {result['period']:.1f} ps")
     out.append(f"worst slack       {result['worst']:.1f} ps")
@@ -820,6 +861,9 @@ def write_summary(plan_data, result, work, netlists):
         text = f"{float(slack):.1f} ps, {start} -> {end}" if slack else "no path"
         out.append(f"group {name:<11} {text}")
     out.append("constraints       syn/constraint.sdc, 1500 ps input and output delay, rst_n a false path")
+    out.append(f"reset only        {len(result['reset_only'])} endpoints reached by rst_n alone, untimed")
+    for name in result["reset_only"]:
+        out.append(f"                  {name}")
     out.append("")
     out.append("-" * 79)
     out.append("Unit netlists, stamp, synthesis time and peak memory, parameters")
@@ -886,6 +930,8 @@ def write_summary(plan_data, result, work, netlists):
 # Main
 # -----------------------------------------------------------------------------
 def main():
+    signal.signal(signal.SIGTERM, stop)
+    signal.signal(signal.SIGINT, stop)
     modes = ("all", "units", "summary")
     if len(sys.argv) not in (3, 4) or sys.argv[1] not in ("large", "small") \
             or (len(sys.argv) == 4 and sys.argv[3] not in modes):
@@ -922,6 +968,8 @@ def main():
         print(text, end="")
         log(f"{plan_data['top']}: {verdict}, worst slack {result['worst']:.1f} ps, "
             f"summary in {os.path.relpath(os.path.join(work, 'summary.txt'))}")
+        if result["problems"]:
+            raise FlowError("design checks failed:\n  " + "\n  ".join(result["problems"][:40]))
         if OTHER_SOURCES:
             raise FlowError("netlists made from other sources: " + "; ".join(OTHER_SOURCES))
     except FlowError as error:
