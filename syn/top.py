@@ -727,7 +727,7 @@ LINK_LINE = re.compile(rf"^link  (\S+) -> (\S+) +paths +([0-9]+)  worst +({NUMBE
 PORT_LINE = re.compile(rf"^port  (in|out) +(\S+) +width +([0-9]+)  (clock|no path|slack +({NUMBER})  "
                        rf"units (\S+) -> (\S+)  from (\S+)  to (\S+))$")
 UNIT_LINE = re.compile(r"^unit instance (\S+) (\w+)$")
-SECTIONS = ["link begin", "link end", "check_setup begin", "check_setup end",
+SECTIONS = ["link begin", "link end", "sdc begin", "sdc end", "check_setup begin", "check_setup end",
             "untimed endpoints", "worst register-to-register paths", "unit links", "worst paths between units",
             "top ports", "totals", "end"]
 
@@ -751,9 +751,10 @@ def parse_timing(log_path, plan_data):
         raise FlowError(f"sections missing from {log_path}: {', '.join(missing)}")
 
     problems = []
-    for line in sections["link begin"]:
-        if line.strip():
-            problems.append(f"link: {line}")
+    for name in ("link begin", "sdc begin", "sdc end"):
+        for line in sections[name]:
+            if line.strip():
+                problems.append(f"{name.split()[0]}: {line}")
     linked = [line for line in sections["link end"] if UNIT_LINE.match(line)]
     count = re.search(r"^unit instances ([0-9]+) of ([0-9]+)$", "\n".join(sections["link end"]), re.M)
     for line in sections["link end"]:

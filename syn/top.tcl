@@ -43,10 +43,12 @@ foreach cell [get_cells *] {
 }
 puts [format "unit instances %d of %d" [llength $unit_cells] [array size unit_of]]
 
+puts "== sdc begin"
 read_sdc $::env(EU_SDC)
+puts "== sdc end"
 
 puts "== check_setup begin"
-check_setup -verbose -unconstrained_endpoints -multiple_clock -no_clock -no_input_delay \
+check_setup -verbose -unconstrained_endpoints -multiple_clock -no_clock -no_input_delay -no_output_delay \
   -loops -generated_clocks
 puts "== check_setup end"
 
