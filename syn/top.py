@@ -705,7 +705,7 @@ def timing(plan_data, work, netlists, glue_netlist):
     env.update({
         "EU_TOP": plan_data["top"],
         "EU_WORST_PATHS": os.environ.get("EU_WORST_PATHS", "20"),
-        "EU_LINK_PATHS": os.environ.get("EU_LINK_PATHS", "200"),
+        "EU_LINK_PATHS": os.environ.get("EU_LINK_PATHS", "100000"),
         "EU_LIBS": " ".join(libs),
         "EU_NETLISTS": " ".join(files),
         "EU_INSTANCES": instances,
@@ -724,8 +724,8 @@ def timing(plan_data, work, netlists, glue_netlist):
 NUMBER = r"-?[0-9]+\.[0-9]"
 PATH_LINE = re.compile(rf"^(regreg|cross)  slack +({NUMBER})  units (\S+) -> (\S+)  from (\S+)  to (\S+)$")
 LINK_LINE = re.compile(rf"^link  (\S+) -> (\S+) +paths +([0-9]+)  worst +({NUMBER})$")
-PORT_LINE = re.compile(rf"^port  (in|out) +(\S+) +width +([0-9]+)  (clock|no path|slack +({NUMBER})  "
-                       rf"units (\S+) -> (\S+)  from (\S+)  to (\S+))$")
+PORT_LINE = re.compile(rf"^port  (in|out) +(\S+) +width +([0-9]+)  (clock|no path|slack +({NUMBER})"
+                       rf"(?:  units (\S+) -> (\S+)  from (\S+)  to (\S+))?)$")
 UNIT_LINE = re.compile(r"^unit instance (\S+) (\w+)$")
 SECTIONS = ["link begin", "link end", "sdc begin", "sdc end", "check_setup begin", "check_setup end",
             "untimed endpoints", "worst register-to-register paths", "unit links", "worst paths between units",
@@ -740,7 +740,12 @@ def parse_timing(log_path, plan_data):
     lines = open(log_path, errors="replace").read().splitlines()
     sections = {}
     current = None
+    elapsed = []
     for line in lines:
+        match = re.match(r"^time (\S+) +([0-9]+) s$", line)
+        if match:
+            elapsed.append((match.group(1), int(match.group(2))))
+            continue
         if line.startswith("== "):
             current = line[3:]
             sections[current] = []
@@ -811,6 +816,7 @@ def parse_timing(log_path, plan_data):
         raise FlowError(f"{name}: no closing total line")
 
     result = {
+        "elapsed": elapsed,
         "problems": problems,
         "reset_only": sorted(reset_only),
         "regreg": section("worst register-to-register paths", PATH_LINE, "register-to-register paths"),
@@ -896,7 +902,7 @@ def write_summary(plan_data, result, work, netlists):
                    f"{match.group(5)} -> {match.group(6)}")
     out.append("")
     out.append("-" * 79)
-    out.append("Unit links, worst path found on each")
+    out.append("Unit links, worst of the endpoints' worst entering paths")
     out.append("-" * 79)
     for match in sorted(result["links"], key=lambda item: float(item.group(4))):
         out.append(f"{float(match.group(4)):9.1f}  {label(match.group(1))} -> {label(match.group(2))}  "
@@ -911,9 +917,11 @@ def write_summary(plan_data, result, work, netlists):
             text = "clock"
         elif kind == "no path":
             text = "untimed, false path" if bus == "rst_n" else "no timed path"
-        else:
+        elif match.group(6):
             inside = match.group(7) if direction == "in" else match.group(6)
             text = f"{float(match.group(5)):9.1f}  {label(inside)}  {match.group(8)} -> {match.group(9)}"
+        else:
+            text = f"{float(match.group(5)):9.1f}"
         out.append(f"{direction:<3} {bus:<18} {width:>4}  {text}")
     out.append("")
     out.append("-" * 79)
@@ -921,6 +929,8 @@ def write_summary(plan_data, result, work, netlists):
     out.append("-" * 79)
     for name, wall, peak, code in STEPS:
         out.append(f"{name:<28} {wall:8.0f} s  {peak:6.2f} GB")
+    for name, seconds in result["elapsed"]:
+        out.append(f"  timing at {name:<17} {seconds:8d} s")
     text = "\n".join(out) + "\n"
     with open(os.path.join(work, "summary.txt"), "w") as handle:
         handle.write(text)

@@ -2,9 +2,14 @@
 # top.tcl : slow-corner timing of an assembled top from unit netlists
 # =============================================================================
 
+set started [clock seconds]
 set top   $::env(EU_TOP)
 set worst $::env(EU_WORST_PATHS)
 set scan  $::env(EU_LINK_PATHS)
+
+proc elapsed {what} {
+  puts [format "time %-24s %6d s" $what [expr {[clock seconds] - $::started}]]
+}
 
 foreach lib $::env(EU_LIBS) {
   read_liberty $lib
@@ -21,6 +26,7 @@ foreach netlist $::env(EU_NETLISTS) {
 }
 link_design $top
 puts "== link end"
+elapsed link
 
 # Unit instances as the glue names them, each linked to its own module
 array set unit_of {}
@@ -66,6 +72,12 @@ foreach item [sta::check_timing_cmd 0 0 0 0 1 0 0] {
       puts "unconstrained endpoint $name not found"
       continue
     }
+    # Past a few hundred the run fails anyway, so the rest go unclassified
+    if {$untimed >= 200} {
+      puts "unconstrained endpoint $name not classified"
+      incr untimed
+      continue
+    }
     set sources {}
     foreach start [get_fanin -to $object -startpoints_only -flat] {
       lappend sources [get_full_name $start]
@@ -80,6 +92,7 @@ foreach item [sta::check_timing_cmd 0 0 0 0 1 0 0] {
   }
 }
 puts "untimed endpoints $untimed"
+elapsed checks
 
 # -----------------------------------------------------------------------------
 # Path records
@@ -128,45 +141,46 @@ foreach record $found {
   print_path regreg $record
 }
 puts [format "register-to-register paths %d" [llength $found]]
+elapsed register-to-register
 
 # -----------------------------------------------------------------------------
 # Paths that cross units
 # -----------------------------------------------------------------------------
-# A path enters a unit through its input pins, so each unit is searched from
-# every register through its own inputs, and paths that start in the same
-# unit are dropped
+# A path between units enters its end unit through an input pin of it, and
+# the glue holds no register. One search through every unit input gives each
+# endpoint its worst path from a register outside its own unit. A search a
+# unit would time the whole design once for every unit.
 puts "== unit links"
-set crossing {}
-array set link_worst {}
-array set link_count {}
+set inputs {}
 foreach cell $unit_cells {
-  set name [get_full_name $cell]
-  set inputs {}
   foreach pin [get_pins -of_objects $cell] {
     set port [lindex [split [get_full_name $pin] /] end]
     if {[get_property $pin direction] eq "input" && $port ne "clk"} {
       lappend inputs $pin
     }
   }
-  set entering [records [find_timing_paths -path_delay max -from $registers -through $inputs \
-    -group_path_count $scan -endpoint_path_count 1 -unique_paths_to_endpoint]]
-  foreach record $entering {
-    lassign $record slack from to from_unit to_unit
-    if {$from_unit eq $name || $to_unit ne $name} {
-      continue
-    }
-    lappend crossing $record
-    set key "$from_unit -> $to_unit"
-    if {![info exists link_worst($key)] || $slack < $link_worst($key)} {
-      set link_worst($key) $slack
-    }
-    incr link_count($key)
+}
+set crossing {}
+array set link_worst {}
+array set link_count {}
+foreach record [records [find_timing_paths -path_delay max -from $registers -through $inputs \
+  -group_path_count $scan -endpoint_path_count 1 -unique_paths_to_endpoint]] {
+  lassign $record slack from to from_unit to_unit
+  if {$from_unit eq $to_unit} {
+    continue
   }
+  lappend crossing $record
+  set key "$from_unit -> $to_unit"
+  if {![info exists link_worst($key)] || $slack < $link_worst($key)} {
+    set link_worst($key) $slack
+  }
+  incr link_count($key)
 }
 foreach key [lsort [array names link_worst]] {
-  puts [format "link  %-60s  paths %4d  worst %9.1f" $key $link_count($key) $link_worst($key)]
+  puts [format "link  %-60s  paths %6d  worst %9.1f" $key $link_count($key) $link_worst($key)]
 }
 puts [format "unit links %d" [array size link_worst]]
+elapsed links
 
 puts "== worst paths between units"
 set crossing [lrange [lsort -real -index 0 $crossing] 0 [expr {$worst - 1}]]
@@ -183,28 +197,29 @@ proc port_bus {port} {
   return $bus
 }
 
+# A search from an input or to an output covers the cone of that port only,
+# so each bus is searched on its own
 puts "== top ports"
 array set buses {}
 array set direction {}
 foreach port [get_ports *] {
   set bus [port_bus $port]
   lappend buses($bus) $port
-  set direction($bus) [get_property $port direction]
+  set direction($bus) [expr {[get_property $port direction] eq "input" ? "in" : "out"}]
 }
 set lines 0
 foreach bus [lsort [array names buses]] {
   set width [llength $buses($bus)]
+  set dir $direction($bus)
   if {$bus eq "clk"} {
-    puts [format "port  %-3s  %-22s  width %4d  clock" in $bus $width]
+    puts [format "port  %-3s  %-22s  width %4d  clock" $dir $bus $width]
     incr lines
     continue
   }
-  if {$direction($bus) eq "input"} {
-    set dir in
+  if {$dir eq "in"} {
     set ends [find_timing_paths -path_delay max -from $buses($bus) -group_path_count 1 \
       -endpoint_path_count 1]
   } else {
-    set dir out
     set ends [find_timing_paths -path_delay max -to $buses($bus) -group_path_count 1 \
       -endpoint_path_count 1]
   }
@@ -225,6 +240,7 @@ foreach bus [lsort [array names buses]] {
   incr lines
 }
 puts [format "top port buses %d" $lines]
+elapsed ports
 
 # -----------------------------------------------------------------------------
 # Totals
@@ -253,4 +269,5 @@ foreach group {clk feedthrough} {
 puts [format "worst slack %.1f ps at period %.1f ps" $worst_slack \
   [get_property [get_clocks clk] period]]
 puts [format "failing endpoints %d, total negative slack %.1f ps" [llength $failing] $total]
+elapsed totals
 puts "== end"
