@@ -3,9 +3,9 @@
 # =============================================================================
 
 set started [clock seconds]
-set top   $::env(EU_TOP)
-set worst $::env(EU_WORST_PATHS)
-set scan  $::env(EU_LINK_PATHS)
+set top     $::env(EU_TOP)
+set worst   $::env(EU_WORST_PATHS)
+set scan    $::env(EU_LINK_PATHS)
 
 proc elapsed {what} {
   puts [format "time %-24s %6d s" $what [expr {[clock seconds] - $::started}]]
@@ -54,8 +54,8 @@ read_sdc $::env(EU_SDC)
 puts "== sdc end"
 
 puts "== check_setup begin"
-check_setup -verbose -unconstrained_endpoints -multiple_clock -no_clock -no_input_delay -no_output_delay \
-  -loops -generated_clocks
+check_setup -verbose -unconstrained_endpoints -multiple_clock -no_clock -no_input_delay \
+  -no_output_delay -loops -generated_clocks
 puts "== check_setup end"
 
 # The reset is a false path, so an endpoint that only the reset reaches is
