@@ -852,6 +852,8 @@ def unit_label(name, plan_data):
 def write_summary(plan_data, result, work, netlists):
     label = lambda name: unit_label(name, plan_data)
     verdict = "PASS" if result["worst"] >= 0 else "FAIL"
+    if result["problems"]:
+        verdict = "FAIL"
     out = []
     out.append("=" * 79)
     out.append(f"{plan_data['top']} : assembled-top timing at the ASAP7 slow corner")
@@ -860,7 +862,10 @@ def write_summary(plan_data, result, work, netlists):
         out.append(f"NOT A MEASUREMENT OF THESE SOURCES: {text}")
     for text in result["problems"]:
         out.append(f"DESIGN CHECK FAILED: {text}")
-    out.append(f"result            {verdict} against 0 ps")
+    if result["problems"]:
+        out.append("result            FAIL, design checks failed")
+    else:
+        out.append(f"result            {verdict} against 0 ps")
     out.append(f"period            {result['period']:.1f} ps")
     out.append(f"worst slack       {result['worst']:.1f} ps")
     out.append(f"failing endpoints {result['failing']}, total negative slack {result['tns']:.1f} ps")
