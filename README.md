@@ -103,6 +103,7 @@ check with an eu_ms synthesis sharing the machine for its last 19 minutes.
 | `make model`| Record-cache Murphi models (outside CI, needs the `rumur` package) |
 | `make accuracy` | Min-sum accuracy against a floating-point sum-product decoder, 2,000 codewords at each of two points (outside CI, NumPy) |
 | `make synth UNIT=eu_bf` | ASAP7 synthesis and slow-corner timing of one unit (outside CI) |
+| `make synth UNIT=eu_top_large` | Slow-corner timing of a build's top assembled from unit netlists, `UNIT=eu_top_small` for the small build and no UNIT for both (outside CI) |
 | `make timing UNIT=eu_ms` | Buffered register-to-register timing of the netlist of `make synth` (outside CI) |
 | `make pnr UNIT=eu_patrol` | ASAP7 layout of one unit with a pass or fail summary (outside CI) |
 | `make gate UNIT=eu_patrol` | Routed netlist of one unit in Icarus from unknown state, and against its unit bench where one is set up (outside CI) |
@@ -287,6 +288,43 @@ netlist that missed by 1,877.7 ps, the repair inserted 49,422 buffers and the
 worst path met at +1,347.3 ps, from `u_read/sign_raddr[1]` to the read enable
 of a sign macro (4 min 19 s and 2.7 GB).
 
+### Assembled Top
+
+A flat synthesis of either build does not fit the 24 GB build machine, so
+each build is timed from out-of-context unit netlists. `make synth
+UNIT=eu_top_large` (or `UNIT=eu_top_small`, or no UNIT for both) synthesizes
+every unit instance of eu_top once with the parameters of its instance, eu_bf
+once on its own, and the glue of the build with every unit as a black box.
+OpenSTA then links all netlists and times the top at the slow corner at
+2500 ps, with the 1500 ps input and output delays of `syn/constraint.sdc` on
+the top ports. A unit netlist is kept in `build/syn/units` and reused while
+its sources, parameters and settings are unchanged, and a netlist made
+elsewhere can be taken with `EU_NETLIST_<unit>=<file>` once its sources are
+found equal to the tree's. The run fails on a missing netlist, an unresolved
+cell, a unit pin that does not match its netlist, a module defined twice or
+an unconstrained endpoint, and writes `build/syn/top_<build>/summary.txt`
+with the worst register-to-register paths, the worst paths between units, the
+worst path of every unit link and one line a top port bus. The reset is not
+timed, so the `load_open` register of eu_ms, which only the reset drives, is
+listed as untimed. No placement or wire is modelled, and no optimization
+crosses a unit boundary.
+
+The table below gives the figures of one run of `make synth
+SYNTH_SKIP=eu_ms EU_NETLIST_eu_ms=<file>`, with the eu_ms netlist of `make
+synth UNIT=eu_ms` of the same sources (29 min for both builds, 13.9 GB peak
+in the timing of the large build).
+
+| Build | Worst slack | Worst register-to-register | Worst between units | Failing endpoints | Measured by |
+|-------|-------------|----------------------------|---------------------|-------------------|-------------|
+| eu_top_large | +28.8 ps, `req_valid` port to a job table macro of eu_seq | +110.8 ps, inside eu_ms | +1,230.9 ps, eu_bf_array result FIFO to the result CRC of eu_out | 0 | `make synth UNIT=eu_top_large` |
+| eu_top_small | +110.8 ps, inside eu_ms | +110.8 ps, inside eu_ms | +1,412.0 ps, eu_xor result FIFO to the result CRC of eu_out | 0 | `make synth UNIT=eu_top_small` |
+
+Every top port with a timed path meets, the worst being `req_valid`
+(+28.8 ps) and `enc_in_tvalid` (+134.4 ps), which reach a macro enable within
+the 1000 ps left after the input delay. The AXI burst, length and size fields,
+`bready`, `rready`, `wlast`, `rlast` and `pprot` have no timed path, because
+those outputs are driven by constants and those inputs reach no register.
+
 ### Place and Route
 
 `make pnr UNIT=<unit>` runs the stock OpenROAD flow scripts on one unit with
@@ -336,16 +374,14 @@ not fit around a 40 % core.
 ## Known Issues
 
 The min-sum accuracy target is met at sigma 0.476 (ratio 1.81) and missed at
-sigma 0.478 (ratio 2.28 against the allowed 2, `make accuracy`). The block
-has not been timed as a whole, because the top of neither build has been
-assembled from the unit netlists, and eu_ingress, eu_rec and eu_rec_arb keep
-input-to-output paths that chain across units. eu_rec_arb fails its layout
-summary on them, only units under 35,000 cells have been laid out, and no
-synthesized netlist has run a top-level test. Nine cover points of the test
-plan are listed gaps of `make coverage`, each without a cover property. No
-top-level stimulus makes a rebuilt codeword fail its CRC guard, so the
-REBUILD_GUARD event is checked at unit level only. The bimodal case of `make test-bf_array_single`
-has no successful nine-iteration decode, which only the top-level bimodal
-throughput tests exercise. Mutant m12 is waived, and m04 is
-proved equivalent only for a well-formed result stream. The full list is in
-the verification plan (`doc/verification.rst`, section 5).
+sigma 0.478 (ratio 2.28 against the allowed 2, `make accuracy`). The timing
+of the assembled top models no placement and no wire, and only units under
+35,000 cells have been laid out. No synthesized netlist has run a top-level
+test. Nine cover points of the test plan are listed gaps of `make coverage`,
+each without a cover property. No top-level stimulus makes a rebuilt codeword
+fail its CRC guard, so the REBUILD_GUARD event is checked at unit level only.
+The bimodal case of `make test-bf_array_single` has no successful
+nine-iteration decode, which only the top-level bimodal throughput tests
+exercise. Mutant m12 is waived, and m04 is proved equivalent only for a
+well-formed result stream. The full list is in the verification plan
+(`doc/verification.rst`, section 5).
