@@ -237,8 +237,10 @@ a review of the closure plan that answers them.
        (+201.5 ps), ``eu_rec_arb`` (+708.1 ps) and ``eu_seq`` (+8.3 ps) with
        no input-to-output pair, the ``bulk_share``, ``slice_pair`` and
        ``rec_arb`` proofs, and ``rec_unit`` with the order of every take
-       from a slice checked. The assembled top timing is in the README
-       (Synthesis)
+       from a slice checked. ``make synth UNIT=eu_top_large`` (+28.8 ps,
+       worst path between units +1,230.9 ps) and ``make synth
+       UNIT=eu_top_small`` (+110.8 ps, +1,412.0 ps) with no failing
+       endpoint (README, Assembled Top)
    * - R20
      - ``eu_rec`` missed by 160.2 ps on the acceptance decision, which drove
        the tag and record array addresses through a 17-load net.

@@ -784,6 +784,13 @@ reach the server port.
        checked in ``rec_arb_unit`` only.
      - Clients hold a request until it is taken and keep the route bit of
        its id at zero. The server answers only operations it took.
+   * - ``slice_pair``
+     - ``eu_slice_pair``, WIDTH 3
+     - A tracked word leaves its slice whole and in order, and its count of
+       older words of the other port equals the words of that port handed
+       over before it (port 0 first in a shared cycle) and still held. Ready
+       is the slice not full.
+     - None
    * - ``seq_disp``
      - ``eu_seq_disp``, 4 jobs, WIDTH 9, DEPTH 3
      - Entries reach the head in order. Each leaves the head once, either
@@ -1191,13 +1198,14 @@ today.
        small build), rebuild_odd and soft run on the macro-model builds from
        random initial state (section 3.2.2). The seven runs passed when
        run one by one outside a full ``make test``.
-   * - Input-to-output paths across units
-     - The units of the README synthesis table have no input-to-output path
-       in their latest ``make synth`` run, except eu_patrol, whose row is of
-       the design before its request was held (its layout has none).
-       eu_bulk_share and eu_res_merge have no run of their own. The assembled
-       top of the two builds is the only run that times the paths between
-       units (README, Synthesis).
+   * - Timing of the assembled top
+     - ``make synth UNIT=eu_top_large`` and ``UNIT=eu_top_small`` time each
+       build from out-of-context unit netlists and meet 2500 ps (+28.8 ps
+       and +110.8 ps, no failing endpoint). The run models no placement and
+       no wire, no optimization crosses a unit boundary, and the reset is not
+       timed. The eu_ms netlist of that run was made by ``make synth
+       UNIT=eu_ms`` and imported, because the run leaves the 33-minute eu_ms
+       synthesis out. The README gives the figures (Assembled Top).
    * - Record port slice order
      - The two record port slices of ``eu_rec`` keep the handshake order of
        both ports. A head that has two older operations of the other port
@@ -1271,8 +1279,8 @@ today.
        first cycle after reset. The ``rec_wait`` proof now asserts the OR of
        the waiter valid bits, and that fault has not been run again.
    * - Layout (``make pnr``) and synthesis of the whole top
-     - The whole top is neither synthesized nor laid out. Units are
-       synthesized one at a time (``make synth UNIT=...``) and laid out one
+     - The whole top is timed only as assembled from unit netlists and is
+       not laid out. Units are laid out one
        at a time (``make pnr UNIT=...``), and only units under 35,000 cells
        can be laid out on the build machine, so eu_regs and every larger unit
        have no layout, and no unit is laid out at a reduced lane count.
