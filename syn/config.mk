@@ -23,9 +23,10 @@ export SYNTH_ARGS         = -noabc
 # eu_bf, so every unit is mapped with the area script
 export ABC_AREA = 1
 
-# Modules above the platform's keep size are mapped once for all their
-# instances, which keeps ABC within memory on eu_bf. Constants still cross the
-# kept boundaries.
+# Modules above the platform's keep size keep their boundary and get an ABC
+# run of their own, which keeps ABC within memory on eu_bf and eu_ms. The slang
+# front end makes one module an instance, so each instance is mapped apart.
+# Constants still cross the kept boundaries.
 export SYNTH_HIERARCHICAL = 1
 export SYNTH_OPT_HIER     = 1
 
