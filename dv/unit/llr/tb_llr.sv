@@ -3,6 +3,7 @@
 // =============================================================================
 
 `include "dv/unit/lib/eu_unit_common.svh"
+`include "dv/unit/lib/eu_unit_store.svh"
 
 module tb_llr #(
     parameter int unsigned SEED   = 1,
@@ -95,57 +96,10 @@ module tb_llr #(
   endtask
 
   // ---------------------------------------------------------------------------
-  // Slot store model: registered random ready, data in request order
+  // Slot store model
   // ---------------------------------------------------------------------------
-  // A read taken in one cycle returns SLOT_RD_LAT + 1 cycles later, or up to
-  // two cycles more at a ready rate below 100 %, and at most STORE_OPEN reads
-  // are open, as at the store.
-  localparam int STORE_OPEN = SLOT_RD_LAT + 2;
-
-  logic                               gnt_roll;
-  logic                               rvalid_q;
-  logic [BEAT_W-1:0]                  rdata_q;
-  logic [BEAT_W-1:0]                  store_data[$];
-  int                                 store_due [$];
-  int                                 store_cycle;
-  int                                 store_last_due;
-
-  assign store.gnt    = gnt_roll;
-  assign store.rvalid = rvalid_q;
-  assign store.rdata  = rdata_q;
-
-  // The model's queues and cycle count change by blocking writes at the
-  // rising edge, so a read taken and one answered at that edge are seen in order
   // verilator lint_off BLKSEQ
-  always @(posedge clk) begin
-    int due;
-    if (!rst_n) begin
-      store_data.delete();
-      store_due.delete();
-      store_cycle    = 0;
-      store_last_due = 0;
-      rvalid_q <= 1'b0;
-      gnt_roll <= 1'b0;
-    end else begin
-      store_cycle++;
-      if (store.req && store.gnt) begin
-        due = store_cycle + SLOT_RD_LAT + ((gnt_pct < 100) ? $urandom_range(2) : 0);
-        if (due <= store_last_due) due = store_last_due + 1;
-        store_last_due = due;
-        store_data.push_back(planes[store.slot][store.plane][store.beat]);
-        store_due.push_back(due);
-      end
-      if (store_due.size() != 0 && store_due[0] <= store_cycle) begin
-        rvalid_q <= 1'b1;
-        rdata_q  <= store_data.pop_front();
-        void'(store_due.pop_front());
-        gnt_roll <= ($urandom_range(99) < gnt_pct) && (store_data.size() + 2 <= STORE_OPEN);
-      end else begin
-        rvalid_q <= 1'b0;
-        gnt_roll <= ($urandom_range(99) < gnt_pct) && (store_data.size() + 1 <= STORE_OPEN);
-      end
-    end
-  end
+  `EU_UNIT_STORE(clk, rst_n, store, gnt_pct, planes[store.slot][store.plane][store.beat])
   // verilator lint_on BLKSEQ
 
   // ---------------------------------------------------------------------------

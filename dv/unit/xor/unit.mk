@@ -4,7 +4,8 @@
 
 XOR_FILES = -f rtl/pkg/files.f -f rtl/lib/files.f -f rtl/if/files.f -f rtl/xor/files.f \
             -f rtl/lib/checkers.f -f rtl/xor/checkers.f
-XOR_DEPS  = $(wildcard dv/unit/xor/*.sv rtl/xor/*.sv rtl/xor/*.f rtl/lib/*.sv rtl/if/*.sv)
+XOR_DEPS  = $(wildcard dv/unit/xor/*.sv rtl/xor/*.sv rtl/xor/*.f rtl/lib/*.sv rtl/if/*.sv \
+                       dv/unit/lib/*.svh)
 XOR_SEED ?= 1
 
 UNIT_TESTS += xor_unit xor_unit_small
