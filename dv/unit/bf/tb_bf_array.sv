@@ -3,6 +3,7 @@
 // =============================================================================
 
 `include "dv/unit/lib/eu_unit_common.svh"
+`include "dv/unit/lib/eu_unit_store.svh"
 
 module tb_bf_array #(
     parameter int NUM_BF = 4
@@ -359,7 +360,6 @@ module tb_bf_array #(
   int                  gnt_pct;
   int                  ready_pct;
   bit                  ready_stalls;
-  bit                  gnt_on;
 
   longint              header_cycles   [    $];
   longint              last_beat_cycle;
@@ -409,40 +409,21 @@ module tb_bf_array #(
   // ---------------------------------------------------------------------------
   // Slot store on the bulk port
   // ---------------------------------------------------------------------------
-  // The ready is registered and random. A read taken in one cycle returns
-  // SLOT_RD_LAT + 1 cycles later in request order, or up to two cycles more at
-  // a ready rate below 100 %, with at most STORE_OPEN reads open, as at the
-  // store.
-  localparam int STORE_OPEN = SLOT_RD_LAT + 2;
+  `EU_UNIT_STORE_PORT(bulk_bus)
 
-  assign bulk_bus.gnt = gnt_on;
-
-  // A freed slot returns to the free list a cycle later.
+  // The model steps inside this loop, so its random draws keep their place
+  // among those of the other bench processes. A freed slot returns to the free
+  // list a cycle later.
   task automatic store_loop();
-    eu_beat_t due_data  [$];
-    int       due_cycle [$];
-    int       store_cycle;
-    int       last_due;
-    int       due;
-    bit       out_valid;
-    int       slot;
-    int       beat;
-    int       released  [$];
-    store_cycle = 0;
-    last_due    = 0;
+    int slot;
+    int beat;
+    int released[$];
     forever begin
       @(posedge clk);
-      store_cycle++;
       while (released.size() != 0) free_slots.push_back(released.pop_front());
       while (kept_freed.size() != 0) free_slots.push_back(kept_freed.pop_front());
-      out_valid = due_cycle.size() != 0 && due_cycle[0] <= store_cycle;
-      bulk_bus.rvalid <= out_valid;
-      if (out_valid) begin
-        bulk_bus.rdata <= due_data.pop_front();
-        void'(due_cycle.pop_front());
-      end
-      slot        = int'(bulk_bus.slot);
-      beat        = int'(bulk_bus.beat);
+      slot = int'(bulk_bus.slot);
+      beat = int'(bulk_bus.beat);
 
       if (rst_n && bulk_bus.req) begin
         if (bulk_bus.rel) check(bulk_bus.last, "bulk read with rel but not last");
@@ -456,12 +437,9 @@ module tb_bf_array #(
         end
       end
 
+      `EU_UNIT_STORE_STEP(rst_n, bulk_bus, gnt_pct, store.beat(slot, beat))
+
       if (rst_n && bulk_bus.req && bulk_bus.gnt) begin
-        due = store_cycle + SLOT_RD_LAT + ((gnt_pct < 100) ? $urandom_range(2) : 0);
-        if (due <= last_due) due = last_due + 1;
-        last_due = due;
-        due_data.push_back(store.beat(slot, beat));
-        due_cycle.push_back(due);
         slot_read[slot][beat] = 1'b1;
         if (bulk_bus.last) begin
           check(bulk_bus.rel == !slot_keep[slot], $sformatf(
@@ -478,9 +456,6 @@ module tb_bf_array #(
           released.push_back(slot);
         end
       end
-
-      gnt_on <= ($urandom_range(99) < gnt_pct) &&
-          (due_cycle.size() + int'(out_valid) + 1 <= STORE_OPEN);
     end
   endtask
 
@@ -769,10 +744,16 @@ module tb_bf_array #(
     failed       = 0;
     completed    = 0;
     next_job     = 0;
-    gnt_on       = 1'b0;
     gnt_pct      = 100;
     ready_pct    = 100;
     ready_stalls = 1'b0;
+
+    gnt_roll       = 1'b0;
+    rvalid_q       = 1'b0;
+    rdata_q        = '0;
+    store_cycle    = 0;
+    store_last_due = 0;
+
     for (int s = 0; s < SLOTS; s++) begin
       slot_held[s] = 1'b0;
       slot_keep[s] = 1'b0;
@@ -788,8 +769,6 @@ module tb_bf_array #(
     dispatch_bus.job   = '0;
     dispatch_bus.slot  = '0;
     dispatch_bus.keep  = 1'b0;
-    bulk_bus.rvalid    = 1'b0;
-    bulk_bus.rdata     = '0;
     res_bus.ready      = 1'b0;
 
     rst_n              = 1'b0;

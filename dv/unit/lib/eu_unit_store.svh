@@ -9,11 +9,13 @@
 // order. A read taken at one edge is answered SLOT_RD_LAT + 1 edges later, or
 // up to two edges more at a ready rate below 100 %, and at most STORE_OPEN
 // reads are open, as at the store. The bench gives the beat of the read taken
-// at an edge and may add a statement run at every taken read.
+// at an edge and may add a statement run at every taken read. A bench that
+// must keep the model inside one of its own processes, to hold the order of
+// its random draws, places the port and calls the step at every rising edge.
 //
 // The queues and cycle count change by blocking writes at the rising edge, so
 // a read taken and one answered at that edge are seen in order.
-`define EU_UNIT_STORE(clk, rst_n, port, gnt_pct, beat_data, taken = ) \
+`define EU_UNIT_STORE_PORT(port) \
   localparam int STORE_OPEN = SLOT_RD_LAT + 2; \
  \
   logic              gnt_roll; \
@@ -26,9 +28,11 @@
  \
   assign port.gnt    = gnt_roll; \
   assign port.rvalid = rvalid_q; \
-  assign port.rdata  = rdata_q; \
- \
-  always @(posedge clk) begin \
+  assign port.rdata  = rdata_q;
+
+// One rising edge of the model
+`define EU_UNIT_STORE_STEP(rst_n, port, gnt_pct, beat_data, taken = ) \
+  begin \
     int due; \
     if (!(rst_n)) begin \
       store_data.delete(); \
@@ -58,5 +62,11 @@
       end \
     end \
   end
+
+// Model clocked by its own process
+`define EU_UNIT_STORE(clk, rst_n, port, gnt_pct, beat_data, taken = ) \
+  `EU_UNIT_STORE_PORT(port) \
+ \
+  always @(posedge clk) `EU_UNIT_STORE_STEP(rst_n, port, gnt_pct, beat_data, taken)
 
 `endif
