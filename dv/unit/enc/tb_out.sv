@@ -3,6 +3,7 @@
 // =============================================================================
 
 `include "dv/unit/lib/eu_unit_common.svh"
+`include "dv/unit/lib/eu_unit_store.svh"
 
 module tb_out
   import eu_pkg::*;
@@ -127,7 +128,6 @@ module tb_out
   int                         last_beat_cycle = -1;
   int                         watch_tag = -1;
   int                         done_cycle                [int];
-  logic                       gnt_roll;
 
   function automatic logic [BEAT_W-1:0] slot_pattern(int slot, int beat);
     logic [BEAT_W-1:0] data;
@@ -208,55 +208,19 @@ module tb_out
   endtask
 
   // ---------------------------------------------------------------------------
-  // Slot store model: registered random ready, data in request order
+  // Slot store model
   // ---------------------------------------------------------------------------
-  // A read taken in one cycle returns SLOT_RD_LAT + 1 cycles later, or up to
-  // two cycles more at a ready rate below 100 %, and at most STORE_OPEN reads
-  // are open, as at the store.
-  localparam int STORE_OPEN = SLOT_RD_LAT + 2;
+  // The store model drives at the rising edge, unlike the other processes
+  // here. The device sees the same ready and data at every rising edge.
+  // verilator lint_off BLKSEQ
+  `EU_UNIT_STORE(clk, rst_n, clean_rd, gnt_pct, slot_pattern(int'(clean_rd.slot), int'(clean_rd.beat)))
+  // verilator lint_on BLKSEQ
 
-  int                rd_slot      [$];
-  int                rd_beat      [$];
-  int                rd_due       [$];
-  int                rd_cycle;
-  int                rd_last_due;
-  int                rd_extra;
-  logic              rd_valid;
-  logic [BEAT_W-1:0] rd_data;
-
-  // Every process drives at the falling edge and samples one step later, so
-  // a sampled valid and ready pair is the transfer of the next rising edge.
-  assign clean_rd.gnt    = gnt_roll;
-  assign clean_rd.rvalid = rd_valid;
-  assign clean_rd.rdata  = rd_data;
-
+  // Release counts
   initial begin
-    rd_cycle    = 0;
-    rd_last_due = 0;
-    rd_valid    = 1'b0;
-    rd_data     = '0;
-    gnt_roll    = 1'b1;
     forever begin
       @(negedge clk);
-      rd_cycle++;
-      rd_valid = 1'b0;
-      rd_data  = '0;
-      if (rd_due.size() != 0 && rd_due[0] <= rd_cycle) begin
-        rd_valid = 1'b1;
-        rd_data  = slot_pattern(rd_slot.pop_front(), rd_beat.pop_front());
-        void'(rd_due.pop_front());
-      end
-      gnt_roll = ($urandom_range(99) < gnt_pct) &&
-          (rd_due.size() + int'(rd_valid) + 1 <= STORE_OPEN);
       #1;
-      if (rst_n && clean_rd.req && clean_rd.gnt) begin
-        rd_extra = (gnt_pct < 100) ? $urandom_range(2) : 0;
-        rd_last_due = (rd_cycle + SLOT_RD_LAT + 1 + rd_extra > rd_last_due) ?
-            rd_cycle + SLOT_RD_LAT + 1 + rd_extra : rd_last_due + 1;
-        rd_slot.push_back(int'(clean_rd.slot));
-        rd_beat.push_back(int'(clean_rd.beat));
-        rd_due.push_back(rd_last_due);
-      end
       if (rst_n && clean_rd.req && clean_rd.gnt && clean_rd.rel) begin
         slot_rels++;
       end
