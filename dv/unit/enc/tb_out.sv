@@ -217,6 +217,9 @@ module tb_out
   // verilator lint_on BLKSEQ
 
   // Release counts
+  // Every other process drives at the falling edge and samples one step
+  // later, so a sampled valid and ready pair is the transfer of the next
+  // rising edge.
   initial begin
     forever begin
       @(negedge clk);
