@@ -887,8 +887,8 @@ assertions of these five proofs held in the unit tests of their modules
 ``top_small_decode`` and ``top_small_deadline``, the only runs in which
 ``eu_res_merge`` is checked so far. The large build has not been run with them.
 
-All 28 runs (fourteen proofs, fourteen cover tasks) passed in ``make formal``
-with JOBS=2, which took 51 s of wall time on the shared 8-core machine. The
+All 30 runs (fifteen proofs, fifteen cover tasks) passed in ``make formal``
+of the fresh-clone CI run. The
 longest proofs, ``res_merge`` and ``rec_wait``, took 74 s and 64 s in an
 earlier run with the machine fully loaded, within the limit of 180 s a run. The harnesses take their reset and stall blocks from
 ``dv/formal/eu_formal_common.svh``.
@@ -1231,13 +1231,11 @@ today.
        predicts no such failure, that both stay clear, and that the decoded
        guard failures of members raise MISCORRECTION alone.
    * - CI time
-     - Two runs of ``bash .ci/run`` in a fresh clone with an empty HOME and
-       CI=true took 29 min 57 s (1,797 s) and 31 min 44 s (1,904 s) on the
-       8-core build machine, with coverage and the macro-model builds in
-       them, against an aim of 30 minutes. The first failed in ``make
-       coverage`` on the unreached ``c_note_lost``, since listed as a gap,
-       and the second passed every check while an ``eu_ms`` synthesis shared
-       the machine for its last 19 minutes. The two
+     - The last run of ``bash .ci/run`` in a fresh clone with an empty HOME
+       and CI=true took 30 min 18 s (1,818 s) on the 8-core build machine,
+       with coverage and the macro-model builds in it, against an aim of 30
+       minutes. It passed every check (143 tests, 30 formal runs, 28 mutants
+       killed) while unit benches of another tree were built beside it. The two
        plain top-level builds with coverage took about 11 minutes while the
        unit tests ran beside them, the macro-model builds followed, the
        top-level tests ended after about 24 minutes, and the mutants ended
@@ -1246,8 +1244,8 @@ today.
        been tried there.
    * - Coverage target
      - ``make coverage`` passes its limits over every ``make test`` run of
-       the fresh-clone CI run: 95.1 % of the lines (2,136 of 2,245) and
-       97.9 % of the branches (1,314 of 1,342) of ``rtl/`` after the
+       the fresh-clone CI run: 95.0 % of the lines (2,107 of 2,219) and
+       97.9 % of the branches (1,334 of 1,362) of ``rtl/`` after the
        exclusions of section 2.1. Nine cover points of section 4 are listed
        gaps in ``dv/coverage/known_gaps.txt``, each with the test that would
        close it. None has a cover property, because the bound checkers do

@@ -85,12 +85,11 @@ The two shipped builds are `eu_top_large` (eight channels) and `eu_top_small`
 CI runs `bash .ci/run`, which runs `make test` with `make lint`, `make elab`,
 `make formal` and `make mutants` beside it, then `make coverage` on the data
 of the `make test` runs. The benches compile through ccache with the cache in
-`build/ccache`, so the mutant copies reuse the objects of `make test`. Two
-runs of `bash .ci/run` in a fresh clone with an empty HOME and CI=true on
-the 8-core build machine took 29 min 57 s and 31 min 44 s. Both had 138 tests
-passed and none failed. The first failed in `make coverage` on one cover
-point never reached, which is now a listed gap, and the second passed every
-check with an eu_ms synthesis sharing the machine for its last 19 minutes.
+`build/ccache`, so the mutant copies reuse the objects of `make test`. The
+last run of `bash .ci/run` in a fresh clone with an empty HOME and CI=true
+on the 8-core build machine took 30 min 18 s, with 143 tests passed and none
+failed and every other check passed, while unit benches of another tree were
+built beside it.
 
 | Target      | Runs |
 |-------------|------|
@@ -131,7 +130,7 @@ scripts use NumPy (Debian package `python3-numpy`), and the benches ccache (Debi
 | Deadline bound, random traffic through every rung with patrol running and the host at 90 % acceptance, DEADLINE_GUARD 20 us, worst margin before the deadline (large, small) | 21.91 us, 18.82 us | 0 or more | `make test-top_large_deadline_bound`, `make test-top_small_deadline_bound` |
 | Deadline bound, worst wait of a host read behind patrol sensings (large and small) | 1 sensing | at most 1 | `make test-top_large_deadline_bound`, `make test-top_small_deadline_bound` |
 | Min-sum frame error rate against floating sum-product, sigma 0.476 and 0.478, 2,000 codewords each, log-sum check node (reference model, bit-exact to eu_ms in `make test-ms_unit`), table 15/4, offset 0 | 0.0425 against 0.0235, 0.1345 against 0.0590 (ratios 1.81 and 2.28) | at most 2 x | `make accuracy` |
-| RTL line and branch coverage merged over every `make test` run of both builds, after the listed exclusions | 95.1 % of lines (2,136 of 2,245), 97.9 % of branches (1,314 of 1,342) | 90 % each | `make coverage` |
+| RTL line and branch coverage merged over every `make test` run of both builds, after the listed exclusions | 95.0 % of lines (2,107 of 2,219), 97.9 % of branches (1,334 of 1,362) | 90 % each | `make coverage` |
 
 ### Synthesis
 
