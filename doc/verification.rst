@@ -1232,10 +1232,11 @@ today.
        guard failures of members raise MISCORRECTION alone.
    * - CI time
      - The last run of ``bash .ci/run`` in a fresh clone with an empty HOME
-       and CI=true took 30 min 18 s (1,818 s) on the 8-core build machine,
-       with coverage and the macro-model builds in it, against an aim of 30
-       minutes. It passed every check (143 tests, 30 formal runs, 28 mutants
-       killed) while unit benches of another tree were built beside it. The two
+       and CI=true took 27 min 52 s (1,672 s) alone on the 8-core build
+       machine, with coverage and the macro-model builds in it, against an
+       aim of 30 minutes, and passed every check (143 tests, 30 formal runs,
+       28 mutants killed). The run before it took 30 min 18 s (1,818 s) with
+       unit benches of another tree built beside it. The two
        plain top-level builds with coverage took about 11 minutes while the
        unit tests ran beside them, the macro-model builds followed, the
        top-level tests ended after about 24 minutes, and the mutants ended

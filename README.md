@@ -85,11 +85,11 @@ The two shipped builds are `eu_top_large` (eight channels) and `eu_top_small`
 CI runs `bash .ci/run`, which runs `make test` with `make lint`, `make elab`,
 `make formal` and `make mutants` beside it, then `make coverage` on the data
 of the `make test` runs. The benches compile through ccache with the cache in
-`build/ccache`, so the mutant copies reuse the objects of `make test`. The
-last run of `bash .ci/run` in a fresh clone with an empty HOME and CI=true
-on the 8-core build machine took 30 min 18 s, with 143 tests passed and none
-failed and every other check passed, while unit benches of another tree were
-built beside it.
+`build/ccache`, so the mutant copies reuse the objects of `make test`. Two
+runs of `bash .ci/run` in a fresh clone with an empty HOME and CI=true on
+the 8-core build machine passed every check with 143 tests passed and none
+failed. The last, alone on the machine, took 27 min 52 s, and the one before,
+with unit benches of another tree built beside it, 30 min 18 s.
 
 | Target      | Runs |
 |-------------|------|
