@@ -37,11 +37,12 @@ module eu_patrol_chk
     input logic                     rec_rsp_valid,
 
     // Cursor events
-    input logic              take,
-    input logic [ SEL_W-1:0] take_idx,
-    input logic [PAGE_W-1:0] take_last_page,
-    input logic              rec_load,
-    input logic [ SEL_W-1:0] writer_idx
+    input logic                take,
+    input logic [   SEL_W-1:0] take_idx,
+    input logic [LIST_IDX_W:0] take_next,
+    input logic [  PAGE_W-1:0] take_last_page,
+    input logic                rec_load,
+    input logic [   SEL_W-1:0] writer_idx
 );
 
   localparam int CW_COUNT_W = PAGE_W + CWI_W + 1;
@@ -178,6 +179,9 @@ module eu_patrol_chk
   c_patrol_skip :
   cover property (@(posedge clk) disable iff (!rst_n) rpt_valid && rpt_result == PATROL_SKIP);
 
+  c_patrol_long_list :
+  cover property (@(posedge clk) disable iff (!rst_n) take && int'(take_next) >= NUM_CURSORS);
+
 endmodule
 
 bind eu_patrol eu_patrol_chk #(
@@ -209,6 +213,7 @@ bind eu_patrol eu_patrol_chk #(
     .rec_rsp_valid (rec.rsp_valid),
     .take          (take),
     .take_idx      (take_idx),
+    .take_next     (next),
     .take_last_page(take_last_page),
     .rec_load      (rec_load),
     .writer_idx    (writer_idx)

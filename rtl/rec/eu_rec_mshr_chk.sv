@@ -22,6 +22,7 @@ module eu_rec_mshr_chk
     input logic                                  alloc_both,
     input logic                                  merge,
     input logic [          IDX_W-1:0]            merge_idx,
+    input logic                                  merge_write,
     input logic                                  fill_valid,
     input logic [          IDX_W-1:0]            fill_idx,
     input logic                                  fill_take,
@@ -36,12 +37,14 @@ module eu_rec_mshr_chk
     input logic                                  m_axi_wvalid,
     input logic                                  m_axi_wready,
     input logic [       AXI_ID_W-1:0]            m_axi_bid,
+    input logic [                1:0]            m_axi_bresp,
     input logic                                  m_axi_bvalid,
     input logic [       AXI_ID_W-1:0]            m_axi_arid,
     input logic [     AXI_ADDR_W-1:0]            m_axi_araddr,
     input logic                                  m_axi_arvalid,
     input logic                                  m_axi_arready,
     input logic [       AXI_ID_W-1:0]            m_axi_rid,
+    input logic [                1:0]            m_axi_rresp,
     input logic                                  m_axi_rvalid
 );
 
@@ -196,6 +199,24 @@ module eu_rec_mshr_chk
     assert property (@(posedge clk) disable iff (!rst_n) rereads[i] |=> states[i] == READ_REQ);
   end
 
+  // ---------------------------------------------------------------------------
+  // Cover points
+  // ---------------------------------------------------------------------------
+  localparam logic [1:0] AXI_SLVERR = 2'b10;
+  localparam logic [1:0] AXI_DECERR = 2'b11;
+
+  c_rec_wb_wait :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    merge && !merge_write && states[merge_idx] == WB_WAIT);
+
+  c_rec_wb_error :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    m_axi_bvalid && (m_axi_bresp == AXI_SLVERR || m_axi_bresp == AXI_DECERR));
+
+  c_rec_fetch_error :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    m_axi_rvalid && (m_axi_rresp == AXI_SLVERR || m_axi_rresp == AXI_DECERR));
+
 endmodule
 
 bind eu_rec_mshr eu_rec_mshr_chk #(
@@ -215,6 +236,7 @@ bind eu_rec_mshr eu_rec_mshr_chk #(
     .alloc_both   (alloc_read && alloc_wb),
     .merge        (merge),
     .merge_idx    (merge_idx),
+    .merge_write  (merge_write),
     .fill_valid   (fill_valid),
     .fill_idx     (fill_idx),
     .fill_take    (fill_take),
@@ -229,11 +251,13 @@ bind eu_rec_mshr eu_rec_mshr_chk #(
     .m_axi_wvalid (m_axi_wvalid),
     .m_axi_wready (m_axi_wready),
     .m_axi_bid    (m_axi_bid),
+    .m_axi_bresp  (m_axi_bresp),
     .m_axi_bvalid (m_axi_bvalid),
     .m_axi_arid   (m_axi_arid),
     .m_axi_araddr (m_axi_araddr),
     .m_axi_arvalid(m_axi_arvalid),
     .m_axi_arready(m_axi_arready),
     .m_axi_rid    (m_axi_rid),
+    .m_axi_rresp  (m_axi_rresp),
     .m_axi_rvalid (m_axi_rvalid)
 );

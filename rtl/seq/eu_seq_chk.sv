@@ -698,6 +698,60 @@ module eu_seq_chk
       rec_head
   ));
 
+  // ---------------------------------------------------------------------------
+  // Cover point state
+  // ---------------------------------------------------------------------------
+  localparam int RUNGS = 4;
+
+  logic  [MAX_RETRIES-1:0] retry_entries;
+  logic  [MAX_RETRIES-1:0] retry_entry;
+  rung_e                   job_rung      [NUM_JOBS];
+  logic  [        JOB_W:0] rung_jobs     [   RUNGS];
+  logic  [      RUNGS-1:0] rung_live;
+  logic  [   NUM_DIES-1:0] patrol_at_die;
+  logic  [  DIE_IDX_W-1:0] desc_die_idx;
+
+  assign retry_entry = (c_valid && c_act.evt.retry) ?
+      MAX_RETRIES'(1) << (c_act.issue.retries - 1'b1) : '0;
+  assign desc_die_idx = desc.die[DIE_IDX_W-1:0];
+
+  // A patrol read counts as at its die from the handshake until its hard
+  // plane is in. The sensing itself is not visible here, and lies within.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      retry_entries <= '0;
+      patrol_at_die <= '0;
+      for (int r = 0; r < RUNGS; r++) begin
+        rung_jobs[r] <= '0;
+      end
+      for (int j = 0; j < NUM_JOBS; j++) begin
+        job_rung[j] <= RUNG_HARD;
+      end
+    end else begin
+      retry_entries <= retry_entries | retry_entry;
+      if (c_valid) begin
+        job_rung[c_idx] <= c_state.rung;
+        for (int r = 0; r < RUNGS; r++) begin
+          rung_jobs[r] <= rung_jobs[r] +
+              (JOB_W + 1)'(c_state.active && c_state.rung == rung_e'(r)) -
+              (JOB_W + 1)'(active_jobs[c_idx] && job_rung[c_idx] == rung_e'(r));
+        end
+      end
+      if (hard_event && kind_seen[b_idx] == DEST_PATROL) begin
+        patrol_at_die[b_old.die[DIE_IDX_W-1:0]] <= 1'b0;
+      end
+      if (desc_valid && desc_ready && desc.patrol) begin
+        patrol_at_die[desc_die_idx] <= 1'b1;
+      end
+    end
+  end
+
+  always_comb begin
+    for (int r = 0; r < RUNGS; r++) begin
+      rung_live[r] = (rung_jobs[r] != '0);
+    end
+  end
+
   // Cover points
   c_retry :
   cover property (@(posedge clk) disable iff (!rst_n) c_valid && c_act.evt.retry);
@@ -722,6 +776,17 @@ module eu_seq_chk
 
   c_note_lost :
   cover property (@(posedge clk) disable iff (!rst_n) note_valid && note_ready && note_result == NOTE_LOST);
+
+  c_retry_each_entry :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      retry_entry != '0 && retry_entries != '1 && (retry_entries | retry_entry) == '1);
+
+  c_reset_rungs :
+  cover property (@(posedge clk) rst_n ##1 !rst_n && &rung_live);
+
+  c_patrol_preempt :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      desc_first && kind_seen[desc.job[JOB_IDX_W-1:0]] == DEST_HOST && patrol_at_die[desc_die_idx]);
 
 endmodule
 

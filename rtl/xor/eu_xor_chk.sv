@@ -65,6 +65,10 @@ module eu_xor_chk
     input logic           [    CORR_W-1:0]            res_corrected,
     input logic           [    BEAT_W-1:0]            res_data,
     input logic                                       res_last,
+    input logic                                       stream_take,
+    input logic                                       stream_flip,
+    input logic           [     DIE_W-1:0]            stream_die,
+    input logic           [     DIE_W-1:0]            stream_parity,
     input logic           [   NUM_ACC-1:0]            acc_idle,
     input logic           [   NUM_ACC-1:0]            acc_run,
     input logic           [   NUM_ACC-1:0]            acc_clear,
@@ -430,6 +434,15 @@ module eu_xor_chk
   c_reset_rebuild :
   cover property (@(posedge clk) rst_n ##1 !rst_n && |acc_run);
 
+  c_rebuild_k :
+  cover property (@(posedge clk) disable iff (!rst_n) stream_take && stream_flip);
+
+  c_rebuild_no_k :
+  cover property (@(posedge clk) disable iff (!rst_n) stream_take && !stream_flip);
+
+  c_rebuild_parity :
+  cover property (@(posedge clk) disable iff (!rst_n) stream_take && stream_die == stream_parity);
+
 endmodule
 
 bind eu_xor eu_xor_chk #(
@@ -493,6 +506,10 @@ bind eu_xor eu_xor_chk #(
     .res_corrected   (res.corrected),
     .res_data        (res.data),
     .res_last        (res.last),
+    .stream_take     (u_data.stream_take),
+    .stream_flip     (stream_flip),
+    .stream_die      (acc_req[stream_acc].die),
+    .stream_parity   (stripes[acc_req[stream_acc].group].parity),
     .acc_idle        (acc_idle),
     .acc_run         (acc_run),
     .acc_clear       (acc_clear),
