@@ -1057,7 +1057,7 @@ fails.
      - ``c_guard_fail``
    * - Retry at each table entry
      - retry
-     - None (``c_retry`` counts every retry)
+     - ``c_retry_each_entry`` (the retry that reaches the last entry not yet seen), ``c_retry`` (every retry)
    * - Uncorrectable after the last retry
      - retry
      - ``c_uncorrectable`` (any rung)
@@ -1072,22 +1072,22 @@ fails.
      - ``c_rec_hit``, ``c_rec_fill``, ``c_rec_merge``
    * - Miss behind a write-back whose B response is held
      - record_wb_wait
-     - None
+     - ``c_rec_wb_wait`` (lookup merged into an MSHR waiting for its B response)
    * - Record write-back error response
      - record_wb_error
-     - None
+     - ``c_rec_wb_error``
    * - DRAM error response
      - dram_error
-     - None
+     - ``c_rec_fetch_error``
    * - Every protocol error kind
      - protocol
      - ``c_read_fail``, ``c_drained``, ``c_beat_error``
    * - Reset with jobs in every rung
      - reset
-     - None
+     - ``c_reset_rungs`` (Hard, Retry, Soft and Rebuild)
    * - Host read offered during a patrol sensing of its die
      - patrol_preempt
-     - None
+     - ``c_patrol_preempt`` (patrol read of the die taken by the channel, its hard plane not yet checked)
    * - Patrol pages marked by decode, erased and failed reads
      - patrol_count
      - ``c_patrol_errors``
@@ -1096,13 +1096,13 @@ fails.
      - ``c_patrol_skip``
    * - Patrol list longer than the cursors
      - deadline_bound
-     - None
+     - ``c_patrol_long_list`` (an entry taken after as many entries as cursors)
    * - Rebuild with K (odd stripe) and without (even stripe)
      - rebuild_odd, rebuild_even
-     - ``c_rebuild_streamed`` (both together)
+     - ``c_rebuild_k``, ``c_rebuild_no_k``, ``c_rebuild_streamed`` (both together)
    * - Rebuild of the parity member
      - rebuild_odd
-     - None
+     - ``c_rebuild_parity``
    * - Rebuild ended by a failed member and by erased members
      - rebuild_second_fail, rebuild_erased1
      - ``c_member_failed``, ``c_rebuild_failed``, ``c_rebuild_abort``
