@@ -1084,7 +1084,7 @@ fails.
      - ``c_read_fail``, ``c_drained``, ``c_beat_error``
    * - Reset with jobs in every rung
      - reset
-     - ``c_reset_rungs`` (Hard, Retry, Soft and Rebuild)
+     - ``c_reset_rungs`` (Hard, Retry, Soft and Rebuild), not reached (section 5)
    * - Host read offered during a patrol sensing of its die
      - patrol_preempt
      - ``c_patrol_preempt`` (patrol read of the die taken by the channel, its hard plane not yet checked)
@@ -1247,16 +1247,21 @@ today.
      - ``make coverage`` passes its limits over every ``make test`` run of
        the fresh-clone CI run: 95.0 % of the lines (2,107 of 2,219) and
        97.9 % of the branches (1,334 of 1,362) of ``rtl/`` after the
-       exclusions of section 2.1. Nine cover points of section 4 are listed
-       gaps in ``dv/coverage/known_gaps.txt``, each with the test that would
-       close it. None has a cover property, because the bound checkers do
-       not see the signals they need: retry at each table entry, the
-       write-back wait, the write-back and fetch error responses, the rungs
-       of the jobs at reset, a host read during a patrol sensing of its die,
-       a patrol list longer than the cursors, K in a rebuild and the rebuild
-       of the parity member. The lost notice at ``eu_seq``
-       (``c_note_lost``) left the list when ``top_small_note_lost`` reached
-       it, and the figures above are from the run before that test.
+       exclusions of section 2.1. The figures are from the run before
+       ``top_small_note_lost`` and before the cover properties of retry at
+       each table entry, the record write-back wait, write-back and fetch
+       errors, reset with jobs in every rung, patrol preemption, the long
+       patrol list, K and no K in a rebuild and the rebuild of the parity
+       member. Those properties have been run only in their named tests on
+       the large build (section 4), and the small build has not been run
+       with them. Reset with jobs in every rung (``c_reset_rungs``) is the
+       one listed gap in ``dv/coverage/known_gaps.txt``, because ``reset``
+       resets with jobs in the Hard and Retry rungs only. The patrol
+       preemption property counts a host descriptor offered while the
+       patrol read of its die is at the channel, from its handshake until
+       its hard plane is checked. The sensing lies within that span and is
+       visible only in the testbench, where ``patrol_preempt`` checks that
+       the offer came before the sensing ended.
        The line points of the constant functions in ``eu_ram_1rw_macro`` and
        ``eu_ram_1r1w_macro`` are evaluated at elaboration only and count as
        uncovered. Coverage slowed the ``bf_array_single`` bench by 5 % to
