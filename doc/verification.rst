@@ -1254,11 +1254,9 @@ today.
        patrol list, K and no K in a rebuild and the rebuild of the parity
        member. Those properties have been run only in their named tests on
        the large build (section 4), and the small build has not been run
-       with them. Reset with jobs in every rung (``c_reset_rungs``) is a
-       listed gap in ``dv/coverage/known_gaps.txt``, because ``reset``
-       resets with jobs in the Hard and Retry rungs only. The patrol list
-       longer than the cursors (``c_patrol_long_list``) stays listed until
-       a run of ``deadline_bound`` with its property has ended. The patrol
+       with them. Reset with jobs in every rung (``c_reset_rungs``) is the
+       one listed gap in ``dv/coverage/known_gaps.txt``, because ``reset``
+       resets with jobs in the Hard and Retry rungs only. The patrol
        preemption property counts a host descriptor offered while the
        patrol read of its die is at the channel, from its handshake until
        its hard plane is checked. The sensing lies within that span and is
