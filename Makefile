@@ -56,16 +56,26 @@ BUILDS     = large small
 UNIT_TESTS =
 TOP_TESTS  =
 
-.PHONY: all lint test coverage elab model code-check synth timing pnr clean
+.PHONY: all lint lint-unit test coverage elab model code-check synth timing pnr clean
 
 all: lint test elab
 
 # -----------------------------------------------------------------------------
 # Generated code table
 # -----------------------------------------------------------------------------
+# Layout tables at reduced circulant sizes, each checked with the full table
+LAYOUT_SIZES = 128 64 32 16 8
+CHECK_SIZES  = $(sort $(LAYOUT_SIZES) $(patsubst rtl/pkg/eu_code_z%.svh,%,$(wildcard rtl/pkg/eu_code_z*.svh)) \
+                 $(patsubst rtl/lib/eu_edge_z%.svh,%,$(wildcard rtl/lib/eu_edge_z*.svh)))
+
 code-check:
 	$(PYTHON) scripts/gen_code.py --check rtl/pkg/eu_code_pkg.sv
 	$(PYTHON) scripts/gen_edges.py --check rtl/lib/eu_edge_pkg.sv
+	@set -e; for z in $(CHECK_SIZES); do \
+	  echo "Z = $$z"; \
+	  $(PYTHON) scripts/gen_code.py --z $$z --check rtl/pkg/eu_code_z$$z.svh; \
+	  $(PYTHON) scripts/gen_edges.py --z $$z --check rtl/lib/eu_edge_z$$z.svh; \
+	done
 
 # -----------------------------------------------------------------------------
 # Lint
@@ -137,6 +147,26 @@ coverage:
 	  --tests "$(ALL_TESTS)" --known "$(KNOWN_FAIL)"
 
 # -----------------------------------------------------------------------------
+# One unit at a layout size
+# -----------------------------------------------------------------------------
+# LAYOUT_Z=<n> builds at circulant size n with the layout code table of that
+# size, for make lint-unit, make synth and make pnr. The default is the full
+# code.
+LAYOUT_Z    ?=
+LAYOUT_DEFS  = $(if $(LAYOUT_Z),+define+EU_LAYOUT_Z=$(LAYOUT_Z))
+LAYOUT_INCS  = +incdir+rtl/pkg +incdir+rtl/lib
+UNIT_OUT     = $(UNIT)$(if $(LAYOUT_Z),_z$(LAYOUT_Z))
+
+lint-unit:
+	$(VERILATOR) $(LINT_FLAGS) $(LAYOUT_DEFS) $(LAYOUT_INCS) -f rtl/eu_large.f --top-module $(UNIT)
+	$(SLANG) $(LAYOUT_DEFS) $(LAYOUT_INCS) -f rtl/eu_large.f --top $(UNIT) --allow-toplevel-iface-ports $(SLANG_FLAGS)
+	mkdir -p $(BUILD)/elab
+	TMPDIR=/tmp $(YOSYS) -q -l $(BUILD)/elab/$(UNIT_OUT).log -p "read_slang $(LAYOUT_DEFS) -f rtl/eu_large.f \
+	  --top $(UNIT) --allow-toplevel-iface-ports; \
+	  hierarchy -top $(UNIT); proc; flatten; opt_clean; check -assert -noinit; \
+	  select -assert-none t:\$$dlatch t:\$$adlatch t:\$$dlatchsr"
+
+# -----------------------------------------------------------------------------
 # Elaboration
 # -----------------------------------------------------------------------------
 elab: $(addprefix elab-,$(BUILDS))
@@ -176,17 +206,17 @@ ifneq ($(SYNTH_TOPS),)
 	done; \
 	exit $$status
 else
-	sh syn/run.sh $(UNIT) $(BUILD)/syn/$(UNIT)
+	sh syn/run.sh $(UNIT) $(BUILD)/syn/$(UNIT_OUT)
 endif
 
 # Buffered register-to-register timing of the synthesis netlist, or of NETLIST
 timing:
-	sh syn/timing.sh $(UNIT) $(BUILD)/timing/$(UNIT) \
-	  $(or $(NETLIST),$(BUILD)/syn/$(UNIT)/results/asap7/$(UNIT)/base/1_2_yosys.v)
+	sh syn/timing.sh $(UNIT) $(BUILD)/timing/$(UNIT_OUT) \
+	  $(or $(NETLIST),$(BUILD)/syn/$(UNIT_OUT)/results/asap7/$(UNIT)/base/1_2_yosys.v)
 
 # Layout of one unit, with a summary that fails on any miss (outside CI)
 pnr:
-	sh syn/pnr.sh $(UNIT) $(BUILD)/pnr/$(UNIT)
+	sh syn/pnr.sh $(UNIT) $(BUILD)/pnr/$(UNIT_OUT)
 
 clean:
 	rm -rf $(BUILD)

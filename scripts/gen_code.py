@@ -8,6 +8,14 @@
   gen_code.py --check rtl/pkg/eu_code_pkg.sv   parse the package, check girth,
                                                encode random messages, and
                                                compare with a fresh generation
+  gen_code.py --z 32 --out rtl/pkg/eu_code_z32.svh
+                                               write the layout table at a
+                                               reduced circulant size
+  gen_code.py --z 32 --check rtl/pkg/eu_code_z32.svh
+
+A layout table is the full base matrix with every shift taken modulo the
+reduced size. The parity part keeps its shifts of 0 and 1, so the
+dual-diagonal stays and every check but girth still holds.
 """
 import argparse
 import random
@@ -17,6 +25,8 @@ import sys
 import numpy as np
 
 Z = 256
+LAYOUT_Z = (128, 64, 32, 16, 8)
+FORMAT_MIN_Z = 64
 ROWS = 16
 COLS = 145
 SYS_COLS = 129
@@ -27,6 +37,10 @@ P0_MID_ROW = 7
 SEED = 20261219
 BEATS = 73
 EDGE_SLOTS = 8
+CRC_W = 16
+CRC_POLY = 0xA2EB
+CRC_INIT = 0xFFFF
+CRC_A_BEATS = 32
 
 
 # -----------------------------------------------------------------------------
@@ -92,14 +106,14 @@ def build():
 # -----------------------------------------------------------------------------
 # Checks
 # -----------------------------------------------------------------------------
-def check_girth(base):
+def check_girth(base, z=Z):
     for c1 in range(COLS):
         for c2 in range(c1 + 1, COLS):
             shared = [r for r in range(ROWS) if base[r][c1] >= 0 and base[r][c2] >= 0]
             for i in range(len(shared)):
                 for j in range(i + 1, len(shared)):
                     a, b = shared[i], shared[j]
-                    d = (base[a][c1] - base[b][c1] - base[a][c2] + base[b][c2]) % Z
+                    d = (base[a][c1] - base[b][c1] - base[a][c2] + base[b][c2]) % z
                     if d == 0:
                         return "four-cycle at rows %d,%d columns %d,%d" % (a, b, c1, c2)
     return None
@@ -128,7 +142,7 @@ def rot(v, s):
 
 
 def syndrome(base, cols):
-    syn = np.zeros((ROWS, Z), dtype=np.uint8)
+    syn = np.zeros((ROWS, len(cols[0])), dtype=np.uint8)
     for r in range(ROWS):
         for c in range(COLS):
             if base[r][c] >= 0:
@@ -137,7 +151,7 @@ def syndrome(base, cols):
 
 
 def encode(base, sys_cols):
-    lam = np.zeros((ROWS, Z), dtype=np.uint8)
+    lam = np.zeros((ROWS, len(sys_cols[0])), dtype=np.uint8)
     for r in range(ROWS):
         for c in range(SYS_COLS):
             if base[r][c] >= 0:
@@ -155,10 +169,10 @@ def encode(base, sys_cols):
     return list(sys_cols) + par
 
 
-def check_solvable(base):
+def check_solvable(base, z=Z):
     rng = np.random.default_rng(SEED)
     for _ in range(4):
-        sys_cols = [rng.integers(0, 2, Z, dtype=np.uint8) for _ in range(SYS_COLS)]
+        sys_cols = [rng.integers(0, 2, z, dtype=np.uint8) for _ in range(SYS_COLS)]
         cw = encode(base, sys_cols)
         if syndrome(base, cw).any():
             return "encoded codeword has a non-zero syndrome"
@@ -254,9 +268,9 @@ def flat_table(w, vals, fmt):
     w("  };")
 
 
-def check_schedule(base):
+def check_schedule(base, z=Z):
     _col_edges, _beat, sched = tables(base)
-    slots = ms_write_tables(base, sched)
+    slots = ms_write_tables(base, sched, z)
     for r in range(ROWS):
         cols = sorted(c for c in range(COLS) if base[r][c] >= 0)
         if sorted(e[1] for e in sched if e[0] == r) != cols:
@@ -278,7 +292,7 @@ def print_stalls(base):
               " write stream %d cycles" % (n, stalls, hazard, forwards, cycles))
 
 
-def ms_write_tables(base, sched):
+def ms_write_tables(base, sched, z=Z):
     """Write slots in layer order, each naming its schedule entry."""
     _reads, writes = ms_orders(base)
     index = {(e[0], e[1]): i for i, e in enumerate(sched)}
@@ -289,7 +303,7 @@ def ms_write_tables(base, sched):
     for r in range(ROWS):
         for k, c in enumerate(writes[r]):
             sidx = index[(r, c)]
-            others = [(r2, (base[r2][c] - base[r][c]) % Z) for r2 in range(ROWS)
+            others = [(r2, (base[r2][c] - base[r][c]) % z) for r2 in range(ROWS)
                       if r2 != r and base[r2][c] >= 0]
             slots.append({"sidx": sidx, "pos": sidx - first[r], "col": c, "shift": base[r][c],
                           "last": 1 if k == len(writes[r]) - 1 else 0, "others": others})
@@ -363,17 +377,65 @@ def sv_array(rows, width):
     return "'{" + ", ".join(width % v for v in rows) + "}"
 
 
-def emit(base):
-    col_edges, beat, sched = tables(base)
+def crc_of_zeros(bits):
+    crc = CRC_INIT
+    for _ in range(bits):
+        crc = ((crc << 1) & 0xFFFF) ^ (CRC_POLY if crc & 0x8000 else 0)
+    return crc
+
+
+def crc_k(z):
+    """CRC of the zero message of CRC-A: 32 beats of 2Z bits and one metadata half."""
+    return crc_of_zeros(CRC_A_BEATS * 2 * z + (z - 2 * CRC_W) // 2)
+
+
+def layout_name(z):
+    return "eu_code_z%d.svh" % z
+
+
+def emit(base, z=Z):
+    """The package at the full size, or the table body of a layout size."""
     out = []
     w = out.append
     w("// =============================================================================")
-    w("// eu_code_pkg.sv : QC-LDPC base matrix and schedule tables (generated)")
-    w("// =============================================================================")
-    w("// Generated by scripts/gen_code.py --out rtl/pkg/eu_code_pkg.sv. Do not edit.")
-    w("")
-    w("package eu_code_pkg;")
-    w("")
+    if z == Z:
+        w("// eu_code_pkg.sv : QC-LDPC base matrix and schedule tables (generated)")
+        w("// =============================================================================")
+        w("// Generated by scripts/gen_code.py --out rtl/pkg/eu_code_pkg.sv. Do not edit.")
+        w("")
+        w("package eu_code_pkg;")
+        w("")
+        w("  // A layout build (EU_LAYOUT_Z) takes the table of its reduced size")
+        w("`ifdef EU_LAYOUT_Z")
+        w("`define EU_CODE_TABLE(z) `\"eu_code_z``z``.svh`\"")
+        w("  `include `EU_CODE_TABLE(`EU_LAYOUT_Z)")
+        w("`undef EU_CODE_TABLE")
+        w("`else")
+        body(w, base, z)
+        w("`endif")
+        w("")
+        w("endpackage")
+    else:
+        w("// %s : layout code table at Z = %d (generated)" % (layout_name(z), z))
+        w("// =============================================================================")
+        w("// Generated by scripts/gen_code.py --z %d --out rtl/pkg/%s. Do not edit."
+          % (z, layout_name(z)))
+        w("// The base matrix of the full code with every shift taken modulo %d. Girth" % z)
+        w("// is not kept at this size, so the table serves layout and gate runs only")
+        w("// and gives no accuracy figure.")
+        if z < FORMAT_MIN_Z:
+            w("// The codeword format needs Z = %d or more, so CRC_K is left at zero." % FORMAT_MIN_Z)
+        w("")
+        body(w, base, z)
+    return "\n".join(out) + "\n"
+
+
+def body(w, base, z):
+    col_edges, beat, sched = tables(base)
+    sw = (z - 1).bit_length()
+    shift_typ = "logic [%d:0]" % (sw - 1)
+    shift_fmt = "%d'd%%d" % sw
+    w("  localparam int CODE_Z       = %d;" % z)
     w("  localparam int CODE_ROWS    = %d;" % ROWS)
     w("  localparam int CODE_COLS    = %d;" % COLS)
     w("  localparam int P0_SHIFT     = %d;" % P0_SHIFT)
@@ -381,6 +443,9 @@ def emit(base):
     w("  localparam int BEAT_SLOTS   = %d;" % EDGE_SLOTS)
     w("  localparam int SCHED_LEN    = %d;" % len(sched))
     w("  localparam int MAX_ROW_DEG  = %d;" % max(sum(1 for c in range(COLS) if base[r][c] >= 0) for r in range(ROWS)))
+    w("")
+    w("  // CRC of the zero message of CRC-A, the offset of an even XOR of codewords")
+    w("  localparam logic [15:0] CRC_K = 16'h%04X;" % (crc_k(z) if z >= FORMAT_MIN_Z else 0))
     w("")
     w("  // ---------------------------------------------------------------------------")
     w("  // Base matrix (BASE_NZ marks a circulant, BASE_SHIFT is its shift)")
@@ -391,10 +456,10 @@ def emit(base):
         w("    " + sv_array([1 if base[r][c] >= 0 else 0 for c in range(COLS)], "1'b%d") + sep)
     w("  };")
     w("")
-    w("  localparam logic [7:0] BASE_SHIFT [CODE_ROWS][CODE_COLS] = '{")
+    w("  localparam %s BASE_SHIFT [CODE_ROWS][CODE_COLS] = '{" % shift_typ)
     for r in range(ROWS):
         sep = "," if r < ROWS - 1 else ""
-        w("    " + sv_array([max(base[r][c], 0) for c in range(COLS)], "8'd%d") + sep)
+        w("    " + sv_array([max(base[r][c], 0) for c in range(COLS)], shift_fmt) + sep)
     w("  };")
     w("")
     w("  // Degree class of a column: 0 for weight 4, 1 for weight 3, 2 for weight 2")
@@ -408,9 +473,9 @@ def emit(base):
     w("  // Edges of each beat: slots 0 to 3 belong to column 2b, 4 to 7 to column 2b+1")
     w("  // ---------------------------------------------------------------------------")
     for name, idx, fmt in (("BEAT_EDGE_VALID", 0, "1'b%d"), ("BEAT_EDGE_ROW", 1, "4'd%d"),
-                           ("BEAT_EDGE_SHIFT", 2, "8'd%d")):
+                           ("BEAT_EDGE_SHIFT", 2, shift_fmt)):
         typ = {"BEAT_EDGE_VALID": "logic      ", "BEAT_EDGE_ROW": "logic [3:0]",
-               "BEAT_EDGE_SHIFT": "logic [7:0]"}[name]
+               "BEAT_EDGE_SHIFT": shift_typ}[name]
         w("  localparam %s %s [%d][BEAT_SLOTS] = '{" % (typ, name, BEATS))
         for b in range(BEATS):
             sep = "," if b < BEATS - 1 else ""
@@ -422,7 +487,7 @@ def emit(base):
     w("  // ---------------------------------------------------------------------------")
     for name, idx, typ, fmt in (("SCHED_ROW", 0, "logic [3:0]", "4'd%d"),
                                 ("SCHED_COL", 1, "logic [7:0]", "8'd%d"),
-                                ("SCHED_SHIFT", 2, "logic [7:0]", "8'd%d"),
+                                ("SCHED_SHIFT", 2, shift_typ, shift_fmt),
                                 ("SCHED_FIRST", 3, "logic      ", "1'b%d"),
                                 ("SCHED_LAST", 4, "logic      ", "1'b%d")):
         w("  localparam %s %s [SCHED_LEN] = '{" % (typ, name))
@@ -436,7 +501,7 @@ def emit(base):
     w("  localparam logic [5:0] SCHED_POS [SCHED_LEN] = '{")
     flat_table(w, [i - first_index(sched, e[0]) for i, e in enumerate(sched)], "6'd%d")
     w("")
-    slots = ms_write_tables(base, sched)
+    slots = ms_write_tables(base, sched, z)
     w("  // ---------------------------------------------------------------------------")
     w("  // Min-sum write order: one slot a circulant, each naming its schedule entry")
     w("  // ---------------------------------------------------------------------------")
@@ -445,7 +510,7 @@ def emit(base):
     for name, key, typ, fmt in (("WRITE_SIDX", "sidx", "logic [9:0]", "10'd%d"),
                                 ("WRITE_POS", "pos", "logic [5:0]", "6'd%d"),
                                 ("WRITE_COL", "col", "logic [7:0]", "8'd%d"),
-                                ("WRITE_SHIFT", "shift", "logic [7:0]", "8'd%d"),
+                                ("WRITE_SHIFT", "shift", shift_typ, shift_fmt),
                                 ("WRITE_LAST", "last", "logic      ", "1'b%d")):
         w("  localparam %s %s [SCHED_LEN] = '{" % (typ, name))
         flat_table(w, [sl[key] for sl in slots], fmt)
@@ -453,7 +518,7 @@ def emit(base):
     w("  // Other rows of the written column and the shift from this row to each")
     for name, idx, typ, fmt in (("WRITE_OTHER_VALID", None, "logic      ", "1'b%d"),
                                 ("WRITE_OTHER_ROW", 0, "logic [3:0]", "4'd%d"),
-                                ("WRITE_OTHER_SHIFT", 1, "logic [7:0]", "8'd%d")):
+                                ("WRITE_OTHER_SHIFT", 1, shift_typ, shift_fmt)):
         w("  localparam %s %s [SCHED_LEN][MS_OTHER_ROWS] = '{" % (typ, name))
         vals = []
         for sl in slots:
@@ -478,9 +543,6 @@ def emit(base):
         w("  localparam int MS_HAZARDS_%-2d  = %d;" % (n, hazard))
         w("  localparam int MS_FORWARDS_%-2d = %d;" % (n, forwards))
         w("  localparam int MS_CYCLES_%-2d   = %d;" % (n, cycles))
-    w("")
-    w("endpackage")
-    return "\n".join(out) + "\n"
 
 
 def parse(text):
@@ -489,40 +551,66 @@ def parse(text):
     if not m or not s:
         raise SystemExit("package has no BASE_NZ or BASE_SHIFT table")
     nz = [[int(v) for v in re.findall(r"1'b(\d)", line)] for line in m.group(1).strip().splitlines()]
-    sh = [[int(v) for v in re.findall(r"8'd(\d+)", line)] for line in s.group(1).strip().splitlines()]
+    sh = [[int(v) for v in re.findall(r"\d+'d(\d+)", line)] for line in s.group(1).strip().splitlines()]
     if len(nz) != ROWS or len(sh) != ROWS or any(len(r) != COLS for r in nz + sh):
         raise SystemExit("base matrix tables have the wrong shape")
     return [[sh[r][c] if nz[r][c] else -1 for c in range(COLS)] for r in range(ROWS)]
 
 
+def reduce(base, z):
+    return [[v % z if v >= 0 else -1 for v in row] for row in base]
+
+
+def check_reduction(full, z):
+    def check(base):
+        return None if base == reduce(full, z) else "shifts are not the full matrix modulo %d" % z
+    return check
+
+
 def main():
     ap = argparse.ArgumentParser()
+    ap.add_argument("--z", type=int, default=Z)
     ap.add_argument("--out")
     ap.add_argument("--check")
     args = ap.parse_args()
+    z = args.z
+    if z != Z and z not in LAYOUT_Z:
+        raise SystemExit("layout sizes are %s" % ", ".join(str(v) for v in LAYOUT_Z))
+    full = build()
+
+    # Girth holds at the full size only
+    checks = [("structure", check_structure)]
+    if z == Z:
+        checks.append(("girth", check_girth))
+    else:
+        checks.append(("reduction", check_reduction(full, z)))
+    checks.append(("solvability", lambda b: check_solvable(b, z)))
+    checks.append(("schedule", lambda b: check_schedule(b, z)))
+
     if args.out:
-        base = build()
-        for check in (check_structure, check_girth, check_solvable, check_schedule):
+        base = reduce(full, z)
+        for _name, check in checks:
             err = check(base)
             if err:
                 raise SystemExit("generated matrix fails: " + err)
         with open(args.out, "w") as f:
-            f.write(emit(base))
+            f.write(emit(base, z))
         print_stalls(base)
         return 0
     if args.check:
         text = open(args.check).read()
         base = parse(text)
         failures = 0
-        for name, check in (("structure", check_structure), ("girth", check_girth),
-                            ("solvability", check_solvable), ("schedule", check_schedule)):
+        for name, check in checks:
             err = check(base)
             print("%-12s %s" % (name, "PASS" if err is None else "FAIL " + err))
             failures += err is not None
-        same = emit(build()) == text
+        same = emit(reduce(full, z), z) == text
         print("%-12s %s" % ("regenerate", "PASS" if same else "FAIL package differs from generator"))
         failures += not same
-        print("%d passed, %d failed" % (5 - failures, failures))
+        print("%d passed, %d failed" % (len(checks) + 1 - failures, failures))
+        if z != Z:
+            print("girth        not kept at Z = %d, layout table only" % z)
         print_stalls(base)
         return 1 if failures else 0
     ap.print_help()

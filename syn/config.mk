@@ -6,7 +6,7 @@ export PLATFORM    = asap7
 export DESIGN_NAME = $(UNIT)
 
 export VERILOG_FILES    = $(EU_FILES)
-export VERILOG_DEFINES  = -DEU_ASAP7_MACROS
+export VERILOG_DEFINES  = -DEU_ASAP7_MACROS $(if $(LAYOUT_Z),-DEU_LAYOUT_Z=$(LAYOUT_Z))
 export SDC_FILE         = $(EU_ROOT)/syn/constraint.sdc
 
 # Parameters of the instance a unit stands for, and the modules it keeps as

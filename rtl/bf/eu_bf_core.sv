@@ -29,7 +29,6 @@ module eu_bf_core
   localparam int SLOTS = eu_code_pkg::BEAT_SLOTS;
   localparam int HALF_SLOTS = SLOTS / 2;
   localparam int ROWS = BASE_ROWS;
-  localparam int SHIFT_W = $clog2(Z);
   localparam int CLASS_W = 2;
   localparam int UNSAT_W = 3;
   localparam int CMP_W = (UNSAT_W > THRESH_W) ? UNSAT_W : THRESH_W;

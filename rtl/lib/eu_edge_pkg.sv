@@ -5,6 +5,12 @@
 
 package eu_edge_pkg;
 
+  // A layout build (EU_LAYOUT_Z) takes the table of its reduced size
+`ifdef EU_LAYOUT_Z
+`define EU_EDGE_TABLE(z) `"eu_edge_z``z``.svh`"
+  `include `EU_EDGE_TABLE(`EU_LAYOUT_Z)
+`undef EU_EDGE_TABLE
+`else
   // Slots 0 to 3 belong to column 2b and 4 to 7 to column 2b+1, as in
   // eu_code_pkg, with the edges of a column permuted among its four slots.
   // Rows reaching a slot, summed over the slots: 72 (eu_code_pkg 95)
@@ -240,5 +246,6 @@ package eu_edge_pkg;
   localparam logic [eu_code_pkg::CODE_ROWS-1:0] SLOT_ROWS [eu_code_pkg::BEAT_SLOTS] = '{
     16'h047f, 16'h2fba, 16'hbb74, 16'hcf88, 16'h02df, 16'h37fa, 16'h6d26, 16'heaf0
   };
+`endif
 
 endpackage

@@ -14,7 +14,6 @@ package eu_ms_pkg;
   localparam int SIDX_W = $clog2(SCHED_LEN);
   localparam int POS_W = 6;
   localparam int COL_W = 8;
-  localparam int SHIFT_W = $clog2(Z);
   localparam int LAYER_W = $clog2(BASE_ROWS);
   localparam int ITER_CNT_W = 5;
   localparam int POST_ADDR_W = $clog2(CW_BEATS);

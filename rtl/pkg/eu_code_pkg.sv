@@ -5,6 +5,13 @@
 
 package eu_code_pkg;
 
+  // A layout build (EU_LAYOUT_Z) takes the table of its reduced size
+`ifdef EU_LAYOUT_Z
+`define EU_CODE_TABLE(z) `"eu_code_z``z``.svh`"
+  `include `EU_CODE_TABLE(`EU_LAYOUT_Z)
+`undef EU_CODE_TABLE
+`else
+  localparam int CODE_Z       = 256;
   localparam int CODE_ROWS    = 16;
   localparam int CODE_COLS    = 145;
   localparam int P0_SHIFT     = 1;
@@ -12,6 +19,9 @@ package eu_code_pkg;
   localparam int BEAT_SLOTS   = 8;
   localparam int SCHED_LEN    = 549;
   localparam int MAX_ROW_DEG  = 35;
+
+  // CRC of the zero message of CRC-A, the offset of an even XOR of codewords
+  localparam logic [15:0] CRC_K = 16'h4178;
 
   // ---------------------------------------------------------------------------
   // Base matrix (BASE_NZ marks a circulant, BASE_SHIFT is its shift)
@@ -2389,5 +2399,6 @@ package eu_code_pkg;
   localparam int MS_HAZARDS_20  = 118;
   localparam int MS_FORWARDS_20 = 1167;
   localparam int MS_CYCLES_20   = 11154;
+`endif
 
 endpackage

@@ -7,7 +7,9 @@ package eu_pkg;
   // ---------------------------------------------------------------------------
   // Code geometry
   // ---------------------------------------------------------------------------
-  localparam int Z           = 256;
+  // Z follows the code table, which EU_LAYOUT_Z picks (eu_code_pkg)
+  localparam int Z           = eu_code_pkg::CODE_Z;
+  localparam int SHIFT_W     = $clog2(Z);
   localparam int BASE_ROWS   = 16;
   localparam int BASE_COLS   = 145;
   localparam int SYS_COLS    = 129;
@@ -18,7 +20,7 @@ package eu_pkg;
   localparam int K_BITS      = SYS_COLS * Z;
   localparam int SYN_BITS    = BASE_ROWS * Z;
 
-  localparam int BEAT_W      = 512;
+  localparam int BEAT_W      = 2 * Z;
   localparam int CW_BEATS    = 73;
   localparam int HOST_BEATS  = 65;
   localparam int USER_BEATS  = 64;
@@ -27,21 +29,22 @@ package eu_pkg;
   localparam int BEAT_IDX_W  = 7;
 
   // ---------------------------------------------------------------------------
-  // CRC fields (lanes of beat 64, which carries column 128 in lanes 0 to 255)
+  // CRC fields (lanes of beat 64, which carries column 128 in lanes 0 to Z - 1)
   // ---------------------------------------------------------------------------
   localparam int          CRC_W         = 16;
   localparam logic [15:0] CRC_POLY      = 16'hA2EB;
   localparam logic [15:0] CRC_INIT      = 16'hFFFF;
+  localparam int          META_W        = Z - 2 * CRC_W;
+  localparam int          META_HALF_W   = META_W / 2;
   localparam int          META_A_LSB    = 0;
-  localparam int          META_B_LSB    = 112;
-  localparam int          META_HALF_W   = 112;
-  localparam int          META_W        = 224;
-  localparam int          CRC_A_LSB     = 224;
-  localparam int          CRC_B_LSB     = 240;
+  localparam int          META_B_LSB    = META_HALF_W;
+  localparam int          CRC_A_LSB     = META_W;
+  localparam int          CRC_B_LSB     = CRC_A_LSB + CRC_W;
   localparam int          CRC_A_BEATS   = 32;
 
-  // CRC of 16,496 zero bits, the offset of the XOR of an even number of codewords
-  localparam logic [15:0] CRC_K         = 16'h4178;
+  // CRC of CRC_A_BEATS beats and one metadata half of zero bits, the offset of
+  // the XOR of an even number of codewords
+  localparam logic [15:0] CRC_K         = eu_code_pkg::CRC_K;
 
   // ---------------------------------------------------------------------------
   // Bit-flipping decoder constants
@@ -105,7 +108,7 @@ package eu_pkg;
   localparam int MAX_RETRIES = 8;
   localparam int ITER_W      = 6;
   localparam int CORR_W      = 16;
-  localparam int WEIGHT_W    = 13;
+  localparam int WEIGHT_W    = $clog2(SYN_BITS + 1);
   localparam int ZCOUNT_W    = 16;
   localparam int LLR_SEL_W   = 6;
   localparam int ERRCNT_W    = 12;
