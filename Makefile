@@ -10,7 +10,7 @@ BUILD     ?= build
 JOBS      ?= $(shell nproc)
 
 VFLAGS = --binary --timing --assert -Wall -Wno-fatal -j 2 \
-         -Wno-UNUSEDPARAM -Wno-DECLFILENAME
+         -Wno-UNUSEDPARAM -Wno-DECLFILENAME $(LAYOUT_DEFS) $(if $(LAYOUT_Z),$(LAYOUT_INCS))
 LINT_FLAGS = --lint-only -Wall -Wno-UNUSEDPARAM
 
 # -----------------------------------------------------------------------------
@@ -158,7 +158,7 @@ LAYOUT_INCS  = +incdir+rtl/pkg +incdir+rtl/lib
 UNIT_OUT     = $(UNIT)$(if $(LAYOUT_Z),_z$(LAYOUT_Z))
 
 lint-unit:
-	$(VERILATOR) $(LINT_FLAGS) $(LAYOUT_DEFS) $(LAYOUT_INCS) -f rtl/eu_large.f --top-module $(UNIT)
+	$(VERILATOR) $(LINT_FLAGS) $(LAYOUT_DEFS) $(LAYOUT_INCS) dv/lint/unit_top.vlt -f rtl/eu_large.f --top-module $(UNIT)
 	$(SLANG) $(LAYOUT_DEFS) $(LAYOUT_INCS) -f rtl/eu_large.f --top $(UNIT) --allow-toplevel-iface-ports $(SLANG_FLAGS)
 	mkdir -p $(BUILD)/elab
 	TMPDIR=/tmp $(YOSYS) -q -l $(BUILD)/elab/$(UNIT_OUT).log -p "read_slang $(LAYOUT_DEFS) -f rtl/eu_large.f \

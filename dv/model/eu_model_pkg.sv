@@ -5,27 +5,36 @@
 package eu_model_pkg;
 
   // ---------------------------------------------------------------------------
-  // Codeword containers
-  // ---------------------------------------------------------------------------
-  typedef bit [511:0] eu_beat_t;
-  typedef eu_beat_t eu_cw_t[73];
-  typedef eu_beat_t eu_host_t[65];
-  typedef bit [255:0] eu_col_t;
-  typedef eu_col_t eu_cols_t[145];
-  typedef bit [255:0] eu_syn_t[16];
-
-  // ---------------------------------------------------------------------------
   // Code geometry
   // ---------------------------------------------------------------------------
-  localparam int Z = 256;
+  localparam int Z = eu_pkg::Z;
+  localparam int BEAT_W = 2 * Z;
   localparam int ROWS = 16;
   localparam int COLS = 145;
   localparam int META_COL = 128;
   localparam int P0_COL = 129;
   localparam int CW_BEATS = 73;
   localparam int HOST_BEATS = 65;
+  localparam int META_BEAT = 64;
   localparam int N_BITS = COLS * Z;
-  localparam int CRC_BITS = 16496;
+
+  // Column 128: metadata halves, then CRC-A and CRC-B in its top 32 bits
+  localparam int META_W = Z - 32;
+  localparam int META_HALF_W = META_W / 2;
+  localparam int CRC_A_LSB = META_W;
+  localparam int CRC_B_LSB = META_W + 16;
+  localparam int CRC_SPAN_BEATS = 32;
+  localparam int CRC_BITS = CRC_SPAN_BEATS * BEAT_W + META_HALF_W;
+
+  // ---------------------------------------------------------------------------
+  // Codeword containers
+  // ---------------------------------------------------------------------------
+  typedef bit [BEAT_W-1:0] eu_beat_t;
+  typedef eu_beat_t eu_cw_t[CW_BEATS];
+  typedef eu_beat_t eu_host_t[HOST_BEATS];
+  typedef bit [Z-1:0] eu_col_t;
+  typedef eu_col_t eu_cols_t[COLS];
+  typedef bit [Z-1:0] eu_syn_t[ROWS];
 
   `include "eu_ref_crc.svh"
   `include "eu_ref_code.svh"

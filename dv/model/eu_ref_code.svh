@@ -37,18 +37,18 @@ class eu_ref_code;
   // ---------------------------------------------------------------------------
   // Circulant products
   // ---------------------------------------------------------------------------
-  // P^s x, bit m = x[(m + s) mod 256]
+  // P^s x, bit m = x[(m + s) mod Z]
   static function eu_col_t rot_down(eu_col_t x, int s);
-    bit [511:0] twice = {x, x};
+    bit [2*Z-1:0] twice = {x, x};
     twice = twice >> s;
-    return twice[255:0];
+    return twice[Z-1:0];
   endfunction
 
-  // Transpose of P^s applied to x, bit k = x[(k - s) mod 256]
+  // Transpose of P^s applied to x, bit k = x[(k - s) mod Z]
   static function eu_col_t rot_up(eu_col_t x, int s);
-    bit [511:0] twice = {x, x};
+    bit [2*Z-1:0] twice = {x, x};
     twice = twice << s;
-    return twice[511:256];
+    return twice[2*Z-1:Z];
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -66,7 +66,7 @@ class eu_ref_code;
   static function void host_of(const ref eu_cw_t cw, ref eu_host_t host);
     for (int b = 0; b < 64; b++) host[b] = cw[b];
     host[64] = '0;
-    host[64][223:0] = cw[64][223:0];
+    host[META_BEAT][META_W-1:0] = cw[META_BEAT][META_W-1:0];
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -82,26 +82,26 @@ class eu_ref_code;
     end
   endfunction
 
-  static function void syndrome(const ref eu_cw_t cw, ref bit [255:0] syn[16]);
+  static function void syndrome(const ref eu_cw_t cw, ref bit [Z-1:0] syn[ROWS]);
     eu_cols_t cols;
     to_cols(cw, cols);
     syndrome_cols(cols, syn);
   endfunction
 
-  static function int syn_weight(const ref bit [255:0] syn[16]);
+  static function int syn_weight(const ref bit [Z-1:0] syn[ROWS]);
     int total = 0;
     for (int r = 0; r < ROWS; r++) total += $countones(syn[r]);
     return total;
   endfunction
 
-  static function int weight(const ref bit [255:0] syn[16]);
+  static function int weight(const ref bit [Z-1:0] syn[ROWS]);
     return syn_weight(syn);
   endfunction
 
   static function int zero_count(const ref eu_cw_t cw);
     int ones = 0;
     for (int b = 0; b < CW_BEATS - 1; b++) ones += $countones(cw[b]);
-    ones += $countones(cw[CW_BEATS-1][255:0]);
+    ones += $countones(cw[CW_BEATS-1][Z-1:0]);
     return N_BITS - ones;
   endfunction
 
@@ -116,9 +116,9 @@ class eu_ref_code;
     // Systematic part and CRC fields
     for (int b = 0; b < CW_BEATS; b++) cw[b] = '0;
     for (int b = 0; b < 64; b++) cw[b] = host[b];
-    cw[64][223:0]   = host[64][223:0];
-    cw[64][224+:16] = eu_ref_crc::crc_a(cw);
-    cw[64][240+:16] = eu_ref_crc::crc_b(cw);
+    cw[META_BEAT][META_W-1:0] = host[META_BEAT][META_W-1:0];
+    cw[META_BEAT][CRC_A_LSB+:16] = eu_ref_crc::crc_a(cw);
+    cw[META_BEAT][CRC_B_LSB+:16] = eu_ref_crc::crc_b(cw);
     to_cols(cw, cols);
 
     // Contribution of columns 0 to 128

@@ -27,10 +27,12 @@ class eu_ref_crc;
   static function bit [15:0] crc_span(const ref eu_cw_t cw, input int first_beat,
                                       input int meta_lsb);
     bit [15:0] crc = INIT;
-    for (int b = first_beat; b < first_beat + 32; b++) begin
-      for (int lane = 0; lane < 512; lane++) crc = step(crc, cw[b][lane]);
+    for (int b = first_beat; b < first_beat + CRC_SPAN_BEATS; b++) begin
+      for (int lane = 0; lane < BEAT_W; lane++) crc = step(crc, cw[b][lane]);
     end
-    for (int lane = meta_lsb; lane < meta_lsb + 112; lane++) crc = step(crc, cw[64][lane]);
+    for (int lane = meta_lsb; lane < meta_lsb + META_HALF_W; lane++) begin
+      crc = step(crc, cw[META_BEAT][lane]);
+    end
     return crc;
   endfunction
 
@@ -39,15 +41,15 @@ class eu_ref_crc;
   endfunction
 
   static function bit [15:0] crc_b(const ref eu_cw_t cw);
-    return crc_span(cw, 32, 112);
+    return crc_span(cw, CRC_SPAN_BEATS, META_HALF_W);
   endfunction
 
   static function bit [15:0] field_a(const ref eu_cw_t cw);
-    return cw[64][224+:16];
+    return cw[META_BEAT][CRC_A_LSB+:16];
   endfunction
 
   static function bit [15:0] field_b(const ref eu_cw_t cw);
-    return cw[64][240+:16];
+    return cw[META_BEAT][CRC_B_LSB+:16];
   endfunction
 
   // Both recomputed CRCs equal the fields of beat 64

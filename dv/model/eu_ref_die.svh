@@ -143,7 +143,7 @@ class eu_ref_die;
       end
       for (int t = 0; t < 4; t++) begin
         for (int b = 0; b < CW_BEATS - 1; b++) fresh.data[t][b] = '1;
-        fresh.data[t][CW_BEATS-1] = {256'd0, {256{1'b1}}};
+        fresh.data[t][CW_BEATS-1] = {{Z{1'b0}}, {Z{1'b1}}};
       end
       cells[index] = fresh;
     end
@@ -163,17 +163,17 @@ class eu_ref_die;
         for (int b = 0; b < CW_BEATS; b++) begin
           for (int w = 0; w < 16; w++) line.data[t][b][w*32+:32] = next32();
         end
-        line.data[t][CW_BEATS-1][511:256] = '0;
+        line.data[t][CW_BEATS-1][BEAT_W-1:Z] = '0;
       end
     end
     line.data[ptype]                      = data;
     line.programmed[ptype]                = 1'b1;
-    line.data[ptype][CW_BEATS-1][511:256] = '0;
+    line.data[ptype][CW_BEATS-1][BEAT_W-1:Z] = '0;
 
     for (int i = 0; i < N_BITS; i++) begin
       bit [3:0] page_bits = '1;
       int       s;
-      for (int t = 0; t < cell_bits; t++) page_bits[t] = line.data[t][i/512][i%512];
+      for (int t = 0; t < cell_bits; t++) page_bits[t] = line.data[t][i/BEAT_W][i%BEAT_W];
       s             = state_of(page_bits);
       line.state[i] = 8'(s);
       line.vt[i]    = 16'(to_units(state_mean[s] + state_sigma[s] * gaussian()));
@@ -213,7 +213,7 @@ class eu_ref_die;
       bit value = 1'b1;
       if (read_noise != 0.0) vt += to_units(read_noise * gaussian());
       foreach (level[n]) if (vt > level[n]) value = ~value;
-      plane[i/512][i%512] = value;
+      plane[i/BEAT_W][i%BEAT_W] = value;
     end
   endfunction
 
@@ -236,7 +236,7 @@ class eu_ref_die;
     eu_die_wordline line = wordline(die, block, page, cw);
     int count = 0;
     for (int b = 0; b < CW_BEATS - 1; b++) count += $countones(plane[b] ^ line.data[ptype][b]);
-    count += $countones(plane[CW_BEATS-1][255:0] ^ line.data[ptype][CW_BEATS-1][255:0]);
+    count += $countones(plane[CW_BEATS-1][Z-1:0] ^ line.data[ptype][CW_BEATS-1][Z-1:0]);
     return count;
   endfunction
 

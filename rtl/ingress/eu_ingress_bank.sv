@@ -4,7 +4,7 @@
 
 module eu_ingress_bank #(
     parameter  int DEPTH  = 64,
-    parameter  int WIDTH  = 512,
+    parameter  int WIDTH  = eu_pkg::BEAT_W,
     parameter  int TAG_W  = 6,
     parameter  int QUEUE  = 2,
     localparam int ADDR_W = $clog2(DEPTH),

@@ -3,7 +3,7 @@
 // =============================================================================
 
 module eu_rotator #(
-    parameter int WIDTH = 256,
+    parameter int WIDTH = eu_pkg::Z,
     parameter int PIPE  = 1
 ) (
     // verilator lint_off UNUSEDSIGNAL

@@ -3,7 +3,7 @@
 // =============================================================================
 
 module eu_ms_lane_rot #(
-    parameter int LANES  = 256,
+    parameter int LANES  = eu_pkg::Z,
     parameter int LANE_W = 8,
     parameter int PIPE   = 2
 ) (

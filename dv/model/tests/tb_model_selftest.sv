@@ -19,9 +19,9 @@ module tb_model_selftest;
 
   function automatic void random_host(ref eu_host_t host);
     for (int b = 0; b < HOST_BEATS; b++) begin
-      for (int w = 0; w < 16; w++) host[b][w*32+:32] = $urandom;
+      for (int w = 0; w < BEAT_W / 32; w++) host[b][w*32+:32] = $urandom;
     end
-    host[64][511:224] = '0;
+    host[META_BEAT][BEAT_W-1:META_W] = '0;
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -43,7 +43,7 @@ module tb_model_selftest;
     int level;
     int t;
 
-    for (int i = 0; i < N_BITS; i++) loaded[i] = hard[i/512][i%512];
+    for (int i = 0; i < N_BITS; i++) loaded[i] = hard[i/BEAT_W][i%BEAT_W];
     current = loaded;
     foreach (actual[r, m]) actual[r][m] = 1'b0;
     for (int r = 0; r < ROWS; r++) begin
@@ -149,7 +149,7 @@ module tb_model_selftest;
     corrected = 0;
     for (int i = 0; i < N_BITS; i++) corrected += int'(current[i] ^ loaded[i]);
     for (int b = 0; b < CW_BEATS; b++) decisions[b] = '0;
-    for (int i = 0; i < N_BITS; i++) decisions[i/512][i%512] = current[i];
+    for (int i = 0; i < N_BITS; i++) decisions[i/BEAT_W][i%BEAT_W] = current[i];
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -257,7 +257,7 @@ module tb_model_selftest;
   task automatic add_errors(ref eu_cw_t cw, input int count);
     for (int n = 0; n < count; n++) begin
       int position = $urandom_range(N_BITS - 1);
-      cw[position/512][position%512] ^= 1'b1;
+      cw[position/BEAT_W][position%BEAT_W] ^= 1'b1;
     end
   endtask
 
@@ -423,7 +423,7 @@ module tb_model_selftest;
       end
       for (int e = 0; e < 150 * n; e++) begin
         int position = $urandom_range(N_BITS - 1);
-        bit one = cw[position/512][position%512];
+        bit one = cw[position/BEAT_W][position%BEAT_W];
         llr[position/Z][position%Z] = one ? 8'sd4 : -8'sd4;
       end
       model.decode(llr, ok, iterations, corrected, decisions);
@@ -541,7 +541,7 @@ module tb_model_selftest;
     for (int b = 0; b < CW_BEATS; b++) decisions[b] = '0;
     for (int i = 0; i < N_BITS; i++) begin
       bit one = serial_post[i] < 0;
-      decisions[i/512][i%512] = one;
+      decisions[i/BEAT_W][i%BEAT_W] = one;
       if (ok && one != (llr[i/Z][i%Z] < 0)) corrected++;
     end
   endfunction
@@ -681,7 +681,7 @@ module tb_model_selftest;
       int zeros = 0;
       int wrong = 0;
       for (int i = 0; i < N_BITS && (ones < 5 || zeros < 5 || wrong < 7); i += 97) begin
-        bit one = cw[i/512][i%512];
+        bit one = cw[i/BEAT_W][i%BEAT_W];
         if (one && ones < 5) begin
           llr[i/Z][i%Z] = 8'sd0;
           ones++;
@@ -778,7 +778,7 @@ module tb_model_selftest;
     eu_ref_llr::llrs_of(planes[0], planes[1], planes[2], random_entries, llr);
     wrong = 0;
     for (int i = 0; i < N_BITS; i++) begin
-      int code = 4 * planes[2][i/512][i%512] + 2 * planes[1][i/512][i%512] + planes[0][i/512][i%512];
+      int code = 4 * planes[2][i/BEAT_W][i%BEAT_W] + 2 * planes[1][i/BEAT_W][i%BEAT_W] + planes[0][i/BEAT_W][i%BEAT_W];
       int value = random_entries[code] == -16 ? -15 : random_entries[code];
       if (int'(llr[i/Z][i%Z]) != value) wrong++;
     end

@@ -77,9 +77,9 @@ module tb_bf_array #(
     function void random_codeword(ref eu_cw_t cw);
       eu_host_t host;
       for (int b = 0; b < HOST_BEATS; b++) begin
-        for (int w = 0; w < 16; w++) host[b][w*32+:32] = $urandom;
+        for (int w = 0; w < BEAT_W / 32; w++) host[b][w*32+:32] = $urandom;
       end
-      host[64][511:224] = '0;
+      host[META_BEAT][BEAT_W-1:META_W] = '0;
       eu_ref_code::encode(host, cw);
     endfunction
 
@@ -90,7 +90,7 @@ module tb_bf_array #(
         int position = $urandom_range(last, first);
         if (!taken.exists(position)) begin
           taken[position] = 1'b1;
-          cw[position/512][position%512] ^= 1'b1;
+          cw[position/BEAT_W][position%BEAT_W] ^= 1'b1;
         end
       end
     endfunction
@@ -564,7 +564,7 @@ module tb_bf_array #(
           end
         end else begin
           eu_beat_t expected = beat < 64 ? current.decisions[beat]
-                                         : {256'd0, current.decisions[64][255:0]};
+                                         : {{Z{1'b0}}, current.decisions[META_BEAT][Z-1:0]};
           check(!res_bus.hdr, $sformatf("job %0d header inside a result", current.job));
           check(res_bus.data == expected, $sformatf(
                 "job %0d (%s, %0d errors) data beat %0d",

@@ -110,15 +110,15 @@ module tb_enc;
         crc_b = crc_bit(crc_b, host[b+32][lane]);
       end
     end
-    for (int lane = 0; lane < 112; lane++) begin
-      crc_a = crc_bit(crc_a, host[64][lane]);
-      crc_b = crc_bit(crc_b, host[64][112+lane]);
+    for (int lane = 0; lane < META_HALF_W; lane++) begin
+      crc_a = crc_bit(crc_a, host[64][META_A_LSB+lane]);
+      crc_b = crc_bit(crc_b, host[64][META_B_LSB+lane]);
     end
 
     for (int c = 0; c < 128; c++) begin
       col[c] = host[c/2][(c%2)*Z+:Z];
     end
-    col[128] = {crc_b, crc_a, host[64][223:0]};
+    col[128] = {crc_b, crc_a, host[64][META_W-1:0]};
 
     for (int r = 0; r < BASE_ROWS; r++) begin
       lambda[r] = '0;
@@ -163,7 +163,7 @@ module tb_enc;
       beat.tid  = tid;
       beat.last = (b == CW_BEATS - 1);
       beat.user = beat.last && bad;
-      beat.data = (b == CW_BEATS - 1) ? {256'h0, col[144]} : {col[2*b+1], col[2*b]};
+      beat.data = (b == CW_BEATS - 1) ? {{Z{1'b0}}, col[144]} : {col[2*b+1], col[2*b]};
       exp_q.push_back(beat);
     end
     cw_expected++;
@@ -191,7 +191,7 @@ module tb_enc;
       in_q.push_back(beat);
     end
     // Lanes above the metadata are ignored on input
-    host[64][BEAT_W-1:224] = '0;
+    host[64][BEAT_W-1:META_W] = '0;
     model_codeword(host, tid, length != 65);
   endtask
 

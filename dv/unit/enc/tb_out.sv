@@ -447,11 +447,11 @@ module tb_out
       crc_a = crc_over(crc_a, sys[b], 0, BEAT_W);
       crc_b = crc_over(crc_b, sys[b+32], 0, BEAT_W);
     end
-    sys[64][CRC_A_LSB+:16] = crc_over(crc_a, sys[64], 0, 112);
-    sys[64][CRC_B_LSB+:16] = crc_over(crc_b, sys[64], 112, 112);
+    sys[64][CRC_A_LSB+:16] = crc_over(crc_a, sys[64], META_A_LSB, META_HALF_W);
+    sys[64][CRC_B_LSB+:16] = crc_over(crc_b, sys[64], META_B_LSB, META_HALF_W);
     if (kind == 1) begin
       flip_beat = $urandom_range(64);
-      flip_lane = $urandom_range(223);
+      flip_lane = $urandom_range(META_W - 1);
       sys[flip_beat][flip_lane] = !sys[flip_beat][flip_lane];
     end
     dec_beat(1'b1, job, 1'b1, path, iterations, corrected, '0, 1'b0);

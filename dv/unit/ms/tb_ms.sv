@@ -120,9 +120,9 @@ module tb_ms;
     function void random_codeword(ref eu_cw_t cw);
       eu_host_t host;
       for (int b = 0; b < HOST_BEATS; b++) begin
-        for (int w = 0; w < 16; w++) host[b][w*32+:32] = $urandom;
+        for (int w = 0; w < BEAT_W / 32; w++) host[b][w*32+:32] = $urandom;
       end
-      host[64][511:224] = '0;
+      host[META_BEAT][BEAT_W-1:META_W] = '0;
       eu_ref_code::encode(host, cw);
     endfunction
 
@@ -439,13 +439,13 @@ module tb_ms;
         for (int i = 0; i < N_BITS; i++) begin
           int code = int'(codes[i]) - int'("0");
           if (code < 0 || code > 7) return $sformatf("codeword %0d bad code at %0d", number, i);
-          for (int p = 0; p < 3; p++) planes[p][i/512][i%512] = code[p];
+          for (int p = 0; p < 3; p++) planes[p][i/BEAT_W][i%BEAT_W] = code[p];
         end
         foreach (item.sent[b]) item.sent[b] = '0;
         for (int j = 0; j < N_BITS / 4; j++) begin
           int nibble = hex_value(sent[j]);
           if (nibble < 0) return $sformatf("codeword %0d bad hex at %0d", number, j);
-          for (int q = 0; q < 4; q++) item.sent[(4*j+q)/512][(4*j+q)%512] = nibble[q];
+          for (int q = 0; q < 4; q++) item.sent[(4*j+q)/BEAT_W][(4*j+q)%BEAT_W] = nibble[q];
         end
         eu_ref_llr::llrs_of(planes[0], planes[1], planes[2], table_entries, item.llr);
         stimulus.predict(item);
@@ -686,7 +686,7 @@ module tb_ms;
             end
           end else begin
             eu_beat_t expected = beat < USER_BEATS ? current.decisions[beat]
-                                                   : {256'd0, current.decisions[META_BEAT][255:0]};
+                                                   : {{Z{1'b0}}, current.decisions[META_BEAT][Z-1:0]};
             check(res.hdr === 1'b0, $sformatf("%s: header inside a result", describe(current)));
             check(res.data === expected, $sformatf(
                   "%s: data beat %0d differs in %0d bits",
