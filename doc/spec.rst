@@ -151,6 +151,51 @@ to row r. The parity columns follow from the dual-diagonal structure:
 
 The generator of ``eu_code_pkg`` checks this solution on random messages.
 
+2.6 Circulant size and layout tables
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The circulant size Z is the one size constant of the RTL. The beat width (2Z
+lanes), the lane count of every datapath, the shift fields (log2 Z bits), the
+syndrome (16Z bits) and its weight, and the field positions of column 128
+follow from it. The base matrix shape, the 73 beats of a codeword, the 65-beat
+host format, every pipeline stage and every job, slot and register field stay
+the same at every size.
+
+Column 128 holds Z - 32 bits of metadata in two halves of (Z - 32) / 2 bits,
+then CRC-A and CRC-B in its top 32 bits. Each CRC covers 32 beats and one
+metadata half, which is 64Z + (Z - 32) / 2 bits, and K is the CRC of that many
+zero bits. The generator of ``eu_code_pkg`` gives K with the table of each
+size, as the following table shows.
+
+===== ============= =========== ===========
+Z     Metadata bits CRC message K
+===== ============= =========== ===========
+256   224           16,496 bits 0x4178
+128   96            8,240 bits  0xE3C4
+64    32            4,112 bits  0x78C0
+===== ============= =========== ===========
+
+The shipped builds use Z = 256. A build at a smaller size is a layout build,
+which is used to lay out the lane datapaths of one unit within the cell limit
+of a layout run. The define ``EU_LAYOUT_Z`` (for example
+``EU_LAYOUT_Z=32``) sets Z and selects the layout code table of that size in
+both ``eu_code_pkg`` and ``eu_edge_pkg``. Tables are generated for Z = 128, 64,
+32, 16 and 8. The make variable ``LAYOUT_Z`` passes the define to unit lint,
+synthesis, layout and the unit benches (for example
+``make synth UNIT=eu_bf LAYOUT_Z=32``). The RTL has no other layout path.
+
+A layout table is the base matrix of section 2.1 with every shift taken modulo
+Z. The parity part keeps its shifts of 0 and 1, so the encoding of section 2.5
+still holds and the generator checks it on random messages at each size. The
+absence of length-four cycles is not kept at a reduced size. A layout build
+therefore serves layout and gate runs only, and no accuracy or throughput
+figure is taken from it.
+
+The codeword format fits a column down to Z = 64, so eu_ingress, eu_precheck,
+eu_out, eu_enc and eu_xor are built at Z = 64 or more. eu_bf, eu_llr and eu_ms
+never read the fields of column 128 and are built down to Z = 8. The tables
+below Z = 64 carry K = 0, which no unit built at those sizes reads.
+
 3 Jobs and the Recovery Ladder
 ------------------------------
 
