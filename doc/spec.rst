@@ -158,7 +158,7 @@ The circulant size Z is the one size constant of the RTL. The beat width (2Z
 lanes), the lane count of every datapath, the shift fields (log2 Z bits), the
 syndrome (16Z bits) and its weight, and the field positions of column 128
 follow from it. The base matrix shape, the 73 beats of a codeword, the 65-beat
-host format, every pipeline stage and every job, slot and register field stay
+host format, every pipeline stage and the job, slot and status fields stay
 the same at every size.
 
 Column 128 holds Z - 32 bits of metadata in two halves of (Z - 32) / 2 bits,
