@@ -216,7 +216,7 @@ module eu_llr
     end
   end
 
-  // Lanes 256 to 511 of the last beat carry LLR zero
+  // Lanes Z to 2Z - 1 of the last beat carry LLR zero
   always_ff @(posedge clk) begin
     if (code_pop) begin
       for (int lane = 0; lane < BEAT_W; lane++) begin
