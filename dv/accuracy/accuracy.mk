@@ -25,7 +25,9 @@ TEST_BINARIES += $(ACC_BENCH)
 
 .PHONY: accuracy test-accuracy_check
 
+# A layout table has no girth guarantee, so no accuracy figure is taken from it
 $(ACC_BENCH): $(ACC_DEPS)
+	$(if $(LAYOUT_Z),$(error LAYOUT_Z builds give no accuracy figure))
 	mkdir -p $(BUILD)/accuracy
 	$(VERILATOR) $(VFLAGS) --top-module tb_accuracy -Mdir $(BUILD)/accuracy -o Vtb_accuracy \
 	  $(ACC_FILES) dv/accuracy/tb_accuracy.sv
