@@ -90,6 +90,17 @@ accuracy comparison of section 3.3, also outside CI.
 ``make pnr UNIT=<unit>`` lays out one unit and ``make gate UNIT=<unit>``
 simulates its routed netlist (section 3.6), both outside CI.
 
+``make lint-unit UNIT=<unit> LAYOUT_Z=<n>`` runs Verilator ``-Wall``, slang
+and the Yosys elaboration of ``make elab`` on one unit top at circulant size n
+with the layout code table of that size (functional specification, section
+2.6), outside CI. Without ``LAYOUT_Z`` it checks the unit at Z = 256. A unit
+top takes interface ports that nothing drives or loads in the design, so the
+Verilator run waives the undriven, unused and hidden-signal warnings of the
+interface files and the one unused loop that eu_ms then reports. The same
+variable builds a unit bench, ``make synth`` and ``make pnr`` at that size. A
+bench at a layout size should be given its own build folder (for example
+``BUILD=build/z32``), and ``make accuracy`` refuses a layout size.
+
 2.1 Coverage
 ~~~~~~~~~~~~
 
