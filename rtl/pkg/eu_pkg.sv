@@ -7,8 +7,12 @@ package eu_pkg;
   // ---------------------------------------------------------------------------
   // Code geometry
   // ---------------------------------------------------------------------------
-  // Z follows the code table, which EU_LAYOUT_Z picks (eu_code_pkg)
-  localparam int Z           = eu_code_pkg::CODE_Z;
+  // A layout build sets a reduced Z, and eu_code_pkg takes its table
+`ifdef EU_LAYOUT_Z
+  localparam int Z           = `EU_LAYOUT_Z;
+`else
+  localparam int Z           = 256;
+`endif
   localparam int SHIFT_W     = $clog2(Z);
   localparam int BASE_ROWS   = 16;
   localparam int BASE_COLS   = 145;
@@ -42,9 +46,7 @@ package eu_pkg;
   localparam int          CRC_B_LSB     = CRC_A_LSB + CRC_W;
   localparam int          CRC_A_BEATS   = 32;
 
-  // CRC of CRC_A_BEATS beats and one metadata half of zero bits, the offset of
-  // the XOR of an even number of codewords
-  localparam logic [15:0] CRC_K         = eu_code_pkg::CRC_K;
+  // CRC_K, the CRC of the zero message of CRC-A, comes with the code table
 
   // ---------------------------------------------------------------------------
   // Bit-flipping decoder constants

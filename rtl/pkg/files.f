@@ -1,2 +1,2 @@
-rtl/pkg/eu_code_pkg.sv
 rtl/pkg/eu_pkg.sv
+rtl/pkg/eu_code_pkg.sv

@@ -388,8 +388,8 @@ module eu_xor_data
   always_comb begin
     stream_data = ram_rdata[inflight_acc];
     if (inflight_last && stream_fix) begin
-      stream_data[CRC_A_LSB+:CRC_W] = stream_data[CRC_A_LSB+:CRC_W] ^ CRC_K;
-      stream_data[CRC_B_LSB+:CRC_W] = stream_data[CRC_B_LSB+:CRC_W] ^ CRC_K;
+      stream_data[CRC_A_LSB+:CRC_W] = stream_data[CRC_A_LSB+:CRC_W] ^ eu_code_pkg::CRC_K;
+      stream_data[CRC_B_LSB+:CRC_W] = stream_data[CRC_B_LSB+:CRC_W] ^ eu_code_pkg::CRC_K;
     end
   end
 

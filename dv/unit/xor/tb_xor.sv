@@ -199,8 +199,8 @@ module tb_xor #(
     logic [BEAT_W-1:0] value;
     value = r.expect_data[beat];
     if (beat == META_BEAT && (r.dies.size() % 2) == 0) begin
-      value[CRC_A_LSB+:CRC_W] = value[CRC_A_LSB+:CRC_W] ^ CRC_K;
-      value[CRC_B_LSB+:CRC_W] = value[CRC_B_LSB+:CRC_W] ^ CRC_K;
+      value[CRC_A_LSB+:CRC_W] = value[CRC_A_LSB+:CRC_W] ^ eu_code_pkg::CRC_K;
+      value[CRC_B_LSB+:CRC_W] = value[CRC_B_LSB+:CRC_W] ^ eu_code_pkg::CRC_K;
     end
     return value;
   endfunction
