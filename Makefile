@@ -13,6 +13,12 @@ VFLAGS = --binary --timing --assert -Wall -Wno-fatal -j 2 \
          -Wno-UNUSEDPARAM -Wno-DECLFILENAME
 LINT_FLAGS = --lint-only -Wall -Wno-UNUSEDPARAM
 
+# Wall time of a command, in seconds to a tenth, into a file. The command's
+# exit status is kept.
+timed = start=$$(date +%s%N); $(2); rc=$$?; \
+        tenths=$$(( ($$(date +%s%N) - start) / 100000000 )); \
+        echo "$$((tenths / 10)).$$((tenths % 10))" > $(1); (exit $$rc)
+
 # -----------------------------------------------------------------------------
 # Coverage
 # -----------------------------------------------------------------------------
@@ -99,18 +105,23 @@ RESULTS     = $(BUILD)/results
 # A binary shared by several tests is a prerequisite of each of their results,
 # so it is built once, and the unit tests run while the top builds compile.
 # Goals are taken in order, so the builds and the longest top-level runs
-# start first.
+# start first. The macro-model runs lead the order although their binaries
+# are built last, because make starts a goal only once every ready goal ahead
+# of it has started, and behind the other top-level runs they would start at
+# the very end.
 TEST_BINARIES ?=
 LONG_CASES     = soft_rate soft_timing upfront_soft bypass_latency rebuild_deadline_reuse \
                  rebuild_even rebuild_reset soft sensing_error rebuild_second_fail rebuild_odd \
                  patrol_count patrol_preempt deadline_bound backpressure
-LONG_TESTS     = $(filter $(foreach c,$(LONG_CASES),top_large_$(c) top_small_$(c)),$(TOP_TESTS))
-TEST_ORDER     = $(LONG_TESTS) $(filter-out $(LONG_TESTS),$(TOP_TESTS)) $(UNIT_TESTS)
+LONG_TESTS     = $(foreach c,$(LONG_CASES),$(filter top_large_$(c) top_small_$(c),$(TOP_TESTS)))
+LATE_TESTS     = $(filter $(XINIT_TESTS),$(TOP_TESTS))
+TEST_ORDER     = $(LATE_TESTS) $(LONG_TESTS) $(filter-out $(LATE_TESTS) $(LONG_TESTS),$(TOP_TESTS)) \
+                 $(UNIT_TESTS)
 
 result-accuracy_check: $(ACC_BENCH)
 
 test: code-check
-	rm -rf $(RESULTS) $(COV_DIR) && mkdir -p $(RESULTS) $(COV_DIR)
+	rm -rf $(RESULTS) $(COV_DIR) && mkdir -p $(RESULTS) $(COV_DIR) && touch $(RESULTS)/times.txt.start
 	$(MAKE) --no-print-directory -k -j$(JOBS) TEST_RUN=1 $(filter $(BUILD)/top_%,$(TEST_BINARIES)) \
 	  $(filter-out $(BUILD)/top_%,$(TEST_BINARIES)) $(addprefix result-,$(TEST_ORDER))
 	@pass=0; fail=0; known=0; \
@@ -124,12 +135,26 @@ test: code-check
 	  fi; \
 	done; \
 	echo "$$known listed known issues failed"; \
+	echo "Slowest tests and top builds, wall time:"; \
+	for t in $(ALL_TESTS); do \
+	  [ -f $(RESULTS)/$$t.time ] && echo "$$(cat $(RESULTS)/$$t.time) $$t"; \
+	done > $(RESULTS)/times.txt; \
+	for f in $(BUILD)/*/build.time; do \
+	  [ -f $$f ] && [ $$f -nt $(RESULTS)/times.txt.start ] && \
+	    echo "$$(cat $$f) build of $$(basename $$(dirname $$f))"; \
+	done >> $(RESULTS)/times.txt; \
+	sort -rn $(RESULTS)/times.txt | head -n 15 | while read -r secs name; do \
+	  printf '  %8s s  %s\n' "$$secs" "$$name"; \
+	done; \
 	echo "$$pass passed, $$fail failed"; \
 	[ $$fail -eq 0 ] && [ $$((pass + known)) -gt 0 ]
 
+# The wall time is written ahead of the status, because the mutant runner
+# reads both once the status appears
 result-%:
 	@mkdir -p $(RESULTS)
-	@$(MAKE) --no-print-directory test-$* > $(RESULTS)/$*.log 2>&1; echo $$? > $(RESULTS)/$*.status
+	@$(call timed,$(RESULTS)/$*.time,$(MAKE) --no-print-directory test-$* > $(RESULTS)/$*.log 2>&1); \
+	  echo $$? > $(RESULTS)/$*.status
 
 # Merged coverage of the make test runs, with the limits and cover points
 coverage:

@@ -87,9 +87,9 @@ TOP_TESTS += $(addprefix top_small_,$(TOP_SMALL_CASES))
 # -----------------------------------------------------------------------------
 $(BUILD)/top_%/Veu_tb: $(TOP_TB_DEPS)
 	mkdir -p $(BUILD)/top_$*
-	$(VERILATOR) $(VFLAGS) $(TOP_VFLAGS) --top-module eu_tb -Mdir $(BUILD)/top_$* -o Veu_tb \
-	  $(TOP_DEFINES_$*) -f rtl/eu_$*.f -f rtl/eu_checkers.f -f dv/model/files.f \
-	  $(TOP_TB_INC) $(TOP_TB_FILES)
+	$(call timed,$(BUILD)/top_$*/build.time,$(VERILATOR) $(VFLAGS) $(TOP_VFLAGS) --top-module eu_tb \
+	  -Mdir $(BUILD)/top_$* -o Veu_tb $(TOP_DEFINES_$*) -f rtl/eu_$*.f -f rtl/eu_checkers.f \
+	  -f dv/model/files.f $(TOP_TB_INC) $(TOP_TB_FILES))
 
 # -----------------------------------------------------------------------------
 # Runs

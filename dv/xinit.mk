@@ -33,9 +33,9 @@ TEST_BINARIES += $(foreach b,$(XINIT_BUILDS),$(BUILD)/macro_$(b)/Veu_tb)
 define xinit_build_rule
 $$(BUILD)/macro_$(1)/Veu_tb: $$(TOP_TB_DEPS)
 	mkdir -p $$(BUILD)/macro_$(1)
-	$$(VERILATOR) $$(VFLAGS) $$(TOP_VFLAGS) $$(XINIT_FLAGS) --top-module eu_tb -Mdir $$(BUILD)/macro_$(1) \
-	  -o Veu_tb $$(TOP_DEFINES_$(1)) -f rtl/eu_$(1).f -f rtl/eu_checkers.f -f dv/model/files.f \
-	  $$(TOP_TB_INC) $$(TOP_TB_FILES)
+	$$(call timed,$$(BUILD)/macro_$(1)/build.time,$$(VERILATOR) $$(VFLAGS) $$(TOP_VFLAGS) \
+	  $$(XINIT_FLAGS) --top-module eu_tb -Mdir $$(BUILD)/macro_$(1) -o Veu_tb $$(TOP_DEFINES_$(1)) \
+	  -f rtl/eu_$(1).f -f rtl/eu_checkers.f -f dv/model/files.f $$(TOP_TB_INC) $$(TOP_TB_FILES))
 endef
 
 $(foreach b,$(XINIT_BUILDS),$(eval $(call xinit_build_rule,$(b))))
