@@ -6,6 +6,8 @@
 # the tracked files, never to the tree itself.
 import argparse
 import concurrent.futures
+import heapq
+import itertools
 import os
 import shutil
 import string
@@ -21,8 +23,49 @@ COLUMNS = ("id", "unit", "kind", "file", "old", "new", "test", "status", "note")
 MAX_WAIVED = 2
 RUN_LIMIT_S = 3600
 FAILING = ("survived", "error", "contradicted")
-SLOTS = threading.Semaphore(1)
 CACHE = None
+RESULTS = None
+BASELINE_COST = float("inf")
+
+
+class Slots:
+    """Job slots, each handed to the waiting run of the highest cost."""
+
+    def __init__(self, count):
+        self.free = count
+        self.waiting = []
+        self.order = itertools.count()
+        self.cond = threading.Condition()
+
+    def acquire(self, cost):
+        with self.cond:
+            ticket = (-cost, next(self.order))
+            heapq.heappush(self.waiting, ticket)
+            while self.free == 0 or self.waiting[0] != ticket:
+                self.cond.wait()
+            heapq.heappop(self.waiting)
+            self.free -= 1
+            self.cond.notify_all()
+
+    def release(self):
+        with self.cond:
+            self.free += 1
+            self.cond.notify_all()
+
+
+SLOTS = Slots(1)
+
+
+def test_cost(test):
+    """Wall time of the test in make test, 0 when it has none.
+
+    A mutant copy rebuilds and reruns its test, so the longest tests are
+    started first and the shortest fill the end of the run."""
+    try:
+        with open(os.path.join(RESULTS, "%s.time" % test)) as handle:
+            return float(handle.read().split()[0])
+    except (OSError, ValueError, IndexError, TypeError):
+        return 0.0
 
 
 def read_table():
@@ -89,12 +132,16 @@ def apply_mutant(tree, row):
     return None
 
 
-def run_test(tree, test, log_path):
-    with SLOTS:
+def run_test(tree, test, log_path, cost):
+    SLOTS.acquire(cost)
+    try:
         return run_make(tree, test, log_path)
+    finally:
+        SLOTS.release()
 
 
 def run_make(tree, test, log_path):
+    """Exit status (None past the limit), start and end of one make run."""
     start = time.time()
     with open(log_path, "w") as log:
         try:
@@ -105,18 +152,22 @@ def run_make(tree, test, log_path):
             code = proc.returncode
         except subprocess.TimeoutExpired:
             code = None
-    return code, time.time() - start
+    return code, start, time.time()
 
 
 def binary_built(tree, since):
-    """True when make produced a Verilator model binary, so a failure is the test's."""
+    """Time the newest Verilator model binary was written, None when make wrote none.
+
+    A binary means the failure is the test's, and its time splits the build
+    from the run."""
+    newest = None
     for folder, _, names in os.walk(os.path.join(tree, "build")):
         for name in names:
             path = os.path.join(folder, name)
             if name.startswith("V") and os.access(path, os.X_OK) and \
                     os.path.getmtime(path) >= since and "." not in name:
-                return True
-    return False
+                newest = max(newest or 0.0, os.path.getmtime(path))
+    return newest
 
 
 def wait_for_status(status_path, done_path, since):
@@ -140,9 +191,17 @@ def baseline(test, out, files, source, results, wait_since):
     tree = os.path.join(out, "base_%s" % test, "tree")
     make_copy(tree, files, source)
     log = os.path.join(out, "base_%s.log" % test)
-    code, took = run_test(tree, test, log)
+    code, start, end = run_test(tree, test, log, BASELINE_COST)
+    built = binary_built(tree, start)
     shutil.rmtree(os.path.dirname(tree), ignore_errors=True)
-    return code == 0, "ran in %.0f s, log %s" % (took, log)
+    return code == 0, "ran in %.0f s%s, log %s" % (end - start, split(start, built, end), log)
+
+
+def split(start, built, end):
+    """Build and run time of one make run, when a binary was written."""
+    if built is None:
+        return ""
+    return ", build %.0f s, run %.0f s" % (built - start, end - built)
 
 
 def run_mutant(row, out, files, source):
@@ -151,19 +210,19 @@ def run_mutant(row, out, files, source):
     problem = apply_mutant(tree, row)
     log = os.path.join(out, "%s.log" % row["id"])
     if problem:
-        return "error", problem, 0.0
-    since = time.time()
-    code, took = run_test(tree, row["test"], log)
+        return "error", problem, (0.0, None, 0.0)
+    code, start, end = run_test(tree, row["test"], log, test_cost(row["test"]))
+    built = binary_built(tree, start)
     result = None
     if code is None:
         result = ("error", "wall-clock limit of %d s passed" % RUN_LIMIT_S)
     elif code == 0:
         result = ("survived", "test passed")
-    elif not binary_built(tree, since):
+    elif built is None:
         result = ("error", "build failed, see %s" % log)
     else:
         result = ("killed", "test failed, see %s" % log)
-    return result[0], result[1], took
+    return result[0], result[1], (start, built, end)
 
 
 def run_proof(row, out, source):
@@ -255,7 +314,9 @@ def main():
     files = tracked_files()
     source = os.path.join(out, "source")
     make_copy(source, files, ROOT)
-    results = os.path.join(build, "results")
+    global RESULTS
+    RESULTS = os.path.join(build, "results")
+    results = RESULTS
 
     # Copies compile through the tree's own compiler cache, which make test
     # fills with the baseline objects
@@ -265,10 +326,11 @@ def main():
     print("mutants: %d in the table, %d jobs at a time" % (len(rows), args.jobs), flush=True)
     failures = []
 
-    # Top-level builds take longest, so they start first. Every make run holds
-    # one of the job slots; a mutant waits for its test's baseline without one.
+    # Every make run holds one of the job slots, and a mutant waits for its
+    # test's baseline without one. Baselines take a free slot first, then the
+    # mutant whose test took longest in make test.
     global SLOTS
-    SLOTS = threading.Semaphore(args.jobs)
+    SLOTS = Slots(args.jobs)
     tests = sorted({row["test"] for row in rows}, key=lambda t: (not t.startswith("top_"), t))
     live = sorted(rows, key=lambda row: (not row["test"].startswith("top_"), row["id"]))
     with concurrent.futures.ThreadPoolExecutor(len(tests) + len(live)) as pool:
@@ -299,7 +361,8 @@ def main():
             print("%-4s %-11s %-8s NOT RUN (baseline of %s fails)" % (
                 row["id"], row["unit"], row["kind"], row["test"]))
             continue
-        result, why, took = outcome[row["id"]]
+        result, why, (start, built, end) = outcome[row["id"]]
+        took = end - start
         verdict, how = judge(result, row["status"], lambda: run_proof(row, out, source))
         if verdict == "waived":
             why = row["note"]
@@ -308,9 +371,9 @@ def main():
         counts[verdict] += 1
         if verdict in FAILING:
             failures.append("%s %s" % (row["id"], verdict))
-        print("%-4s %-11s %-8s %-9s %5.0f s  %s  [%s]" % (
-            row["id"], row["unit"], row["kind"], verdict.upper(), took, row["test"], why),
-            flush=True)
+        print("%-4s %-11s %-8s %-9s %5.0f s  %s  [%s%s]" % (
+            row["id"], row["unit"], row["kind"], verdict.upper(), took, row["test"], why,
+            split(start, built, end)), flush=True)
         if verdict != "error":
             shutil.rmtree(os.path.join(out, row["id"]), ignore_errors=True)
 
