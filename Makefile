@@ -149,12 +149,16 @@ test: code-check
 	echo "$$pass passed, $$fail failed"; \
 	[ $$fail -eq 0 ] && [ $$((pass + known)) -gt 0 ]
 
-# The wall time is written ahead of the status, because the mutant runner
-# reads both once the status appears
+# The unit tests run at a lower priority than the top-level builds and runs,
+# which hold the critical path of make test. The wall time is written ahead of
+# the status, because the mutant runner reads both once the status appears.
+UNIT_NICE ?= nice -n 5
+$(addprefix result-,$(UNIT_TESTS)): RESULT_NICE = $(UNIT_NICE)
+
 result-%:
 	@mkdir -p $(RESULTS)
-	@$(call timed,$(RESULTS)/$*.time,$(MAKE) --no-print-directory test-$* > $(RESULTS)/$*.log 2>&1); \
-	  echo $$? > $(RESULTS)/$*.status
+	@$(call timed,$(RESULTS)/$*.time,$(RESULT_NICE) $(MAKE) --no-print-directory test-$* \
+	  > $(RESULTS)/$*.log 2>&1); echo $$? > $(RESULTS)/$*.status
 
 # Merged coverage of the make test runs, with the limits and cover points
 coverage:
