@@ -2,10 +2,14 @@
 # mutants.mk : deliberate test bugs against their tests
 # =============================================================================
 
-MUTANT_JOBS  ?= $(shell echo $$(( $$(nproc) > 1 ? $$(nproc) / 2 : 1 )))
-MUTANT_FLAGS ?=
+MUTANT_JOBS       ?= $(shell echo $$(( $$(nproc) > 1 ? $$(nproc) / 2 : 1 )))
+MUTANT_JOBS_AFTER ?= $(shell nproc)
+MUTANT_FLAGS      ?=
 
 .PHONY: mutants
 
+# Beside make test, MUTANT_JOBS run at a time until it finishes and
+# MUTANT_JOBS_AFTER from then on
 mutants:
-	$(PYTHON) dv/mutants/run.py --build $(BUILD) --jobs $(MUTANT_JOBS) $(MUTANT_FLAGS)
+	$(PYTHON) dv/mutants/run.py --build $(BUILD) --jobs $(MUTANT_JOBS) \
+	  --jobs-after-test $(MUTANT_JOBS_AFTER) $(MUTANT_FLAGS)

@@ -52,6 +52,19 @@ class Slots:
             self.free += 1
             self.cond.notify_all()
 
+    def grow(self, count):
+        with self.cond:
+            self.free += count
+            self.cond.notify_all()
+
+
+def widen_after_test(done_path, since, extra):
+    """Add job slots once the make test beside this run has finished."""
+    while not (os.path.isfile(done_path) and os.path.getmtime(done_path) >= since):
+        time.sleep(5)
+    print("mutants: make test finished, %d more jobs at a time" % extra, flush=True)
+    SLOTS.grow(extra)
+
 
 SLOTS = Slots(1)
 
@@ -299,6 +312,8 @@ def main():
     parser.add_argument("--jobs", type=int, default=max(1, (os.cpu_count() or 2) // 2))
     parser.add_argument("--beside-test", action="store_true",
                         help="take each baseline from a make test started beside this run")
+    parser.add_argument("--jobs-after-test", type=int, default=0,
+                        help="jobs at a time once the make test beside this run has finished")
     args = parser.parse_args()
 
     check_judge()
@@ -335,6 +350,12 @@ def main():
     live = sorted(rows, key=lambda row: (not row["test"].startswith("top_"), row["id"]))
     with concurrent.futures.ThreadPoolExecutor(len(tests) + len(live)) as pool:
         since = time.time() - 5 if args.beside_test else None
+        # The mutants run at a low priority beside make test, and the machine
+        # is theirs once it has finished
+        if since is not None and args.jobs_after_test > args.jobs:
+            threading.Thread(target=widen_after_test, daemon=True,
+                             args=(os.path.join(build, "test.done"), since,
+                                   args.jobs_after_test - args.jobs)).start()
         base = {t: pool.submit(baseline, t, out, files, source, results, since) for t in tests}
 
         def after_baseline(row):
