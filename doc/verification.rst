@@ -65,15 +65,27 @@ Target            What it runs
 ``make mutants`` beside ``make test``, the last two at a lower priority. The
 mutants take each test's baseline from its ``make test`` result. ``make
 coverage`` runs once ``make test`` has finished, and the run fails when any of
-the five targets fails.
+the five targets fails. The mutant runner gives each free job slot to the
+waiting mutant whose test took longest in ``make test``. It runs half of
+``nproc`` mutants at a time beside ``make test`` and ``nproc`` once ``make
+test`` has finished.
 
 ``make test`` hands every test to one parallel make run with ``nproc`` jobs.
 The four top-level binaries (``top_large``, ``top_small``, ``macro_large``
 and ``macro_small`` under ``build/``) start first, and each macro-model build
 waits for the plain build of its configuration, so at most two of them
-compile at a time. The unit tests run while they compile, and the longest
-top-level tests start as soon as their binary exists. A top build compiles
-its C++ with half of ``nproc`` jobs.
+compile at a time. A top build compiles its C++ with half of ``nproc`` jobs.
+The unit tests run while they compile, at nice 5, so that the top builds keep
+most of the machine. Make starts a ready test only once every ready test
+ahead of it in its order has started. The order therefore begins with the
+macro-model runs, whose binaries are built last, and follows with the longest
+top-level runs, longest first.
+
+The wall time of every test, with the build of a unit bench, is written to
+``build/results/<test>.time``, and that of a top build to ``build.time`` in
+its folder. The ``make test`` summary lists the 15 slowest above its last
+line. ``.ci/run`` prints the wall time of each of its parts, and the mutant
+runner the build and run time of every mutant and baseline it runs.
 
 Every bench compiles through ccache (Debian package ``ccache``, installed by
 ``.ci/run``), with the cache in ``build/ccache``. A mutant copy uses the same
