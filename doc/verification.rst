@@ -270,7 +270,8 @@ rdata, and "inverted data" the model above.
        rvalid, unless a new beat returns in that cycle
      - ``xor_unit``
      - Held data
-     - Not run
+     - Fails on ``FAIL cycle 476: job 18 rebuilt beat 64 differs from the
+       member XOR``
    * - The same
      - ``xor_unit``
      - Inverted data
