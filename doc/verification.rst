@@ -275,7 +275,7 @@ rdata, and "inverted data" the model above.
    * - The same
      - ``xor_unit``
      - Inverted data
-     - Not run
+     - Not run, the build had not finished
    * - ``eu_bf_array``: the return register is doubled (valid, instance index
        and data)
      - ``bf_array``
@@ -297,11 +297,12 @@ rdata, and "inverted data" the model above.
    * - The same
      - ``bf_array``
      - Inverted data
-     - Not run
+     - Not run, the build had not finished
 
 A delay at the return register of either unit is caught by its bound
 checker, and a beat taken late by the bench data checks. The delay of valid
-and data together inside ``eu_bf`` passes both benches and every checker. It
+and data together inside ``eu_bf`` passed ``bf_array_single`` and every
+checker. It
 moves no port signal, only the timing of the results, and the functional
 specification gives no figure for the time from a returned beat to its
 decode, so no bench check can be drawn for it (section 5).
@@ -1336,7 +1337,7 @@ today.
        per-part times that the run now prints have not been read.
    * - Read return delay inside ``eu_bf``
      - A one-cycle delay of the load valid and data at the decoder input of
-       ``eu_bf`` passes ``bf_array`` and ``bf_array_single`` (section 3.1).
+       ``eu_bf`` passed ``bf_array_single`` (section 3.1).
        The decode results are unchanged, and no figure of the functional
        specification bounds the time from a returned beat to its decode
        tightly enough to fail on one cycle.
