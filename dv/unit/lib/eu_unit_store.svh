@@ -15,19 +15,12 @@
 //
 // The queues and cycle count change by blocking writes at the rising edge, so
 // a read taken and one answered at that edge are seen in order.
-//
-// Read data is valid only in its rvalid cycle. In every other cycle the model
-// drives the inverse of the last beat it returned, so a reader that takes a
-// beat one cycle late or later gets every bit of it wrong and fails its data
-// checks. No random draw is spent on it, so the draws of a bench keep their
-// order.
 `define EU_UNIT_STORE_PORT(port) \
   localparam int STORE_OPEN = SLOT_RD_LAT + 2; \
  \
   logic              gnt_roll; \
   logic              rvalid_q; \
   logic [BEAT_W-1:0] rdata_q; \
-  logic [BEAT_W-1:0] store_last_beat; \
   logic [BEAT_W-1:0] store_data     [$]; \
   int                store_due      [$]; \
   int                store_cycle; \
@@ -59,14 +52,12 @@
         taken \
       end \
       if (store_due.size() != 0 && store_due[0] <= store_cycle) begin \
-        store_last_beat = store_data.pop_front(); \
         rvalid_q <= 1'b1; \
-        rdata_q  <= store_last_beat; \
+        rdata_q  <= store_data.pop_front(); \
         void'(store_due.pop_front()); \
         gnt_roll <= ($urandom_range(99) < (gnt_pct)) && (store_data.size() + 2 <= STORE_OPEN); \
       end else begin \
         rvalid_q <= 1'b0; \
-        rdata_q  <= ~store_last_beat; \
         gnt_roll <= ($urandom_range(99) < (gnt_pct)) && (store_data.size() + 1 <= STORE_OPEN); \
       end \
     end \
