@@ -65,15 +65,27 @@ Target            What it runs
 ``make mutants`` beside ``make test``, the last two at a lower priority. The
 mutants take each test's baseline from its ``make test`` result. ``make
 coverage`` runs once ``make test`` has finished, and the run fails when any of
-the five targets fails.
+the five targets fails. The mutant runner gives each free job slot to the
+waiting mutant whose test took longest in ``make test``. It runs half of
+``nproc`` mutants at a time beside ``make test`` and ``nproc`` once ``make
+test`` has finished.
 
 ``make test`` hands every test to one parallel make run with ``nproc`` jobs.
 The four top-level binaries (``top_large``, ``top_small``, ``macro_large``
 and ``macro_small`` under ``build/``) start first, and each macro-model build
 waits for the plain build of its configuration, so at most two of them
-compile at a time. The unit tests run while they compile, and the longest
-top-level tests start as soon as their binary exists. A top build compiles
-its C++ with half of ``nproc`` jobs.
+compile at a time. A top build compiles its C++ with half of ``nproc`` jobs.
+The unit tests run while they compile, at nice 5, so that the top builds keep
+most of the machine. Make starts a ready test only once every ready test
+ahead of it in its order has started. The order therefore begins with the
+macro-model runs, whose binaries are built last, and follows with the longest
+top-level runs, longest first.
+
+The wall time of every test, with the build of a unit bench, is written to
+``build/results/<test>.time``, and that of a top build to ``build.time`` in
+its folder. The ``make test`` summary lists the 15 slowest above its last
+line. ``.ci/run`` prints the wall time of each of its parts, and the mutant
+runner the build and run time of every mutant and baseline it runs.
 
 Every bench compiles through ccache (Debian package ``ccache``, installed by
 ``.ci/run``), with the cache in ``build/ccache``. A mutant copy uses the same
@@ -230,6 +242,67 @@ rec_unit            ``eu_rec`` (2,048 entries, 16 MSHRs) against a record model 
                     behind a miss, a read and a set offset, and fail when no step held
 rec_unit_small      The same with 512 entries
 =================== =================================================================
+
+The benches of ``out_smoke``, ``llr_smoke``, ``xor_unit`` and ``bf_array``
+take their slot store read port from one model (``dv/unit/lib/eu_unit_store.svh``).
+It answers a read SLOT_RD_LAT + 1 cycles after taking it, or up to two cycles
+later at a grant rate below 100 %, holds at most SLOT_RD_LAT + 2 reads open,
+and keeps its last beat on rdata between answers.
+
+One-cycle delays were planted in the read return paths of ``eu_xor`` and
+``eu_bf_array`` in a copy of the tree, with the results of the following
+table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 44 16 40
+
+   * - Fault
+     - Test
+     - Result
+   * - ``eu_xor_data``: the returned beat, its tag and its valid pass one more
+       register ahead of the hold logic
+     - ``xor_unit``
+     - Fails on ``Assertion failed in
+       tb_xor.u_xor.u_eu_xor_chk.a_clean_held_once``
+   * - ``eu_xor_data``: a held beat is always taken from the port, a cycle
+       after its rvalid
+     - ``xor_unit``
+     - Fails on ``FAIL cycle 412: job 18 rebuilt beat 0 differs from the
+       member XOR``
+   * - ``eu_xor_data``: a held beat is taken from the port, a cycle after its
+       rvalid, unless a new beat returns in that cycle
+     - ``xor_unit``
+     - Fails on ``FAIL cycle 476: job 18 rebuilt beat 64 differs from the
+       member XOR``
+   * - ``eu_bf_array``: the return register is doubled (valid, instance index
+       and data)
+     - ``bf_array``
+     - Fails on ``Assertion failed in
+       tb_bf_array.u_dut.u_eu_bf_array_chk.a_rvalid_onehot``
+   * - ``eu_bf_array``: the decoders take the port data a cycle after its
+       rvalid instead of the return register
+     - ``bf_array``
+     - Fails on ``FAIL cycle 595: job 0 (valid, 0 errors) header ok 0
+       iterations 6 corrected 497, model ok 1 iterations 0 corrected 0``
+   * - ``eu_bf``: the load valid and data pass one more register at the
+       decoder input
+     - ``bf_array_single``
+     - Passes, 352.5 and 382.9 cycles a codeword for the throughput and
+       bimodal cases
+
+A delay at the return register of either unit is caught by its bound
+checker, and a beat taken late by the bench data checks. The delay of valid
+and data together inside ``eu_bf`` passed ``bf_array_single`` and every
+checker. It moves no port signal, only the timing of the results, and the
+functional specification gives no figure for the time from a returned beat to
+its decode, so no bench check can be drawn for it (section 5).
+
+A model that drives the inverse of its last beat outside the rvalid cycle was
+tried. ``xor_unit``, ``bf_array``, ``llr_smoke`` and ``out_smoke`` passed with
+it, but ``bf_array_single`` gave 324.6 and 382.6 cycles a codeword instead of
+355.1 and 381.8, with different stimulus from its second case on. The cause
+was not found, so the model keeps its last beat.
 
 The record cache bench (``dv/unit/rec``) takes the following readings where
 section 9 of the functional specification leaves a choice.
@@ -1253,7 +1326,18 @@ today.
        top-level tests ended after about 24 minutes, and the mutants ended
        last. The run peaked at about 16 GB of memory. A machine with two
        cores will take far longer, and the 120-minute limit of CI has not
-       been tried there.
+       been tried there. A later fresh-clone run on the shared machine took
+       40 min 20 s. The order and priority changes of section 2 (macro-model
+       runs first, unit tests at nice 5, mutants by test time and on every
+       core after ``make test``) have not yet run in a full ``.ci/run``, so
+       their saving is not measured, and the per-test, per-build and
+       per-part times that the run now prints have not been read.
+   * - Read return delay inside ``eu_bf``
+     - A one-cycle delay of the load valid and data at the decoder input of
+       ``eu_bf`` passed ``bf_array_single`` (section 3.1).
+       The decode results are unchanged, and no figure of the functional
+       specification bounds the time from a returned beat to its decode
+       tightly enough to fail on one cycle.
    * - Coverage target
      - ``make coverage`` passes its limits over every ``make test`` run of
        the fresh-clone CI run: 95.0 % of the lines (2,107 of 2,219) and
