@@ -378,9 +378,12 @@ def weights(magnitude, min1, min2, table, single=0):
 
 
 def decode_batch(code, channels, rule, max_iter, cap=FIXED_MAX_ITER, traces=None, limits=SPEC_LIMITS,
-                 dtype=np.int32):
-    # Codewords in rows, each stopping at its own first zero syndrome
+                 dtype=np.int32, order=None):
+    # Codewords in rows, each stopping at its own first zero syndrome. An order
+    # other than the rows of the base matrix is for screening only, because the
+    # schedule of eu_code_pkg takes the layers in row order.
     llr_limit, msg_limit, post_limit = limits
+    layers = range(ROWS) if order is None else order
     limit = min(max_iter, cap)
     count = channels.shape[0]
     channels = np.clip(channels.astype(dtype), -llr_limit, llr_limit)
@@ -392,7 +395,8 @@ def decode_batch(code, channels, rule, max_iter, cap=FIXED_MAX_ITER, traces=None
     hard = (posterior < 0).astype(np.uint8)
     iteration = 0
     while iteration < limit and ids.size:
-        for r, index in enumerate(code.row_lanes):
+        for r in layers:
+            index = code.row_lanes[r]
             extrinsic = np.clip(posterior[:, index] - check[r], -post_limit, post_limit)
             q = np.clip(extrinsic, -msg_limit, msg_limit)
             magnitude = np.abs(q)
@@ -444,10 +448,10 @@ def decode_batch(code, channels, rule, max_iter, cap=FIXED_MAX_ITER, traces=None
 
 
 def decode_fixed(code, channel, rule, max_iter, cap=FIXED_MAX_ITER, trace=None, limits=SPEC_LIMITS,
-                 dtype=np.int32):
+                 dtype=np.int32, order=None):
     traces = None if trace is None else [trace]
     ok, iterations, corrected, hard = decode_batch(code, channel[None, :], rule, max_iter, cap, traces,
-                                                   limits, dtype)
+                                                   limits, dtype, order)
     return bool(ok[0]), int(iterations[0]), int(corrected[0]), hard[0]
 
 
@@ -686,7 +690,8 @@ def shard_jobs(out, point, cases, shards):
 
 def print_setup(point):
     print("channel      mu %.2f, reads at 0 and +-%.3f" % (MU, point.delta))
-    print("sigma %.3f   exact LLR %s" % (point.sigma, " ".join("%.3f" % v for v in point.llr)))
+    print("sigma %.3f   seed %d, exact LLR %s" % (point.sigma, point.seed,
+                                                   " ".join("%.3f" % v for v in point.llr)))
     print("             table %s, %s, max_iter %d"
           % (" ".join(str(v) for v in point.table), point.rule.text(), FIXED_MAX_ITER))
 
@@ -725,12 +730,12 @@ BATCH = 8
 
 def chunk_errors(task):
     number, start = task
-    table, rule = SHARED["candidates"][number]
+    table, rule, order = SHARED["candidates"][number]
     part = SHARED["cases"][start:start + BATCH]
     channels = np.stack([table[codes] for _, codes, _ in part])
     bits = np.stack([sent for _, _, sent in part])
     ok, _, _, hard = decode_batch(SHARED["code"], channels, rule, SHARED["cap"], cap=SHARED["cap"],
-                                  limits=SHARED["limits"])
+                                  limits=SHARED["limits"], order=order)
     return number, int(np.count_nonzero(~(ok & np.all(hard == bits, axis=1))))
 
 
@@ -744,12 +749,26 @@ def candidate_errors(code, cases, candidates, jobs, cap=FIXED_MAX_ITER, limits=S
     return errors
 
 
+def layer_order(words):
+    if words is None:
+        return None
+    order = [int(v) for v in words]
+    if sorted(order) != list(range(ROWS)):
+        raise SystemExit("layer order %s is not a permutation of the %d rows" % (" ".join(words), ROWS))
+    return order
+
+
+def order_text(order):
+    return "rows" if order is None else "order " + " ".join(str(v) for v in order)
+
+
 def cmd_search(args, code):
     rules = args.rule or [[]]
-    candidates = [(strong, weak, offset, words) for strong in args.strong for weak in args.weak
-                  for offset in args.offsets for words in rules if weak <= strong]
-    print("%-7s %-6s %-5s %-6s %-6s %-5s %-6s %-7s %s"
-          % ("sigma", "delta", "cw", "float", "strong", "weak", "fixed", "ratio", "rule"), flush=True)
+    orders = [layer_order(words) for words in args.order] if args.order else [None]
+    candidates = [(strong, weak, offset, words, order) for strong in args.strong for weak in args.weak
+                  for offset in args.offsets for words in rules for order in orders if weak <= strong]
+    print("%-7s %-6s %-5s %-5s %-6s %-6s %-5s %-6s %-7s %s"
+          % ("sigma", "delta", "seed", "cw", "float", "strong", "weak", "fixed", "ratio", "rule"), flush=True)
     for sigma in args.sigma:
         for delta in args.deltas:
             args.delta = delta
@@ -757,8 +776,8 @@ def cmd_search(args, code):
             cases = generate(code, point)
             floats = cached_floats(code, point, cases, args.cache, args.jobs)
             float_count = sum(1 for v in floats.values() if not v[2])
-            built = [(table_of_magnitudes(strong, weak), Rule.parse(["offset", str(offset)] + words))
-                     for strong, weak, offset, words in candidates]
+            built = [(table_of_magnitudes(strong, weak), Rule.parse(["offset", str(offset)] + words), order)
+                     for strong, weak, offset, words, order in candidates]
             if (args.msg_limit, args.post_limit) != (MSG_LIMIT, POST_LIMIT) or args.cap is not None:
                 cap = args.cap or FIXED_MAX_ITER
                 print("analysis: message limit %d, posterior limit %d, %d iterations"
@@ -768,11 +787,11 @@ def cmd_search(args, code):
             else:
                 errors = candidate_errors(code, cases, built, args.jobs)
             rows = sorted(zip(errors, candidates, built), key=lambda row: row[0])
-            for count, (strong, weak, _, _), (_, rule) in rows:
+            for count, (strong, weak, _, _, _), (_, rule, order) in rows:
                 ratio = count / float_count if float_count else math.inf
-                print("%-7.3f %-6.3f %-5d %-6d %-6d %-5d %-6d %-7.2f %s"
-                      % (sigma, delta, point.count, float_count, strong, weak, count, ratio, rule.text()),
-                      flush=True)
+                print("%-7.3f %-6.3f %-5d %-5d %-6d %-6d %-5d %-6d %-7.2f %s, %s"
+                      % (sigma, delta, point.seed, point.count, float_count, strong, weak, count, ratio,
+                         rule.text(), order_text(order)), flush=True)
     return 0
 
 
@@ -782,12 +801,12 @@ def frame_fate(number):
     trace = []
     if SHARED["float_offset"] is None:
         ok, iterations, _, hard = decode_fixed(code, table[codes], rule, cap, cap=cap, trace=trace,
-                                               limits=SHARED["limits"])
+                                               limits=SHARED["limits"], order=SHARED["order"])
     else:
         ok, iterations, _, hard = decode_fixed(code, SHARED["llr"][codes],
                                                FloatRule(offset=SHARED["float_offset"]), cap,
                                                cap=cap, trace=trace, limits=(math.inf,) * 3,
-                                               dtype=np.float64)
+                                               dtype=np.float64, order=SHARED["order"])
     good = ok and np.array_equal(hard, bits)
     wrong_bits = int(np.count_nonzero(hard != bits))
     float_ok, float_iterations, float_hard = decode_float(code, SHARED["llr"][codes])
@@ -806,7 +825,10 @@ def cmd_diagnose(args, code):
     cap = max(args.cap or 40, FIXED_MAX_ITER)
     SHARED.update(code=code, cases=generate(code, point), llr=point.llr, table=point.table,
                   rule=point.rule, cap=cap, float_offset=args.float_offset,
-                  limits=(LLR_LIMIT, args.msg_limit, args.post_limit))
+                  limits=(LLR_LIMIT, args.msg_limit, args.post_limit),
+                  order=layer_order(args.order[0]) if args.order else None)
+    if args.order:
+        print("analysis: layers in %s" % order_text(SHARED["order"]))
     if args.float_offset is not None:
         print("analysis: float layered min-sum, offset %.3f, no saturation" % args.float_offset)
     elif (args.msg_limit, args.post_limit) != (MSG_LIMIT, POST_LIMIT):
@@ -946,7 +968,14 @@ def run_limited(tasks, limit):
 
 
 def run_points(args):
-    return [Point(sigma, args.codewords, args.seed + i, args) for i, sigma in enumerate(args.sigma)]
+    # Every measured point takes its own seed, never the screening seed
+    seeds = args.seeds or []
+    if len(seeds) != len(args.sigma):
+        raise SystemExit("--seeds needs one seed for each of the %d points" % len(args.sigma))
+    if len(set(seeds)) != len(seeds) or args.screen_seed in seeds:
+        raise SystemExit("seeds %s are not distinct from each other and from the screening seed %s"
+                         % (" ".join(str(v) for v in seeds), args.screen_seed))
+    return [Point(sigma, args.codewords, seed, args) for sigma, seed in zip(args.sigma, seeds)]
 
 
 def cmd_floats(args, code):
@@ -1022,6 +1051,8 @@ def main():
     ap.add_argument("--sample", type=int, default=20)
     ap.add_argument("--shards", type=int, default=4)
     ap.add_argument("--seed", type=int, default=1)
+    ap.add_argument("--seeds", type=int, nargs="+")
+    ap.add_argument("--screen-seed", type=int)
     ap.add_argument("--scale", type=float, default=SCALE)
     ap.add_argument("--table", type=int, nargs=2, metavar=("STRONG", "WEAK"))
     ap.add_argument("--delta", type=float, default=DELTA)
@@ -1040,6 +1071,7 @@ def main():
     ap.add_argument("--cases")
     ap.add_argument("--cache", default="build/accuracy/float")
     ap.add_argument("--rule", nargs="+", action="append", metavar="FIELD VALUE")
+    ap.add_argument("--order", nargs=ROWS, action="append", metavar="ROW")
     args = ap.parse_args()
     code = load_code(args.package)
     return {"sweep": cmd_sweep, "search": cmd_search, "diagnose": cmd_diagnose, "check": cmd_check,

@@ -16,14 +16,21 @@ ACC_SHARDS    ?= 2
 ACC_JOBS      ?= 3
 ACC_SETTINGS   = --delta $(ACC_DELTA) --table $(ACC_TABLE) --offset $(ACC_OFFSET)
 
+# Seeds of the codewords and reads: one for each point of ACC_SIGMA, and one
+# for screening. A seed that has measured a rule is never reused for another.
+ACC_SEEDS       ?= 101 102
+ACC_SCREEN_SEED  = 500
+ACC_SCREEN      ?= --strong 15 --weak 4 --offsets 0
+
 # Short check in make test
 ACC_CHECK_SIGMA     = 0.465
 ACC_CHECK_CODEWORDS = 12
+ACC_CHECK_SEED      = 1
 
 UNIT_TESTS    += accuracy_check
 TEST_BINARIES += $(ACC_BENCH)
 
-.PHONY: accuracy test-accuracy_check
+.PHONY: accuracy accuracy-screen test-accuracy_check
 
 $(ACC_BENCH): $(ACC_DEPS)
 	mkdir -p $(BUILD)/accuracy
@@ -35,12 +42,20 @@ $(ACC_BENCH): $(ACC_DEPS)
 # -----------------------------------------------------------------------------
 accuracy: $(ACC_BENCH)
 	$(PYTHON) scripts/accuracy.py run --bench $(ACC_BENCH) --out $(BUILD)/accuracy/run \
-	  --sigma $(ACC_SIGMA) --codewords $(ACC_CODEWORDS) --shards $(ACC_SHARDS) --jobs $(ACC_JOBS) \
-	  $(ACC_SETTINGS)
+	  --sigma $(ACC_SIGMA) --seeds $(ACC_SEEDS) --screen-seed $(ACC_SCREEN_SEED) \
+	  --codewords $(ACC_CODEWORDS) --shards $(ACC_SHARDS) --jobs $(ACC_JOBS) $(ACC_SETTINGS)
+
+# -----------------------------------------------------------------------------
+# Screening in the NumPy port, on codewords no measurement uses
+# -----------------------------------------------------------------------------
+accuracy-screen:
+	$(PYTHON) scripts/accuracy.py search --sigma $(ACC_SIGMA) --seed $(ACC_SCREEN_SEED) \
+	  --codewords $(ACC_CODEWORDS) --jobs $(ACC_JOBS) --delta $(ACC_DELTA) $(ACC_SCREEN)
 
 # -----------------------------------------------------------------------------
 # Model against the NumPy port
 # -----------------------------------------------------------------------------
 test-accuracy_check: $(ACC_BENCH)
 	$(PYTHON) scripts/accuracy.py check --bench $(ACC_BENCH) --out $(BUILD)/accuracy/check \
-	  --sigma $(ACC_CHECK_SIGMA) --codewords $(ACC_CHECK_CODEWORDS) $(ACC_SETTINGS)
+	  --sigma $(ACC_CHECK_SIGMA) --seed $(ACC_CHECK_SEED) --codewords $(ACC_CHECK_CODEWORDS) \
+	  $(ACC_SETTINGS)
