@@ -561,21 +561,27 @@ Result         ``cw n ok iterations corrected match decisions``, with the
 at once. The floating results do not depend on the min-sum settings, so they
 are kept in ``build/accuracy/float`` with a CRC of each codeword's codes and
 bits, and a shard whose codewords are all there takes them from that cache.
-``scripts/accuracy.py floats`` fills the cache for the points of a run. The
-results measured by ``make accuracy`` with d = 0.3, S = 15, W = 4 and offset 0
-are given in the following table.
+``scripts/accuracy.py floats`` fills the cache for the points of a run.
 
-===== ===== ========= ============ ============ ===== ====== ======
-Sigma d     Codewords Floating FER Min-sum FER  Ratio Target Result
-===== ===== ========= ============ ============ ===== ====== ======
-0.476 0.3   2,000     0.0235 (47)  0.0425 (85)  1.81  2      PASS
-0.478 0.3   2,000     0.0590 (118) 0.1345 (269) 2.28  2      FAIL
-===== ===== ========= ============ ============ ===== ====== ======
+The codewords and reads of each point are drawn from a seed of its own
+(``ACC_SEEDS``, one for each sigma of ``ACC_SIGMA``), and screening in the
+NumPy port draws from a separate seed (``ACC_SCREEN_SEED``, used by ``make
+accuracy-screen``). The seeds are set in ``dv/accuracy/accuracy.mk`` before a
+run, and a seed that has measured one rule is never used to measure another,
+so a rule is never chosen on the codewords that measure it.
+``scripts/accuracy.py run`` refuses seeds that repeat or that equal the
+screening seed. The results measured by ``make accuracy`` with d = 0.3,
+S = 15, W = 4, offset 0 and seeds 101 and 102 are given in the following
+table.
 
-``scripts/accuracy.py compare`` on the four shards of this run found no
-codeword of the 4,000 on which the model and the NumPy port differ. With the previous rule (offset min-sum of the two minima, S = 8,
-W = 2, offset 1, posteriors rebuilt from the 6-bit variable message),
-``make accuracy`` gave 0.2760 (552) and 0.4890 (978).
+===== ===== ==== ========= ============ ============ ===== ====== ======
+Sigma d     Seed Codewords Floating FER Min-sum FER  Ratio Target Result
+===== ===== ==== ========= ============ ============ ===== ====== ======
+0.476 0.3   101  2,000     0.0150 (30)  0.0455 (91)  3.03  2      FAIL
+0.478 0.3   102  2,000     @F478@ @M478@ @R478@  2      FAIL
+===== ===== ==== ========= ============ ============ ===== ====== ======
+
+@RUNTEXT@
 
 The points were found with ``scripts/accuracy.py sweep`` on 200 codewords a
 point, which gave a floating FER of 0 at sigma 0.470 and 0.4725, 0.010 at
@@ -583,15 +589,47 @@ point, which gave a floating FER of 0 at sigma 0.470 and 0.4725, 0.010 at
 0.4725 and 0.478 (about 0.1 dB), so a loss of a few hundredths of a dB already
 costs more than the allowed factor of 2.
 
-3.3.1 Check-node rule screening
-'
+3.3.1 Measurement log
+'''''''''''''''''''''
 
-Candidate rules were decoded with the NumPy port (``scripts/accuracy.py
-search``) on the codewords of sigma 0.476 and d = 0.3 of ``make accuracy``,
+Every measurement of ``make accuracy`` is given in the following table, each
+over 2,000 codewords at d = 0.3 with the limit of 20 iterations. "Previous"
+is the offset min-sum of the two minima with posteriors rebuilt from the
+6-bit variable message, and "log-sum" is the rule of section 7.2 of the
+functional specification. The first three runs used seeds 1 and 2, and the
+log-sum rule was screened on the same codewords (section 3.3.2), so its
+figures on those seeds are biased. A new rule or table is measured on seeds
+that no earlier row holds.
+
+======== ===== == ===== ==== ======== ======== ===== ======
+Rule     S, W  O  Sigma Seed Floating Min-sum  Ratio Result
+                             errors   errors
+======== ===== == ===== ==== ======== ======== ===== ======
+Previous 9, 2  1  0.476 1    47       667      14.2  FAIL
+Previous 9, 2  1  0.478 2    118      978      8.3   FAIL
+Previous 8, 2  1  0.476 1    47       552      11.7  FAIL
+Previous 8, 2  1  0.478 2    118      978      8.3   FAIL
+Log-sum  15, 4 0  0.476 1    47       85       1.81  PASS
+Log-sum  15, 4 0  0.478 2    118      269      2.28  FAIL
+Log-sum  15, 4 0  0.476 101  30       91       3.03  FAIL
+Log-sum  15, 4 0  0.478 102  @F@      @M@      @R@   FAIL
+======== ===== == ===== ==== ======== ======== ===== ======
+
+The model and the NumPy port agreed on every one of the 4,000 codewords of
+the log-sum run on seeds 1 and 2 (``scripts/accuracy.py compare`` on each
+shard).
+
+3.3.2 Check-node rule screening on seeds 1 and 2
+''''''''''''''''''''''''''''''''''''''''''''''''
+
+The check-node rule was screened on the codewords of the earlier measurement
+(seed 1 at sigma 0.476 and seed 2 at sigma 0.478, d = 0.3), which the same
+rule was then measured on, so its figures on those seeds are biased. Candidate
+rules were decoded with the NumPy port (``scripts/accuracy.py search``),
 eight codewords to a NumPy call. The port options are described by the
 ``Rule`` class of the script. Options that are not part of section 7.2 exist
 for screening only and do not describe ``eu_ms``. Every command below takes
-``search --sigma 0.476 --delta 0.3`` with the codeword count of its group and
+``search --sigma 0.476 --seed 1 --delta 0.3`` with the codeword count of its group and
 ``--strong S --weak W --offsets O``. A first pass used the first 200 or 400
 codewords, and only the last group ran over all 2,000. The floating decoder
 fails 8 of the first 200, 14 of the first 400 and 47 of the 2,000 codewords,
@@ -681,8 +719,42 @@ saturation of the posterior path once the table is scaled up (140 errors of
 removes that loss (9 errors of 200). Third, the log-sum needs the finer table
 scale, because at 1 / ln 2 steps a nat a half-bit step does not exist.
 
-3.3.2 Failed frames
-'
+3.3.3 Schedule and table screening on seed 500
+''''''''''''''''''''''''''''''''''''''''''''''
+
+A second pass screened the layer order of the schedule and the LLR table
+magnitudes, with the widths of section 7.2 of the functional specification,
+the log-sum rule, offset 0 and the limit of 20 iterations. It ran in the NumPy
+port on the screening seed 500 only (``make accuracy-screen``, which passes
+``ACC_SCREEN`` to ``scripts/accuracy.py search``). The ``--order`` option of
+``search`` and ``diagnose`` takes the 16 rows in the order the layers are
+decoded, and exists for screening only, because the schedule of
+``eu_code_pkg`` takes the layers in row order. The candidates and codewords
+were fixed before the pass, and were kept small because the machine was
+shared with a layout run and other builds. Eight candidates were decoded on
+the first 400 codewords of sigma 0.478: the row order and four other layer
+orders with S = 15 and W = 4, and the tables 14/4, 15/3 and 15/5 in row order.
+The row order and the best other candidate were then decoded on the first 400
+codewords of sigma 0.476. A change would be adopted only if its ratio at
+sigma 0.478 were at most 2 without a worse result at 0.476, and it would then
+be measured by ``make accuracy`` on seeds of its own.
+
+The layer orders are given in the following table. "Most shared" and "fewest
+shared" start at row 0 and take next the unused row that shares the most or
+the fewest columns with the last one.
+
+============= ===============================================
+Order         Layers
+============= ===============================================
+Rows          0 1 2 3 4 5 6 7 8 9 10 11 12 13 14 15
+Reversed      15 14 13 12 11 10 9 8 7 6 5 4 3 2 1 0
+Bit-reversed  0 8 4 12 2 10 6 14 1 9 5 13 3 11 7 15
+Most shared   0 8 1 7 6 9 10 4 12 5 11 14 2 3 13 15
+Fewest shared 0 10 8 5 13 2 6 4 15 1 11 7 9 3 12 14
+============= ===============================================
+
+3.3.4 Failed frames
+'''''''''''''''''''
 
 ``scripts/accuracy.py diagnose`` decodes one point with the NumPy port, lets
 the failed frames run on past the limit, and records the unsatisfied checks
