@@ -655,23 +655,27 @@ def cached_floats(code, point, cases, cache, jobs):
 
 
 def compare(code, table, rule, cases, results):
+    # Port decodes in batches, each codeword stopping on its own
     mismatches = 0
-    for number, codes, bits in cases:
-        if number not in results:
-            print("codeword %d has no model result" % number)
-            mismatches += 1
-            continue
-        ok, iterations, corrected, match, decisions = results[number]
-        port = decode_fixed(code, table[codes], rule, FIXED_MAX_ITER)
-        port_match = int(np.array_equal(port[3], bits))
-        same = (ok, iterations, corrected, match) == (int(port[0]), port[1], port[2], port_match) \
-            and np.array_equal(decisions, port[3])
-        if not same:
-            mismatches += 1
-            print("codeword %d: model ok %d iter %d corrected %d match %d, port ok %d iter %d "
-                  "corrected %d match %d, decisions differ in %d bits"
-                  % (number, ok, iterations, corrected, match, port[0], port[1], port[2], port_match,
-                     np.count_nonzero(decisions != port[3])))
+    for start in range(0, len(cases), BATCH):
+        part = cases[start:start + BATCH]
+        channels = np.stack([table[codes] for _, codes, _ in part])
+        decoded = zip(*decode_batch(code, channels, rule, FIXED_MAX_ITER))
+        for (number, codes, bits), (port_ok, port_iterations, port_corrected, port_hard) in zip(part, decoded):
+            if number not in results:
+                print("codeword %d has no model result" % number)
+                mismatches += 1
+                continue
+            ok, iterations, corrected, match, decisions = results[number]
+            port_match = int(np.array_equal(port_hard, bits))
+            port = (int(port_ok), int(port_iterations), int(port_corrected), port_match)
+            same = (ok, iterations, corrected, match) == port and np.array_equal(decisions, port_hard)
+            if not same:
+                mismatches += 1
+                print("codeword %d: model ok %d iter %d corrected %d match %d, port ok %d iter %d "
+                      "corrected %d match %d, decisions differ in %d bits"
+                      % ((number, ok, iterations, corrected, match) + port
+                         + (np.count_nonzero(decisions != port_hard),)))
     return mismatches
 
 
