@@ -578,10 +578,18 @@ table.
 Sigma d     Seed Codewords Floating FER Min-sum FER  Ratio Target Result
 ===== ===== ==== ========= ============ ============ ===== ====== ======
 0.476 0.3   101  2,000     0.0150 (30)  0.0455 (91)  3.03  2      FAIL
-0.478 0.3   102  2,000     @F478@ @M478@ @R478@  2      FAIL
+0.478 0.3   102  2,000     0.0660 (132) 0.1350 (270) 2.05  2      FAIL
 ===== ===== ==== ========= ============ ============ ===== ====== ======
 
-@RUNTEXT@
+The run took 76 minutes (4,566 s) with ``ACC_JOBS=2`` on the shared machine,
+whose load average stood between 8 and 49 on its 8 cores, and 72 minutes of it went
+to the model and floating shards. Its own check found no difference between
+the model and the NumPy port on the 20 sample codewords of each point. The
+NumPy port was not run over the whole shards of this run, because at that
+load it decoded about one codeword in two seconds. At sigma 0.476 the
+floating decoder fails 30 codewords of seed 101 against 47 of seed 1, about
+two standard deviations of counts of that size apart, and the ratio moves
+with it.
 
 The points were found with ``scripts/accuracy.py sweep`` on 200 codewords a
 point, which gave a floating FER of 0 at sigma 0.470 and 0.4725, 0.010 at
@@ -612,7 +620,7 @@ Previous 8, 2  1  0.478 2    118      978      8.3   FAIL
 Log-sum  15, 4 0  0.476 1    47       85       1.81  PASS
 Log-sum  15, 4 0  0.478 2    118      269      2.28  FAIL
 Log-sum  15, 4 0  0.476 101  30       91       3.03  FAIL
-Log-sum  15, 4 0  0.478 102  @F@      @M@      @R@   FAIL
+Log-sum  15, 4 0  0.478 102  132      270      2.05  FAIL
 ======== ===== == ===== ==== ======== ======== ===== ======
 
 The model and the NumPy port agreed on every one of the 4,000 codewords of
@@ -730,18 +738,20 @@ port on the screening seed 500 only (``make accuracy-screen``, which passes
 ``search`` and ``diagnose`` takes the 16 rows in the order the layers are
 decoded, and exists for screening only, because the schedule of
 ``eu_code_pkg`` takes the layers in row order. The candidates and codewords
-were fixed before the pass, and were kept small because the machine was
-shared with a layout run and other builds. Eight candidates were decoded on
-the first 400 codewords of sigma 0.478: the row order and four other layer
-orders with S = 15 and W = 4, and the tables 14/4, 15/3 and 15/5 in row order.
-The row order and the best other candidate were then decoded on the first 400
-codewords of sigma 0.476. A change would be adopted only if its ratio at
-sigma 0.478 were at most 2 without a worse result at 0.476, and it would then
-be measured by ``make accuracy`` on seeds of its own.
+were fixed before the pass and kept small, because the machine was shared
+with a layout run and other builds and ran well over its cores. Six
+candidates were decoded on the first 200 codewords of sigma 0.478: the row
+order and three other layer orders with S = 15 and W = 4, and the tables 15/3
+and 15/5 in row order. A candidate that reached a ratio of at most 2 with fewer
+errors than the row order would then have been decoded on the same codewords
+of sigma 0.476, and adopted only without a worse result there. An adopted
+table would then be measured by ``make accuracy`` on seeds of its own, and an
+adopted layer order would change the generated schedule of ``eu_code_pkg``
+and its tables.
 
-The layer orders are given in the following table. "Most shared" and "fewest
-shared" start at row 0 and take next the unused row that shares the most or
-the fewest columns with the last one.
+The layer orders are given in the following table. "Most shared" starts at
+row 0 and takes next the unused row that shares the most columns with the
+last one.
 
 ============= ===============================================
 Order         Layers
@@ -750,7 +760,6 @@ Rows          0 1 2 3 4 5 6 7 8 9 10 11 12 13 14 15
 Reversed      15 14 13 12 11 10 9 8 7 6 5 4 3 2 1 0
 Bit-reversed  0 8 4 12 2 10 6 14 1 9 5 13 3 11 7 15
 Most shared   0 8 1 7 6 9 10 4 12 5 11 14 2 3 13 15
-Fewest shared 0 10 8 5 13 2 6 4 15 1 11 7 9 3 12 14
 ============= ===============================================
 
 3.3.4 Failed frames
@@ -764,8 +773,8 @@ quantisation, and the same limits and ``--cap`` apply to ``search``. They
 exist for analysis only and do not describe ``eu_ms``.
 
 The results of the specified rule (S = 15, W = 4, offset 0) on the first 400
-codewords of sigma 0.478 of ``make accuracy`` (``search --sigma 0.478 --seed 2
---codewords 400``) are given in the following table. The floating decoder
+codewords of sigma 0.478 of the earlier measurement (``search --sigma 0.478
+--seed 2 --codewords 400``) are given in the following table. The floating decoder
 fails 25 of them.
 
 ================================================== ============
@@ -1234,22 +1243,20 @@ today.
        the channel since its last patrol read, and cannot see a host
        descriptor that waits in the block's own die queue.
    * - Min-sum accuracy
-     - The requirement is met at sigma 0.476 (ratio 1.81) and missed at
-       sigma 0.478, where the min-sum FER is 0.1345 against 0.0590 (ratio
-       2.28 against the allowed 2), with the log-sum rule, d = 0.3, S = 15,
-       W = 4 and offset 0 (section 3.3). The floating FER rises by a factor
-       of 2.5 between the two points, 0.002 apart in sigma, so a loss of
-       about 0.001 in sigma (0.02 dB) already costs the allowed factor of 2.
-       The check degree of 34 and 35 rules out corrections of the two minima
-       alone (section 3.3.1). The log-sum that leaves out the own weight of
-       the first two edges (85 errors of 2,000 at sigma 0.476) does as well
-       as one that leaves out every edge's own weight (88). The 6-bit
-       variable message no longer limits the result once the posterior is
-       rebuilt from the 8-bit extrinsic value. On the first 400 codewords of
-       sigma 0.478, 40 iterations instead of 20 bring the errors from 55 to
-       30 against 25 of the floating decoder, while an exact sum-product
-       check node at 20 iterations gives 46, so the iteration limit of 20
-       is the main remaining loss. The floating decoder runs up to 50
+     - The requirement is missed at both points on the seeds that no
+       screening saw (101 and 102), with the log-sum rule, d = 0.3, S = 15,
+       W = 4 and offset 0 (section 3.3). At sigma 0.476 the min-sum FER is
+       0.0455 against 0.0150 (ratio 3.03), and at sigma 0.478 it is 0.1350
+       against 0.0660 (ratio 2.05), against the allowed 2. The pass of 1.81
+       at sigma 0.476 was measured on the codewords that chose the rule and
+       is biased (section 3.3.1). The floating FER rises steeply between the
+       two points, 0.002 apart in sigma, so a loss of about 0.001 in sigma
+       (0.02 dB) already costs the allowed factor of 2. The check degree of
+       34 and 35 rules out corrections of the two minima alone (section
+       3.3.2). On the first 400 codewords of sigma 0.478 of seed 2, 40
+       iterations instead of 20 bring the errors from 55 to 30 against 25 of
+       the floating decoder, so the iteration limit of 20 is the main
+       remaining loss (section 3.3.4). The floating decoder runs up to 50
        flooding iterations.
    * - Record cache cases 3 to 5
      - ``record_p1_hold``, ``record_p2_hold`` and ``record_port_order`` sweep
