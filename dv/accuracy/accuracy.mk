@@ -20,6 +20,7 @@ ACC_SETTINGS   = --delta $(ACC_DELTA) --table $(ACC_TABLE) --offset $(ACC_OFFSET
 # for screening. A seed that has measured a rule is never reused for another.
 ACC_SEEDS       ?= 101 102
 ACC_SCREEN_SEED  = 500
+ACC_SCREEN_RULE  = linear 39 wide 1 second 2
 ACC_SCREEN      ?= --strong 15 --weak 4 --offsets 0
 
 # Short check in make test
@@ -50,7 +51,8 @@ accuracy: $(ACC_BENCH)
 # -----------------------------------------------------------------------------
 accuracy-screen:
 	$(PYTHON) scripts/accuracy.py search --sigma $(ACC_SIGMA) --seed $(ACC_SCREEN_SEED) \
-	  --codewords $(ACC_CODEWORDS) --jobs $(ACC_JOBS) --delta $(ACC_DELTA) $(ACC_SCREEN)
+	  --codewords $(ACC_CODEWORDS) --jobs $(ACC_JOBS) --delta $(ACC_DELTA) \
+	  --rule $(ACC_SCREEN_RULE) $(ACC_SCREEN)
 
 # -----------------------------------------------------------------------------
 # Model against the NumPy port
