@@ -789,6 +789,28 @@ Doubling the iteration limit removes 25 of the 30 frame errors above the
 floating decoder, and an exact check node at 20 iterations removes 9, so the
 iteration limit sets most of the remaining gap at sigma 0.478.
 
+The failed frames of the measurement on seed 102 were analysed on its first
+200 codewords of sigma 0.478 (``diagnose --sigma 0.478 --seed 102
+--codewords 200 --cap 40`` with ``--table 15 4 --offset 0``), where the
+floating decoder fails 15 codewords, as the following table shows. The run
+took 506 s on one core of the loaded machine.
+
+=============================================== ============
+Specified rule, first 200 codewords of seed 102 Frame errors
+=============================================== ============
+20 iterations                                   26
+30 iterations (analysis)                        21
+40 iterations (analysis)                        18
+=============================================== ============
+
+No failed frame converged to a wrong codeword. At the limit of 20 iterations
+the 26 failed frames still leave 26 to 548 checks unsatisfied (median 374),
+none of them 10 or fewer, so they are not near misses that end in a trapping
+set. The floating decoder decodes 11 of them. Twice the iteration limit
+removes 8 of the 11 frame errors above the floating decoder, which agrees
+with the analysis on seed 2 that the limit of 20 iterations sets most of the
+gap.
+
 3.4 Formal Proofs
 ~~~~~~~~~~~~~~~~~
 
