@@ -561,7 +561,8 @@ Result         ``cw n ok iterations corrected match decisions``, with the
 at once. The floating results do not depend on the min-sum settings, so they
 are kept in ``build/accuracy/float`` with a CRC of each codeword's codes and
 bits, and a shard whose codewords are all there takes them from that cache.
-``scripts/accuracy.py floats`` fills the cache for the points of a run.
+``scripts/accuracy.py floats`` fills the cache for the points of a run, given
+the same ``--sigma`` and ``--seeds``.
 
 The codewords and reads of each point are drawn from a seed of its own
 (``ACC_SEEDS``, one for each sigma of ``ACC_SIGMA``), and screening in the
@@ -761,6 +762,32 @@ Reversed      15 14 13 12 11 10 9 8 7 6 5 4 3 2 1 0
 Bit-reversed  0 8 4 12 2 10 6 14 1 9 5 13 3 11 7 15
 Most shared   0 8 1 7 6 9 10 4 12 5 11 14 2 3 13 15
 ============= ===============================================
+
+Each group ran as ``make accuracy-screen ACC_SIGMA=0.478 ACC_CODEWORDS=200``
+with the orders (``--order``) or the tables (``--strong 15 --weak 3 5``) in
+``ACC_SCREEN``. The results on the first 200 codewords of sigma 0.478 of seed
+500, of which the floating decoder fails 15, are given in the following
+table.
+
+============= ===== ============ =====
+Order         S, W  Frame errors Ratio
+============= ===== ============ =====
+Most shared   15, 4 30           2.00
+Reversed      15, 4 31           2.07
+Bit-reversed  15, 4 32           2.13
+Rows          15, 4 35           2.33
+Rows          15, 3 38           2.53
+Rows          15, 5 56           3.73
+============= ===== ============ =====
+
+Neither table closes the gap, so S = 15 and W = 4 stay. The most-shared order
+reaches a ratio of exactly 2 with 5 frame errors fewer than the row order,
+which is well within the spread of counts of about 30. Its check at sigma
+0.476 on the same seed was started but had not finished when the pass had to
+end, so the order was not adopted. It would change the generated schedule of
+``eu_code_pkg``, its write order and its stall figures, and it must be decoded
+on more codewords of seed 500 at both points before it is measured by ``make
+accuracy`` on seeds of its own.
 
 3.3.4 Failed frames
 '''''''''''''''''''
