@@ -1306,7 +1306,10 @@ today.
        iterations instead of 20 bring the errors from 55 to 30 against 25 of
        the floating decoder, so the iteration limit of 20 is the main
        remaining loss (section 3.3.4). The floating decoder runs up to 50
-       flooding iterations.
+       flooding iterations. On the screening seed neither table 15/3 nor
+       15/5 closes the gap, and one layer order reached a ratio of 2.00 on
+       200 codewords of sigma 0.478 without a finished check at sigma 0.476,
+       so it is not adopted (section 3.3.3).
    * - Record cache cases 3 to 5
      - ``record_p1_hold``, ``record_p2_hold`` and ``record_port_order`` sweep
        the timing of one operation, but the top level cannot show that a step
