@@ -782,12 +782,15 @@ Rows          15, 5 56           3.73
 
 Neither table closes the gap, so S = 15 and W = 4 stay. The most-shared order
 reaches a ratio of exactly 2 with 5 frame errors fewer than the row order,
-which is well within the spread of counts of about 30. Its check at sigma
-0.476 on the same seed was started but had not finished when the pass had to
-end, so the order was not adopted. It would change the generated schedule of
-``eu_code_pkg``, its write order and its stall figures, and it must be decoded
-on more codewords of seed 500 at both points before it is measured by ``make
-accuracy`` on seeds of its own.
+which is well within the spread of counts of about 30. On the first 200
+codewords of sigma 0.476 of seed 500 the floating decoder fails 2, and both
+the row order and the most-shared order fail 11 (ratio 5.50), so the order
+is not worse there. By the rule set before the pass the most-shared order
+closes the gap on the screening seed. It changes the generated schedule of
+``eu_code_pkg``, its write order and its stall figures, so it is not applied
+here, and it has not been measured by ``make accuracy``. The counts behind it
+are small, and it must be measured on seeds of its own (not 101 or 102) once
+the schedule is regenerated.
 
 3.3.4 Failed frames
 '''''''''''''''''''
@@ -1307,9 +1310,10 @@ today.
        the floating decoder, so the iteration limit of 20 is the main
        remaining loss (section 3.3.4). The floating decoder runs up to 50
        flooding iterations. On the screening seed neither table 15/3 nor
-       15/5 closes the gap, and one layer order reached a ratio of 2.00 on
-       200 codewords of sigma 0.478 without a finished check at sigma 0.476,
-       so it is not adopted (section 3.3.3).
+       15/5 closes the gap. The most-shared layer order reached a ratio of
+       2.00 on 200 codewords of sigma 0.478 and was no worse at 0.476, but it
+       changes the generated schedule and has not been measured (section
+       3.3.3).
    * - Record cache cases 3 to 5
      - ``record_p1_hold``, ``record_p2_hold`` and ``record_port_order`` sweep
        the timing of one operation, but the top level cannot show that a step
