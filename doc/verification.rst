@@ -645,21 +645,36 @@ Result         ``cw n ok iterations corrected match decisions``, with the
 at once. The floating results do not depend on the min-sum settings, so they
 are kept in ``build/accuracy/float`` with a CRC of each codeword's codes and
 bits, and a shard whose codewords are all there takes them from that cache.
-``scripts/accuracy.py floats`` fills the cache for the points of a run. The
-results measured by ``make accuracy`` with d = 0.3, S = 15, W = 4 and offset 0
-are given in the following table.
+``scripts/accuracy.py floats`` fills the cache for the points of a run, given
+the same ``--sigma`` and ``--seeds``.
 
-===== ===== ========= ============ ============ ===== ====== ======
-Sigma d     Codewords Floating FER Min-sum FER  Ratio Target Result
-===== ===== ========= ============ ============ ===== ====== ======
-0.476 0.3   2,000     0.0235 (47)  0.0425 (85)  1.81  2      PASS
-0.478 0.3   2,000     0.0590 (118) 0.1345 (269) 2.28  2      FAIL
-===== ===== ========= ============ ============ ===== ====== ======
+The codewords and reads of each point are drawn from a seed of its own
+(``ACC_SEEDS``, one for each sigma of ``ACC_SIGMA``), and screening in the
+NumPy port draws from a separate seed (``ACC_SCREEN_SEED``, used by ``make
+accuracy-screen``). The seeds are set in ``dv/accuracy/accuracy.mk`` before a
+run, and a seed that has measured one rule is never used to measure another,
+so a rule is never chosen on the codewords that measure it.
+``scripts/accuracy.py run`` refuses seeds that repeat or that equal the
+screening seed. The results measured by ``make accuracy`` with d = 0.3,
+S = 15, W = 4, offset 0 and seeds 101 and 102 are given in the following
+table.
 
-``scripts/accuracy.py compare`` on the four shards of this run found no
-codeword of the 4,000 on which the model and the NumPy port differ. With the previous rule (offset min-sum of the two minima, S = 8,
-W = 2, offset 1, posteriors rebuilt from the 6-bit variable message),
-``make accuracy`` gave 0.2760 (552) and 0.4890 (978).
+===== ===== ==== ========= ============ ============ ===== ====== ======
+Sigma d     Seed Codewords Floating FER Min-sum FER  Ratio Target Result
+===== ===== ==== ========= ============ ============ ===== ====== ======
+0.476 0.3   101  2,000     0.0150 (30)  0.0455 (91)  3.03  2      FAIL
+0.478 0.3   102  2,000     0.0660 (132) 0.1350 (270) 2.05  2      FAIL
+===== ===== ==== ========= ============ ============ ===== ====== ======
+
+The run took 76 minutes (4,566 s) with ``ACC_JOBS=2`` on the shared machine,
+whose load average stood between 8 and 49 on its 8 cores, and 72 minutes of it went
+to the model and floating shards. Its own check found no difference between
+the model and the NumPy port on the 20 sample codewords of each point. The
+NumPy port was not run over the whole shards of this run, because at that
+load it decoded about one codeword in two seconds. At sigma 0.476 the
+floating decoder fails 30 codewords of seed 101 against 47 of seed 1, about
+two standard deviations of counts of that size apart, and the ratio moves
+with it.
 
 The points were found with ``scripts/accuracy.py sweep`` on 200 codewords a
 point, which gave a floating FER of 0 at sigma 0.470 and 0.4725, 0.010 at
@@ -667,15 +682,47 @@ point, which gave a floating FER of 0 at sigma 0.470 and 0.4725, 0.010 at
 0.4725 and 0.478 (about 0.1 dB), so a loss of a few hundredths of a dB already
 costs more than the allowed factor of 2.
 
-3.3.1 Check-node rule screening
-'
+3.3.1 Measurement log
+'''''''''''''''''''''
 
-Candidate rules were decoded with the NumPy port (``scripts/accuracy.py
-search``) on the codewords of sigma 0.476 and d = 0.3 of ``make accuracy``,
+Every measurement of ``make accuracy`` is given in the following table, each
+over 2,000 codewords at d = 0.3 with the limit of 20 iterations. "Previous"
+is the offset min-sum of the two minima with posteriors rebuilt from the
+6-bit variable message, and "log-sum" is the rule of section 7.2 of the
+functional specification. The first three runs used seeds 1 and 2, and the
+log-sum rule was screened on the same codewords (section 3.3.2), so its
+figures on those seeds are biased. A new rule or table is measured on seeds
+that no earlier row holds.
+
+======== ===== == ===== ==== ======== ======== ===== ======
+Rule     S, W  O  Sigma Seed Floating Min-sum  Ratio Result
+                             errors   errors
+======== ===== == ===== ==== ======== ======== ===== ======
+Previous 9, 2  1  0.476 1    47       667      14.2  FAIL
+Previous 9, 2  1  0.478 2    118      978      8.3   FAIL
+Previous 8, 2  1  0.476 1    47       552      11.7  FAIL
+Previous 8, 2  1  0.478 2    118      978      8.3   FAIL
+Log-sum  15, 4 0  0.476 1    47       85       1.81  PASS
+Log-sum  15, 4 0  0.478 2    118      269      2.28  FAIL
+Log-sum  15, 4 0  0.476 101  30       91       3.03  FAIL
+Log-sum  15, 4 0  0.478 102  132      270      2.05  FAIL
+======== ===== == ===== ==== ======== ======== ===== ======
+
+The model and the NumPy port agreed on every one of the 4,000 codewords of
+the log-sum run on seeds 1 and 2 (``scripts/accuracy.py compare`` on each
+shard).
+
+3.3.2 Check-node rule screening on seeds 1 and 2
+''''''''''''''''''''''''''''''''''''''''''''''''
+
+The check-node rule was screened on the codewords of the earlier measurement
+(seed 1 at sigma 0.476 and seed 2 at sigma 0.478, d = 0.3), which the same
+rule was then measured on, so its figures on those seeds are biased. Candidate
+rules were decoded with the NumPy port (``scripts/accuracy.py search``),
 eight codewords to a NumPy call. The port options are described by the
 ``Rule`` class of the script. Options that are not part of section 7.2 exist
 for screening only and do not describe ``eu_ms``. Every command below takes
-``search --sigma 0.476 --delta 0.3`` with the codeword count of its group and
+``search --sigma 0.476 --seed 1 --delta 0.3`` with the codeword count of its group and
 ``--strong S --weak W --offsets O``. A first pass used the first 200 or 400
 codewords, and only the last group ran over all 2,000. The floating decoder
 fails 8 of the first 200, 14 of the first 400 and 47 of the 2,000 codewords,
@@ -765,8 +812,72 @@ saturation of the posterior path once the table is scaled up (140 errors of
 removes that loss (9 errors of 200). Third, the log-sum needs the finer table
 scale, because at 1 / ln 2 steps a nat a half-bit step does not exist.
 
-3.3.2 Failed frames
-'
+3.3.3 Schedule and table screening on seed 500
+''''''''''''''''''''''''''''''''''''''''''''''
+
+A second pass screened the layer order of the schedule and the LLR table
+magnitudes, with the widths of section 7.2 of the functional specification,
+the log-sum rule, offset 0 and the limit of 20 iterations. It ran in the NumPy
+port on the screening seed 500 only (``make accuracy-screen``, which passes
+``ACC_SCREEN`` to ``scripts/accuracy.py search``). The ``--order`` option of
+``search`` and ``diagnose`` takes the 16 rows in the order the layers are
+decoded, and exists for screening only, because the schedule of
+``eu_code_pkg`` takes the layers in row order. The candidates and codewords
+were fixed before the pass and kept small, because the machine was shared
+with a layout run and other builds and ran well over its cores. Six
+candidates were decoded on the first 200 codewords of sigma 0.478: the row
+order and three other layer orders with S = 15 and W = 4, and the tables 15/3
+and 15/5 in row order. A candidate that reached a ratio of at most 2 with fewer
+errors than the row order would then have been decoded on the same codewords
+of sigma 0.476, and adopted only without a worse result there. An adopted
+table would then be measured by ``make accuracy`` on seeds of its own, and an
+adopted layer order would change the generated schedule of ``eu_code_pkg``
+and its tables.
+
+The layer orders are given in the following table. "Most shared" starts at
+row 0 and takes next the unused row that shares the most columns with the
+last one.
+
+============= ===============================================
+Order         Layers
+============= ===============================================
+Rows          0 1 2 3 4 5 6 7 8 9 10 11 12 13 14 15
+Reversed      15 14 13 12 11 10 9 8 7 6 5 4 3 2 1 0
+Bit-reversed  0 8 4 12 2 10 6 14 1 9 5 13 3 11 7 15
+Most shared   0 8 1 7 6 9 10 4 12 5 11 14 2 3 13 15
+============= ===============================================
+
+Each group ran as ``make accuracy-screen ACC_SIGMA=0.478 ACC_CODEWORDS=200``
+with the orders (``--order``) or the tables (``--strong 15 --weak 3 5``) in
+``ACC_SCREEN``. The results on the first 200 codewords of sigma 0.478 of seed
+500, of which the floating decoder fails 15, are given in the following
+table.
+
+============= ===== ============ =====
+Order         S, W  Frame errors Ratio
+============= ===== ============ =====
+Most shared   15, 4 30           2.00
+Reversed      15, 4 31           2.07
+Bit-reversed  15, 4 32           2.13
+Rows          15, 4 35           2.33
+Rows          15, 3 38           2.53
+Rows          15, 5 56           3.73
+============= ===== ============ =====
+
+Neither table closes the gap, so S = 15 and W = 4 stay. The most-shared order
+reaches a ratio of exactly 2 with 5 frame errors fewer than the row order,
+which is well within the spread of counts of about 30. On the first 200
+codewords of sigma 0.476 of seed 500 the floating decoder fails 2, and both
+the row order and the most-shared order fail 11 (ratio 5.50), so the order
+is not worse there. By the rule set before the pass the most-shared order
+closes the gap on the screening seed. It changes the generated schedule of
+``eu_code_pkg``, its write order and its stall figures, so it is not applied
+here, and it has not been measured by ``make accuracy``. The counts behind it
+are small, and it must be measured on seeds of its own (not 101 or 102) once
+the schedule is regenerated.
+
+3.3.4 Failed frames
+'''''''''''''''''''
 
 ``scripts/accuracy.py diagnose`` decodes one point with the NumPy port, lets
 the failed frames run on past the limit, and records the unsatisfied checks
@@ -776,8 +887,8 @@ quantisation, and the same limits and ``--cap`` apply to ``search``. They
 exist for analysis only and do not describe ``eu_ms``.
 
 The results of the specified rule (S = 15, W = 4, offset 0) on the first 400
-codewords of sigma 0.478 of ``make accuracy`` (``search --sigma 0.478 --seed 2
---codewords 400``) are given in the following table. The floating decoder
+codewords of sigma 0.478 of the earlier measurement (``search --sigma 0.478
+--seed 2 --codewords 400``) are given in the following table. The floating decoder
 fails 25 of them.
 
 ================================================== ============
@@ -791,6 +902,28 @@ Exact sum-product per edge, wide, 20 iterations    46
 Doubling the iteration limit removes 25 of the 30 frame errors above the
 floating decoder, and an exact check node at 20 iterations removes 9, so the
 iteration limit sets most of the remaining gap at sigma 0.478.
+
+The failed frames of the measurement on seed 102 were analysed on its first
+200 codewords of sigma 0.478 (``diagnose --sigma 0.478 --seed 102
+--codewords 200 --cap 40`` with ``--table 15 4 --offset 0``), where the
+floating decoder fails 15 codewords, as the following table shows. The run
+took 506 s on one core of the loaded machine.
+
+=============================================== ============
+Specified rule, first 200 codewords of seed 102 Frame errors
+=============================================== ============
+20 iterations                                   26
+30 iterations (analysis)                        21
+40 iterations (analysis)                        18
+=============================================== ============
+
+No failed frame converged to a wrong codeword. At the limit of 20 iterations
+the 26 failed frames still leave 26 to 548 checks unsatisfied (median 374),
+none of them 10 or fewer, so they are not near misses that end in a trapping
+set. The floating decoder decodes 11 of them. Twice the iteration limit
+removes 8 of the 11 frame errors above the floating decoder, which agrees
+with the analysis on seed 2 that the limit of 20 iterations sets most of the
+gap.
 
 3.4 Formal Proofs
 ~~~~~~~~~~~~~~~~~
@@ -1246,23 +1379,25 @@ today.
        the channel since its last patrol read, and cannot see a host
        descriptor that waits in the block's own die queue.
    * - Min-sum accuracy
-     - The requirement is met at sigma 0.476 (ratio 1.81) and missed at
-       sigma 0.478, where the min-sum FER is 0.1345 against 0.0590 (ratio
-       2.28 against the allowed 2), with the log-sum rule, d = 0.3, S = 15,
-       W = 4 and offset 0 (section 3.3). The floating FER rises by a factor
-       of 2.5 between the two points, 0.002 apart in sigma, so a loss of
-       about 0.001 in sigma (0.02 dB) already costs the allowed factor of 2.
-       The check degree of 34 and 35 rules out corrections of the two minima
-       alone (section 3.3.1). The log-sum that leaves out the own weight of
-       the first two edges (85 errors of 2,000 at sigma 0.476) does as well
-       as one that leaves out every edge's own weight (88). The 6-bit
-       variable message no longer limits the result once the posterior is
-       rebuilt from the 8-bit extrinsic value. On the first 400 codewords of
-       sigma 0.478, 40 iterations instead of 20 bring the errors from 55 to
-       30 against 25 of the floating decoder, while an exact sum-product
-       check node at 20 iterations gives 46, so the iteration limit of 20
-       is the main remaining loss. The floating decoder runs up to 50
-       flooding iterations.
+     - The requirement is missed at both points on the seeds that no
+       screening saw (101 and 102), with the log-sum rule, d = 0.3, S = 15,
+       W = 4 and offset 0 (section 3.3). At sigma 0.476 the min-sum FER is
+       0.0455 against 0.0150 (ratio 3.03), and at sigma 0.478 it is 0.1350
+       against 0.0660 (ratio 2.05), against the allowed 2. The pass of 1.81
+       at sigma 0.476 was measured on the codewords that chose the rule and
+       is biased (section 3.3.1). The floating FER rises steeply between the
+       two points, 0.002 apart in sigma, so a loss of about 0.001 in sigma
+       (0.02 dB) already costs the allowed factor of 2. The check degree of
+       34 and 35 rules out corrections of the two minima alone (section
+       3.3.2). On the first 400 codewords of sigma 0.478 of seed 2, 40
+       iterations instead of 20 bring the errors from 55 to 30 against 25 of
+       the floating decoder, so the iteration limit of 20 is the main
+       remaining loss (section 3.3.4). The floating decoder runs up to 50
+       flooding iterations. On the screening seed neither table 15/3 nor
+       15/5 closes the gap. The most-shared layer order reached a ratio of
+       2.00 on 200 codewords of sigma 0.478 and was no worse at 0.476, but it
+       changes the generated schedule and has not been measured (section
+       3.3.3).
    * - Record cache cases 3 to 5
      - ``record_p1_hold``, ``record_p2_hold`` and ``record_port_order`` sweep
        the timing of one operation, but the top level cannot show that a step
