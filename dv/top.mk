@@ -63,6 +63,9 @@ TOP_SMALL_CASES += rebuild_member_sensings rebuild_member_ms rebuild_group_write
 # A decoded result that reaches the gate after the deadline completion of its job,
 # wall time 6 s
 TOP_SMALL_CASES += note_lost
+# Register setup and one job on each decode path, the test of the gate-level
+# netlist run (dv/gate/gate.mk)
+TOP_SMALL_CASES += gate_ladder
 
 TOP_TEST_random_s1 = random
 TOP_SEED_random_s1 = 1

@@ -29,9 +29,13 @@ GATE_2S_FILES_eu_patrol = -f rtl/pkg/files.f -f rtl/lib/files.f -f rtl/if/files.
                           dv/gate/eu_patrol_shell.sv dv/unit/patrol/tb_patrol.sv
 GATE_2S_PARAMS_eu_patrol = -GNUM_CURSORS=8 -GNUM_DIES=64 -GSEED=1
 
-.PHONY: gate gate-x gate-2s
+.PHONY: gate gate-x gate-2s gate-top-x gate-top-2s
 
+ifeq ($(filter $(GATE_TOPS),$(UNIT)),)
 gate: gate-x $(if $(GATE_2S_TOP_$(UNIT)),gate-2s)
+else
+gate: gate-top-2s $(if $(filter all,$(GATE_UNITS)),gate-top-x)
+endif
 
 gate-x:
 	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME is not set" >&2; exit 1; }
@@ -56,3 +60,68 @@ gate-2s:
 	$(GATE_DIR)/obj/V$(GATE_2S_TOP_$(UNIT)) +verilator+rand+reset+2 \
 	  +verilator+seed+$(GATE_2S_SEED) | tee $(GATE_DIR)/2s.log
 	@grep -q "^[1-9][0-9]* passed, 0 failed$$" $(GATE_DIR)/2s.log
+
+# -----------------------------------------------------------------------------
+# Build top on the unit netlists of make synth
+# -----------------------------------------------------------------------------
+# GATE_SYN is the folder of make synth UNIT=eu_top_small (its top_small and
+# units). GATE_UNITS is all for the whole netlist with its glue, or a comma
+# list of units taken at gate level inside the RTL top. Every heavy step runs
+# under a virtual memory limit, so it stops on its own rather than pushing
+# other jobs out of memory, and under a time limit.
+GATE_TOPS          = eu_top_small eu_top_large
+GATE_SYN          ?= $(BUILD)/syn
+GATE_UNITS        ?= all
+GATE_TEST         ?= gate_ladder
+GATE_MEMORY       ?= 9000000
+GATE_BUILD_LIMIT  ?= 3h
+GATE_RUN_LIMIT    ?= 3h
+GATE_X_CYCLES     ?= 120
+
+GATE_TOP_BUILD  = $(UNIT:eu_top_%=%)
+GATE_TOP_DIR    = $(BUILD)/gate/$(UNIT)/$(if $(filter all,$(GATE_UNITS)),netlist,$(subst $(comma),+,$(GATE_UNITS)))
+GATE_MACROS     = $(wildcard rtl/lib/asap7/*.sv)
+GATE_TOP_X      = dv/gate/tb_gate_top.sv
+GATE_X_DEFINES_small = -DEU_SMALL
+comma          := ,
+
+# Peak memory and wall time of a step from its /usr/bin/time -v record
+gate_figures = sed -n -e 's/^.*Maximum resident set size (kbytes): /$(1): peak kB /p' \
+                 -e 's/^.*Elapsed (wall clock) time (h:mm:ss or m:ss): /$(1): wall /p' $(2)
+
+gate-top-2s:
+	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME is not set" >&2; exit 1; }
+	mkdir -p $(GATE_TOP_DIR)/2s
+	$(PYTHON) dv/gate/top_gate.py $(GATE_TOP_BUILD) $(GATE_SYN) $(GATE_TOP_DIR)/2s \
+	  --units $(GATE_UNITS) --models $(GATE_2S_MODELS) $(GATE_MACROS)
+	@status=0; ( ulimit -v $(GATE_MEMORY); /usr/bin/time -v -o $(GATE_TOP_DIR)/2s/build.time \
+	  timeout $(GATE_BUILD_LIMIT) $(VERILATOR) $(VFLAGS) $(GATE_2S_FLAGS) --build-jobs $(TOP_BUILD_JOBS) \
+	  --top-module eu_tb -Mdir $(GATE_TOP_DIR)/2s/obj -o Veu_tb $(TOP_DEFINES_$(GATE_TOP_BUILD)) \
+	  $(GATE_2S_MODELS) $(GATE_MACROS) -f $(GATE_TOP_DIR)/2s/design.f -f dv/model/files.f \
+	  $(TOP_TB_INC) $(TOP_TB_FILES) ) > $(GATE_TOP_DIR)/2s/build.log 2>&1 || status=$$?; \
+	tail -n 20 $(GATE_TOP_DIR)/2s/build.log; $(call gate_figures,verilator build,$(GATE_TOP_DIR)/2s/build.time); \
+	test $$status -eq 0 || { echo "verilator build failed, exit $$status" >&2; exit 1; }
+	@status=0; ( ulimit -v $(GATE_MEMORY); /usr/bin/time -v -o $(GATE_TOP_DIR)/2s/run.time \
+	  timeout $(GATE_RUN_LIMIT) $(GATE_TOP_DIR)/2s/obj/Veu_tb +TEST=$(GATE_TEST) +SEED=1 \
+	  +verilator+rand+reset+2 +verilator+seed+$(GATE_2S_SEED) ) > $(GATE_TOP_DIR)/2s/run.log 2>&1 || status=$$?; \
+	cat $(GATE_TOP_DIR)/2s/run.log; $(call gate_figures,netlist run,$(GATE_TOP_DIR)/2s/run.time); \
+	test $$status -eq 0 || { echo "netlist run failed, exit $$status" >&2; exit 1; }
+	@grep -q "^[1-9][0-9]* passed, 0 failed$$" $(GATE_TOP_DIR)/2s/run.log
+
+gate-top-x:
+	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME is not set" >&2; exit 1; }
+	mkdir -p $(GATE_TOP_DIR)/x
+	$(PYTHON) dv/gate/top_gate.py $(GATE_TOP_BUILD) $(GATE_SYN) $(GATE_TOP_DIR)/x \
+	  --models $(GATE_X_MODELS) $(GATE_MACROS)
+	@status=0; ( ulimit -v $(GATE_MEMORY); /usr/bin/time -v -o $(GATE_TOP_DIR)/x/build.time \
+	  timeout $(GATE_BUILD_LIMIT) $(IVERILOG) -g2012 -o $(GATE_TOP_DIR)/x/x.vvp -s tb_gate_top \
+	  $(GATE_X_DEFINES_$(GATE_TOP_BUILD)) -DEU_GATE_CYCLES=$(GATE_X_CYCLES) rtl/pkg/eu_pkg.sv \
+	  $(GATE_X_MODELS) $(GATE_MACROS) -c $(GATE_TOP_DIR)/x/netlist.f $(GATE_TOP_X) ) \
+	  > $(GATE_TOP_DIR)/x/build.log 2>&1 || status=$$?; \
+	tail -n 20 $(GATE_TOP_DIR)/x/build.log; $(call gate_figures,icarus build,$(GATE_TOP_DIR)/x/build.time); \
+	test $$status -eq 0 || { echo "icarus build failed, exit $$status" >&2; exit 1; }
+	@status=0; ( ulimit -v $(GATE_MEMORY); /usr/bin/time -v -o $(GATE_TOP_DIR)/x/run.time \
+	  timeout $(GATE_RUN_LIMIT) $(VVP) -n $(GATE_TOP_DIR)/x/x.vvp ) > $(GATE_TOP_DIR)/x/run.log 2>&1 || status=$$?; \
+	cat $(GATE_TOP_DIR)/x/run.log; $(call gate_figures,icarus run,$(GATE_TOP_DIR)/x/run.time); \
+	test $$status -eq 0 || { echo "icarus run failed, exit $$status" >&2; exit 1; }
+	@grep -q "^[1-9][0-9]* passed, 0 failed$$" $(GATE_TOP_DIR)/x/run.log

@@ -23,6 +23,7 @@ package eu_tests_pkg;
   `include "eu_test_rebuild.svh"
   `include "eu_test_patrol.svh"
   `include "eu_test_guard.svh"
+  `include "eu_test_gate.svh"
 
   function automatic eu_test make_test(string name, eu_env env);
     eu_test_smoke            smoke;
@@ -82,6 +83,9 @@ package eu_tests_pkg;
     // Guard events and late results
     eu_test_rebuild_guard    rebuild_guard;
     eu_test_note_lost        note_lost;
+
+    // Short ladder for netlist runs
+    eu_test_gate_ladder      gate_ladder;
     case (name)
       "smoke": begin
         smoke = new(env);
@@ -302,6 +306,12 @@ package eu_tests_pkg;
       "note_lost": begin
         note_lost = new(env);
         return note_lost;
+      end
+
+      // Short ladder for netlist runs
+      "gate_ladder": begin
+        gate_ladder = new(env);
+        return gate_ladder;
       end
       default: return null;
     endcase
