@@ -328,7 +328,7 @@ deadline_bound      Random traffic over the ladder with patrol running, explicit
                     than one patrol sensing
 =================== =================================================================
 
-The following test runs on the small build only.
+The following tests run on the small build only.
 
 =================== =================================================================
 Test                Checks
@@ -339,6 +339,13 @@ note_lost           A decoded result waits for a result section behind two decod
                     deadline completion only, the result is dropped as one
                     duplicate claim (STAT_DUP_CLAIM, IRQ_STATUS.DUP_CLAIM and its
                     clear), and the freed entries serve new jobs
+gate_ladder         The identity, build and reset values of the register map, a
+                    setup read back over APB (retry count 0, MS_LIMITS, one LLR
+                    table, byte strobes, PSLVERR), then one clean codeword through
+                    the bypass, one corrected by bit-flipping and one that fails
+                    its Hard read and is corrected by min-sum at the Soft rung,
+                    with the counters of those three jobs. It is the test of the
+                    gate-level run (section 3.6.1)
 =================== =================================================================
 
 Every test ends with an idle check. Once the channel, host, DRAM and encoder
@@ -1011,14 +1018,83 @@ unit's own ports (``dv/gate/eu_patrol_shell.sv``) holds the netlist, whose top
 is renamed, and ``dv/gate/asap7_dff.v`` models the flops, because Verilator
 takes no UDP table. Every flop starts from a seeded random value in this run.
 
-The gate-level checks are unit-level checks. They are not the top-level test
-on a synthesized netlist that the release requires, which has not been run.
-A longer sequence from unknown state cannot be run in Icarus, because the
+The checks above are unit-level checks, and section 3.6.1 gives the build
+top on synthesized netlists. A longer sequence from unknown state cannot be run in Icarus, because the
 cursor fields of eu_patrol are not reset and the cell models carry an unknown
 value through the load logic of a cursor (a reconverging select), so a
 cursor stays unknown after it takes an entry. The Verilator run covers those
 sequences from random initial values, and it cannot show an unknown value.
 No timing is simulated (the cell models are run without delays).
+
+3.6.1 Build Top on Unit Netlists
+''''''''''''''''''''''''''''''''
+
+``make gate UNIT=eu_top_small`` runs the small build assembled from the unit
+netlists of ``make synth UNIT=eu_top_small`` and its glue netlist, which are
+synthesis netlists before placement. ``GATE_SYN`` names the folder of that
+run (``build/syn`` by default). ``dv/gate/top_gate.py`` reads its plan, takes
+the netlist of every unit instance from the unit cache, and fails when a
+netlist or the glue is missing, when a netlist was made from sources that
+differ from the tree, or when a cell of a netlist has no model. The target then
+runs two benches, each build and run under a virtual memory limit
+(``GATE_MEMORY``, 9,000,000 kB) and a time limit, and fails on a build or run
+that stops, on a time-out, and on a log without a line ``N passed, 0
+failed``.
+
+The following table gives the two benches.
+
+=========== ========= ============================================================
+Bench       Simulator Run
+=========== ========= ============================================================
+``eu_tb``   Verilator The class testbench of section 3.2 with the test
+                      ``gate_ladder`` (seed 1), every scoreboard, model and
+                      bench assertion on, the ASAP7 RVT cell models with
+                      ``dv/gate/asap7_dff.v`` for the flops, the macro models of
+                      ``rtl/lib/asap7`` and every flop and macro word started
+                      from a seeded random value
+``tb_gate_top`` Icarus ``dv/gate/tb_gate_top.sv`` with the PDK cell models, whose
+                      UDP flops start unknown. Reset is held for 8 cycles with
+                      every input known, then the streams stay idle, with the
+                      descriptor, host, AXI and encoder readies high, and nine
+                      APB accesses read ID and BUILD_JOBS, write and read back
+                      IRQ_ENABLE and RETRY_COUNT, read JOBS and write and read
+                      an unmapped address. From the first cycle after reset to
+                      the end of the run (``GATE_X_CYCLES``, 120 by default) the
+                      bench fails on the first X or Z in PREADY, PSLVERR, irq,
+                      ``req_ready``, ``desc_valid``, ``slot_credit``,
+                      ``rd_tready``, ``host_tvalid``, ``host_tlast``, the AXI
+                      valids and readies and ``wlast``, ``enc_in_tready``,
+                      ``enc_out_tvalid`` and ``enc_out_tlast``. It also checks
+                      the APB responses and read data, one slot credit a slot
+                      of each pool and irq low
+=========== ========= ============================================================
+
+``GATE_UNITS=eu_ms,eu_bf`` (a comma list) runs ``eu_tb`` on the RTL top with
+those units at gate level and the rest at RTL, for a build whose whole netlist
+does not fit. Each listed unit gets a generated shell with the RTL module's
+name, parameters and interface ports around its renamed netlist, and the
+shell fails elaboration when the parameters differ from those of the
+synthesized instance. A unit that holds another as a black box (``eu_bf``
+inside ``eu_bf_array``) takes that netlist too. Netlist C++ is compiled at
+``-O0`` (``GATE_CFLAGS``).
+
+The bound checkers of ``rtl/eu_checkers.f`` bind to RTL modules and cannot
+reach inside a netlist. The whole-netlist run has none of them. A mixed run
+keeps every checker on the RTL units, drops the checker of each listed unit
+and loses the checker instances of the modules inside that unit's netlist,
+which ``top_gate.py`` lists in ``report.txt``. For ``eu_bf`` these are the
+checkers of ``eu_bf``, ``eu_bf_core``, ``eu_syn_acc``, ``eu_res_out``,
+``eu_fifo``, ``eu_fifo_ram`` and ``eu_ram_1r1w``. The scoreboard, the
+reference model, the idle check and ``eu_tb_plane_chk`` see the top-level
+ports only and stay on in every run.
+
+GATE_RESULTS_TABLE
+
+The gate runs simulate no delay, so they show neither timing nor glitches,
+and they use synthesis netlists, not the routed ones of section 3.6. A
+two-state run from random values cannot show an unknown, and the Icarus run
+covers only idle streams and register accesses. The large build has not been
+run.
 
 4 Cover Points
 --------------

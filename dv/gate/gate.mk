@@ -8,6 +8,7 @@ VVP      ?= vvp
 GATE_CELLS   = $(FLOW_HOME)/platforms/asap7/verilog/stdcell
 GATE_DIR     = $(BUILD)/gate/$(UNIT)
 GATE_NETLIST = $(BUILD)/pnr/$(UNIT)/results/asap7/$(UNIT)/base/6_final.v
+GATE_TOPS    = eu_top_small eu_top_large
 
 # -----------------------------------------------------------------------------
 # Icarus from unknown state, with the PDK models (UDP flops start unknown)
@@ -69,7 +70,6 @@ gate-2s:
 # list of units taken at gate level inside the RTL top. Every heavy step runs
 # under a virtual memory limit, so it stops on its own rather than pushing
 # other jobs out of memory, and under a time limit.
-GATE_TOPS          = eu_top_small eu_top_large
 GATE_SYN          ?= $(BUILD)/syn
 GATE_UNITS        ?= all
 GATE_TEST         ?= gate_ladder
@@ -77,6 +77,10 @@ GATE_MEMORY       ?= 9000000
 GATE_BUILD_LIMIT  ?= 3h
 GATE_RUN_LIMIT    ?= 3h
 GATE_X_CYCLES     ?= 120
+
+# The C++ of a netlist bench is compiled without optimization, because at
+# these sizes the compile takes far longer than the short run it serves
+GATE_CFLAGS       ?= -CFLAGS -O0
 
 GATE_TOP_BUILD  = $(UNIT:eu_top_%=%)
 GATE_TOP_DIR    = $(BUILD)/gate/$(UNIT)/$(if $(filter all,$(GATE_UNITS)),netlist,$(subst $(comma),+,$(GATE_UNITS)))
@@ -95,7 +99,7 @@ gate-top-2s:
 	$(PYTHON) dv/gate/top_gate.py $(GATE_TOP_BUILD) $(GATE_SYN) $(GATE_TOP_DIR)/2s \
 	  --units $(GATE_UNITS) --models $(GATE_2S_MODELS) $(GATE_MACROS)
 	@status=0; ( ulimit -v $(GATE_MEMORY); /usr/bin/time -v -o $(GATE_TOP_DIR)/2s/build.time \
-	  timeout $(GATE_BUILD_LIMIT) $(VERILATOR) $(VFLAGS) $(GATE_2S_FLAGS) --build-jobs $(TOP_BUILD_JOBS) \
+	  timeout $(GATE_BUILD_LIMIT) $(VERILATOR) $(VFLAGS) $(GATE_2S_FLAGS) $(GATE_CFLAGS) --build-jobs $(TOP_BUILD_JOBS) \
 	  --top-module eu_tb -Mdir $(GATE_TOP_DIR)/2s/obj -o Veu_tb $(TOP_DEFINES_$(GATE_TOP_BUILD)) \
 	  $(GATE_2S_MODELS) $(GATE_MACROS) -f $(GATE_TOP_DIR)/2s/design.f -f dv/model/files.f \
 	  $(TOP_TB_INC) $(TOP_TB_FILES) ) > $(GATE_TOP_DIR)/2s/build.log 2>&1 || status=$$?; \

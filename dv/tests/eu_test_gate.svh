@@ -73,6 +73,35 @@ class eu_test_gate_ladder extends eu_test;
     eu_check::check(value == 0, $sformatf("unmapped address reads %h", value));
   endtask
 
+  function void print_reads(eu_job job);
+    foreach (job.reads[i]) begin
+      eu_read read = job.reads[i];
+      $display("figures: %s read %0d sensings %0b verdict %s, bf %0b in %0d, ms %0b in %0d",
+               job.name(), i, read.sensings, read.verdict.name(), read.decode_ok, read.iterations,
+               read.ms_ok, read.ms_iterations);
+    end
+  endfunction
+
+  // Random errors that the bit-flipping model corrects
+  function eu_plan bf_plan(int errors);
+    eu_plan plan;
+    eu_cw_t pattern;
+    eu_cw_t decisions;
+    bit     ok;
+    int     iterations;
+    int     corrected;
+    int     tries = 0;
+    do begin
+      plan = eu_media::flip_plan(errors);
+      foreach (pattern[b]) pattern[b] = plan.flips[b];
+      cfg.bf.decode(pattern, ok, iterations, corrected, decisions);
+      tries++;
+    end while (!ok && tries < 20);
+    eu_check::check(ok, $sformatf("%0d errors that the model corrects found in %0d tries", errors,
+                                  tries));
+    return plan;
+  endfunction
+
   // Failed decodes that the reference model predicted for these jobs
   function int model_failures(eu_job jobs[$]);
     int failures = 0;
@@ -98,7 +127,7 @@ class eu_test_gate_ladder extends eu_test;
 
     clean = clean_read(1);
     begin
-      eu_plan plans[$] = '{eu_media::flip_plan(24), clean_plan()};
+      eu_plan plans[$] = '{bf_plan(24), clean_plan()};
       flipped = scripted_read(2, plans);
     end
     begin
@@ -106,6 +135,9 @@ class eu_test_gate_ladder extends eu_test;
       sensed = scripted_read(3, plans);
     end
     finish(40_000);
+    print_reads(clean);
+    print_reads(flipped);
+    print_reads(sensed);
 
     eu_check::check(clean.done && clean.path == eu_pkg::PATH_BYPASS, $sformatf(
                     "%s path %s, expected bypass", clean.name(), clean.path.name()));
