@@ -1043,31 +1043,31 @@ failed``.
 
 The following table gives the two benches.
 
-=========== ========= ============================================================
-Bench       Simulator Run
-=========== ========= ============================================================
-``eu_tb``   Verilator The class testbench of section 3.2 with the test
-                      ``gate_ladder`` (seed 1), every scoreboard, model and
-                      bench assertion on, the ASAP7 RVT cell models with
-                      ``dv/gate/asap7_dff.v`` for the flops, the macro models of
-                      ``rtl/lib/asap7`` and every flop and macro word started
-                      from a seeded random value
-``tb_gate_top`` Icarus ``dv/gate/tb_gate_top.sv`` with the PDK cell models, whose
-                      UDP flops start unknown. Reset is held for 8 cycles with
-                      every input known, then the streams stay idle, with the
-                      descriptor, host, AXI and encoder readies high, and nine
-                      APB accesses read ID and BUILD_JOBS, write and read back
-                      IRQ_ENABLE and RETRY_COUNT, read JOBS and write and read
-                      an unmapped address. From the first cycle after reset to
-                      the end of the run (``GATE_X_CYCLES``, 120 by default) the
-                      bench fails on the first X or Z in PREADY, PSLVERR, irq,
-                      ``req_ready``, ``desc_valid``, ``slot_credit``,
-                      ``rd_tready``, ``host_tvalid``, ``host_tlast``, the AXI
-                      valids and readies and ``wlast``, ``enc_in_tready``,
-                      ``enc_out_tvalid`` and ``enc_out_tlast``. It also checks
-                      the APB responses and read data, one slot credit a slot
-                      of each pool and irq low
-=========== ========= ============================================================
+=============== ========= ============================================================
+Bench           Simulator Run
+=============== ========= ============================================================
+``eu_tb``       Verilator The class testbench of section 3.2 with the test
+                          ``gate_ladder`` (seed 1), every scoreboard, model and
+                          bench assertion on, the ASAP7 RVT cell models with
+                          ``dv/gate/asap7_dff.v`` for the flops, the macro models of
+                          ``rtl/lib/asap7`` and every flop and macro word started
+                          from a seeded random value
+``tb_gate_top`` Icarus    ``dv/gate/tb_gate_top.sv`` with the PDK cell models, whose
+                          UDP flops start unknown. Reset is held for 8 cycles with
+                          every input known, then the streams stay idle, with the
+                          descriptor, host, AXI and encoder readies high, and nine
+                          APB accesses read ID and BUILD_JOBS, write and read back
+                          IRQ_ENABLE and RETRY_COUNT, read JOBS and write and read
+                          an unmapped address. From the first cycle after reset to
+                          the end of the run (``GATE_X_CYCLES``, 120 by default) the
+                          bench fails on the first X or Z in PREADY, PSLVERR, irq,
+                          ``req_ready``, ``desc_valid``, ``slot_credit``,
+                          ``rd_tready``, ``host_tvalid``, ``host_tlast``, the AXI
+                          valids and readies and ``wlast``, ``enc_in_tready``,
+                          ``enc_out_tvalid`` and ``enc_out_tlast``. It also checks
+                          the APB responses and read data, one slot credit a slot
+                          of each pool and irq low
+=============== ========= ============================================================
 
 ``GATE_UNITS=eu_ms,eu_bf`` (a comma list) runs ``eu_tb`` on the RTL top with
 those units at gate level and the rest at RTL, for a build whose whole netlist
@@ -1088,7 +1088,33 @@ checkers of ``eu_bf``, ``eu_bf_core``, ``eu_syn_acc``, ``eu_res_out``,
 reference model, the idle check and ``eu_tb_plane_chk`` see the top-level
 ports only and stay on in every run.
 
-GATE_RESULTS_TABLE
+The runs of the following table were made on the shared 8-core build
+machine with other builds beside them. Build time and peak memory are those
+of ``/usr/bin/time -v`` over the Verilator build (elaboration and C++) and
+over the run.
+
+======================================= ============== ============== =================================
+Run                                     Build          Simulation     Result
+======================================= ============== ============== =================================
+``make test-top_small_gate_ladder``,    25 min 20 s,   50.8 s, 35 MB  408 passed, 0 failed,
+RTL, bench C++ at ``-O0``               2.85 GB                       3,839 cycles
+``GATE_UNITS=eu_bf``, eu_bf netlist     stopped after  not run        Verilator still elaborating at
+(350,297 cells) in the RTL top          25 min, 3.45                  the end of the session, stopped
+                                        GB so far                     by hand
+Whole netlist (Verilator and Icarus)    not run        not run        The eu_ms netlist and the glue
+                                                                      were not made in time
+======================================= ============== ============== =================================
+
+The whole small build has not run at gate level. Its synthesis stopped at
+eu_ms on its memory guard, so neither the ``eu_tb`` run on the whole netlist
+nor the Icarus run from unknown state has been made, and the peak memory of a
+whole-netlist Verilator build is not known. The Icarus bench has been
+compiled and run only against the glue netlist with three unit netlists and
+empty stand-ins for the others, where it stopped at the first cycle after
+reset on their undriven outputs. Of the units of the fallback order (eu_ms,
+eu_bf, eu_enc, eu_precheck, eu_ingress, eu_seq), eu_ms had no netlist and
+the eu_bf build did not finish, so no synthesized netlist has yet run a
+top-level test.
 
 The gate runs simulate no delay, so they show neither timing nor glitches,
 and they use synthesis netlists, not the routed ones of section 3.6. A
@@ -1360,7 +1386,7 @@ today.
        can be laid out on the build machine, so eu_regs and every larger unit
        have no layout, and no unit is laid out at a reduced lane count.
        eu_patrol (+215.4 ps setup at WC) and eu_rec_arb (+530.2 ps) pass
-       their summaries. No synthesized netlist
-       has run a top-level test. The gate-level checks
-       of section 3.6 are unit-level only. The README gives the figures
-       (Place and Route).
+       their summaries. No synthesized netlist has run a top-level test.
+       ``make gate UNIT=eu_top_small`` (section 3.6.1) is in place, but the
+       eu_ms netlist was not made and the build with the eu_bf netlist did
+       not finish. The README gives the figures (Place and Route).
