@@ -1091,16 +1091,16 @@ ports only and stay on in every run.
 The runs of the following table were made on the shared 8-core build
 machine with other builds beside them. Build time and peak memory are those
 of ``/usr/bin/time -v`` over the Verilator build (elaboration and C++) and
-over the run.
+over the run, except for the stopped build, whose memory was read with ``ps``.
 
 ======================================= ============== ============== =================================
 Run                                     Build          Simulation     Result
 ======================================= ============== ============== =================================
 ``make test-top_small_gate_ladder``,    25 min 20 s,   50.8 s, 35 MB  408 passed, 0 failed,
 RTL, bench C++ at ``-O0``               2.85 GB                       3,839 cycles
-``GATE_UNITS=eu_bf``, eu_bf netlist     stopped after  not run        Verilator still elaborating at
-(350,297 cells) in the RTL top          25 min, 3.45                  the end of the session, stopped
-                                        GB so far                     by hand
+``GATE_UNITS=eu_bf``, eu_bf netlist     stopped after  not run        Stopped by hand while Verilator
+(350,297 cells) in the RTL top          32 min, 3.45                  was still elaborating, before
+                                        GB (ps)                       any C++ was written
 Whole netlist (Verilator and Icarus)    not run        not run        The eu_ms netlist and the glue
                                                                       were not made in time
 ======================================= ============== ============== =================================
