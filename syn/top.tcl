@@ -8,27 +8,64 @@ set worst   $::env(EU_WORST_PATHS)
 set scan    $::env(EU_LINK_PATHS)
 
 proc elapsed {what} {
-  puts [format "time %-24s %6d s" $what [expr {[clock seconds] - $::started}]]
+  puts [format "time %s %d" $what [expr {[clock seconds] - $::started}]]
+}
+
+set failures 0
+proc fail {text} {
+  incr ::failures
+  puts "fail $text"
+}
+
+# Messages of a step, one failure each
+proc quiet {script} {
+  sta::redirect_string_begin
+  set code [catch {uplevel 1 $script} message]
+  set text [sta::redirect_string_end]
+  if {$code} {
+    append text "\n$message"
+  }
+  return [lsearch -all -inline -not [split $text "\n"] {}]
 }
 
 foreach lib $::env(EU_LIBS) {
   read_liberty $lib
 }
+puts "== report"
 
 # -----------------------------------------------------------------------------
 # Netlists and link
 # -----------------------------------------------------------------------------
-# Every message between the two markers fails the run, because OpenSTA only
-# warns when it turns a missing module into an empty black box
-puts "== link begin"
-foreach netlist $::env(EU_NETLISTS) {
-  read_verilog $netlist
+# OpenSTA keeps the last of two modules of one name without a message, and
+# turns a missing module into an empty black box with only a warning
+set modules [regexp -all -inline -line {^module (\\\S+|[^ (]+)} \
+  [exec grep -h {^module } {*}$::env(EU_NETLISTS)]]
+foreach {line name} $modules {
+  incr defined($name)
 }
-link_design $top
-puts "== link end"
+foreach name [lsort [array names defined]] {
+  if {$defined($name) > 1} {
+    fail "module $name defined $defined($name) times"
+  }
+}
+
+set messages [quiet {
+  foreach netlist $::env(EU_NETLISTS) {
+    read_verilog $netlist
+  }
+  link_design $top
+}]
+foreach line $messages {
+  fail "link: $line"
+}
+if {[catch {get_cells *}]} {
+  exit
+}
 elapsed link
 
-# Unit instances as the glue names them, each linked to its own module
+# -----------------------------------------------------------------------------
+# Unit boundaries
+# -----------------------------------------------------------------------------
 array set unit_of {}
 foreach {path unit} $::env(EU_INSTANCES) {
   set unit_of($path) $unit
@@ -41,42 +78,62 @@ foreach cell [get_cells *] {
   }
   set ref [get_property $cell ref_name]
   if {$ref ne $unit_of($name) || ![get_property $cell is_hierarchical]} {
-    puts "unresolved unit instance $name of $ref"
-    continue
+    fail "unit instance $name is an unresolved $ref"
+  } else {
+    lappend unit_cells $cell
   }
-  lappend unit_cells $cell
-  puts "unit instance $name $ref"
 }
-puts [format "unit instances %d of %d" [llength $unit_cells] [array size unit_of]]
+if {[llength $unit_cells] != [array size unit_of]} {
+  fail "[llength $unit_cells] of [array size unit_of] unit instances linked to their netlists"
+}
 
-puts "== sdc begin"
-read_sdc $::env(EU_SDC)
-puts "== sdc end"
+# A glue pin missing on a netlist is a link warning, and an input of a
+# netlist that the glue leaves open is found here
+set boxed {}
+foreach module $::env(EU_SPLIT) {
+  set boxed [concat $boxed [get_cells -quiet -hierarchical -filter "ref_name == $module" *]]
+}
+foreach cell [concat $unit_cells $boxed] {
+  foreach pin [get_pins -of_objects $cell -filter "direction == input"] {
+    if {[$pin net] eq "NULL"} {
+      fail "open input [get_full_name $pin] of [get_property $cell ref_name]"
+    }
+  }
+}
 
-puts "== check_setup begin"
-check_setup -verbose -unconstrained_endpoints -multiple_clock -no_clock -no_input_delay \
-  -no_output_delay -loops -generated_clocks
-puts "== check_setup end"
+# A netlist that does not fit is not timed
+if {$failures} {
+  exit
+}
 
-# The reset is a false path, so an endpoint that only the reset reaches is
-# untimed with it. Any other unconstrained endpoint fails the run.
-puts "== untimed endpoints"
+# -----------------------------------------------------------------------------
+# Constraints and checks
+# -----------------------------------------------------------------------------
+foreach line [quiet {read_sdc $::env(EU_SDC)}] {
+  fail "sdc: $line"
+}
+
+# The reset is a false path in the constraints, so its missing input delay
+# is the one finding expected here
+set setup [quiet {check_setup -verbose -multiple_clock -no_clock -no_input_delay \
+  -no_output_delay -loops -generated_clocks}]
+if {$setup ne [list "Warning: There is 1 input port missing set_input_delay." "  rst_n"]} {
+  fail "check_setup: [join $setup { | }]"
+}
+
+# An endpoint that only the reset reaches is untimed with it, and any other
+# unconstrained endpoint fails the run
 set untimed 0
 foreach item [sta::check_timing_cmd 0 0 0 0 1 0 0] {
   foreach name [lrange $item 1 end] {
+    # Past a few hundred the run fails anyway, so the rest go unclassified
+    if {[incr untimed] > 200} {
+      fail "unconstrained endpoint $name"
+      continue
+    }
     set object [get_pins -quiet $name]
     if {$object eq {}} {
       set object [get_ports -quiet $name]
-    }
-    if {$object eq {}} {
-      puts "unconstrained endpoint $name not found"
-      continue
-    }
-    # Past a few hundred the run fails anyway, so the rest go unclassified
-    if {$untimed >= 200} {
-      puts "unconstrained endpoint $name not classified"
-      incr untimed
-      continue
     }
     set sources {}
     foreach start [get_fanin -to $object -startpoints_only -flat] {
@@ -84,14 +141,12 @@ foreach item [sta::check_timing_cmd 0 0 0 0 1 0 0] {
     }
     set sources [lsort -unique $sources]
     if {$sources eq {rst_n}} {
-      puts "reset-only endpoint $name"
+      puts "reset $name"
     } else {
-      puts "unconstrained endpoint $name from [lrange $sources 0 4]"
+      fail "unconstrained endpoint $name from [lrange $sources 0 4]"
     }
-    incr untimed
   }
 }
-puts "untimed endpoints $untimed"
 elapsed checks
 
 # -----------------------------------------------------------------------------
@@ -124,8 +179,7 @@ proc records {path_ends} {
 
 proc print_path {tag record} {
   lassign $record slack from to from_unit to_unit
-  puts [format "%s  slack %9.1f  units %s -> %s  from %s  to %s" $tag $slack $from_unit \
-    $to_unit $from $to]
+  puts [format "%s %.1f  %s -> %s  %s -> %s" $tag $slack $from_unit $to_unit $from $to]
 }
 
 set registers [all_registers -clock_pins]
@@ -134,13 +188,10 @@ set captures  [all_registers -data_pins]
 # -----------------------------------------------------------------------------
 # Register-to-register paths
 # -----------------------------------------------------------------------------
-puts "== worst register-to-register paths"
-set found [records [find_timing_paths -path_delay max -from $registers -to $captures \
-  -group_path_count $worst -endpoint_path_count 1 -unique_paths_to_endpoint]]
-foreach record $found {
+foreach record [records [find_timing_paths -path_delay max -from $registers -to $captures \
+  -group_path_count $worst -endpoint_path_count 1 -unique_paths_to_endpoint]] {
   print_path regreg $record
 }
-puts [format "register-to-register paths %d" [llength $found]]
 elapsed register-to-register
 
 # -----------------------------------------------------------------------------
@@ -150,19 +201,15 @@ elapsed register-to-register
 # the glue holds no register. One search through every unit input gives each
 # endpoint its worst path from a register outside its own unit. A search a
 # unit would time the whole design once for every unit.
-puts "== unit links"
 set inputs {}
 foreach cell $unit_cells {
-  foreach pin [get_pins -of_objects $cell] {
-    set port [lindex [split [get_full_name $pin] /] end]
-    if {[get_property $pin direction] eq "input" && $port ne "clk"} {
+  foreach pin [get_pins -of_objects $cell -filter "direction == input"] {
+    if {[lindex [split [get_full_name $pin] /] end] ne "clk"} {
       lappend inputs $pin
     }
   }
 }
 set crossing {}
-array set link_worst {}
-array set link_count {}
 foreach record [records [find_timing_paths -path_delay max -from $registers -through $inputs \
   -group_path_count $scan -endpoint_path_count 1 -unique_paths_to_endpoint]] {
   lassign $record slack from to from_unit to_unit
@@ -177,46 +224,32 @@ foreach record [records [find_timing_paths -path_delay max -from $registers -thr
   incr link_count($key)
 }
 foreach key [lsort [array names link_worst]] {
-  puts [format "link  %-60s  paths %6d  worst %9.1f" $key $link_count($key) $link_worst($key)]
+  puts [format "link %.1f  %s  paths %d" $link_worst($key) $key $link_count($key)]
 }
-puts [format "unit links %d" [array size link_worst]]
 elapsed links
 
-puts "== worst paths between units"
 set crossing [lrange [lsort -real -index 0 $crossing] 0 [expr {$worst - 1}]]
-foreach record [lsort -index 3 [lsort -index 4 [lsort -real -index 0 $crossing]]] {
+foreach record [lsort -index 3 [lsort -index 4 $crossing]] {
   print_path cross $record
 }
-puts [format "paths between units %d" [llength $crossing]]
 
 # -----------------------------------------------------------------------------
 # Top ports, one line a bus
 # -----------------------------------------------------------------------------
-proc port_bus {port} {
-  regsub {\[[0-9]+\]$} [get_full_name $port] {} bus
-  return $bus
-}
-
 # A search from an input or to an output covers the cone of that port only,
 # so each bus is searched on its own
-puts "== top ports"
-array set buses {}
-array set direction {}
 foreach port [get_ports *] {
-  set bus [port_bus $port]
+  regsub {\[[0-9]+\]$} [get_full_name $port] {} bus
   lappend buses($bus) $port
   set direction($bus) [expr {[get_property $port direction] eq "input" ? "in" : "out"}]
 }
-set lines 0
 foreach bus [lsort [array names buses]] {
-  set width [llength $buses($bus)]
-  set dir $direction($bus)
+  set head "port $direction($bus) $bus [llength $buses($bus)]"
   if {$bus eq "clk"} {
-    puts [format "port  %-3s  %-22s  width %4d  clock" $dir $bus $width]
-    incr lines
+    puts "$head clock"
     continue
   }
-  if {$dir eq "in"} {
+  if {$direction($bus) eq "in"} {
     set ends [find_timing_paths -path_delay max -from $buses($bus) -group_path_count 1 \
       -endpoint_path_count 1]
   } else {
@@ -230,22 +263,17 @@ foreach bus [lsort [array names buses]] {
     }
   }
   if {$best eq {}} {
-    # A false path (the reset) or a port that reaches no register
-    puts [format "port  %-3s  %-22s  width %4d  no path" $dir $bus $width]
+    puts "$head none"
   } else {
     lassign $best slack from to from_unit to_unit
-    puts [format "port  %-3s  %-22s  width %4d  slack %9.1f  units %s -> %s  from %s  to %s" \
-      $dir $bus $width $slack $from_unit $to_unit $from $to]
+    puts [format "%s %.1f  %s -> %s  %s -> %s" $head $slack $from_unit $to_unit $from $to]
   }
-  incr lines
 }
-puts [format "top port buses %d" $lines]
 elapsed ports
 
 # -----------------------------------------------------------------------------
 # Totals
 # -----------------------------------------------------------------------------
-puts "== totals"
 set failing [find_timing_paths -path_delay max -slack_max 0 -group_path_count 10000000 \
   -endpoint_path_count 1]
 set total 0.0
@@ -257,17 +285,16 @@ foreach group {clk feedthrough} {
   set record [lindex [records [find_timing_paths -path_delay max -path_group $group \
     -group_path_count 1 -endpoint_path_count 1]] 0]
   if {$record eq {}} {
-    puts "group $group no path"
+    puts "group $group none"
     continue
   }
   lassign $record slack from to
-  puts [format "group %s worst %.1f ps from %s to %s" $group $slack $from $to]
+  puts [format "group %s %.1f  %s -> %s" $group $slack $from $to]
   if {$worst_slack eq {} || $slack < $worst_slack} {
     set worst_slack $slack
   }
 }
-puts [format "worst slack %.1f ps at period %.1f ps" $worst_slack \
-  [get_property [get_clocks clk] period]]
-puts [format "failing endpoints %d, total negative slack %.1f ps" [llength $failing] $total]
+puts [format "worst %.1f period %.1f" $worst_slack [get_property [get_clocks clk] period]]
+puts [format "failing %d tns %.1f" [llength $failing] $total]
 elapsed totals
-puts "== end"
+puts "end"

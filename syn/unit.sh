@@ -12,10 +12,10 @@ RESULTS=$OUT/results/asap7/$UNIT/base
 
 # A unit that holds black boxes is flattened down to them, because the keep
 # decision of a hierarchical run needs a cell cost that a black box lacks
-HIERARCHY=
+BOXES=
 if [ -n "$4" ]; then
-  HIERARCHY=SYNTH_HIERARCHICAL=0
+  BOXES="SYNTH_HIERARCHICAL=0 SYNTH_CANONICALIZE_TCL=$ROOT/syn/boxes.tcl"
 fi
 
 rm -rf "$OUT/results" "$OUT/logs" "$OUT/reports" "$OUT/objects"
-orfs syn/config.mk EU_PARAMS="$3" EU_BLACKBOXES="$4" $HIERARCHY "$RESULTS/1_2_yosys.v"
+orfs syn/config.mk EU_PARAMS="$3" EU_BLACKBOXES="$4" $BOXES "$RESULTS/1_2_yosys.v"
