@@ -43,7 +43,7 @@ def run(command, log_path, env=None):
         code = subprocess.run(timed, stdout=output, stderr=subprocess.STDOUT, env=env).returncode
     if code:
         tail = open(log_path, errors="replace").read()[-3000:]
-        raise FlowError(f"{command[1]} failed, exit {code}, see {log_path}\n{tail}")
+        raise FlowError(f"{' '.join(command[:2])} failed, exit {code}, see {log_path}\n{tail}")
 
 
 def slang(args):
