@@ -129,7 +129,7 @@ scripts use NumPy (Debian package `python3-numpy`), and the benches ccache (Debi
 | Host reads of blocks over the break-even threshold, 4 us a sensing (large and small) | 1.83 M codewords/s | 1.8 M (input bound) | `make test-top_large_soft_rate`, `make test-top_small_soft_rate` |
 | Deadline bound, random traffic through every rung with patrol running and the host at 90 % acceptance, DEADLINE_GUARD 20 us, worst margin before the deadline (large, small) | 21.91 us, 18.82 us | 0 or more | `make test-top_large_deadline_bound`, `make test-top_small_deadline_bound` |
 | Deadline bound, worst wait of a host read behind patrol sensings (large and small) | 1 sensing | at most 1 | `make test-top_large_deadline_bound`, `make test-top_small_deadline_bound` |
-| Min-sum frame error rate against floating sum-product, sigma 0.476 and 0.478, 2,000 codewords each, log-sum check node (reference model, bit-exact to eu_ms in `make test-ms_unit`), table 15/4, offset 0 | 0.0425 against 0.0235, 0.1345 against 0.0590 (ratios 1.81 and 2.28) | at most 2 x | `make accuracy` |
+| Min-sum frame error rate against floating sum-product, sigma 0.476 and 0.478, 2,000 codewords each on seeds 101 and 102 that no screening saw, log-sum check node (reference model, bit-exact to eu_ms in `make test-ms_unit`), table 15/4, offset 0 | 0.0455 against 0.0150, 0.1350 against 0.0660 (ratios 3.03 and 2.05) | at most 2 x | `make accuracy` |
 | RTL line and branch coverage merged over every `make test` run of both builds, after the listed exclusions | 95.0 % of lines (2,107 of 2,219), 97.9 % of branches (1,334 of 1,362) | 90 % each | `make coverage` |
 
 ### Synthesis
@@ -287,26 +287,82 @@ netlist that missed by 1,877.7 ps, the repair inserted 49,422 buffers and the
 worst path met at +1,347.3 ps, from `u_read/sign_raddr[1]` to the read enable
 of a sign macro (4 min 19 s and 2.7 GB).
 
+### Reduced Circulant Size
+
+Z is the one size constant of the code. The beat width (2Z), the lane counts,
+the metadata width (Z - 32 bits of column 128) and every width derived from
+them follow it, while the 145 columns, the 73 beats a codeword, the 65-beat
+host format and the pipeline stages stay. The define `EU_LAYOUT_Z`, set by the
+make variable `LAYOUT_Z`, picks a reduced Z and the layout code table that
+`scripts/gen_code.py --z` makes for it from the same base matrix, with its
+shifts taken modulo Z and the dual-diagonal kept. Girth is not kept at a
+reduced size, so these tables serve layout and gate-level runs only and give
+no accuracy figure (`make accuracy` refuses a layout build). The codeword
+format fits a column down to Z = 64, so the units that place or check its
+fields stop there. `make lint-unit UNIT=<unit> LAYOUT_Z=<z>` runs Verilator,
+slang and the Yosys elaboration on one unit at a reduced size.
+
+The table below gives the cells after synthesis of each lane unit at the
+largest size measured that fits the 60,000 cells of one layout run, from one
+run of `make synth UNIT=<unit> LAYOUT_Z=<z>` each. Only eu_bf is shown to be
+at its largest size by a measured miss one size up (87,761 cells at Z = 64).
+eu_ms does not fit whole even at Z = 8 (84,188 cells), so it is laid out by
+its engines.
+
+| Unit or engine | Z | Cells | Macros | Worst slack | Measured by |
+|----------------|---|-------|--------|-------------|-------------|
+| eu_ingress | 64 | 51,058 | 104 fakeram7_128x64 | +398.4 ps | `make synth UNIT=eu_ingress LAYOUT_Z=64` |
+| eu_precheck | 64 | 34,628 | none | +553.6 ps | `make synth UNIT=eu_precheck LAYOUT_Z=64` |
+| eu_out | 64 | 40,201 | 10 fakeregfile_128x64 | +128.8 ps | `make synth UNIT=eu_out LAYOUT_Z=64` |
+| eu_enc | 64 | 49,556 | none | +411.8 ps | `make synth UNIT=eu_enc LAYOUT_Z=64` |
+| eu_bf | 32 | 42,971 | 4 fakeregfile_128x64 | +640.2 ps | `make synth UNIT=eu_bf LAYOUT_Z=32` |
+| eu_llr | 128 | 39,678 | none | +526.7 ps | `make synth UNIT=eu_llr LAYOUT_Z=128` |
+| eu_ms_read with its check-node lanes | 16 | 53,790 | none | -23.1 ps | `make synth UNIT=eu_ms_read LAYOUT_Z=16` |
+| eu_ms_syn | 64 | 40,045 | none | +404.0 ps | `make synth UNIT=eu_ms_syn LAYOUT_Z=64` |
+| eu_ms_write | 64 | 45,812 | none | +154.8 ps | `SYNTH_MEMORY_MAX_BITS=8704 make synth UNIT=eu_ms_write LAYOUT_Z=64` |
+| eu_ms_unload | 64 | 4,632 | 2 fakeregfile_128x64 | +561.4 ps | `make synth UNIT=eu_ms_unload LAYOUT_Z=64` |
+
+The eu_ms_read run misses by 23.1 ps from the sums of a check-node lane to
+the `token_state` output, an engine port that gets the 1500 ps boundary
+budget in an engine run, so it is listed as a miss. None of these units has been
+laid out at its reduced size yet.
+
 ### Assembled Top
 
-A flat synthesis of either build does not fit the 24 GB build machine, so
-each build is timed from out-of-context unit netlists. `make synth
+A flat synthesis of either build does not fit the 24 GB build machine, so each
+build is timed from out-of-context unit netlists. `make synth
 UNIT=eu_top_large` (or `UNIT=eu_top_small`, or no UNIT for both) synthesizes
-every unit instance of eu_top once with the parameters of its instance, eu_bf
-once on its own, and the glue of the build with every unit as a black box.
-OpenSTA then links all netlists and times the top at the slow corner at
-2500 ps, with the 1500 ps input and output delays of `syn/constraint.sdc` on
-the top ports. A unit netlist is kept in `build/syn/units` and reused while
-its sources, parameters and settings are unchanged, and a netlist made
-elsewhere can be taken with `EU_NETLIST_<unit>=<file>` once its sources are
-found equal to the tree's. The run fails on a missing netlist, an unresolved
-cell, a unit pin that does not match its netlist, a module defined twice or
-an unconstrained endpoint, and writes `build/syn/top_<build>/summary.txt`
-with the worst register-to-register paths, the worst paths between units, the
-worst path of every unit link and one line a top port bus. The reset is not
-timed, so the `load_open` register of eu_ms, which only the reset drives, is
-listed as untimed. No placement or wire is modelled, and no optimization
-crosses a unit boundary.
+every unit that eu_top places once for every parameter set the build gives it,
+eu_bf once on its own, and the glue of the build with every unit as a black
+box. OpenSTA then links the build's own netlists and times the top at the slow
+corner at 2500 ps, with the 1500 ps input and output delays of
+`syn/constraint.sdc` on the top ports. A unit netlist is kept in
+`build/syn/units` and reused while its sources, parameters and settings are
+unchanged. The settings are `syn/config.mk`, `syn/constraint.sdc`, the
+synthesis hooks `syn/rom.tcl` and `syn/boxes.tcl`, `syn/unit.sh`,
+`syn/flow.sh` and the Yosys and flow versions. A netlist made elsewhere can be
+taken with `EU_NETLIST_<unit>=<file>` once its sources are found equal to the
+tree's. A netlist of a unit folder of this flow is matched by the parameters,
+black boxes and source digests in the `stamp.json` beside it, and a netlist of
+`make synth UNIT=<unit>` (only for a unit without parameters) by the sources
+of the tree it was built in. The run fails on a missing netlist, an unresolved
+cell, a unit pin that does not match its netlist, a module defined twice, an
+unconstrained endpoint or a timing report that cannot be read. A netlist that
+does not link is not timed. Otherwise the run writes
+`build/syn/top_<build>/summary.txt`, which lists the failed checks first, with
+the worst register-to-register paths, the worst paths between units, the worst
+path of every unit link and one line a top port bus. The reset is not timed,
+so the `load_open` register of eu_ms, which only the reset drives, is listed
+as untimed. No placement or wire is modelled, and no optimization crosses a
+unit boundary.
+
+The figures below were measured with the earlier form of the flow script,
+which did the module renaming and the netlist checks in Python. The present
+script has run its plan, its link and its checks on real unit netlists with
+five port-only stand-ins, and each failure above on a deliberate case in a
+copy (the unconstrained endpoint on a small hand-written netlist only), but
+it has not yet timed a whole build, so its figures have not been compared
+with the table.
 
 The table below gives the figures of one run of `make synth
 SYNTH_SKIP=eu_ms EU_NETLIST_eu_ms=<file>`, with the eu_ms netlist of `make
