@@ -23,46 +23,33 @@ module eu_bf_array
   // ---------------------------------------------------------------------------
   // Declarations
   // ---------------------------------------------------------------------------
-  logic   [            NUM_BF-1:0]                 job_ready;
-  logic   [            NUM_BF-1:0]                 job_pick;
-  logic   [            NUM_BF-1:0]                 job_valid;
+  logic         [NUM_BF-1:0]                 job_ready;
+  logic         [NUM_BF-1:0]                 job_pick;
+  logic         [NUM_BF-1:0]                 job_valid;
 
-  logic   [            NUM_BF-1:0]                 rd_req;
-  logic   [            NUM_BF-1:0][    SLOT_W-1:0] rd_slot;
-  plane_e [            NUM_BF-1:0]                 rd_plane;
-  logic   [            NUM_BF-1:0][BEAT_IDX_W-1:0] rd_beat;
-  logic   [            NUM_BF-1:0]                 rd_last;
-  logic   [            NUM_BF-1:0]                 rd_rel;
-  logic   [            NUM_BF-1:0]                 rd_gnt;
-  logic   [            NUM_BF-1:0]                 rd_rvalid;
-  logic   [            NUM_BF-1:0]                 bulk_sel;
-  logic   [             IDX_W-1:0]                 bulk_idx;
-  logic                                            bulk_any;
-  logic                                            bulk_fire;
-  logic   [             IDX_W-1:0]                 return_idx;
-  logic   [             IDX_W-1:0]                 rdata_idx;
-  // The return queue holds at most the reads open on the port, and its flags
-  // are left to the checker
-  // verilator lint_off UNUSEDSIGNAL
-  logic                                            return_ready;
-  logic                                            return_valid;
-  logic   [$clog2(OPEN_MAX+1)-1:0]                 return_count;
-  // verilator lint_on UNUSEDSIGNAL
-  logic                                            rdata_valid;
-  logic   [            BEAT_W-1:0]                 rdata_q;
+  logic         [NUM_BF-1:0]                 rd_req;
+  logic         [NUM_BF-1:0][    SLOT_W-1:0] rd_slot;
+  plane_e       [NUM_BF-1:0]                 rd_plane;
+  logic         [NUM_BF-1:0][BEAT_IDX_W-1:0] rd_beat;
+  logic         [NUM_BF-1:0]                 rd_last;
+  logic         [NUM_BF-1:0]                 rd_rel;
+  eu_slot_req_t [NUM_BF-1:0]                 rd_request;
+  logic         [NUM_BF-1:0]                 rd_gnt;
+  logic         [NUM_BF-1:0]                 rd_rvalid;
+  logic         [BEAT_W-1:0]                 rdata_q;
 
-  logic   [            NUM_BF-1:0]                 res_valid;
-  logic   [            NUM_BF-1:0]                 res_ready;
-  logic   [            NUM_BF-1:0]                 res_hdr;
-  logic   [            NUM_BF-1:0][     JOB_W-1:0] res_job;
-  logic   [            NUM_BF-1:0]                 res_ok;
-  logic   [            NUM_BF-1:0][    ITER_W-1:0] res_iterations;
-  logic   [            NUM_BF-1:0][    CORR_W-1:0] res_corrected;
-  logic   [            NUM_BF-1:0][    BEAT_W-1:0] res_data;
-  logic   [            NUM_BF-1:0]                 res_last;
-  logic   [            NUM_BF-1:0]                 res_sel;
-  logic   [             IDX_W-1:0]                 res_idx;
-  logic                                            res_any;
+  logic         [NUM_BF-1:0]                 res_valid;
+  logic         [NUM_BF-1:0]                 res_ready;
+  logic         [NUM_BF-1:0]                 res_hdr;
+  logic         [NUM_BF-1:0][     JOB_W-1:0] res_job;
+  logic         [NUM_BF-1:0]                 res_ok;
+  logic         [NUM_BF-1:0][    ITER_W-1:0] res_iterations;
+  logic         [NUM_BF-1:0][    CORR_W-1:0] res_corrected;
+  logic         [NUM_BF-1:0][    BEAT_W-1:0] res_data;
+  logic         [NUM_BF-1:0]                 res_last;
+  logic         [NUM_BF-1:0]                 res_sel;
+  logic         [ IDX_W-1:0]                 res_idx;
+  logic                                      res_any;
 
   // ---------------------------------------------------------------------------
   // Dispatch to the lowest instance that can take a load
@@ -108,64 +95,30 @@ module eu_bf_array
   // ---------------------------------------------------------------------------
   // Bulk port, owned for a whole plane
   // ---------------------------------------------------------------------------
-  eu_owner_lock #(
-      .N(NUM_BF)
-  ) u_bulk_share (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .req        (rd_req),
-      .release_now(bulk_fire && bulk_rd.last),
-      .sel        (bulk_sel),
-      .sel_idx    (bulk_idx),
-      .any        (bulk_any)
+  for (genvar i = 0; i < NUM_BF; i++) begin : g_request
+    assign rd_request[i] = '{
+            slot: rd_slot[i],
+            plane: rd_plane[i],
+            beat: rd_beat[i],
+            last: rd_last[i],
+            rel: rd_rel[i]
+        };
+  end
+
+  // Read data returns in grant order, registered once in the core
+  eu_bulk_core #(
+      .N       (NUM_BF),
+      .OPEN_MAX(OPEN_MAX)
+  ) u_bulk (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .req    (rd_req),
+      .request(rd_request),
+      .gnt    (rd_gnt),
+      .rvalid (rd_rvalid),
+      .rdata  (rdata_q),
+      .store  (bulk_rd)
   );
-
-  assign bulk_rd.req   = bulk_any;
-  assign bulk_rd.slot  = rd_slot[bulk_idx];
-  assign bulk_rd.plane = rd_plane[bulk_idx];
-  assign bulk_rd.beat  = rd_beat[bulk_idx];
-  assign bulk_rd.last  = rd_last[bulk_idx];
-  assign bulk_rd.rel   = rd_rel[bulk_idx];
-  assign bulk_fire     = bulk_rd.req && bulk_rd.gnt;
-  assign rd_gnt        = bulk_fire ? bulk_sel : '0;
-
-  // Read data returns in grant order. It is registered once here and steered
-  // to the instance at the head of the return queue.
-  eu_fifo #(
-      .WIDTH(IDX_W),
-      .DEPTH(OPEN_MAX)
-  ) u_return (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (bulk_fire),
-      .in_ready (return_ready),
-      .in_data  (bulk_idx),
-      .out_valid(return_valid),
-      .out_ready(bulk_rd.rvalid),
-      .out_data (return_idx),
-      .count    (return_count)
-  );
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      rdata_valid <= 1'b0;
-      rdata_idx   <= '0;
-    end else begin
-      rdata_valid <= bulk_rd.rvalid;
-      rdata_idx   <= return_idx;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    rdata_q <= bulk_rd.rdata;
-  end
-
-  always_comb begin
-    rd_rvalid = '0;
-    if (rdata_valid) begin
-      rd_rvalid[rdata_idx] = 1'b1;
-    end
-  end
 
   // ---------------------------------------------------------------------------
   // Result link, owned for a whole result

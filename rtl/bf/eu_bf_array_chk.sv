@@ -1,5 +1,5 @@
 // =============================================================================
-// eu_bf_array_chk.sv : shared bulk port and result link rules
+// eu_bf_array_chk.sv : dispatch and result link rules
 // =============================================================================
 
 module eu_bf_array_chk #(
@@ -12,16 +12,6 @@ module eu_bf_array_chk #(
     input logic                 dispatch_ready,
     input logic [   NUM_BF-1:0] job_ready,
     input logic [   NUM_BF-1:0] job_valid,
-    input logic                 bulk_req,
-    input logic                 bulk_gnt,
-    input logic                 bulk_last,
-    input logic                 bulk_rvalid,
-    input logic [   NUM_BF-1:0] rd_req,
-    input logic [   NUM_BF-1:0] rd_gnt,
-    input logic [   NUM_BF-1:0] rd_rvalid,
-    input logic                 rdata_valid,
-    input logic                 return_valid,
-    input logic                 return_ready,
     input logic                 res_valid,
     input logic                 res_ready,
     input logic                 res_last,
@@ -30,10 +20,6 @@ module eu_bf_array_chk #(
     input logic [   NUM_BF-1:0] res_ready_each
 );
 
-  localparam int OPEN_W = 5;
-
-  logic [NUM_BF-1:0] bulk_owner;
-  logic              bulk_locked;
   logic [NUM_BF-1:0] res_owner;
   logic              res_locked;
 
@@ -46,66 +32,6 @@ module eu_bf_array_chk #(
 
   a_dispatch_ready :
   assert property (@(posedge clk) disable iff (!rst_n) dispatch_ready == (job_ready != '0));
-
-  // ---------------------------------------------------------------------------
-  // Bulk port: one owner from its first grant to the grant of its last read
-  // ---------------------------------------------------------------------------
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      bulk_locked <= 1'b0;
-      bulk_owner  <= '0;
-    end else if (bulk_req && bulk_gnt) begin
-      bulk_locked <= !bulk_last;
-      bulk_owner  <= rd_gnt;
-    end
-  end
-
-  a_gnt_onehot :
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(rd_gnt));
-
-  a_gnt_requested :
-  assert property (@(posedge clk) disable iff (!rst_n) (rd_gnt & ~rd_req) == '0);
-
-  a_gnt_port :
-  assert property (@(posedge clk) disable iff (!rst_n) (rd_gnt != '0) == (bulk_req && bulk_gnt));
-
-  a_gnt_owner :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      bulk_locked && bulk_gnt && bulk_req |-> rd_gnt == bulk_owner);
-
-  a_req_owner :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      bulk_locked |-> bulk_req == ((rd_req & bulk_owner) != '0));
-
-  // Read data comes back in grant order, one beat for each grant
-  a_return_room :
-  assert property (@(posedge clk) disable iff (!rst_n) bulk_req && bulk_gnt |-> return_ready);
-
-  a_return_match :
-  assert property (@(posedge clk) disable iff (!rst_n) bulk_rvalid |-> return_valid);
-
-  for (genvar i = 0; i < NUM_BF; i++) begin : g_order
-    logic [OPEN_W-1:0] open_reads;
-
-    always_ff @(posedge clk) begin
-      if (!rst_n) begin
-        open_reads <= '0;
-      end else begin
-        open_reads <= open_reads + OPEN_W'(rd_gnt[i]) - OPEN_W'(rd_rvalid[i]);
-      end
-    end
-
-    a_rvalid_granted :
-    assert property (@(posedge clk) disable iff (!rst_n) rd_rvalid[i] |-> open_reads != '0);
-  end
-
-  a_rvalid_onehot :
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
-      rd_rvalid
-  ) && ((rd_rvalid != '0) == rdata_valid));
-
-  a_rvalid_port :
-  assert property (@(posedge clk) disable iff (!rst_n) ##1 rdata_valid == $past(bulk_rvalid));
 
   // ---------------------------------------------------------------------------
   // Result link: held while stalled, no interleaving between instances
@@ -154,16 +80,6 @@ bind eu_bf_array eu_bf_array_chk #(
     .dispatch_ready(dispatch.ready),
     .job_ready     (job_ready),
     .job_valid     (job_valid),
-    .bulk_req      (bulk_rd.req),
-    .bulk_gnt      (bulk_rd.gnt),
-    .bulk_last     (bulk_rd.last),
-    .bulk_rvalid   (bulk_rd.rvalid),
-    .rd_req        (rd_req),
-    .rd_gnt        (rd_gnt),
-    .rd_rvalid     (rd_rvalid),
-    .rdata_valid   (rdata_valid),
-    .return_valid  (return_valid),
-    .return_ready  (return_ready),
     .res_valid     (res.valid),
     .res_ready     (res.ready),
     .res_last      (res.last),

@@ -96,22 +96,14 @@ module eu_ingress_store
   // ---------------------------------------------------------------------------
   // Request slices, one a port
   // ---------------------------------------------------------------------------
-  typedef struct packed {
-    logic [SLOT_W-1:0]     slot;
-    plane_e                plane;
-    logic [BEAT_IDX_W-1:0] beat;
-    logic                  last;
-    logic                  rel;
-  } read_req_t;
-
-  read_req_t clean_in;
-  read_req_t bulk_in;
-  read_req_t clean_head;
-  read_req_t bulk_head;
-  logic      clean_head_valid;
-  logic      bulk_head_valid;
-  logic      clean_issue;
-  logic      bulk_issue;
+  eu_slot_req_t clean_in;
+  eu_slot_req_t bulk_in;
+  eu_slot_req_t clean_head;
+  eu_slot_req_t bulk_head;
+  logic         clean_head_valid;
+  logic         bulk_head_valid;
+  logic         clean_issue;
+  logic         bulk_issue;
 
   // A request is taken into a skid slice and read from there, so the grant
   // is the registered ready of the slice and no port input reaches an output
@@ -131,7 +123,7 @@ module eu_ingress_store
       };
 
   eu_skid #(
-      .WIDTH($bits(read_req_t))
+      .WIDTH($bits(eu_slot_req_t))
   ) u_clean_slice (
       .clk      (clk),
       .rst_n    (rst_n),
@@ -144,7 +136,7 @@ module eu_ingress_store
   );
 
   eu_skid #(
-      .WIDTH($bits(read_req_t))
+      .WIDTH($bits(eu_slot_req_t))
   ) u_bulk_slice (
       .clk      (clk),
       .rst_n    (rst_n),

@@ -14,6 +14,7 @@ rtl/lib/eu_rr_arb_chk.sv
 rtl/lib/eu_syn_contrib_chk.sv
 rtl/lib/eu_syn_acc_chk.sv
 rtl/lib/eu_owner_lock_chk.sv
+rtl/lib/eu_bulk_core_chk.sv
 rtl/lib/eu_bulk_share_chk.sv
 rtl/lib/eu_res_merge_chk.sv
 rtl/lib/eu_res_out_chk.sv

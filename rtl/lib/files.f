@@ -22,6 +22,7 @@ rtl/lib/eu_syn_fold.sv
 rtl/lib/eu_syn_contrib.sv
 rtl/lib/eu_syn_acc.sv
 rtl/lib/eu_owner_lock.sv
+rtl/lib/eu_bulk_core.sv
 rtl/lib/eu_bulk_share.sv
 rtl/lib/eu_res_merge.sv
 rtl/lib/eu_res_out.sv

@@ -248,6 +248,15 @@ package eu_pkg;
     logic             read_error;
   } eu_rd_user_t;
 
+  // Slot store read request
+  typedef struct packed {
+    logic [SLOT_W-1:0]     slot;
+    plane_e                plane;
+    logic [BEAT_IDX_W-1:0] beat;
+    logic                  last;
+    logic                  rel;
+  } eu_slot_req_t;
+
   typedef struct packed {
     logic [CORR_W-1:0]  corrected;
     logic [ITER_W-1:0]  iterations;

@@ -12,7 +12,7 @@ prove: abc pdr
 cover: smtbmc yices
 
 [script]
-read_slang -G N=3 --top eu_bulk_share_formal eu_pkg.sv eu_slot_rd_if.sv eu_formal_reset.sv eu_pass_count.sv eu_open_wait.sv eu_rr_arb.sv eu_owner_lock.sv eu_ram_1r1w.sv eu_fifo_ram.sv eu_fifo.sv eu_skid.sv eu_bulk_share.sv eu_bulk_share_formal.sv
+read_slang -G N=3 --top eu_bulk_share_formal eu_pkg.sv eu_slot_rd_if.sv eu_formal_reset.sv eu_pass_count.sv eu_open_wait.sv eu_rr_arb.sv eu_owner_lock.sv eu_ram_1r1w.sv eu_fifo_ram.sv eu_fifo.sv eu_skid.sv eu_bulk_core.sv eu_bulk_share.sv eu_bulk_share_formal.sv
 prep -top eu_bulk_share_formal
 memory_map
 
@@ -29,5 +29,6 @@ memory_map
 ../../../rtl/lib/eu_fifo_ram.sv
 ../../../rtl/lib/eu_fifo.sv
 ../../../rtl/lib/eu_skid.sv
+../../../rtl/lib/eu_bulk_core.sv
 ../../../rtl/lib/eu_bulk_share.sv
 eu_bulk_share_formal.sv

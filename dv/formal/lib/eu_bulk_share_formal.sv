@@ -77,8 +77,8 @@ module eu_bulk_share_formal
 
   assign head_valid   = u_dut.req;
   assign take         = u_dut.take;
-  assign sel          = u_dut.sel;
-  assign sel_idx      = u_dut.sel_idx;
+  assign sel          = u_dut.u_core.sel;
+  assign sel_idx      = u_dut.u_core.sel_idx;
 
   // ---------------------------------------------------------------------------
   // Store: any ready, at most OPEN_MAX reads open, answers in request order
@@ -148,7 +148,7 @@ module eu_bulk_share_formal
       .rst_n (rst_n),
       .req   (head_valid),
       .fire  (take),
-      .last  (u_dut.last),
+      .last  (u_dut.u_core.last),
       .start (fire && !in_transfer),
       .sel   (sel),
       .open  (open),
@@ -186,9 +186,9 @@ module eu_bulk_share_formal
         a_head_held : assert (head_valid[i] == (held[i] != '0));
         a_request_fields :
         assert (!(store.req && sel[i]) ||
-                (store.slot == u_dut.slot[i] && store.plane == u_dut.plane[i] &&
-                 store.beat == u_dut.beat[i] && store.last == u_dut.last[i] &&
-                 store.rel == u_dut.rel[i]));
+                (store.slot == u_dut.head[i].slot && store.plane == u_dut.head[i].plane &&
+                 store.beat == u_dut.head[i].beat && store.last == u_dut.head[i].last &&
+                 store.rel == u_dut.head[i].rel));
         a_rdata : assert (!rvalid[i] || rdata[i][lane_q] == answered_bit);
         a_fair : assert (int'(passed_over[i]) < N);
       end
