@@ -330,13 +330,16 @@ only once both entries are full, so an uncontended port takes a read every
 cycle. At most SLOT_RD_LAT + 2 = 4 reads are open on a port of the store. A
 slot is freed when its read marked rel is issued to its bank.
 
-``eu_bulk_share`` takes the requests of each client into a slice of its own,
-grants the store port to one client from its first read to the read marked
-last, and returns the data one registered cycle after the store. A bulk read
-therefore returns 5 or more cycles after the reader's transfer, with at most
-7 reads open for a reader. Read data cannot be stalled, so a reader requests
-only with room for the data, and a request that has not been taken may be
-withdrawn or changed.
+``eu_bulk_share`` takes the requests of each client into a slice of its own
+and passes the slice heads to ``eu_bulk_core``. The core grants the store port
+to one client from its first read to the read marked last, and returns the
+data one registered cycle after the store. A bulk read therefore returns 5 or
+more cycles after the reader's transfer, with at most 7 reads open for a
+reader. ``eu_bf_array`` shares its own client port among the ``eu_bf``
+instances through a second ``eu_bulk_core`` without slices, with a return
+queue of those 7 reads. Read data cannot be stalled, so a reader requests only
+with room for the data, and a request that has not been taken may be withdrawn
+or changed.
 
 5 Precheck
 ----------

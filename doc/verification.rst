@@ -847,7 +847,7 @@ reach the server port.
      - A source opens every result with a header, a failure header being
        its own last beat
    * - ``bulk_share``
-     - ``eu_bulk_share``, 3 clients
+     - ``eu_bulk_share`` with its ``eu_bulk_core``, 3 clients
      - A client's grant is high exactly while its slice holds fewer than two
        requests. The store takes one request a cycle, from the owner's slice
        head and with its fields, and a client keeps the port from its first
@@ -949,8 +949,9 @@ the same statement.
 
 When a drawn line is rewritten or moved, its row of the mutant table follows
 the new line with the same fault. m03 now ties the bank taken from the head
-of the bulk request slice, and m12 and m13 name ``eu_seq_arb``, to which the
-sweep and verdict logic moved.
+of the bulk request slice, m12 and m13 name ``eu_seq_arb``, to which the
+sweep and verdict logic moved, and m28 names ``eu_bulk_core``, to which the
+bulk request mux moved.
 
 In the CI run of commit e4799c3 (``bash .ci/run`` in a fresh clone), 28
 mutants were killed, m04 and m12 survived and are waived with the reasons of
@@ -978,8 +979,8 @@ link that feeds ``eu_out``, and the ``eu_res_merge`` checker asserts it in
 simulation.
 
 Each mutant runs against the unit's own bench. The ``eu_rec`` mutants run
-against ``rec_unit`` and the ``eu_bulk_share`` mutant against
-``llr_smoke``, whose bench contains that module.
+against ``rec_unit`` and the ``eu_bulk_core`` mutant against
+``llr_smoke``, whose bench contains that module inside ``eu_bulk_share``.
 
 3.6 Gate-Level Checks
 ~~~~~~~~~~~~~~~~~~~~~
