@@ -717,7 +717,9 @@ a harness under ``dv/formal/<unit>/`` that drives the module from free inputs
 and restricts them only by the environment rules of the table. Reset is held
 for the first four cycles and for at least four cycles whenever it is asserted
 later, as the interface description requires. Every proof is a full proof by
-``abc pdr``, so no depth applies.
+``abc pdr``, so no depth applies, except ``rec_arb_owed``, which is a full
+proof by k-induction of depth 2 (SymbiYosys ``smtbmc`` with Yices) held by the
+strengthening invariant given in its row.
 
 Order and loss are checked on one symbolic word, picked at its push by a free
 input. The word counts the words ahead of it and must leave at exactly that
@@ -779,11 +781,22 @@ reach the server port.
        operation and id, and no later request of the other client goes first
        (the first client first in a shared cycle). A stalled request holds at
        the server port. Every response goes to exactly the client that asked,
-       one cycle after the server gives it. The count of answers owed is not
-       proved, because that property ran past 10 minutes undecided. It is
-       checked in ``rec_arb_unit`` only.
+       one cycle after the server gives it. The count of answers owed is
+       proved in ``rec_arb_owed``.
      - Clients hold a request until it is taken and keep the route bit of
        its id at zero. The server answers only operations it took.
+   * - ``rec_arb_owed``
+     - ``eu_rec_arb``, at its only size (two clients)
+     - A client receives a response only for an operation it asked for and
+       has not yet been answered, reads and flushes counted apart. The proof
+       holds by the invariant that each client count equals the server count
+       of that client plus the answered requests of that client in its slice
+       head and skid entry, in the request register and in the response
+       register, compared without wrap, and that a response held in the
+       register is for an answered operation.
+     - Those of ``rec_arb``, and a client asks for an answer only while its
+       count of that kind (JOB_W + 2 bits) is below its maximum, because the
+       counts could otherwise wrap apart after 1,023 unanswered requests
    * - ``slice_pair``
      - ``eu_slice_pair``, WIDTH 3
      - A tracked word leaves its slice whole and in order, and its count of

@@ -59,6 +59,14 @@ module eu_rec_arb_chk
   logic    [       1:0]             head_owed;
   // verilator lint_on UNUSEDSIGNAL
 
+  function automatic logic answered(rec_op_e op);
+    return (op == REC_LOOKUP) || (op == REC_FW_READ) || (op == REC_FLUSH);
+  endfunction
+
+  function automatic int kind(rec_op_e op);
+    return (op == REC_FLUSH) ? 1 : 0;
+  endfunction
+
   assign req_fire = req_valid & req_ready;
   assign route_fire[0] = server_valid && server_ready && !server_id[ROUTE_BIT];
   assign route_fire[1] = server_valid && server_ready && server_id[ROUTE_BIT];
@@ -147,6 +155,14 @@ module eu_rec_arb_chk
       .rsp_owed (rsp_owed),
       .waits    (client_waits)
   );
+
+  // A client asks for an answer only while its count has room, which the
+  // proof of the count takes as a rule
+  for (genvar c = 0; c < 2; c++) begin : g_room
+    a_owed_room :
+    assert property (@(posedge clk) disable iff (!rst_n) req_valid[c] && answered(req_op[c]) |->
+        (u_track.owed[c][kind(req_op[c])] != '1));
+  end
 
   a_rsp_one_client :
   assert property (@(posedge clk) disable iff (!rst_n) !(rsp_valid[0] && rsp_valid[1]));
