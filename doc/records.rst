@@ -14,8 +14,10 @@ take effect, and an operation of the sequencer port counts as the earlier of
 two handed over in the same cycle. Each slice entry counts the operations of
 the other slice that arrived before it. A slice head waits while the one
 older head of the other port is on its set, and while the other slice holds
-two older operations, because only its head is compared. A flush waits while
-any older operation of the other port is held. The slice heads are served
+two older operations, because only its head is compared. A head behind a
+flush that waits for a running walk and one more older operation of the other
+port therefore waits for the rest of the walk. A flush waits while any older
+operation of the other port is held. The slice heads are served
 round-robin with the flush walker. The pipeline has four stages after the
 slices, as the following table shows.
 

@@ -216,7 +216,11 @@ rec_unit            ``eu_rec`` (2,048 entries, 16 MSHRs) against a record model 
                     the hit, miss, write-back and error events, resets under traffic,
                     and the hits and misses of blocks filled one at a time after a reset.
                     Three sweeps move a second operation on the same set over 24 cycles
-                    behind a miss, a read and a set offset, and fail when no step held
+                    behind a miss, a read and a set offset, and fail when no step held.
+                    A last case hands a hit to the sequencer port behind a flush that
+                    waits for a running walk and a write on the next set, both on the
+                    firmware port, and measures the wait of the hit at its slice head
+                    against the walk
 rec_unit_small      The same with 512 entries
 =================== =================================================================
 
@@ -227,7 +231,8 @@ section 9 of the functional specification leaves a choice.
   operations in the same cycle, and a cycle with both handshakes fails.
 * The sequencer port carries lookups, set best offset and write patrol result.
   The firmware port carries firmware reads and writes, resets and flushes, with
-  at most one flush open, as at the top level.
+  at most one flush open in random traffic, as at the top level, and two in
+  the walk case.
 * Set best offset writes bits 3 to 0 of ``req_record`` and write patrol result
   bits 20 to 8. A reset and a firmware write replace all 32 bits, and the other
   operations write nothing.
@@ -255,6 +260,21 @@ write-backs open at its request, and a block whose cached record surely
 differs from the DRAM at the request (answered by a lookup after its last
 write, with no fill or write-back since) must be written back before the
 answer.
+
+In the walk case, both sets of the hit and the write hold four dirty ways
+when the first flush is taken. The hit must leave its slice at most 4 cycles
+after the second flush is taken (one cycle for the order count and two
+grants of the round robin), and its wait must not exceed the walk time of the
+first flush by more than 4 cycles. Every answer is checked against the model as in the random
+phases, and the memory is compared after a closing flush. The following table
+gives the readings of seed 1.
+
+======== ========== ================ ============== =========================
+Build    Sets       Hit alone        Hit in case    First walk
+======== ========== ================ ============== =========================
+Large    512        2 cycles         527 cycles     530 cycles
+Small    128        2 cycles         143 cycles     146 cycles
+======== ========== ================ ============== =========================
 
 3.2 Top-level tests
 ~~~~~~~~~~~~~~~~~~~
@@ -1223,8 +1243,15 @@ today.
      - The two record port slices of ``eu_rec`` keep the handshake order of
        both ports. A head that has two older operations of the other port
        ahead of it, the first a flush waiting for a running walk, waits for
-       the whole walk, although its own set may be free. This was found by
-       reading the design and has no test that measures its cost.
+       the rest of that walk, although its own set may be free. The walk
+       case of ``rec_unit`` measures it (section 3.1). A hit handed over just
+       after the walk starts waits 527 cycles against 2 cycles alone, with a
+       walk of 530 cycles on the large build (143 and 146 cycles on the small
+       build). The wait stays below the walk time, because the head can only
+       arrive once the walk has started, so the design is unchanged. At the
+       top level the case does not arise, because only the register block
+       issues flushes and it starts the next command only after the flush
+       answer, which follows the end of the walk.
    * - Rebuild and patrol seeds and builds
      - The rebuild and patrol tests run on seed 1, and only
        ``rebuild_odd_s2`` and ``patrol_preempt_s2`` repeat a test with seed

@@ -50,6 +50,7 @@ module tb_rec #(
     longint     writes_open  [$];
     bit         busy_seen;
     bit         answered;
+    longint     answer_cycle;
     row_c       dirty_rows   [$];
     longint     first_write;
   endclass
@@ -231,7 +232,7 @@ module tb_rec #(
 
   // Open requests by port and id
   expect_c                          open                      [      2] [int];
-  bit                               flush_open;
+  int                               flushes_open;
   int                               flush_idle_cycles;
 
   // Request drivers
@@ -521,7 +522,7 @@ module tb_rec #(
       response.first_write = write_number;
       foreach (pool[i]) if (dirty_in_way(pool[i])) response.dirty_rows.push_back(pool[i]);
       open[port][int'(e.id)] = response;
-      flush_open = 1;
+      flushes_open++;
       total_flushes++;
       return;
     end
@@ -571,7 +572,8 @@ module tb_rec #(
       return;
     end
     e = open[port][int'(id)];
-    e.answered = 1;
+    e.answered     = 1;
+    e.answer_cycle = cycle;
     open[port].delete(int'(id));
     check(op == e.op, $sformatf(
           "%s response id %0d op %s, request op %s", name, id, op.name(), e.op.name()));
@@ -595,7 +597,7 @@ module tb_rec #(
               ));
         total_flush_rows++;
       end
-      flush_open = 0;
+      flushes_open--;
       return;
     end
     check(pool_row(e.row).fetched, $sformatf(
@@ -684,7 +686,7 @@ module tb_rec #(
     int   id = int'(axi.awid);
     aw_count++;
     total_writebacks++;
-    if (flush_open) total_flush_writebacks++;
+    if (flushes_open > 0) total_flush_writebacks++;
     r                     = check_address("AW", id, axi.awaddr, axi.awlen, axi.awsize, axi.awburst);
     t                     = new();
     t.id                  = id;
@@ -950,7 +952,7 @@ module tb_rec #(
       if (pick_pct < lookup_pct + offset_pct) return REC_SET_OFFSET;
       return REC_SET_PATROL;
     end
-    if (!flush_open && roll(flush_pct)) return REC_FLUSH;
+    if (flushes_open == 0 && roll(flush_pct)) return REC_FLUSH;
     if (pick_pct < read_pct) return REC_FW_READ;
     if (pick_pct < read_pct + write_pct) return REC_FW_WRITE;
     if (pick_pct < read_pct + write_pct + reset_pct) return REC_RESET;
@@ -1124,7 +1126,7 @@ module tb_rec #(
     if (stat.flush_busy) begin
       foreach (open[FW][id]) if (open[FW][id].op == REC_FLUSH) open[FW][id].busy_seen = 1;
     end
-    if (flush_open) flush_idle_cycles = 0;
+    if (flushes_open > 0) flush_idle_cycles = 0;
     else flush_idle_cycles++;
     check(flush_idle_cycles < 4 || !stat.flush_busy, "stat.flush_busy with no flush open");
   endfunction
@@ -1151,7 +1153,7 @@ module tb_rec #(
     open[FW].delete();
     pend[SEQ].delete();
     pend[FW].delete();
-    flush_open = 0;
+    flushes_open = 0;
     drv_valid[SEQ] = 0;
     drv_valid[FW] = 0;
     forced[SEQ] = 0;
@@ -1456,6 +1458,88 @@ module tb_rec #(
     $display("%s: %0d steps, %0d held at the set hazard", phase, gaps, held);
   endtask
 
+  // Hand one operation over at its port, without waiting for the cache
+  task automatic hand_over(input int port, input rec_op_e op, input row_c r, input int id);
+    forced_op[port]  = op;
+    forced_id[port]  = id;
+    forced_row[port] = r;
+    forced[port]     = 1;
+    @(posedge clk);
+    while (forced[port] || drv_valid[port]) @(posedge clk);
+  endtask
+
+  // A hit on a free set, handed over behind a flush that waits for a running
+  // walk and a write on the next set, both of the other port. Its wait at the
+  // slice head is measured against the walk of the first flush.
+  task automatic walk_wait(input string phase);
+    row_c    rows         [$];
+    row_c    next_set     [$];
+    row_c    hit_row;
+    row_c    write_row;
+    expect_c first_flush;
+    expect_c second_flush;
+    int      alone;
+    int      waited;
+    longint  released;
+    longint  walk;
+
+    set_traffic(0, 0, 20, 100);
+    read_err_pct  = 0;
+    write_err_pct = 0;
+    flush_pct     = 0;
+    do_reset(0, 2, 4, 0);
+    repeat (SETS + 8) @(posedge clk);
+    group_rows(0, 4, rows);
+    group_rows(1, 4, next_set);
+    hit_row   = rows[0];
+    write_row = next_set[0];
+
+    // Both sets full of dirty ways, so the walk writes back
+    rows = {rows, next_set};
+    foreach (rows[i]) begin
+      request(SEQ, REC_SET_OFFSET, rows[i]);
+      request(SEQ, REC_LOOKUP, rows[i]);
+    end
+    wait_quiet(phase);
+    offer(SEQ, REC_LOOKUP, hit_row, alone);
+    wait_quiet(phase);
+
+    // First flush taken, second flush and write queued behind it
+    offer(FW, REC_FLUSH, pool[0], waited);
+    first_flush = open[FW][211];
+    hand_over(FW, REC_FLUSH, pool[0], 221);
+    hand_over(FW, REC_FW_WRITE, write_row, 222);
+    offer(SEQ, REC_LOOKUP, hit_row, waited);
+    released = cycle;
+    check(open[FW].exists(221), $sformatf("%s: second flush not taken before the hit", phase));
+    if (open[FW].exists(221)) second_flush = open[FW][221];
+    wait_quiet(phase);
+    walk = first_flush.answer_cycle - first_flush.cycle;
+
+    // The head waits while the other slice holds two older operations, and
+    // the flush head leaves only once the walk has ended. After the flush
+    // leaves, the order count drops a cycle later and two other grants of
+    // the round robin can come first.
+    check(first_flush.answered && second_flush != null && second_flush.cycle >=
+          first_flush.answer_cycle - 1, $sformatf(
+          "%s: second flush taken before the first was answered", phase));
+    if (second_flush != null) begin
+      check(released - second_flush.cycle <= 4, $sformatf(
+            "%s: hit taken %0d cycles after the second flush", phase,
+            released - second_flush.cycle));
+    end
+    check(longint'(waited) <= walk + 4, $sformatf(
+          "%s: hit waited %0d cycles, longer than the walk of %0d cycles", phase, waited, walk));
+    $display("%s: hit waited %0d cycles at its slice head (%0d alone), walk %0d cycles over %0d sets",
+             phase, waited, alone, walk, SETS);
+    if (second_flush != null) begin
+      $display("%s: second flush taken %0d cycles after the first answer, hit %0d after it", phase,
+               second_flush.cycle - first_flush.answer_cycle, released - second_flush.cycle);
+    end
+    request(SEQ, REC_LOOKUP, write_row);
+    checkpoint(phase);
+  endtask
+
   task automatic print_phase(input string phase);
     $display("%s: cycle %0d, %0d ops, %0d lookups, %0d hits, %0d misses, %0d merges, %0d joins",
              phase, cycle, total_ops, total_lookups, total_hits, total_misses, total_merges,
@@ -1567,6 +1651,9 @@ module tb_rec #(
     hold_sweep("sweep miss then write", REC_LOOKUP, REC_FW_WRITE, 4, 24);
     hold_sweep("sweep miss then read", REC_LOOKUP, REC_FW_READ, 4, 24);
     hold_sweep("sweep offset then read", REC_SET_OFFSET, REC_FW_READ, 4, 24);
+
+    // Hit behind a flush that waits for a walk
+    walk_wait("walk wait");
     print_phase("end");
 
     $display("tb_rec ENTRIES=%0d MSHRS=%0d seed %0d, %0d cycles", ENTRIES, MSHRS, seed, cycle);
