@@ -924,7 +924,10 @@ All 30 runs (fifteen proofs, fifteen cover tasks) passed in ``make formal``
 of the fresh-clone CI run. The
 longest proofs, ``res_merge`` and ``rec_wait``, took 74 s and 64 s in an
 earlier run with the machine fully loaded, within the limit of 180 s a run. The harnesses take their reset and stall blocks from
-``dv/formal/eu_formal_common.svh``.
+``dv/formal/eu_formal_common.svh``. The ``rec_arb_owed`` proof came after
+that run. Its proof and cover task passed in 7 s and 9 s of a run of the
+record proofs alone on the loaded shared machine, in which ``rec_arb`` took
+70 s and ``rec_wait`` 122 s.
 
 3.5 Mutants
 ~~~~~~~~~~~
