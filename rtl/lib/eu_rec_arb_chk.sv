@@ -48,6 +48,7 @@ module eu_rec_arb_chk
   logic    [WORD_W-1:0]             server_word;
   logic    [       1:0][HELD_W-1:0] held;
   logic    [       1:0]             rsp_owed;
+  logic    [       1:0]             owed_room;
   logic    [       1:0][       1:0] waits;
 
   logic                             last_valid;
@@ -158,11 +159,17 @@ module eu_rec_arb_chk
 
   // A client asks for an answer only while its count has room, which the
   // proof of the count takes as a rule
-  for (genvar c = 0; c < 2; c++) begin : g_room
-    a_owed_room :
-    assert property (@(posedge clk) disable iff (!rst_n) req_valid[c] && answered(req_op[c]) |->
-        (u_track.owed[c][kind(req_op[c])] != '1));
+  always_comb begin
+    for (int c = 0; c < 2; c++) begin
+      owed_room[c] = !answered(req_op[c]) || (u_track.owed[c][kind(req_op[c])] != '1);
+    end
   end
+
+  a_owed_room_first :
+  assert property (@(posedge clk) disable iff (!rst_n) req_valid[0] |-> owed_room[0]);
+
+  a_owed_room_second :
+  assert property (@(posedge clk) disable iff (!rst_n) req_valid[1] |-> owed_room[1]);
 
   a_rsp_one_client :
   assert property (@(posedge clk) disable iff (!rst_n) !(rsp_valid[0] && rsp_valid[1]));

@@ -27,32 +27,32 @@ module eu_rec_arb_owed_formal
   localparam int OP_W = $bits(rec_op_e);
   localparam int WORD_W = OP_W + JOB_W + DIE_W + BLOCK_W + $bits(eu_record_t);
 
-  logic       [1:0]                       req_ready;
-  logic       [1:0]                       req_fire;
-  logic       [1:0]                       rsp_valid;
-  logic       [1:0][   JOB_W-1:0]         rsp_id;
-  rec_op_e    [1:0]                       rsp_op;
-  logic       [1:0]                       rsp_owed;
-  logic       [1:0]                       server_owed;
-  logic       [1:0]                       route_fire;
-  logic       [1:0]                       route_rsp;
-  logic       [1:0][         1:0]         client_waits;
-  logic       [1:0][         1:0]         server_waits;
-  logic       [1:0]                       req_stalled;
-  logic       [1:0][  WORD_W-1:0]         req_word;
-  logic       [1:0][  WORD_W-1:0]         req_stalled_word;
+  logic    [1:0]                        req_ready;
+  logic    [1:0]                        req_fire;
+  logic    [1:0]                        rsp_valid;
+  logic    [1:0][ JOB_W-1:0]            rsp_id;
+  rec_op_e [1:0]                        rsp_op;
+  logic    [1:0]                        rsp_owed;
+  logic    [1:0]                        server_owed;
+  logic    [1:0]                        route_fire;
+  logic    [1:0]                        route_rsp;
+  logic    [1:0][       1:0]            client_waits;
+  logic    [1:0][       1:0]            server_waits;
+  logic    [1:0]                        req_stalled;
+  logic    [1:0][WORD_W-1:0]            req_word;
+  logic    [1:0][WORD_W-1:0]            req_stalled_word;
 
   // Words between the two counts
-  logic       [1:0]                       head_valid;
-  rec_op_e    [1:0]                       head_op;
-  logic       [1:0]                       skid_valid;
-  rec_op_e    [1:0]                       skid_op;
-  logic                                   request_valid;
-  logic                                   request_client;
-  rec_op_e                                request_op;
-  logic       [1:0]                       answer_valid;
-  rec_op_e                                answer_op;
-  logic       [1:0][         1:0][SUM_W-1:0] pending;
+  logic    [1:0]                        head_valid;
+  rec_op_e [1:0]                        head_op;
+  logic    [1:0]                        skid_valid;
+  rec_op_e [1:0]                        skid_op;
+  logic                                 request_valid;
+  logic                                 request_client;
+  rec_op_e                              request_op;
+  logic    [1:0]                        answer_valid;
+  rec_op_e                              answer_op;
+  logic    [1:0][       1:0][SUM_W-1:0] pending;
 
   eu_rec_if first ();
   eu_rec_if second ();
@@ -98,11 +98,11 @@ module eu_rec_arb_owed_formal
   assign server.rsp_record = '0;
   assign server.rsp_err    = 1'b0;
 
-  assign req_ready = {second.req_ready, first.req_ready};
-  assign rsp_valid = {second.rsp_valid, first.rsp_valid};
-  assign rsp_id    = {second.rsp_id, first.rsp_id};
-  assign rsp_op    = {second.rsp_op, first.rsp_op};
-  assign req_fire  = req_valid & req_ready;
+  assign req_ready         = {second.req_ready, first.req_ready};
+  assign rsp_valid         = {second.rsp_valid, first.rsp_valid};
+  assign rsp_id            = {second.rsp_id, first.rsp_id};
+  assign rsp_op            = {second.rsp_op, first.rsp_op};
+  assign req_fire          = req_valid & req_ready;
 
   for (genvar c = 0; c < 2; c++) begin : g_word
     assign req_word[c] = {req_op[c], req_id[c], req_die[c], req_block[c], req_record[c]};
@@ -163,12 +163,10 @@ module eu_rec_arb_owed_formal
   always_comb begin
     for (int c = 0; c < 2; c++) begin
       for (int k = 0; k < 2; k++) begin
-        pending[c][k] =
-            SUM_W'(head_valid[c] && answered(head_op[c]) && (kind(head_op[c]) == k)) +
+        pending[c][k] = SUM_W'(head_valid[c] && answered(head_op[c]) && (kind(head_op[c]) == k)) +
             SUM_W'(skid_valid[c] && answered(skid_op[c]) && (kind(skid_op[c]) == k)) +
             SUM_W'(request_valid && (request_client == c) && answered(request_op) &&
-                   (kind(request_op) == k)) +
-            SUM_W'(answer_valid[c] && (kind(answer_op) == k));
+                   (kind(request_op) == k)) + SUM_W'(answer_valid[c] && (kind(answer_op) == k));
       end
     end
   end

@@ -571,7 +571,7 @@ module tb_rec #(
       check(0, $sformatf("%s response id %0d op %s with no open request", name, id, op.name()));
       return;
     end
-    e = open[port][int'(id)];
+    e              = open[port][int'(id)];
     e.answered     = 1;
     e.answer_cycle = cycle;
     open[port].delete(int'(id));
@@ -1491,7 +1491,7 @@ module tb_rec #(
     repeat (SETS + 8) @(posedge clk);
     group_rows(0, 4, rows);
     group_rows(1, 4, next_set);
-    hit_row   = rows[0];
+    hit_row = rows[0];
     write_row = next_set[0];
 
     // Both sets full of dirty ways, so the walk writes back
@@ -1520,18 +1520,20 @@ module tb_rec #(
     // the flush head leaves only once the walk has ended. After the flush
     // leaves, the order count drops a cycle later and two other grants of
     // the round robin can come first.
-    check(first_flush.answered && second_flush != null && second_flush.cycle >=
-          first_flush.answer_cycle - 1, $sformatf(
-          "%s: second flush taken before the first was answered", phase));
+    check(
+        first_flush.answered && second_flush != null && second_flush.cycle >=
+          first_flush.answer_cycle - 1,
+        $sformatf("%s: second flush taken before the first was answered", phase));
     if (second_flush != null) begin
       check(released - second_flush.cycle <= 4, $sformatf(
-            "%s: hit taken %0d cycles after the second flush", phase,
-            released - second_flush.cycle));
+            "%s: hit taken %0d cycles after the second flush", phase, released - second_flush.cycle
+            ));
     end
     check(longint'(waited) <= walk + 4, $sformatf(
           "%s: hit waited %0d cycles, longer than the walk of %0d cycles", phase, waited, walk));
-    $display("%s: hit waited %0d cycles at its slice head (%0d alone), walk %0d cycles over %0d sets",
-             phase, waited, alone, walk, SETS);
+    $display(
+        "%s: hit waited %0d cycles at its slice head (%0d alone), walk %0d cycles over %0d sets",
+        phase, waited, alone, walk, SETS);
     if (second_flush != null) begin
       $display("%s: second flush taken %0d cycles after the first answer, hit %0d after it", phase,
                second_flush.cycle - first_flush.answer_cycle, released - second_flush.cycle);
