@@ -265,9 +265,9 @@ In the walk case, both sets of the hit and the write hold four dirty ways
 when the first flush is taken. The hit must leave its slice at most 4 cycles
 after the second flush is taken (one cycle for the order count and two
 grants of the round robin), and its wait must not exceed the walk time of the
-first flush by more than 4 cycles. Every answer is checked against the model as in the random
-phases, and the memory is compared after a closing flush. The following table
-gives the readings of seed 1.
+first flush by more than 4 cycles. Every answer is checked against the model
+as in the random phases, and the memory is compared after a closing flush.
+The following table gives the readings of seed 1.
 
 ======== ========== ================ ============== =========================
 Build    Sets       Hit alone        Hit in case    First walk
@@ -815,8 +815,9 @@ reach the server port.
        register, compared without wrap, and that a response held in the
        register is for an answered operation.
      - Those of ``rec_arb``, and a client asks for an answer only while its
-       count of that kind (JOB_W + 2 bits) is below its maximum, because the
-       counts could otherwise wrap apart after 1,023 unanswered requests
+       count of that kind (JOB_W + 2 bits) is below its maximum, because a
+       count would otherwise wrap after 1,024 unanswered requests and the
+       two counts would no longer agree.
    * - ``slice_pair``
      - ``eu_slice_pair``, WIDTH 3
      - A tracked word leaves its slice whole and in order, and its count of
@@ -1250,8 +1251,8 @@ today.
        case of ``rec_unit`` measures it (section 3.1). A hit handed over just
        after the walk starts waits 527 cycles against 2 cycles alone, with a
        walk of 530 cycles on the large build (143 and 146 cycles on the small
-       build). The wait stays below the walk time, because the head can only
-       arrive once the walk has started, so the design is unchanged. At the
+       build). The wait stays within one walk, because the head can only
+       arrive once the walk has started, and the design is left as it is. At the
        top level the case does not arise, because only the register block
        issues flushes and it starts the next command only after the flush
        answer, which follows the end of the walk.
