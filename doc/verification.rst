@@ -808,8 +808,9 @@ reach the server port.
    * - ``rec_arb_owed``
      - ``eu_rec_arb``, at its only size (two clients)
      - A client receives a response only for an operation it asked for and
-       has not yet been answered, reads and flushes counted apart. The proof
-       holds by the invariant that each client count equals the server count
+       has not yet been answered, reads and flushes counted apart. It is a
+       full proof by k-induction of depth 2 (``smtbmc``, Yices), which holds
+       by the invariant that each client count equals the server count
        of that client plus the answered requests of that client in its slice
        head and skid entry, in the request register and in the response
        register, compared without wrap, and that a response held in the
