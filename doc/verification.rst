@@ -239,7 +239,11 @@ rec_unit            ``eu_rec`` (2,048 entries, 16 MSHRs) against a record model 
                     the hit, miss, write-back and error events, resets under traffic,
                     and the hits and misses of blocks filled one at a time after a reset.
                     Three sweeps move a second operation on the same set over 24 cycles
-                    behind a miss, a read and a set offset, and fail when no step held
+                    behind a miss, a read and a set offset, and fail when no step held.
+                    A last case hands a hit to the sequencer port behind a flush that
+                    waits for a running walk and a write on the next set, both on the
+                    firmware port, and measures the wait of the hit at its slice head
+                    against the walk
 rec_unit_small      The same with 512 entries
 =================== =================================================================
 
@@ -311,7 +315,8 @@ section 9 of the functional specification leaves a choice.
   operations in the same cycle, and a cycle with both handshakes fails.
 * The sequencer port carries lookups, set best offset and write patrol result.
   The firmware port carries firmware reads and writes, resets and flushes, with
-  at most one flush open, as at the top level.
+  at most one flush open in random traffic, as at the top level, and two in
+  the walk case.
 * Set best offset writes bits 3 to 0 of ``req_record`` and write patrol result
   bits 20 to 8. A reset and a firmware write replace all 32 bits, and the other
   operations write nothing.
@@ -339,6 +344,21 @@ write-backs open at its request, and a block whose cached record surely
 differs from the DRAM at the request (answered by a lookup after its last
 write, with no fill or write-back since) must be written back before the
 answer.
+
+In the walk case, both sets of the hit and the write hold four dirty ways
+when the first flush is taken. The hit must leave its slice at most 4 cycles
+after the second flush is taken (one cycle for the order count and two
+grants of the round robin), and its wait must not exceed the walk time of the
+first flush by more than 4 cycles. Every answer is checked against the model
+as in the random phases, and the memory is compared after a closing flush.
+The following table gives the readings of seed 1.
+
+======== ========== ================ ============== =========================
+Build    Sets       Hit alone        Hit in case    First walk
+======== ========== ================ ============== =========================
+Large    512        2 cycles         527 cycles     530 cycles
+Small    128        2 cycles         143 cycles     146 cycles
+======== ========== ================ ============== =========================
 
 3.2 Top-level tests
 ~~~~~~~~~~~~~~~~~~~
@@ -941,7 +961,9 @@ a harness under ``dv/formal/<unit>/`` that drives the module from free inputs
 and restricts them only by the environment rules of the table. Reset is held
 for the first four cycles and for at least four cycles whenever it is asserted
 later, as the interface description requires. Every proof is a full proof by
-``abc pdr``, so no depth applies.
+``abc pdr``, so no depth applies, except ``rec_arb_owed``, which is a full
+proof by k-induction of depth 2 (SymbiYosys ``smtbmc`` with Yices) held by the
+strengthening invariant given in its row.
 
 Order and loss are checked on one symbolic word, picked at its push by a free
 input. The word counts the words ahead of it and must leave at exactly that
@@ -1003,11 +1025,24 @@ reach the server port.
        operation and id, and no later request of the other client goes first
        (the first client first in a shared cycle). A stalled request holds at
        the server port. Every response goes to exactly the client that asked,
-       one cycle after the server gives it. The count of answers owed is not
-       proved, because that property ran past 10 minutes undecided. It is
-       checked in ``rec_arb_unit`` only.
+       one cycle after the server gives it. The count of answers owed is
+       proved in ``rec_arb_owed``.
      - Clients hold a request until it is taken and keep the route bit of
        its id at zero. The server answers only operations it took.
+   * - ``rec_arb_owed``
+     - ``eu_rec_arb``, at its only size (two clients)
+     - A client receives a response only for an operation it asked for and
+       has not yet been answered, reads and flushes counted apart. It is a
+       full proof by k-induction of depth 2 (``smtbmc``, Yices), which holds
+       by the invariant that each client count equals the server count
+       of that client plus the answered requests of that client in its slice
+       head and skid entry, in the request register and in the response
+       register, compared without wrap, and that a response held in the
+       register is for an answered operation.
+     - Those of ``rec_arb``, and a client asks for an answer only while its
+       count of that kind (JOB_W + 2 bits) is below its maximum, because a
+       count would otherwise wrap after 1,024 unanswered requests and the
+       two counts would no longer agree.
    * - ``slice_pair``
      - ``eu_slice_pair``, WIDTH 3
      - A tracked word leaves its slice whole and in order, and its count of
@@ -1115,7 +1150,10 @@ All 30 runs (fifteen proofs, fifteen cover tasks) passed in ``make formal``
 of the fresh-clone CI run. The
 longest proofs, ``res_merge`` and ``rec_wait``, took 74 s and 64 s in an
 earlier run with the machine fully loaded, within the limit of 180 s a run. The harnesses take their reset and stall blocks from
-``dv/formal/eu_formal_common.svh``.
+``dv/formal/eu_formal_common.svh``. The ``rec_arb_owed`` proof came after
+that run. Its proof and cover task passed in 7 s and 9 s of a run of the
+record proofs alone on the loaded shared machine, in which ``rec_arb`` took
+70 s and ``rec_wait`` 122 s.
 
 3.5 Mutants
 ~~~~~~~~~~~
@@ -1532,8 +1570,15 @@ today.
      - The two record port slices of ``eu_rec`` keep the handshake order of
        both ports. A head that has two older operations of the other port
        ahead of it, the first a flush waiting for a running walk, waits for
-       the whole walk, although its own set may be free. This was found by
-       reading the design and has no test that measures its cost.
+       the rest of that walk, although its own set may be free. The walk
+       case of ``rec_unit`` measures it (section 3.1). A hit handed over just
+       after the walk starts waits 527 cycles against 2 cycles alone, with a
+       walk of 530 cycles on the large build (143 and 146 cycles on the small
+       build). The wait stays within one walk, because the head can only
+       arrive once the walk has started, and the design is left as it is. At the
+       top level the case does not arise, because only the register block
+       issues flushes and it starts the next command only after the flush
+       answer, which follows the end of the walk.
    * - Rebuild and patrol seeds and builds
      - The rebuild and patrol tests run on seed 1, and only
        ``rebuild_odd_s2`` and ``patrol_preempt_s2`` repeat a test with seed
