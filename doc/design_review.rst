@@ -13,8 +13,10 @@ changed to fix it. The last column names the test or run that covers the fix,
 or says that none exists yet. R1 to R9 came from the first reading of the
 plan, R10 to R14 from a second reading against the requirements, R15 and
 R16 from a review of the landed control logic, R17 to R22 from a review of
-the soft path, rebuild, patrol and the unit timing runs, and R23 to R27 from
-a review of the closure plan that answers them.
+the soft path, rebuild, patrol and the unit timing runs, R23 to R27 from
+a review of the closure plan that answers them, R28 to R36 from a review of
+the closure landings, and R37 to R41 from a review of the layout and release
+plan.
 
 .. list-table::
    :header-rows: 1
@@ -324,8 +326,136 @@ a review of the closure plan that answers them.
      - High
      - Every unit is laid out, whole, at a reduced lane count or by its
        engines.
-     - Not done. ``eu_patrol`` and ``eu_rec_arb`` have layouts (README, Place
-       and Route)
+     - Not complete. ``make pnr`` has passed for ``eu_patrol`` and
+       ``eu_rec_arb`` (README, Place and Route). The reduced sizes of the
+       lane units are chosen from ``make synth UNIT=<unit> LAYOUT_Z=<z>``
+       (R29, R38), and none of them has been laid out yet
+   * - R28
+     - The check-node rule was chosen by screening on the 2,000 codewords of
+       sigma 0.476 that ``make accuracy`` then measured, so its ratio of 1.81
+       was biased low.
+     - High
+     - Screening draws from a seed of its own (500), and each measured point
+       has its own seed (101 and 102), fixed in ``dv/accuracy/accuracy.mk``
+       before the run and never used for another rule.
+     - ``make accuracy`` on seeds 101 and 102: ratios 3.03 and 2.05, so the
+       target is missed at both points and listed (verification plan,
+       sections 3.3 and 5). The earlier figures are kept as screening
+   * - R29
+     - Z and the beat width were literals, so no lane datapath could be laid
+       out at a reduced size, and the stated 35,000-cell reach left out units
+       that fit one run.
+     - High
+     - Z is the one size constant, and the beat width, lane counts and field
+       widths follow it. ``EU_LAYOUT_Z`` (make variable ``LAYOUT_Z``) picks a
+       reduced Z and its generated layout table. The reach is 60,000 cells
+       after synthesis.
+     - ``make code-check`` on every table, ``make lint-unit`` at the reduced
+       sizes, and the cell counts of ``make synth UNIT=<unit> LAYOUT_Z=<z>``
+       (README, Reduced Circulant Size). Layout at these sizes is not done
+   * - R30
+     - No synthesized netlist had run a top-level test, and nothing showed
+       that the block leaves reset from X with its control outputs known.
+     - High
+     - ``make gate UNIT=eu_top_small`` runs the class bench test
+       ``gate_ladder`` on the small build's own netlists, or on one large
+       unit's netlist at a time, and an Icarus bench checks every control
+       output for X or Z after reset.
+     - Not done. ``gate_ladder`` passes on the RTL small build in ``make
+       test``. No netlist run has finished (verification plan, section 3.6.1)
+   * - R31
+     - Nine cover points of the test plan had no cover property, so ``make
+       coverage`` could not fail on them.
+     - Medium
+     - Each point has a cover property in the bound checker that sees its
+       signal. The rebuild K point is split into ``c_rebuild_k`` and
+       ``c_rebuild_no_k``.
+     - ``make coverage``. Eight points were reached by their named tests on
+       the large build. ``c_reset_rungs`` is unreached and listed in
+       ``dv/coverage/known_gaps.txt``
+   * - R32
+     - ``eu_bf_array`` repeated the owner lock, request mux and return queue
+       of ``eu_bulk_share``, and one read-request struct was declared twice.
+     - Low
+     - ``eu_bulk_core`` holds the lock, mux and return queue with its own
+       checker. ``eu_bulk_share`` is the client slices around it, and
+       ``eu_bf_array`` uses it directly. ``eu_slot_req_t`` is in ``eu_pkg``.
+     - ``bf_array_single`` (identical output), ``llr_smoke``, ``xor_unit``,
+       ``ingress_smoke``, ``out_smoke``, the ``bulk_share`` proof and m28
+   * - R33
+     - ``tb_xor`` and ``tb_bf_array`` accept a slot read beat returned a
+       cycle late.
+     - Medium
+     - A late beat at the return register of either unit fails its bound
+       checker, and a beat taken late fails the bench data checks (faults
+       applied to a copy, verification plan, section 3.1).
+     - Not closed. A one-cycle delay inside ``eu_bf`` at the decoder input
+       passes ``bf_array_single``, and no bench checks the return latency
+       itself. Listed
+   * - R34
+     - The ``rec_arb`` proof had lost its property on the count of answers
+       owed, which was undecided past ten minutes.
+     - Medium
+     - A full proof by k-induction at depth 2 with a strengthening invariant
+       (the owed count equals the server count plus the answered requests
+       held in the slices and registers), with the room rule asserted in
+       ``eu_rec_arb_chk``.
+     - ``make formal`` (``rec_arb_owed``, proved in seconds) and
+       ``rec_arb_unit``
+   * - R35
+     - A record head waits for a whole walk although its own set is free
+       when the other slice holds a flush waiting for that walk.
+     - Low
+     - Measured. The wait is bounded by one walk, so no change was made.
+     - ``rec_unit`` case ``walk_wait``: 527 cycles against a 530-cycle walk
+       (large), 143 against 146 (small). Listed
+   * - R36
+     - The assembled-top script was about 1,000 lines.
+     - Low
+     - ``syn/top.py`` keeps planning, reuse by stamp, linking, the checks of
+       ``syn/top.tcl`` and the summary (432 lines), and its stamp now covers
+       ``syn/unit.sh`` and ``syn/flow.sh``.
+     - The plan matches the earlier script's, and each failure was shown on
+       a deliberate case. No whole build has been timed on the cut script
+   * - R37
+     - Release did not ask for the full-size design to meet timing, so a
+       path that closes only at a reduced Z could ship listed as a miss.
+     - High
+     - Release needs ``make synth`` of both builds with no negative setup
+       slack, and a failing full-size path is fixed in the RTL.
+     - Not run on the final sources. The last assembled run met on both
+       builds (README, Assembled Top)
+   * - R38
+     - At Z = 64 neither ``eu_bf`` nor ``eu_ms`` fits one layout run.
+     - Medium
+     - ``eu_bf`` at Z = 32, ``eu_ms`` by its engines, from measured counts.
+     - ``make synth``: ``eu_bf`` 42,971 cells at Z = 32 and 87,761 at 64,
+       ``eu_ms`` 84,188 cells whole at Z = 8, so by engines: ``eu_ms_read``
+       53,790 at Z = 16 (misses by 23.1 ps), ``eu_ms_syn``, ``eu_ms_write``
+       and ``eu_ms_unload`` at Z = 64. No layout yet
+   * - R39
+     - Units synthesized once for the large build give a small-build top of
+       mismatched ports or a hybrid.
+     - Medium
+     - Each unit is synthesized once for every parameter set a build gives
+       it, and ``dv/gate/top_gate.py`` refuses a netlist whose parameters or
+       sources differ from the tree's.
+     - Not run. ``make gate UNIT=eu_top_small`` has not finished on a netlist
+   * - R40
+     - The first clean beat leaves at cycle 11 of 12, so one more stage on
+       the grant or verdict link breaks the bypass target.
+     - Medium
+     - A stage on the clean path needs the budget of the specification
+       reworked first.
+     - ``top_large_bypass_latency`` and ``top_small_bypass_latency`` in
+       every ``make test``. No layout fix has changed the clean path
+   * - R41
+     - A fixed measurement seed still chooses between rules if several rules
+       are measured on it.
+     - Medium
+     - Every measurement is kept with its rule, seed and result, and a rule
+       adopted after screening gets seeds of its own.
+     - The measurement log of the verification plan (section 3.3.1)
 
 A further point from the budget review is kept as a requirement rather than a
 fault. Reads of blocks over the threshold carry three planes, so their rate is

@@ -1671,3 +1671,20 @@ today.
        ``make gate UNIT=eu_top_small`` (section 3.6.1) is in place, but the
        eu_ms netlist was not made and the build with the eu_bf netlist did
        not finish. The README gives the figures (Place and Route).
+   * - Unit benches at a reduced size
+     - ``bf_array`` built with ``LAYOUT_Z=32`` fails from job 15 on, where the
+       decoder and the model disagree on iterations and corrected bits. The
+       probable cause is that the bench's syndrome-weight bounds (up to
+       1,024) do not fit the 10-bit weight field at that size, which has not
+       been confirmed. No other unit bench has been run at a reduced size,
+       and ``tb_lib_crc`` and ``tb_model_selftest`` run at Z = 256 only.
+   * - ``eu_ms_read`` at Z = 16
+     - ``make synth UNIT=eu_ms_read LAYOUT_Z=16`` misses by 23.1 ps from the
+       sums of a check-node lane to the ``token_state`` output of the engine,
+       which carries the 1500 ps boundary budget in an engine run.
+   * - Assembled-top flow script
+     - The flow script of ``make synth UNIT=eu_top_small`` was cut to
+       planning, reuse, the checks of ``syn/top.tcl`` and the summary. Its
+       plan matches the earlier script's, and its failures were shown on
+       deliberate cases, but it has not timed a whole build, so the
+       assembled figures of the README come from the earlier script.

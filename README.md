@@ -104,8 +104,11 @@ with unit benches of another tree built beside it, 30 min 18 s.
 | `make synth UNIT=eu_bf` | ASAP7 synthesis and slow-corner timing of one unit (outside CI) |
 | `make synth UNIT=eu_top_large` | Slow-corner timing of a build's top assembled from unit netlists, `UNIT=eu_top_small` for the small build and no UNIT for both (outside CI) |
 | `make timing UNIT=eu_ms` | Buffered register-to-register timing of the netlist of `make synth` (outside CI) |
-| `make pnr UNIT=eu_patrol` | ASAP7 layout of one unit with a pass or fail summary (outside CI) |
+| `make pnr UNIT=eu_patrol` | ASAP7 layout of one unit with a pass or fail summary (outside CI); `LAYOUT_Z=<z>` lays a lane unit out at a reduced circulant size |
 | `make gate UNIT=eu_patrol` | Routed netlist of one unit in Icarus from unknown state, and against its unit bench where one is set up (outside CI) |
+| `make gate UNIT=eu_top_small` | Small build assembled from the netlists of `make synth UNIT=eu_top_small` under the `gate_ladder` test of the class testbench in Verilator, and from unknown state in Icarus (outside CI) |
+| `make lint-unit UNIT=eu_bf LAYOUT_Z=32` | Verilator, slang and Yosys elaboration of one unit, at a reduced circulant size when `LAYOUT_Z` is given |
+| `make accuracy-screen` | Screening of the min-sum rule in the NumPy port on the screening seed (outside CI) |
 
 The tools are the ones of the machine image: Verilator 5.052, slang, Yosys with
 `read_slang`, SymbiYosys, eqy, OpenSTA and the OpenROAD flow scripts with ASAP7. The accuracy
@@ -428,15 +431,22 @@ not fit around a 40 % core.
 
 ## Known Issues
 
-The min-sum accuracy target is met at sigma 0.476 (ratio 1.81) and missed at
-sigma 0.478 (ratio 2.28 against the allowed 2, `make accuracy`). The timing
-of the assembled top models no placement and no wire, and only units under
-35,000 cells have been laid out. No synthesized netlist has run a top-level
-test. Nine cover points of the test plan are listed gaps of `make coverage`,
-each without a cover property. No top-level stimulus makes a rebuilt codeword
-fail its CRC guard, so the REBUILD_GUARD event is checked at unit level only.
-The bimodal case of `make test-bf_array_single` has no successful
-nine-iteration decode, which only the top-level bimodal throughput tests
-exercise. Mutant m12 is waived, and m04 is proved equivalent only for a
-well-formed result stream. The full list is in the verification plan
+The block is not yet at its first release. The min-sum accuracy target is
+missed at both points on the seeds that no screening saw (ratios 3.03 at sigma
+0.476 and 2.05 at 0.478 against the allowed 2, `make accuracy`), and the
+iteration limit of 20 sets most of the gap. Only eu_patrol and eu_rec_arb
+have passed `make pnr`, and the lane units have a chosen reduced size but no
+layout. No synthesized netlist has run a top-level test or the reset-from-X
+check, although `make gate UNIT=eu_top_small` is in place. The timing of the
+assembled top models no placement and no wire, and the cut flow script has
+not yet timed a whole build. The cover point of a reset with jobs in every
+rung is a listed gap of `make coverage`. A one-cycle delay inside eu_bf
+between a returned read beat and its decode passes the unit bench. No
+top-level stimulus makes a rebuilt codeword fail its CRC guard, so the
+REBUILD_GUARD event is checked at unit level only. The bimodal case of `make
+test-bf_array_single` has no successful nine-iteration decode, which only the
+top-level bimodal throughput tests exercise. The bf_array bench fails at
+`LAYOUT_Z=32`, where the bench's syndrome-weight bounds do not fit the
+narrower weight field. Mutant m12 is waived, and m04 is proved equivalent only
+for a well-formed result stream. The full list is in the verification plan
 (`doc/verification.rst`, section 5).
