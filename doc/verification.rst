@@ -1662,12 +1662,13 @@ today.
        the waiter valid bits, and that fault has not been run again.
    * - Layout (``make pnr``) and synthesis of the whole top
      - The whole top is timed only as assembled from unit netlists and is
-       not laid out. Units are laid out one
-       at a time (``make pnr UNIT=...``), and only units under 35,000 cells
-       can be laid out on the build machine, so eu_regs and every larger unit
-       have no layout, and no unit is laid out at a reduced lane count.
-       eu_patrol (+215.4 ps setup at WC) and eu_rec_arb (+530.2 ps) pass
-       their summaries. No synthesized netlist has run a top-level test.
+       not laid out. Units are laid out one at a time (``make pnr
+       UNIT=...``), whole up to about 60,000 cells after synthesis and the
+       lane units at a reduced circulant size. eu_patrol (+215.4 ps setup at
+       WC) and eu_rec_arb (+530.2 ps) pass their summaries. The detailed
+       routing of eu_xor was stopped out of memory at 15.6 GB while other
+       builds shared the machine, after its global routing had met setup at
+       +0.05 ps. No other unit has a layout. No synthesized netlist has run a top-level test.
        ``make gate UNIT=eu_top_small`` (section 3.6.1) is in place, but the
        eu_ms netlist was not made and the build with the eu_bf netlist did
        not finish. The README gives the figures (Place and Route).

@@ -400,10 +400,18 @@ it (`EU_RESET_TIMED`), and synthesis still leaves it untimed. A run that was
 stopped is taken up at its first unfinished step with
 `EU_PNR_RESUME=1 make pnr UNIT=<unit>`.
 
-The block is far past 40,000 cells, so layout goes unit by unit. A run on
-this machine is limited to 35,000 cells, so eu_regs (42,757 cells) and every
-larger unit have not been laid out, and no unit has been laid out at a
-reduced size.
+The block is far past 40,000 cells, so layout goes unit by unit. One run on
+the 24 GB build machine reaches about 60,000 cells after synthesis, so eu_rec,
+eu_regs and eu_xor are laid out whole at the large build's size, eu_seq at the
+small build's 64 jobs, and the lane units at the reduced sizes of the
+Reduced Circulant Size table, eu_ms by its engines. Only eu_patrol and
+eu_rec_arb have passed so far. One run of `make pnr UNIT=eu_xor` passed
+synthesis, floorplan, placement, clock tree synthesis and global routing,
+where the repair after global routing left the setup WNS at +0.05 ps at WC
+with 995 buffers added at 43 % utilization. Its detailed routing was then
+stopped out of memory at 15.6 GB, 70 % through its first iteration, while
+top-level bench builds shared the machine, so eu_xor has no result row. The
+other units have not been started.
 
 The table below gives the result of each `make pnr UNIT=<unit>` run. Slacks
 are in ps and cells are counted after layout, without fill and tap cells.
