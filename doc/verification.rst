@@ -1599,22 +1599,21 @@ today.
        guard failures of members raise MISCORRECTION alone.
    * - CI time
      - The last run of ``bash .ci/run`` in a fresh clone with an empty HOME
-       and CI=true took 27 min 52 s (1,672 s) alone on the 8-core build
-       machine, with coverage and the macro-model builds in it, against an
-       aim of 30 minutes, and passed every check (143 tests, 30 formal runs,
-       28 mutants killed). The run before it took 30 min 18 s (1,818 s) with
-       unit benches of another tree built beside it. The two
-       plain top-level builds with coverage took about 11 minutes while the
-       unit tests ran beside them, the macro-model builds followed, the
-       top-level tests ended after about 24 minutes, and the mutants ended
-       last. The run peaked at about 16 GB of memory. A machine with two
-       cores will take far longer, and the 120-minute limit of CI has not
-       been tried there. A later fresh-clone run on the shared machine took
-       40 min 20 s. The order and priority changes of section 2 (macro-model
-       runs first, unit tests at nice 5, mutants by test time and on every
-       core after ``make test``) have not yet run in a full ``.ci/run``, so
-       their saving is not measured, and the per-test, per-build and
-       per-part times that the run now prints have not been read.
+       and CI=true took 54 min 31 s (3,271 s) on the 8-core build machine,
+       against an aim of 30 minutes. Its parts took: lint 120 s, elaboration
+       738 s, formal 106 s, ``make test`` 2,748 s and the mutants 3,271 s,
+       which ended last. The two plain top-level builds finished after 17
+       and 20 minutes and the macro-model large build took 822 s after them.
+       A layout shared the machine for the first 5 minutes, and a second
+       make started in the same folder near the end removed the results of
+       the tests that had ended, which were run again from the same
+       binaries and passed. The earlier runs took 27 min 52 s and 30 min
+       18 s, and one took 40 min 20 s. The order and priority changes of
+       section 2 (macro-model runs first, unit tests at nice 5, mutants by
+       test time and on every core after ``make test``) ran in this run, so
+       they have not made it faster, and the cause of the longer run has not
+       been found. A machine with two cores will take far longer, and the
+       120-minute limit of CI has not been tried there.
    * - Read return delay inside ``eu_bf``
      - A one-cycle delay of the load valid and data at the decoder input of
        ``eu_bf`` passed ``bf_array_single`` (section 3.1).

@@ -85,11 +85,17 @@ The two shipped builds are `eu_top_large` (eight channels) and `eu_top_small`
 CI runs `bash .ci/run`, which runs `make test` with `make lint`, `make elab`,
 `make formal` and `make mutants` beside it, then `make coverage` on the data
 of the `make test` runs. The benches compile through ccache with the cache in
-`build/ccache`, so the mutant copies reuse the objects of `make test`. Two
-runs of `bash .ci/run` in a fresh clone with an empty HOME and CI=true on
-the 8-core build machine passed every check with 143 tests passed and none
-failed. The last, alone on the machine, took 27 min 52 s, and the one before,
-with unit benches of another tree built beside it, 30 min 18 s.
+`build/ccache`, so the mutant copies reuse the objects of `make test`, and the
+run prints the wall time of each part and the 15 slowest tests. The last run
+of `bash .ci/run` in a fresh clone with an empty HOME and CI=true on the 8-core
+build machine took 54 min 31 s, against the aim of 30 minutes: `make test`
+took 45 min 48 s and the mutants ended last. Lint, elaboration, the 32 formal
+runs and the mutants (28 killed, 1 proved equivalent, 1 waived) passed in it.
+Its test results were lost to a second make started in the same folder near
+its end, and the 91 tests whose results were lost were run again from the
+same binaries and passed, so all 144 tests passed and `make coverage` then
+passed on the combined data. A layout shared the machine for the first
+5 minutes of the run.
 
 | Target      | Runs |
 |-------------|------|
@@ -121,19 +127,19 @@ scripts use NumPy (Debian package `python3-numpy`), and the benches ccache (Debi
 |--------|-------|--------|-------------|
 | Clean bypass, worst first host beat after the last input beat, 32 jobs in recovery (large and small) | 11 cycles | 12 | `make test-top_large_bypass_latency`, `make test-top_small_bypass_latency` |
 | Clean bypass, worst last host beat after the last input beat, 32 jobs in recovery (large and small) | 75 cycles | 80 | `make test-top_large_bypass_latency`, `make test-top_small_bypass_latency` |
-| Large build, every codeword in error, 4.34 model iterations on average | 5.367 M codewords/s | 3.5 M | `make test-top_large_throughput` |
+| Large build, every codeword in error, 4.34 model iterations on average | 5.368 M codewords/s | 3.5 M | `make test-top_large_throughput` |
 | Small build, every codeword in error, 4.15 model iterations on average | 1.395 M codewords/s | 1 M | `make test-top_small_throughput` |
 | Large build, every codeword in error, half at one and half at nine model iterations (5.00 on average) | 4.274 M codewords/s | 3.5 M | `make test-top_large_throughput_bimodal` |
 | Small build, every codeword in error, half at one and half at nine model iterations (5.00 on average) | 1.113 M codewords/s | 1 M | `make test-top_small_throughput_bimodal` |
-| eu_bf cycles a codeword at 4.93 model iterations | 355.1 | 400 (small), 457 (large) | `make test-bf_array_single` |
-| eu_bf cycles a codeword, 30 codewords at 1 model iteration and 30 at 9 (iteration limit 9, every one a failure), two of each in turn | 381.8 | 400 (small), 457 (large) | `make test-bf_array_single` |
+| eu_bf cycles a codeword at 4.56 model iterations | 324.6 | 400 (small), 457 (large) | `make test-bf_array_single` |
+| eu_bf cycles a codeword, 30 codewords at 1 model iteration and 30 at 9 (iteration limit 9, every one a failure), two of each in turn | 382.6 | 400 (small), 457 (large) | `make test-bf_array_single` |
 | Large build simulation speed, 16,146 cycles on a shared 8-core machine | 785 cycles/s | | `make test-top_large_throughput` |
 | eu_ms cycles a codeword at 5 and at 20 model iterations, one codeword at a time | 3,043 and 11,242 | | `make test-ms_unit` |
 | Host reads of blocks over the break-even threshold, 4 us a sensing (large and small) | 1.83 M codewords/s | 1.8 M (input bound) | `make test-top_large_soft_rate`, `make test-top_small_soft_rate` |
 | Deadline bound, random traffic through every rung with patrol running and the host at 90 % acceptance, DEADLINE_GUARD 20 us, worst margin before the deadline (large, small) | 21.91 us, 18.82 us | 0 or more | `make test-top_large_deadline_bound`, `make test-top_small_deadline_bound` |
 | Deadline bound, worst wait of a host read behind patrol sensings (large and small) | 1 sensing | at most 1 | `make test-top_large_deadline_bound`, `make test-top_small_deadline_bound` |
 | Min-sum frame error rate against floating sum-product, sigma 0.476 and 0.478, 2,000 codewords each on seeds 101 and 102 that no screening saw, log-sum check node (reference model, bit-exact to eu_ms in `make test-ms_unit`), table 15/4, offset 0 | 0.0455 against 0.0150, 0.1350 against 0.0660 (ratios 3.03 and 2.05) | at most 2 x | `make accuracy` |
-| RTL line and branch coverage merged over every `make test` run of both builds, after the listed exclusions | 95.0 % of lines (2,107 of 2,219), 97.9 % of branches (1,334 of 1,362) | 90 % each | `make coverage` |
+| RTL line and branch coverage merged over every `make test` run of both builds, after the listed exclusions | 94.9 % of lines (2,102 of 2,214), 97.9 % of branches (1,328 of 1,356) | 90 % each | `make coverage` |
 
 ### Synthesis
 
