@@ -460,7 +460,8 @@ top-level stimulus makes a rebuilt codeword fail its CRC guard, so the
 REBUILD_GUARD event is checked at unit level only. The bimodal case of `make
 test-bf_array_single` has no successful nine-iteration decode, which only the
 top-level bimodal throughput tests exercise. The bf_array bench fails at
-`LAYOUT_Z=32`, where the bench's syndrome-weight bounds do not fit the
-narrower weight field. Mutant m12 is waived, and m04 is proved equivalent only
+`LAYOUT_Z=32`, probably because the bench's syndrome-weight bounds do not fit
+the narrower weight field. The last fresh-clone CI run took 54 min 31 s against
+the aim of 30 minutes. Mutant m12 is waived, and m04 is proved equivalent only
 for a well-formed result stream. The full list is in the verification plan
 (`doc/verification.rst`, section 5).
