@@ -1067,3 +1067,514 @@ break-even threshold.
 
 The features not yet built are listed with the known issues in the
 verification plan.
+
+13 Implementation
+-----------------
+
+The block is implemented in the ASAP7 PDK with the OpenROAD flow scripts
+(Yosys with the slang front end, OpenSTA and OpenROAD) at one clock of
+2500 ps. Neither build fits a flat synthesis or a single layout run on the
+24 GB build machine. Every unit is therefore synthesized out of context, each
+build is timed as assembled from its own unit netlists, and layout goes unit
+by unit, with the lane datapaths at a reduced circulant size (section 2.6).
+
+13.1 Constraints
+~~~~~~~~~~~~~~~~
+
+Every run takes its flow settings from ``syn/config.mk`` and its clock and
+port delays from ``syn/constraint.sdc``. The clock is 2500 ps, and every input
+and output of a unit has a delay of 1500 ps. The logic between a port and a
+register thus gets 40 % of the cycle on each side of a unit-to-unit link and
+20 % is left for the wire, so a link meets at the top when both of its units
+meet on their own. Paths from a unit input straight to a unit output are
+timed in a group of their own, because they chain across units at the top.
+
+Synthesis leaves the reset untimed, because it is buffered only after
+placement. Layout gives the reset the 1500 ps input delay of a data input
+(``EU_RESET_TIMED``).
+
+13.2 Unit synthesis
+~~~~~~~~~~~~~~~~~~~
+
+``make synth UNIT=<unit>`` synthesizes one unit of the large build with the
+flow's Yosys (slang front end, ABC area script, hierarchy kept above the
+platform's keep size) and times it with OpenSTA and the slow-corner libraries
+before placement. It leaves the netlist, the cell statistics and ``sta.log``
+in ``build/syn/<unit>``, and ``sta.log`` lists the input-to-output paths one
+line a port pair.
+
+The following table gives the cells after synthesis, the macros and the worst
+setup slack of the register-bounded paths, each from one run of the target
+named in its row.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 9 16 9 26 16 14
+
+   * - Unit
+     - Cells
+     - Macros
+     - Worst slack
+     - Worst path
+     - Input-to-output paths
+     - Measured by
+   * - eu_bf
+     - 349,605
+     - 32 fakeregfile_128x64
+     - +598.4 ps
+     - ``rd_rvalid`` to the write enable of a buffer macro, 3 cells
+     - none
+     - ``make synth UNIT=eu_bf``
+   * - eu_precheck
+     - 149,575
+     - none
+     - +441.4 ps
+     - ``beat.data[53]`` to ``u_crc.stage_beat_contrib[12]``, 13 cells
+     - none
+     - ``make synth UNIT=eu_precheck``
+   * - eu_ingress
+     - 115,964
+     - 56 fakeram7_256x256
+     - +370.9 ps
+     - ``new_plane[0]`` to the ``rd_tready`` output, 12 cells
+     - none
+     - ``make synth UNIT=eu_ingress``
+   * - eu_enc
+     - 187,272
+     - 12 fakeregfile_32x46
+     - +14.9 ps
+     - ``enc_in_tvalid`` to ``u_stage.g_ram.u_ram/wr_ptr[1]``, 13 cells
+     - none
+     - ``make synth UNIT=eu_enc``
+   * - eu_out
+     - 81,949
+     - 28 fakeregfile_128x64
+     - +127.9 ps
+     - ``gate_clr.valid`` to ``mem[15][10]`` of the clean queue, 23 cells
+     - none
+     - ``make synth UNIT=eu_out``
+   * - eu_rec
+     - 51,389
+     - 16 fakeregfile_128x64
+     - +201.5 ps
+     - ``u_mshr/state[5]`` to the ``stat`` output (MSHRs in use), 17 cells
+     - none
+     - ``make synth UNIT=eu_rec``
+   * - eu_seq
+     - 116,176
+     - 14 fakeregfile_128x64
+     - +8.3 ps
+     - ``patrol.req_valid`` to the job table macro through ``u_arb``, 20
+       cells
+     - none
+     - ``make synth UNIT=eu_seq``
+   * - eu_regs
+     - 42,757
+     - none
+     - +308.0 ps
+     - ``paddr[3]`` to ``u_cfg/patrol_cap[6]``, 17 cells
+     - none
+     - ``make synth UNIT=eu_regs``
+   * - eu_ms
+     - 1,172,153
+     - 136 fakeregfile_128x64 and 153 fakeregfile_32x46
+     - +110.8 ps
+     - ``u_read/s4`` term column bit 6 (1,282 loads, unbuffered) to ``acc``
+       of lane 9, 14 cells
+     - none
+     - ``make synth UNIT=eu_ms``
+   * - eu_xor
+     - 34,759
+     - 20 fakeregfile_128x64
+     - +123.4 ps
+     - ``stripes[734]`` to a register of the request queue, 31 cells
+     - none
+     - ``make synth UNIT=eu_xor``
+   * - eu_llr
+     - 72,048
+     - none
+     - +510.1 ps
+     - ``llr[0].ready`` to ``u_code_fifo.mem[0][1455]``, 14 cells
+     - none
+     - ``make synth UNIT=eu_llr``
+   * - eu_patrol
+     - 11,232
+     - none
+     - +300.5 ps
+     - ``seq.die_idle[10]`` to a die claim flop, 22 cells
+     - ``seq.die_idle`` to ``seq.req_valid`` (11 cells), ``cfg`` to
+       ``seq.req_valid`` (3 cells)
+     - ``make synth UNIT=eu_patrol``
+   * - eu_rec_arb
+     - 1,889
+     - none
+     - +708.1 ps
+     - ``server.req_ready`` to the skid register of client slice 1, 8 cells
+     - none
+     - ``make synth UNIT=eu_rec_arb``
+
+The eu_patrol row is of the design before the patrol request was held until
+taken. The present eu_patrol has no input-to-output path (section 13.8), and
+its synthesis has not been run again.
+
+13.3 Registered links
+~~~~~~~~~~~~~~~~~~~~~
+
+No unit has a path from an input straight to an output, so no path chains
+across units at the top. The stages placed on links for this, or for a late
+input, are given in the following table with the latency each adds.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 36 30 22
+
+   * - Unit
+     - Registered stage
+     - Reason
+     - Latency added
+   * - eu_precheck
+     - The input beat, before the syndrome rotation and the zero count
+     - The beat arrives late in the cycle
+     - None
+   * - eu_out
+     - The clear input of the completion gate meets each claim in an
+       equality compare instead of the completed-bit lookup
+     - The clear arrives late in the cycle
+     - None
+   * - eu_out
+     - Each decoder header, before the notice room and the free sections
+       are looked at
+     - ``dec.ready`` and ``status_req.ready`` depend on registers only
+     - The first data beat of a decoded result waits one cycle more. The
+       clean path is unchanged
+   * - eu_regs
+     - PREADY, PSLVERR and PRDATA, from flops loaded in the setup phase,
+       which APB always follows with the access phase
+     - No input-to-output path
+     - None, every access still completes in two cycles
+   * - eu_seq
+     - The configuration and the default deadline, on entry
+     - No path starts at eu_regs
+     - A register write takes effect two cycles later
+   * - eu_seq
+     - The choice of the source that takes the next job table slot (host,
+       member and patrol requests, completion notices and rebuild events),
+       made from registered wait and turn flags instead of the other ports'
+       valids
+     - None of these readies depends on an input
+     - A new request source, a rebuild event and a notice that meets an
+       admission turn wait one cycle more
+   * - eu_seq
+     - The context pulse, sent in the first cycle of a descriptor offer
+       instead of at its handshake
+     - The pulse does not depend on ``desc_ready``
+     - None
+   * - eu_xor
+     - The event pulses, a cycle after the step they count. The ready of the
+       member-section input is low only while a slot beat that came back
+       beside a member beat is held
+     - No path from ``bulk_rd.rvalid`` to ``member_beat.ready`` or from
+       ``member.req_ready`` and ``stripes`` to ``evt``
+     - Events one cycle later
+   * - eu_llr
+     - ``dispatch.ready`` is raised only while the code FIFO has room
+     - No input-to-output path
+     - None
+   * - eu_ingress
+     - The read stream, before the job lookup. The slot frees, before the
+       pools
+     - The job lookup starts from a register. The read-port frees follow
+       the grants, which depend on late inputs
+     - Slot credits, arrival results and events one cycle later
+   * - eu_ingress
+     - Each read port takes its requests into a two-entry skid slice whose
+       registered ready is the grant, and the read is issued from the slice
+     - No port input reaches an output
+     - One cycle on the clean path, whose first beat leaves at cycle 11 of
+       12
+   * - eu_bulk_share
+     - A skid slice on each bulk client, and the returned data
+     - A client grant is a registered ready, and the store sees requests
+       from flops only. eu_out, eu_bf, eu_llr and eu_xor take read data in
+       request order (section 4.1)
+     - One cycle on the request and one on the returned data
+   * - eu_rec, eu_rec_arb
+     - The record ports of eu_rec and the client ports of eu_rec_arb end in
+       a pair of two-entry skid slices (``eu_slice_pair``) with ready from a
+       flop. The pair keeps the handshake order of its two ports, port 0
+       first in a shared cycle
+     - Ready from a flop, and no reordering of operations on one set
+       (record cache case 5)
+     - One cycle on each record port
+   * - eu_rec_arb
+     - The older slice head, into a request register, and the responses
+     - No input-to-output path
+     - Responses one cycle later
+   * - eu_rec
+     - The tag and record arrays are read from the set in the P1 register
+       (section 9.1)
+     - The acceptance decision does not drive the array addresses of all 16
+       macros
+     - A hit is answered one cycle later, and the set hold follows the new
+       stages
+   * - eu_rec
+     - A pending fill holds the ports whether or not its set is free
+     - No set compare on the path from the MSHR states through the fill
+       pick to ``req_ready``
+     - The ports are held while any fill is pending
+
+13.4 RAM tiling
+~~~~~~~~~~~~~~~
+
+The RAM wrappers tile an array over 4,096 bits with the macro kind of least
+placed area, counted as the LEF footprint with the 2 um placement halo. Kinds
+within 10 % of that least area are taken as equal, and the one with the fewest
+macros is used. A hard slot-store bank of eu_ingress (1,216 x 512 bits) is
+therefore 10 fakeram7_256x256 macros, and a soft bank is 4.
+
+A FIFO over 4,096 bits is held in an ``eu_ram_1r1w`` behind a two-entry output
+register (``eu_fifo_ram``), with the handshake, count and first-word
+fall-through of the flop form. This applies to ``u_stage`` of eu_enc
+(8 x 529 bits) and ``u_status_q`` of eu_seq (256 x 19 bits).
+
+13.5 Min-sum decoder
+~~~~~~~~~~~~~~~~~~~~
+
+eu_ms reads its schedule table two entries ahead and looks up the scoreboard
+one cycle before the issue, so the issue decision depends on registers only.
+Each enable and address of the posterior, message sign and check state
+memories comes from a register of its own that reaches at most 32 macros.
+The check state is split into five lane groups for this, and the load beats
+are registered before they are written. A read reaches its macros one cycle
+after the issue, and a read of a column whose new posterior is still in the
+write engine takes it from there (section 7.4).
+
+The check-node datapath of the read stages is a lane module, eu_ms_check,
+placed 256 times. The flow keeps each instance and maps it in an ABC run of
+its own, because eu_ms_read with the 256 lanes written as loops needs about
+10.6 GB in Yosys and as much again in ABC. ``make synth UNIT=eu_ms`` takes
+33 min at a peak of 5.0 GB.
+
+The engines are also synthesized on their own. Their RAM and
+engine-to-engine signals are unit ports in these runs and get the 1500 ps
+boundary budget, which is tighter than a register or a macro pin in context.
+The following table gives the engine runs.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 22 9 9 26 18
+
+   * - Engine
+     - Measured by
+     - Cells
+     - Worst slack
+     - Worst path
+     - Input-to-output paths
+   * - eu_ms_check, one check-node lane
+     - ``make synth UNIT=eu_ms_check``
+     - 2,455
+     - +92.7 ps
+     - ``sums`` to ``hold[5]`` (stage 6), 27 cells, and +1,600.4 ps register
+       to register (``var4`` to ``acc``, 24 cells)
+     - ``offset`` to ``hold`` (8 cells)
+   * - eu_ms_syn
+     - ``make synth UNIT=eu_ms_syn``
+     - 170,130
+     - +252.7 ps
+     - ``load_beat[5]`` to a register of the ``u_contrib`` rotator, 20 cells
+     - none
+   * - eu_ms_write
+     - ``SYNTH_MEMORY_MAX_BITS=8704 make synth UNIT=eu_ms_write``
+     - 136,044
+     - +227.4 ps
+     - ``slot[0]`` to ``msg_raddr[5]``, 18 cells
+     - 4 engine-to-engine pairs (``release_iter`` and ``token`` to
+       ``layer_done`` and ``msg_re``)
+   * - eu_ms_read
+     - ``make synth UNIT=eu_ms_read``
+     - not run
+     - not run
+     - Not synthesized alone at Z = 256 on the present design
+     -
+
+Every register-bounded path of the engines that were run meets. The
+``offset`` paths fail their group in an engine run (by up to 1,183.7 ps in
+the last eu_ms_read run, of an earlier design), but ``offset`` is a register
+of eu_ms, so they are register-bounded in context. ``SYNTH_MEMORY_MAX_BITS`` lets the two hold
+registers of eu_ms_write (2 x 4,352 bits) pass the flow's memory check in the
+engine run.
+
+``make timing UNIT=<unit>`` takes the netlist of ``make synth UNIT=<unit>``
+(or the file given as ``NETLIST=``) into OpenROAD on an unplaced floorplan at
+40 % utilization and runs ``repair_design -pre_placement -buffer_gain 4``,
+which builds a buffer tree on every high-fanout net and then fixes the
+library's slew and load limits. It times the register-to-register paths at
+the slow corner at 2500 ps, with macro pins counted as register pins, and
+prints the worst slack, the failing endpoints with their total negative slack
+and the 20 worst endpoints one line each, in
+``build/timing/<unit>/timing.log``. The repair sees pin loads and no wires,
+so the figure holds the logic and fanout delay only and leaves out the wire
+delay that placement adds. The target fails when OpenROAD fails or a figure
+cannot be read, and it does not fail on a negative slack. The following table
+gives its run on the eu_ms netlist of section 13.2.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 16 12 30 12 14
+
+   * - Buffers inserted
+     - Cells
+     - Worst slack
+     - Worst path
+     - Run
+     - Measured by
+   * - 116,902
+     - 1,172,153 to 1,289,055
+     - +1,364.3 ps
+     - ``u_write/w1[46]`` to ``u_write/p2[1681]``, 32 cells
+     - 9 min 43 s, 6.0 GB
+     - ``make timing UNIT=eu_ms``
+
+13.6 Assembled builds
+~~~~~~~~~~~~~~~~~~~~~
+
+``make synth UNIT=eu_top_large`` (``UNIT=eu_top_small`` for the small build,
+no UNIT for both) synthesizes every unit that eu_top places once for every
+parameter set the build gives it, eu_bf once on its own, and the glue of the
+build with every unit as a black box. OpenSTA then links the build's own
+netlists and times the top at the slow corner at 2500 ps, with the 1500 ps
+port delays of section 13.1 on the top ports. No placement or wire is
+modelled, and no optimization crosses a unit boundary.
+
+A unit netlist is kept in ``build/syn/units`` and reused while its sources,
+parameters and settings are unchanged. The settings are ``syn/config.mk``,
+``syn/constraint.sdc``, the synthesis hooks ``syn/rom.tcl`` and
+``syn/boxes.tcl``, ``syn/unit.sh``, ``syn/flow.sh`` and the Yosys and flow
+versions. A netlist made elsewhere can be taken with
+``EU_NETLIST_<unit>=<file>`` once its sources are found equal to the tree's.
+A netlist of a unit folder of this flow is matched by the parameters, black
+boxes and source digests in the ``stamp.json`` beside it, and a netlist of
+``make synth UNIT=<unit>`` (only for a unit without parameters) by the
+sources of the tree it was built in.
+
+The run fails on any of the following, and a netlist that does not link is
+not timed:
+
+* a missing netlist or an unresolved cell
+* a unit pin that does not match its netlist
+* a module defined twice
+* an unconstrained endpoint
+* a timing report that cannot be read
+
+Otherwise the run writes ``build/syn/top_<build>/summary.txt``, which lists
+the failed checks first, then the worst register-to-register paths, the worst
+paths between units, the worst path of every unit link and one line a top
+port bus. The reset is not timed, so the ``load_open`` register of eu_ms,
+which only the reset drives, is listed as untimed.
+
+The following table gives the figures of one run of ``make synth
+SYNTH_SKIP=eu_ms EU_NETLIST_eu_ms=<file>``, with the eu_ms netlist of ``make
+synth UNIT=eu_ms`` of the same sources. The run took 29 min for both builds,
+with a peak of 13.9 GB in the timing of the large build.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 20 14 22 10 22
+
+   * - Build
+     - Worst slack
+     - Worst register-to-register
+     - Worst between units
+     - Failing endpoints
+     - Measured by
+   * - eu_top_large
+     - +28.8 ps, ``req_valid`` port to a job table macro of eu_seq
+     - +110.8 ps, inside eu_ms
+     - +1,230.9 ps, eu_bf_array result FIFO to the result CRC of eu_out
+     - 0
+     - ``make synth UNIT=eu_top_large``
+   * - eu_top_small
+     - +110.8 ps, inside eu_ms
+     - +110.8 ps, inside eu_ms
+     - +1,412.0 ps, eu_xor result FIFO to the result CRC of eu_out
+     - 0
+     - ``make synth UNIT=eu_top_small``
+
+Every top port with a timed path meets, the worst being ``req_valid``
+(+28.8 ps) and ``enc_in_tvalid`` (+134.4 ps), which reach a macro enable
+within the 1000 ps left after the input delay. The AXI burst, length and size
+fields, ``bready``, ``rready``, ``wlast``, ``rlast`` and ``pprot`` have no
+timed path, because those outputs are driven by constants and those inputs
+reach no register.
+
+These figures were measured with the earlier form of the flow script, which
+did the module renaming and the netlist checks in Python. The present script
+has not yet timed a whole build. Its plan, link and checks have run on real
+unit netlists with five port-only stand-ins, and each failure listed above
+was shown on a deliberate case in a copy (the unconstrained endpoint on a
+small hand-written netlist only).
+
+13.7 Reduced sizes
+~~~~~~~~~~~~~~~~~~
+
+One layout run on the 24 GB build machine reaches about 60,000 cells after
+synthesis. Each lane unit is therefore built at the largest circulant size of
+section 2.6 at which it fits, and eu_ms, which does not fit whole even at
+Z = 8 (84,188 cells), is split into its engines. The following table gives
+the cells after synthesis at the chosen size, from one run of the target
+named in each row.
+
+========================= === ====== ===================== =========== ======================================================================
+Unit or engine            Z   Cells  Macros                Worst slack Measured by
+========================= === ====== ===================== =========== ======================================================================
+eu_ingress                64  51,058 104 fakeram7_128x64   +398.4 ps   ``make synth UNIT=eu_ingress LAYOUT_Z=64``
+eu_precheck               64  34,628 none                  +553.6 ps   ``make synth UNIT=eu_precheck LAYOUT_Z=64``
+eu_out                    64  40,201 10 fakeregfile_128x64 +128.8 ps   ``make synth UNIT=eu_out LAYOUT_Z=64``
+eu_enc                    64  49,556 none                  +411.8 ps   ``make synth UNIT=eu_enc LAYOUT_Z=64``
+eu_bf                     32  42,971 4 fakeregfile_128x64  +640.2 ps   ``make synth UNIT=eu_bf LAYOUT_Z=32``
+eu_llr                    128 39,678 none                  +526.7 ps   ``make synth UNIT=eu_llr LAYOUT_Z=128``
+eu_ms_read with its lanes 16  53,790 none                  -23.1 ps    ``make synth UNIT=eu_ms_read LAYOUT_Z=16``
+eu_ms_syn                 64  40,045 none                  +404.0 ps   ``make synth UNIT=eu_ms_syn LAYOUT_Z=64``
+eu_ms_write               64  45,812 none                  +154.8 ps   ``SYNTH_MEMORY_MAX_BITS=8704 make synth UNIT=eu_ms_write LAYOUT_Z=64``
+eu_ms_unload              64  4,632  2 fakeregfile_128x64  +561.4 ps   ``make synth UNIT=eu_ms_unload LAYOUT_Z=64``
+========================= === ====== ===================== =========== ======================================================================
+
+eu_bf is shown to be at its largest size by a measured miss one size up
+(87,761 cells at Z = 64), and eu_llr by its full-size run of section 13.2.
+The next size up of the other units has not been synthesized. The units that
+place or check the codeword fields stop at Z = 64 (section 2.6).
+
+The eu_ms_read run misses by 23.1 ps from the sums of a check-node lane to the
+``token_state`` output. That output is an engine port, which gets the 1500 ps
+boundary budget only in an engine run, and the miss is listed as such.
+
+13.8 Layout
+~~~~~~~~~~~
+
+``make pnr UNIT=<unit>`` runs the stock OpenROAD flow scripts on one unit with
+the configuration and constraints of ``make synth``, through floorplan,
+placement, clock tree synthesis, global and detailed routing and the final
+report. The layout settings are in ``syn/pnr.mk``, each with its reason.
+``LAYOUT_Z=<z>`` lays a lane unit out at a reduced size. The run leaves the
+routed design and ``summary.txt`` in ``build/pnr/<unit>``, and
+``EU_PNR_RESUME=1`` takes a stopped run up at its first unfinished step.
+Timing is read from the RCX parasitics of the routed design at the slow (WC)
+and fast (BC) corners. The summary fails when a figure cannot be read from
+the reports or when a net is unrouted, the router reports a DRC violation,
+any setup or hold slack is negative, a port has no delay or the clock is not
+the 2500 ps of the constraints.
+
+The block is far past 40,000 cells, so it is laid out unit by unit. eu_rec,
+eu_regs, eu_xor, eu_patrol and eu_rec_arb fit one run and are laid out whole
+at the large build's size. eu_seq is past the reach with 256 jobs (section
+13.2) and is laid out at the small build's 64 jobs. The lane units are laid
+out at the sizes of section 13.7, and eu_ms by its engines. The results are
+given in the Place and Route table of the README.
+
+eu_rec_arb takes its client requests into slices and registers the request to
+the server and the responses, so it has no input-to-output path. Its core is
+set to 30 % utilization, because its 338 ports do not fit around a 40 % core.
+eu_patrol holds a request until it is taken, and eu_seq refuses one for a
+busy die at the handshake (section 10.1.1), so no input of eu_patrol reaches
+an output. The reset paths meet at +975.4 ps setup at WC in ``make pnr
+UNIT=eu_rec_arb`` and at +631.3 ps in ``make pnr UNIT=eu_patrol``.

@@ -158,7 +158,7 @@ one configuration (`syn/config.mk` with `syn/pnr.mk`) and one SDC
 laid out whole at the large build's size, eu_seq at the small build's 64
 jobs, the lane units at the reduced circulant size that their make target
 gives, and eu_ms by its four engines. The reasons and the cell counts are in
-the functional specification, section 13.
+the functional specification, sections 13.7 and 13.8.
 
 The following table gives the result of each `make pnr` run. Slacks are in
 ps at the slow (WC) and fast (BC) corners, and cells are counted after layout
