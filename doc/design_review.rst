@@ -15,8 +15,10 @@ plan, R10 to R14 from a second reading against the requirements, R15 and
 R16 from a review of the landed control logic, R17 to R22 from a review of
 the soft path, rebuild, patrol and the unit timing runs, R23 to R27 from
 a review of the closure plan that answers them, R28 to R36 from a review of
-the closure landings, and R37 to R41 from a review of the layout and release
-plan.
+the closure landings, R37 to R41 from a review of the layout and release
+plan, and R42 to R47 from a review of the landing that made Z a parameter,
+shared the bulk read core, added the cover properties and measured accuracy
+on fresh seeds.
 
 .. list-table::
    :header-rows: 1
@@ -242,7 +244,7 @@ plan.
        from a slice checked. ``make synth UNIT=eu_top_large`` (+28.8 ps,
        worst path between units +1,230.9 ps) and ``make synth
        UNIT=eu_top_small`` (+110.8 ps, +1,412.0 ps) with no failing
-       endpoint (README, Assembled Top)
+       endpoint (functional specification, section 13.6)
    * - R20
      - ``eu_rec`` missed by 160.2 ps on the acceptance decision, which drove
        the tag and record array addresses through a 17-load net.
@@ -352,7 +354,7 @@ plan.
        after synthesis.
      - ``make code-check`` on every table, ``make lint-unit`` at the reduced
        sizes, and the cell counts of ``make synth UNIT=<unit> LAYOUT_Z=<z>``
-       (README, Reduced Circulant Size). Layout at these sizes is not done
+       (functional specification, section 13.7). Layout at these sizes is not done
    * - R30
      - No synthesized netlist had run a top-level test, and nothing showed
        that the block leaves reset from X with its control outputs known.
@@ -424,7 +426,7 @@ plan.
      - Release needs ``make synth`` of both builds with no negative setup
        slack, and a failing full-size path is fixed in the RTL.
      - Not run on the final sources. The last assembled run met on both
-       builds (README, Assembled Top)
+       builds (functional specification, section 13.6)
    * - R38
      - At Z = 64 neither ``eu_bf`` nor ``eu_ms`` fits one layout run.
      - Medium
@@ -456,6 +458,69 @@ plan.
      - Every measurement is kept with its rule, seed and result, and a rule
        adopted after screening gets seeds of its own.
      - The measurement log of the verification plan (section 3.3.1)
+   * - R42
+     - A Verilator build of the eu_bf netlist (350,297 cells) inside the RTL
+       top was still elaborating after 32 minutes, and the whole small build
+       is about 2.3 million cells, so the class testbench cannot be the only
+       way to run a top-level test at gate level.
+     - High
+     - The assembled full-size netlist of the small build runs a directed
+       replay bench in Icarus, from a case file that a class-testbench run at
+       RTL writes with its stimulus and the model's expected outputs. The
+       bench runs once from random flop values for the data and once from X
+       for the control outputs.
+     - ``make gate UNIT=eu_top_small``, both runs (replay in Icarus from
+       random flop values and from X). Not done
+   * - R43
+     - The reset test resets with jobs in the Hard and Retry rungs only, so a
+       reset during an ``eu_ms`` decode, with an ``eu_xor`` accumulator part
+       filled, during a patrol sensing or with a record write-back in flight
+       has never run.
+     - High
+     - A top-level test in both builds resets with jobs in every rung, then
+       checks that every job accepted after the reset completes exactly once
+       and that slots and credits are restored.
+     - ``top_large_reset_every_rung``, ``top_small_reset_every_rung`` and the
+       ``c_reset_rungs`` cover point. Not done
+   * - R44
+     - A one-cycle delay inside ``eu_bf`` between a returned read beat and its
+       decode passes the unit bench, because no check counts the cycles of a
+       decode.
+     - Medium
+     - The ``eu_bf`` bench checks the cycles of every decode exactly against
+       the figure of the functional specification.
+     - The decode-cycle check of the ``eu_bf`` bench in ``make
+       test-bf_array`` and ``make test-bf_array_single``, and a delay planted
+       on a copy that must fail it. Not done
+   * - R45
+     - Five generated layout code tables of about 2,400 lines each are
+       committed beside the code table, and one of them (Z = 8) is used by no
+       run.
+     - Low
+     - A layout table is generated into the build folder whenever a make
+       target is given a reduced Z, and only the full-size table is
+       committed.
+     - ``make lint-unit`` and ``make pnr`` at a reduced Z from a clean clone,
+       with the layout tables generated into the build folder. Not done
+   * - R46
+     - The detailed route of ``eu_xor`` was stopped out of memory at 15.6 GB
+       while top-level bench builds shared the machine, so no unit beyond
+       ``eu_patrol`` and ``eu_rec_arb`` has a layout.
+     - High
+     - Layouts run back to back in one background queue, and no other job
+       above a few GB runs while a detailed route is in progress.
+     - ``make pnr`` of every unit at its stated size (README, Place and
+       Route). Not done
+   * - R47
+     - The README was 467 lines and carried the history of runs (results lost
+       to a second make, machine load, stopped runs) beside the figures,
+       where a short README is required.
+     - Low
+     - A short README with the block diagram, features, measured results
+       with their make targets, use and known issues. The implementation
+       figures go to a numbered section of the functional specification,
+       which states what was run and its result.
+     - Read at release. Not done
 
 A further point from the budget review is kept as a requirement rather than a
 fault. Reads of blocks over the threshold carry three planes, so their rate is

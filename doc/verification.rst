@@ -1565,7 +1565,8 @@ today.
        no wire, no optimization crosses a unit boundary, and the reset is not
        timed. The eu_ms netlist of that run was made by ``make synth
        UNIT=eu_ms`` and imported, because the run leaves the 33-minute eu_ms
-       synthesis out. The README gives the figures (Assembled Top).
+       synthesis out. The figures are in section 13.6 of the functional
+       specification.
    * - Record port slice order
      - The two record port slices of ``eu_rec`` keep the handshake order of
        both ports. A head that has two older operations of the other port
@@ -1622,18 +1623,10 @@ today.
        tightly enough to fail on one cycle.
    * - Coverage target
      - ``make coverage`` passes its limits over every ``make test`` run of
-       the fresh-clone CI run: 95.0 % of the lines (2,107 of 2,219) and
-       97.9 % of the branches (1,334 of 1,362) of ``rtl/`` after the
-       exclusions of section 2.1. The figures are from the run before
-       ``top_small_note_lost`` and before the cover properties of retry at
-       each table entry, the record write-back wait, write-back and fetch
-       errors, reset with jobs in every rung, patrol preemption, the long
-       patrol list, K and no K in a rebuild and the rebuild of the parity
-       member. Those properties have been run only in their named tests on
-       the large build (section 4), and the small build has not been run
-       with them. Reset with jobs in every rung (``c_reset_rungs``) is the
-       one listed gap in ``dv/coverage/known_gaps.txt``, because ``reset``
-       resets with jobs in the Hard and Retry rungs only. The patrol
+       the fresh-clone CI run, after the exclusions of section 2.1. The
+       README gives the figures (Measured Results). Reset with jobs in every
+       rung (``c_reset_rungs``) is the one listed gap in
+       ``dv/coverage/known_gaps.txt``. The patrol
        preemption property counts a host descriptor offered while the
        patrol read of its die is at the channel, from its handshake until
        its hard plane is checked. The sensing lies within that span and is
@@ -1643,6 +1636,22 @@ today.
        ``eu_ram_1r1w_macro`` are evaluated at elaboration only and count as
        uncovered. Coverage slowed the ``bf_array_single`` bench by 5 % to
        12 %, and its cost on a top-level test has not been measured apart.
+   * - Reset with jobs in every rung
+     - ``reset`` resets with jobs in the Hard and Retry rungs only, because
+       none of its jobs reaches Soft or names a stripe group. A reset during
+       an ``eu_ms`` decode, with an ``eu_xor`` accumulator part filled,
+       during a patrol sensing or with a record write-back in flight has not
+       run at the top level, and ``c_reset_rungs`` is unreached.
+   * - Bimodal case of ``bf_array_single``
+     - The nine-iteration codewords of the bimodal case run at an iteration
+       limit of 9, and none of them is corrected, so the bench has no
+       successful nine-iteration decode. Only ``top_*_throughput_bimodal``
+       decodes such codewords to success.
+   * - Layout code tables
+     - The layout code tables of Z = 128, 64, 32, 16 and 8 (``eu_code_z*``
+       and ``eu_edge_z*``) are committed beside the full-size tables,
+       although they are generated output. The Z = 8 table is used by no
+       run.
    * - Formal and mutant limits
      - ``make formal`` (section 3.4) proves its properties at reduced sizes
        only. The ``seq_sweep`` proof cuts the other job-table sources free,
@@ -1663,14 +1672,19 @@ today.
      - The whole top is timed only as assembled from unit netlists and is
        not laid out. Units are laid out one at a time (``make pnr
        UNIT=...``), whole up to about 60,000 cells after synthesis and the
-       lane units at a reduced circulant size. eu_patrol (+215.4 ps setup at
-       WC) and eu_rec_arb (+530.2 ps) pass their summaries. The detailed
+       lane units at a reduced circulant size. eu_patrol and eu_rec_arb pass
+       their summaries. The detailed
        routing of eu_xor was stopped out of memory at 15.6 GB while other
        builds shared the machine, after its global routing had met setup at
-       +0.05 ps. No other unit has a layout. No synthesized netlist has run a top-level test.
-       ``make gate UNIT=eu_top_small`` (section 3.6.1) is in place, but the
-       eu_ms netlist was not made and the build with the eu_bf netlist did
-       not finish. The README gives the figures (Place and Route).
+       +0.05 ps. No other unit has a layout. The README gives the figures
+       (Place and Route), and section 13.8 of the functional specification
+       the size at which each unit is laid out.
+   * - Gate-level top test
+     - No synthesized netlist has run a top-level test, and the check that
+       the block leaves reset from X with every control output known has not
+       run on a netlist of a whole build. ``make gate UNIT=eu_top_small``
+       (section 3.6.1) is in place, but the eu_ms netlist was not made and
+       the build with the eu_bf netlist did not finish.
    * - Unit benches at a reduced size
      - ``bf_array`` built with ``LAYOUT_Z=32`` fails from job 15 on, where the
        decoder and the model disagree on iterations and corrected bits. The
@@ -1686,5 +1700,6 @@ today.
      - The flow script of ``make synth UNIT=eu_top_small`` was cut to
        planning, reuse, the checks of ``syn/top.tcl`` and the summary. Its
        plan matches the earlier script's, and its failures were shown on
-       deliberate cases, but it has not timed a whole build, so the
-       assembled figures of the README come from the earlier script.
+       deliberate cases, but it has not timed a whole build, so the figures
+       of section 13.6 of the functional specification come from the earlier
+       script.

@@ -71,15 +71,13 @@ The two shipped builds are `eu_top_large` (eight channels) and `eu_top_small`
 has one eu_bf, one eu_ms, 64 jobs, 16 hard-plane slots of which 2 also hold
 soft planes, one stripe accumulator, two patrol cursors and a 512-entry
 record cache. Both parameter
-sets are tabled in the functional specification, section 1. The file lists
-are `rtl/eu_large.f` and `rtl/eu_small.f`, with the bound checkers in
-`rtl/eu_checkers.f`.
+sets are tabled in the functional specification, section 1.
 
 ## Folders
 
 | Folder     | Contents |
 |------------|----------|
-| `rtl/`     | Design, one folder a unit, with `.f` file lists |
+| `rtl/`     | Design, one folder a unit, with `.f` file lists (`rtl/eu_large.f`, `rtl/eu_small.f`, `rtl/eu_checkers.f`) |
 | `dv/`      | Reference model, top-level environment and tests, unit and gate-level benches |
 | `doc/`     | Functional specification, interface description, registers, records, design review, verification plan |
 | `model/`   | Murphi models of the record cache |
@@ -91,9 +89,9 @@ are `rtl/eu_large.f` and `rtl/eu_small.f`, with the bound checkers in
 
 CI runs `bash .ci/run`, which runs `make test` with `make lint`, `make elab`,
 `make formal` and `make mutants` beside it, then `make coverage` on the data
-of the `make test` runs. The benches compile through ccache with the cache in
-`build/ccache`, so the mutant copies reuse the objects of `make test`. The run
-prints the wall time of each part and the 15 slowest tests.
+of the `make test` runs, and prints the wall time of each part and the 15
+slowest tests. The benches compile through ccache with the cache in
+`build/ccache`.
 
 | Target      | Runs |
 |-------------|------|
@@ -186,18 +184,19 @@ without fill and tap cells. A unit with no figures has not passed layout.
 ## Known Issues
 
 The block is not yet at its first release. The open items are listed below,
-one line each with its reason, and the verification plan (section 5, Known
-Issues) holds the full list with the figures.
+one line each with its reason. The verification plan holds the full list
+with the figures (section 5, Known Issues).
 
-* Min-sum accuracy misses the target at both points (ratios 3.03 and 2.05
-  against 2), mostly because of the iteration limit of 20.
+* Min-sum accuracy misses the target at both points, mostly because of the
+  iteration limit of 20.
 * Only eu_patrol and eu_rec_arb have passed `make pnr`. The eu_xor route was
   stopped out of memory, and no other unit has been run.
 * No synthesized netlist has run a top-level test or the reset-from-X check,
-  because the small build's netlist run has not finished.
+  because the eu_ms netlist was not made and the eu_bf netlist build did not
+  finish.
 * The timing of the assembled top models no placement or wire, and the
   present flow script has not yet timed a whole build.
-* eu_ms_read at Z = 16 misses by 23.1 ps on an engine port, which gets the
+* eu_ms_read misses timing at Z = 16 on an engine port, which gets the
   boundary budget only in an engine run.
 * Reset with jobs in every rung is untested (`c_reset_rungs` is a listed
   coverage gap), because the reset test holds jobs in the Hard and Retry
@@ -210,9 +209,9 @@ Issues) holds the full list with the figures.
   nine-iteration decode, so only the top-level bimodal tests exercise one.
 * The bf_array bench fails at `LAYOUT_Z=32`, probably because its
   syndrome-weight bounds do not fit the narrower weight field.
-* Five layout code tables (Z = 8 to 128) are committed beside the code table,
-  although they are generated output that belongs in the build folder.
-* CI took 54 min 31 s against the aim of 30 minutes, and the cause has not
-  been found.
+* The layout code and edge tables of Z = 8 to 128 are committed beside the
+  full-size tables, although they are generated output.
+* The fresh-clone CI run takes longer than the aim of 30 minutes, and the
+  cause has not been found.
 * Mutant m12 is waived, and m04 is proved equivalent only for a well-formed
   result stream.
