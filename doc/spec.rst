@@ -524,8 +524,10 @@ This section defines ``eu_ms`` exactly, and the reference model follows it bit
 for bit. The channel LLR L of a bit lies in -15 to 15. Check messages R are
 sign and 5-bit magnitude (-31 to 31), and posteriors are 8-bit two's
 complement saturated to -127 to 127. Check messages start at zero and
-posteriors P at L. Layers are the base rows 0 to 15 in order, and an
-iteration is one pass over all layers.
+posteriors P at L. Layers are decoded in the order of the table
+``LAYER_ORDER`` of ``eu_code_pkg``, which gives the base row taken at each
+layer position (rows 0 to 15 in order), and an iteration is one pass over all
+layers.
 
 For every circulant (r, c, s) of the layer and check m, the extrinsic value is
 x = sat127(P[c][(m + s) mod 256] - R[r][c][m]) and the variable message is

@@ -224,6 +224,9 @@ MS_QBANKS = 3       # layers held in the message buffer
 MS_HOLDS = 2        # layers of check state held for the write engine
 MS_ITERS = 20
 
+# Decode order of the layers, the row taken at each layer position
+LAYER_ORDER = list(range(ROWS))
+
 
 def ms_orders(base):
     """Read and write order of the circulants of each layer.
@@ -269,6 +272,8 @@ def flat_table(w, vals, fmt):
 
 
 def check_schedule(base, z=Z):
+    if sorted(LAYER_ORDER) != list(range(ROWS)):
+        return "layer order is not a permutation of the rows"
     _col_edges, _beat, sched = tables(base)
     slots = ms_write_tables(base, sched, z)
     for r in range(ROWS):
@@ -485,6 +490,8 @@ def body(w, base, z):
     w("  // ---------------------------------------------------------------------------")
     w("  // Layered schedule: one entry a circulant, layers in row order")
     w("  // ---------------------------------------------------------------------------")
+    w("  localparam int unsigned LAYER_ORDER [CODE_ROWS] = " + sv_array(LAYER_ORDER, "%d") + ";")
+    w("")
     for name, idx, typ, fmt in (("SCHED_ROW", 0, "logic [3:0]", "4'd%d"),
                                 ("SCHED_COL", 1, "logic [7:0]", "8'd%d"),
                                 ("SCHED_SHIFT", 2, shift_typ, shift_fmt),

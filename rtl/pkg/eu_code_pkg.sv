@@ -303,6 +303,8 @@ package eu_code_pkg;
   // ---------------------------------------------------------------------------
   // Layered schedule: one entry a circulant, layers in row order
   // ---------------------------------------------------------------------------
+  localparam int unsigned LAYER_ORDER [CODE_ROWS] = '{0, 1, 2, 3, 4, 5, 6, 7, 8, 9, 10, 11, 12, 13, 14, 15};
+
   localparam logic [3:0] SCHED_ROW [SCHED_LEN] = '{
     4'd0, 4'd0, 4'd0, 4'd0, 4'd0, 4'd0, 4'd0, 4'd0, 4'd0, 4'd0, 4'd0, 4'd0, 4'd0, 4'd0, 4'd0, 4'd0,
     4'd0, 4'd0, 4'd0, 4'd0, 4'd0, 4'd0, 4'd0, 4'd0, 4'd0, 4'd0, 4'd0, 4'd0, 4'd0, 4'd0, 4'd0, 4'd0,
