@@ -524,10 +524,13 @@ This section defines ``eu_ms`` exactly, and the reference model follows it bit
 for bit. The channel LLR L of a bit lies in -15 to 15. Check messages R are
 sign and 5-bit magnitude (-31 to 31), and posteriors are 8-bit two's
 complement saturated to -127 to 127. Check messages start at zero and
-posteriors P at L. Layers are decoded in the order of the table
-``LAYER_ORDER`` of ``eu_code_pkg``, which gives the base row taken at each
-layer position (rows 0 to 15 in order), and an iteration is one pass over all
-layers.
+posteriors P at L. An iteration is one pass over all layers, and the layers
+are decoded in the order of the table ``LAYER_ORDER`` of ``eu_code_pkg``,
+which gives the base row taken at each layer position. The order is rows 0,
+8, 1, 7, 6, 9, 10, 4, 12, 5, 11, 14, 2, 3, 13 and 15, which starts at row 0
+and takes next the unused row that shares the most columns with the last one.
+It was adopted by the layer-order screening of the Eupheme-LDPC Verification
+Plan (Schedule and table screening on seed 500).
 
 For every circulant (r, c, s) of the layer and check m, the extrinsic value is
 x = sat127(P[c][(m + s) mod 256] - R[r][c][m]) and the variable message is
@@ -603,6 +606,16 @@ generator may order the circulants differently within a layer for the two
 engines, but never moves one to another layer. At most three layers are open
 at once, because the message buffer holds three layers and the write engine
 holds the check state of two.
+
+Every rule of the pipeline is stated in layer positions of ``LAYER_ORDER``,
+and the layer after the last one of an iteration is the first of the next. The
+generator derives the schedule, the write order and the stall figures from the
+same order, so ``eu_ms`` follows any order that passes the schedule checks of
+``make code-check``. A layer is known
+to the scoreboard, the write tags, the check state and the syndrome by its
+base row, which is unique among the three open layers because every row is
+decoded once an iteration. Only the iteration end is taken from the position
+(the last entry of the schedule and the last layer of the write order).
 
 The decoder keeps its state in the following memories, each behind
 ``eu_ram_1r1w``. Each enable and address of the posterior, message sign and
@@ -681,7 +694,8 @@ of the column is issued. The first write of a layer follows its last read by
 three back to be issued, and its last read for that of the layer two back. The
 generator orders each layer so that it writes first the columns that the next
 two layers read, and reads last the columns that the two layers before it
-write.
+write. ``make code-check`` fails a schedule in which a read would find the
+write before the newest one of its column still in flight.
 
 The hard decisions are checked by a syndrome that starts from the channel
 decisions and is updated from the decision changes of every posterior write,
@@ -689,8 +703,8 @@ rotated to each row of the column. After the last write of an iteration, the
 write engine waits 8 cycles for the zero test before it issues the first write
 of the next iteration, so no write of a further iteration reaches the
 posteriors of a decode that stops. The reads of the next iteration go on
-during the wait, and those that need the delayed writes of layer 0 take them
-forwarded or stall. Every stall and every forwarded read of the table below
+during the wait, and those that need the delayed writes of the first layer
+take them forwarded or stall. Every stall and every forwarded read of the table below
 comes from this wait. A decode that stops, reaches its limit or is ended
 finishes at a zero test with no posterior write in flight, and it clears the
 scoreboard and drops the reads in flight. A decode that has reached its limit
@@ -709,8 +723,8 @@ decode of 1, 5 or 20 iterations with these figures.
 Iterations Read stalls Stalls on columns Forwarded reads Write stream (cycles)
 ========== =========== ================= =============== =====================
 1          0           0                 0               590
-5          13          13                147             2,814
-20         118         118               1,167           11,154
+5          16          16                81              2,814
+20         121         121               486             11,154
 ========== =========== ================= =============== =====================
 
 A codeword is loaded in 73 cycles into the posterior banks, the channel signs

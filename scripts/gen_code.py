@@ -205,7 +205,7 @@ def tables(base):
 
     sched = []
     reads, _writes = ms_orders(base)
-    for r in range(ROWS):
+    for r in LAYER_ORDER:
         cols = reads[r]
         for i, c in enumerate(cols):
             sched.append((r, c, base[r][c], 1 if i == 0 else 0, 1 if i == len(cols) - 1 else 0))
@@ -224,27 +224,33 @@ MS_QBANKS = 3       # layers held in the message buffer
 MS_HOLDS = 2        # layers of check state held for the write engine
 MS_ITERS = 20
 
-# Decode order of the layers, the row taken at each layer position
-LAYER_ORDER = list(range(ROWS))
+# Row decoded at each layer position. The most-shared order, adopted by the
+# schedule screening on seed 500 of the verification plan.
+LAYER_ORDER = [0, 8, 1, 7, 6, 9, 10, 4, 12, 5, 11, 14, 2, 3, 13, 15]
+
+
+def layer_row(position):
+    return LAYER_ORDER[position % ROWS]
 
 
 def ms_orders(base):
-    """Read and write order of the circulants of each layer.
+    """Read and write order of the circulants of each row.
 
     A layer writes first the columns that the next layer reads, then those of
     the layer after, and reads last the columns that the two layers before it
-    write, in the order they are written.
+    write, in the order they are written. Neighbours are taken in LAYER_ORDER,
+    and the last layer of an iteration is followed by the first.
     """
     cols = [[c for c in range(COLS) if base[r][c] >= 0] for r in range(ROWS)]
-    writes = []
-    for r in range(ROWS):
-        nxt = set(cols[(r + 1) % ROWS])
-        after = set(cols[(r + 2) % ROWS])
-        writes.append(sorted(cols[r], key=lambda c: (0 if c in nxt else 1 if c in after else 2, c)))
-    reads = []
-    for r in range(ROWS):
-        prev = writes[(r - 1) % ROWS]
-        before = writes[(r - 2) % ROWS]
+    writes = [None] * ROWS
+    for p, r in enumerate(LAYER_ORDER):
+        nxt = set(cols[layer_row(p + 1)])
+        after = set(cols[layer_row(p + 2)])
+        writes[r] = sorted(cols[r], key=lambda c: (0 if c in nxt else 1 if c in after else 2, c))
+    reads = [None] * ROWS
+    for p, r in enumerate(LAYER_ORDER):
+        prev = writes[layer_row(p - 1)]
+        before = writes[layer_row(p - 2)]
 
         def key(c):
             if c in prev:
@@ -252,7 +258,7 @@ def ms_orders(base):
             if c in before:
                 return (1, before.index(c))
             return (0, c)
-        reads.append(sorted(cols[r], key=key))
+        reads[r] = sorted(cols[r], key=key)
     return reads, writes
 
 
@@ -279,14 +285,23 @@ def check_schedule(base, z=Z):
     for r in range(ROWS):
         cols = sorted(c for c in range(COLS) if base[r][c] >= 0)
         if sorted(e[1] for e in sched if e[0] == r) != cols:
-            return "read order of layer %d is not its row" % r
+            return "read order of row %d is not its row" % r
         if sorted(sl["col"] for sl in slots if sched[sl["sidx"]][0] == r) != cols:
-            return "write order of layer %d is not its row" % r
+            return "write order of row %d is not its row" % r
     rows = [e[0] for e in sched]
-    if rows != sorted(rows) or [sched[sl["sidx"]][0] for sl in slots] != rows:
+    decode = [r for r in LAYER_ORDER for c in range(COLS) if base[r][c] >= 0]
+    if rows != decode or [sched[sl["sidx"]][0] for sl in slots] != rows:
         return "a circulant moved across layers"
+    for i, e in enumerate(sched):
+        first = i == 0 or sched[i - 1][0] != e[0]
+        last = i == len(sched) - 1 or sched[i + 1][0] != e[0]
+        if (e[3], e[4]) != (int(first), int(last)):
+            return "first or last flag of schedule entry %d is off its layer" % i
     if any(len(sl["others"]) > MS_OTHERS for sl in slots):
         return "a column has more than %d other rows" % MS_OTHERS
+    older = ms_timing(base, sched, MS_ITERS)[4]
+    if older:
+        return "%d reads find two writes of their column in flight" % older
     return None
 
 
@@ -298,14 +313,14 @@ def print_stalls(base):
 
 
 def ms_write_tables(base, sched, z=Z):
-    """Write slots in layer order, each naming its schedule entry."""
+    """Write slots in decode order, each naming its schedule entry."""
     _reads, writes = ms_orders(base)
     index = {(e[0], e[1]): i for i, e in enumerate(sched)}
     first = {}
     for i, e in enumerate(sched):
         first.setdefault(e[0], i)
     slots = []
-    for r in range(ROWS):
+    for r in LAYER_ORDER:
         for k, c in enumerate(writes[r]):
             sidx = index[(r, c)]
             others = [(r2, (base[r2][c] - base[r][c]) % z) for r2 in range(ROWS)
@@ -321,11 +336,15 @@ def ms_timing(base, sched, iterations):
     A read of a column waits until MS_FWD_GAP cycles after the write of the
     layer that read it last. It takes the value from the write pipeline when
     it issues less than MS_WR_GAP cycles after that write, else from the RAM.
+    Reads that find the write before the newest one still in flight are
+    counted as well, because the scoreboard forwards the newest write only.
     """
     slots = ms_write_tables(base, sched)
-    layer_reads = [[e for e in sched if e[0] == r] for r in range(ROWS)]
-    layer_writes = [[s for s in slots if sched[s["sidx"]][0] == r] for r in range(ROWS)]
+    layer_reads = [[e for e in sched if e[0] == r] for r in LAYER_ORDER]
+    layer_writes = [[s for s in slots if sched[s["sidx"]][0] == r] for r in LAYER_ORDER]
     col_write = {}
+    col_older = {}
+    older_owed = 0
     last_write = []
     read_time = []
     t = -1
@@ -336,9 +355,9 @@ def ms_timing(base, sched, iterations):
     hazard_by_iter = []
     forward_by_iter = []
     for it in range(iterations):
-        for r in range(ROWS):
-            seq = it * ROWS + r
-            reads = layer_reads[r]
+        for p in range(ROWS):
+            seq = it * ROWS + p
+            reads = layer_reads[p]
             for i, e in enumerate(reads):
                 t += 1
                 window = t
@@ -352,22 +371,26 @@ def ms_timing(base, sched, iterations):
                 t = max(window, ready)
                 if e[1] in col_write and t < col_write[e[1]] + MS_WR_GAP:
                     forwards += 1
+                if e[1] in col_older and t < col_older[e[1]] + MS_WR_GAP:
+                    older_owed += 1
             read_time.append(t)
-            for k, s in enumerate(layer_writes[r]):
+            for k, s in enumerate(layer_writes[p]):
                 u = max(u + 1, t + MS_RD_GAP)
-                if k == 0 and r == 0 and it > 0:
+                if k == 0 and p == 0 and it > 0:
                     u = max(u, iter_end[-1] + MS_ITER_GAP)
+                if s["col"] in col_write:
+                    col_older[s["col"]] = col_write[s["col"]]
                 col_write[s["col"]] = u
             last_write.append(u)
         iter_end.append(u)
         hazard_by_iter.append(hazard_stalls)
         forward_by_iter.append(forwards)
-    return read_time, iter_end, hazard_by_iter, forward_by_iter
+    return read_time, iter_end, hazard_by_iter, forward_by_iter, older_owed
 
 
 def ms_stall_report(base, sched):
     """Read stalls, forwarded reads and write-stream length of n iterations."""
-    read_time, iter_end, hazard, forward = ms_timing(base, sched, MS_ITERS)
+    read_time, iter_end, hazard, forward, _older = ms_timing(base, sched, MS_ITERS)
     report = []
     for n in (1, 5, MS_ITERS):
         stalls = read_time[n * ROWS - 1] + 1 - n * len(sched)
@@ -488,7 +511,7 @@ def body(w, base, z):
         w("  };")
         w("")
     w("  // ---------------------------------------------------------------------------")
-    w("  // Layered schedule: one entry a circulant, layers in row order")
+    w("  // Layered schedule: one entry a circulant, layers in LAYER_ORDER")
     w("  // ---------------------------------------------------------------------------")
     w("  localparam int unsigned LAYER_ORDER [CODE_ROWS] = " + sv_array(LAYER_ORDER, "%d") + ";")
     w("")

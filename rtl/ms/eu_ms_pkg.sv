@@ -112,7 +112,7 @@ package eu_ms_pkg;
   // Posterior write in flight in the write engine
   typedef struct packed {
     logic               valid;
-    logic [LAYER_W-1:0] layer;
+    logic [LAYER_W-1:0] row;
     logic [COL_W-1:0]   col;
   } write_tag_t;
 

@@ -43,7 +43,7 @@ module eu_ms_read
   typedef struct packed {
     logic [COL_W-1:0]   col;
     logic [SHIFT_W-1:0] shift;
-    logic [LAYER_W-1:0] layer;
+    logic [LAYER_W-1:0] row;
     logic [POS_W-1:0]   pos;
     logic               first;
     logic               last;
@@ -61,7 +61,7 @@ module eu_ms_read
     logic               zero_msg;
     post_src_e          source;
     logic [POS_W-1:0]   pos;
-    logic [LAYER_W-1:0] layer;
+    logic [LAYER_W-1:0] row;
     logic [BANK_W-1:0]  bank;
     logic [COL_W-1:0]   col;
     logic [SHIFT_W-1:0] shift;
@@ -71,7 +71,7 @@ module eu_ms_read
     entry_t entry;
     entry.col   = COL_W'(eu_code_pkg::SCHED_COL[index]);
     entry.shift = SHIFT_W'(eu_code_pkg::SCHED_SHIFT[index]);
-    entry.layer = LAYER_W'(eu_code_pkg::SCHED_ROW[index]);
+    entry.row   = LAYER_W'(eu_code_pkg::SCHED_ROW[index]);
     entry.pos   = POS_W'(eu_code_pkg::SCHED_POS[index]);
     entry.first = eu_code_pkg::SCHED_FIRST[index];
     entry.last  = eu_code_pkg::SCHED_LAST[index];
@@ -183,7 +183,7 @@ module eu_ms_read
   // Pending-write scoreboard
   // ---------------------------------------------------------------------------
   // A read reserves its column until its own write lands, and newest holds the
-  // layer of the last read, whose write is the one a later read must see.
+  // row of the last read, whose write is the one a later read must see.
   always_ff @(posedge clk) begin
     if (!rst_n || abort || start) begin
       count  <= '0;
@@ -196,7 +196,7 @@ module eu_ms_read
         land    = commit && int'(commit_col) == c;
         count[c] <= count[c] + CNT_W'(reserve) - CNT_W'(land);
         if (reserve) begin
-          newest[c] <= head.layer;
+          newest[c] <= head.row;
         end
       end
     end
@@ -223,7 +223,7 @@ module eu_ms_read
       landing  = commit && commit_col == col;
       found[l] = '{ready: owed == '0 || (owed == CNT_W'(1) && landing), source: SRC_RAM};
       for (int w = WRITE_TAGS - 1; w >= 0; w--) begin
-        if (write_tags[w].valid && write_tags[w].col == col && write_tags[w].layer == writer) begin
+        if (write_tags[w].valid && write_tags[w].col == col && write_tags[w].row == writer) begin
           found[l].ready = 1'b1;
           case (w)
             0:       found[l].source = SRC_WRITE;
@@ -294,7 +294,7 @@ module eu_ms_read
 
     (* keep *)
     always_ff @(posedge clk) begin
-      state_raddr[g] <= head.layer;
+      state_raddr[g] <= head.row;
     end
   end
 
@@ -318,7 +318,7 @@ module eu_ms_read
           zero_msg: (iteration == '0),
           source: head_source,
           pos: head.pos,
-          layer: head.layer,
+          row: head.row,
           bank: bank,
           col: head.col,
           shift: head.shift
@@ -429,7 +429,7 @@ module eu_ms_read
 
     (* keep *)
     always_ff @(posedge clk) begin
-      state_waddr[g] <= s5.layer;
+      state_waddr[g] <= s5.row;
     end
   end
 

@@ -42,7 +42,7 @@ module eu_ms_write
     logic               check;
     logic               hold;
     logic [POS_W-1:0]   pos;
-    logic [LAYER_W-1:0] layer;
+    logic [LAYER_W-1:0] row;
     logic [SIDX_W-1:0]  slot;
     logic [SIDX_W-1:0]  sidx;
     logic [COL_W-1:0]   col;
@@ -115,6 +115,9 @@ module eu_ms_write
   // ---------------------------------------------------------------------------
   // Slot walk
   // ---------------------------------------------------------------------------
+  // layer counts positions in LAYER_ORDER, and an iteration ends at the last
+  // one. The syndrome and the scoreboard tags take the base row of the
+  // position, looked up into stage 1.
   assign slot_last  = eu_code_pkg::WRITE_LAST[slot];
 
   // A token can be used in the cycle it arrives because the hold register is
@@ -165,7 +168,7 @@ module eu_ms_write
           check: slot_last && (layer == LAST_LAYER),
           hold: hold_rd,
           pos: eu_code_pkg::WRITE_POS[slot],
-          layer: layer,
+          row: LAYER_W'(eu_code_pkg::LAYER_ORDER[layer]),
           slot: slot,
           sidx: eu_code_pkg::WRITE_SIDX[slot],
           col: eu_code_pkg::WRITE_COL[slot],
@@ -230,7 +233,7 @@ module eu_ms_write
   assign sign_wdata = sign2;
 
   assign upd_valid  = w2.valid;
-  assign upd_row    = w2.layer;
+  assign upd_row    = w2.row;
   assign upd_other_valid = other_valid2;
   assign upd_other_row   = other_row2;
   assign upd_other_shift = other_shift2;
@@ -259,8 +262,8 @@ module eu_ms_write
   assign post_col = w4.col;
 
   // Writes of stages 1 to 3, looked up by the read engine
-  assign write_tags[0] = '{valid: w1.valid, layer: w1.layer, col: w1.col};
-  assign write_tags[1] = '{valid: w2.valid, layer: w2.layer, col: w2.col};
-  assign write_tags[2] = '{valid: w3.valid, layer: w3.layer, col: w3.col};
+  assign write_tags[0] = '{valid: w1.valid, row: w1.row, col: w1.col};
+  assign write_tags[1] = '{valid: w2.valid, row: w2.row, col: w2.col};
+  assign write_tags[2] = '{valid: w3.valid, row: w3.row, col: w3.col};
 
 endmodule

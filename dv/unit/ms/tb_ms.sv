@@ -76,34 +76,35 @@ module tb_ms;
       find_shared_columns();
     endfunction
 
+    // Circulant of column c in the layer at a position of the decode order,
+    // counted on across the iteration boundary
+    function bit in_layer(int position, int c);
+      return eu_code_pkg::BASE_NZ[eu_code_pkg::LAYER_ORDER[position%ROWS]][c];
+    endfunction
+
     // Columns in three layers in a row, so that a read can find the write of
     // the layer before and that of the layer two back both owed
     function void find_shared_columns();
       for (int c = 0; c < COLS; c++) begin
         bit any = 1'b0;
-        for (int r = 0; r < ROWS; r++) begin
-          if (eu_code_pkg::BASE_NZ[r][c] && eu_code_pkg::BASE_NZ[(r+1)%ROWS][c] &&
-              eu_code_pkg::BASE_NZ[(r+2)%ROWS][c])
-            any = 1'b1;
+        for (int p = 0; p < ROWS; p++) begin
+          if (in_layer(p, c) && in_layer(p + 1, c) && in_layer(p + 2, c)) any = 1'b1;
         end
         if (any) shared_list.push_back(c);
       end
     endfunction
 
-    // Columns read by layer r + 2 while layer r may still write them, with no
-    // circulant in layer r + 1. The pair across the iteration boundary counts too.
+    // Columns read by layer p + 2 while layer p may still write them, with no
+    // circulant in layer p + 1. The pair across the iteration boundary counts too.
     function void find_r8_columns();
       r8_inner = 0;
       for (int c = 0; c < COLS; c++) begin
         bit inner = 1'b0;
         bit any = 1'b0;
-        for (int r = 0; r < ROWS; r++) begin
-          bit here = eu_code_pkg::BASE_NZ[r][c];
-          bit next = eu_code_pkg::BASE_NZ[(r+1)%ROWS][c];
-          bit after = eu_code_pkg::BASE_NZ[(r+2)%ROWS][c];
-          if (here && !next && after) begin
+        for (int p = 0; p < ROWS; p++) begin
+          if (in_layer(p, c) && !in_layer(p + 1, c) && in_layer(p + 2, c)) begin
             any = 1'b1;
-            if (r + 2 < ROWS) inner = 1'b1;
+            if (p + 2 < ROWS) inner = 1'b1;
           end
         end
         if (any) r8_list.push_back(c);
@@ -882,7 +883,7 @@ module tb_ms;
       join_none
       repeat (4) @(posedge clock.clk);
 
-      $display("columns in layers r and r + 2 but not r + 1: %0d, %0d of them within one iteration",
+      $display("columns in layers p and p + 2 but not p + 1: %0d, %0d of them within one iteration",
                stimulus.r8_list.size(), stimulus.r8_inner);
       check(stimulus.r8_list.size() > 0, "two-layer-back columns exist");
 
