@@ -7,6 +7,7 @@ import glob
 import math
 import multiprocessing
 import os
+import re
 import subprocess
 import sys
 import time
@@ -48,8 +49,9 @@ FER_HIGH     = 0.1
 # Code
 # -----------------------------------------------------------------------------
 class Code:
-    def __init__(self, base):
+    def __init__(self, base, order):
         self.base = base
+        self.order = order
         self.row_cols = []
         self.row_index = []
         m = np.arange(Z)
@@ -83,7 +85,20 @@ class Code:
 
 def load_code(package):
     with open(package) as f:
-        return Code(gen_code.parse(f.read()))
+        text = f.read()
+    return Code(gen_code.parse(text), package_order(text))
+
+
+def package_order(text):
+    # Layer order of the min-sum schedule, the row decoded at each position
+    match = re.search(r"LAYER_ORDER \[CODE_ROWS\] = '\{([^}]*)\}", text)
+    if not match:
+        raise SystemExit("package has no LAYER_ORDER table")
+    order = [int(v) for v in re.findall(r"\d+", match.group(1))]
+    if sorted(order) != list(range(ROWS)):
+        raise SystemExit("LAYER_ORDER %s is not a permutation of the %d rows"
+                         % (" ".join(str(v) for v in order), ROWS))
+    return order
 
 
 # -----------------------------------------------------------------------------
@@ -380,10 +395,10 @@ def weights(magnitude, min1, min2, table, single=0):
 def decode_batch(code, channels, rule, max_iter, cap=FIXED_MAX_ITER, traces=None, limits=SPEC_LIMITS,
                  dtype=np.int32, order=None):
     # Codewords in rows, each stopping at its own first zero syndrome. An order
-    # other than the rows of the base matrix is for screening only, because the
-    # schedule of eu_code_pkg takes the layers in row order.
+    # other than LAYER_ORDER of eu_code_pkg is for screening only, because the
+    # schedule and the model decode in that order.
     llr_limit, msg_limit, post_limit = limits
-    layers = range(ROWS) if order is None else order
+    layers = code.order if order is None else order
     limit = min(max_iter, cap)
     count = channels.shape[0]
     channels = np.clip(channels.astype(dtype), -llr_limit, llr_limit)
@@ -763,7 +778,7 @@ def layer_order(words):
 
 
 def order_text(order):
-    return "rows" if order is None else "order " + " ".join(str(v) for v in order)
+    return "schedule order" if order is None else "order " + " ".join(str(v) for v in order)
 
 
 def cmd_search(args, code):

@@ -58,7 +58,18 @@ class eu_ref_ms;
   static int row_shift[ROWS][MAX_DEGREE];
 
   static function void build();
+    int taken[ROWS];
     if (built) return;
+
+    // Schedule order must take every row once
+    foreach (taken[r]) taken[r] = 0;
+    for (int p = 0; p < ROWS; p++) begin
+      if (eu_code_pkg::LAYER_ORDER[p] < ROWS) taken[eu_code_pkg::LAYER_ORDER[p]]++;
+    end
+    foreach (taken[r]) begin
+      if (taken[r] != 1) $fatal(1, "LAYER_ORDER takes row %0d %0d times", r, taken[r]);
+    end
+
     for (int r = 0; r < ROWS; r++) begin
       row_degree[r] = 0;
       for (int c = 0; c < COLS; c++) begin
@@ -122,11 +133,12 @@ class eu_ref_ms;
       end
     end
 
-    // Layers 0 to 15, then the parity check
+    // Layers in schedule order, then the parity check
     ok         = 1'b0;
     iterations = 0;
     while (iterations < limit_used && !ok) begin
-      for (int r = 0; r < ROWS; r++) begin
+      for (int p = 0; p < ROWS; p++) begin
+        int r = int'(eu_code_pkg::LAYER_ORDER[p]);
         for (int m = 0; m < Z; m++) begin
           int extrinsic[MAX_DEGREE];
           int q[MAX_DEGREE];
