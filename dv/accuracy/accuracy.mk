@@ -18,7 +18,9 @@ ACC_SETTINGS   = --delta $(ACC_DELTA) --table $(ACC_TABLE) --offset $(ACC_OFFSET
 
 # Seeds of the codewords and reads: one for each point of ACC_SIGMA, and one
 # for screening. A seed that has measured a rule is never reused for another.
-ACC_SEEDS       ?= 101 102
+# 101 and 102 measured the row order, 103 and 104 measure the most-shared
+# layer order.
+ACC_SEEDS       ?= 103 104
 ACC_SCREEN_SEED  = 500
 ACC_SCREEN_RULE  = linear 39 wide 1 second 2
 ACC_SCREEN      ?= --strong 15 --weak 4 --offsets 0
