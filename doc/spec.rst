@@ -607,15 +607,17 @@ engines, but never moves one to another layer. At most three layers are open
 at once, because the message buffer holds three layers and the write engine
 holds the check state of two.
 
-Every rule of the pipeline is stated in layer positions of ``LAYER_ORDER``,
-and the layer after the last one of an iteration is the first of the next. The
-generator derives the schedule, the write order and the stall figures from the
-same order, so ``eu_ms`` follows any order that passes the schedule checks of
-``make code-check``. A layer is known
-to the scoreboard, the write tags, the check state and the syndrome by its
-base row, which is unique among the three open layers because every row is
-decoded once an iteration. Only the iteration end is taken from the position
-(the last entry of the schedule and the last layer of the write order).
+In this section the next layer, the layer before and the layers two and three
+back are counted in the decode order of ``LAYER_ORDER``, and the first layer of
+an iteration follows the last layer of the iteration before. The generator
+orders the reads and writes of each layer for its own neighbours in that order
+and derives the stall figures from it, so the forwarding rules below hold for
+any order that passes the schedule checks of ``make code-check``. The
+scoreboard, the write tags, the check state and the syndrome know a layer by
+its base row, which is unique among the three open layers because every row is
+decoded once an iteration. The message signs are addressed by schedule entry.
+Only the iteration end is taken from the position, at the last entry of the
+schedule and the last layer of the write order.
 
 The decoder keeps its state in the following memories, each behind
 ``eu_ram_1r1w``. Each enable and address of the posterior, message sign and
@@ -662,9 +664,9 @@ Cycle Read engine                                  Write engine
 ===== ============================================ ==========================================
 
 The scoreboard holds, for each of the 145 columns, the number of posterior
-writes owed to the column and the layer of its newest reader. A read adds one
-to the count of its column and becomes the newest reader, and the posterior
-write of that read subtracts one in write cycle 4. The read must see the write
+writes owed to the column and the base row of its newest reader. A read adds
+one to the count of its column and becomes the newest reader, and the
+posterior write of that read subtracts one in write cycle 4. The read must see the write
 of the newest reader before it, which is the last write of the column in
 stream order. A read is issued when no write is owed to its column, once the
 write of the lookup cycle has been counted, or when the write of the newest
