@@ -524,8 +524,13 @@ This section defines ``eu_ms`` exactly, and the reference model follows it bit
 for bit. The channel LLR L of a bit lies in -15 to 15. Check messages R are
 sign and 5-bit magnitude (-31 to 31), and posteriors are 8-bit two's
 complement saturated to -127 to 127. Check messages start at zero and
-posteriors P at L. Layers are the base rows 0 to 15 in order, and an
-iteration is one pass over all layers.
+posteriors P at L. An iteration is one pass over all layers, and the layers
+are decoded in the order of the table ``LAYER_ORDER`` of ``eu_code_pkg``,
+which gives the base row taken at each layer position. The order is rows 0,
+8, 1, 7, 6, 9, 10, 4, 12, 5, 11, 14, 2, 3, 13 and 15, which starts at row 0
+and takes next the unused row that shares the most columns with the last one.
+It was adopted by the layer-order screening of the Eupheme-LDPC Verification
+Plan (Schedule and table screening on seed 500).
 
 For every circulant (r, c, s) of the layer and check m, the extrinsic value is
 x = sat127(P[c][(m + s) mod 256] - R[r][c][m]) and the variable message is
@@ -602,6 +607,18 @@ engines, but never moves one to another layer. At most three layers are open
 at once, because the message buffer holds three layers and the write engine
 holds the check state of two.
 
+In this section the next layer, the layer before and the layers two and three
+back are counted in the decode order of ``LAYER_ORDER``, and the first layer of
+an iteration follows the last layer of the iteration before. The generator
+orders the reads and writes of each layer for its own neighbours in that order
+and derives the stall figures from it, so the forwarding rules below hold for
+any order that passes the schedule checks of ``make code-check``. The
+scoreboard, the write tags, the check state and the syndrome know a layer by
+its base row, which is unique among the three open layers because every row is
+decoded once an iteration. The message signs are addressed by schedule entry.
+Only the iteration end is taken from the position, at the last entry of the
+schedule and the last layer of the write order.
+
 The decoder keeps its state in the following memories, each behind
 ``eu_ram_1r1w``. Each enable and address of the posterior, message sign and
 check state memories is driven from a register of its own, or for a posterior
@@ -647,9 +664,9 @@ Cycle Read engine                                  Write engine
 ===== ============================================ ==========================================
 
 The scoreboard holds, for each of the 145 columns, the number of posterior
-writes owed to the column and the layer of its newest reader. A read adds one
-to the count of its column and becomes the newest reader, and the posterior
-write of that read subtracts one in write cycle 4. The read must see the write
+writes owed to the column and the base row of its newest reader. A read adds
+one to the count of its column and becomes the newest reader, and the
+posterior write of that read subtracts one in write cycle 4. The read must see the write
 of the newest reader before it, which is the last write of the column in
 stream order. A read is issued when no write is owed to its column, once the
 write of the lookup cycle has been counted, or when the write of the newest
@@ -679,7 +696,8 @@ of the column is issued. The first write of a layer follows its last read by
 three back to be issued, and its last read for that of the layer two back. The
 generator orders each layer so that it writes first the columns that the next
 two layers read, and reads last the columns that the two layers before it
-write.
+write. ``make code-check`` fails a schedule in which a read would find the
+write before the newest one of its column still in flight.
 
 The hard decisions are checked by a syndrome that starts from the channel
 decisions and is updated from the decision changes of every posterior write,
@@ -687,8 +705,8 @@ rotated to each row of the column. After the last write of an iteration, the
 write engine waits 8 cycles for the zero test before it issues the first write
 of the next iteration, so no write of a further iteration reaches the
 posteriors of a decode that stops. The reads of the next iteration go on
-during the wait, and those that need the delayed writes of layer 0 take them
-forwarded or stall. Every stall and every forwarded read of the table below
+during the wait, and those that need the delayed writes of the first layer
+take them forwarded or stall. Every stall and every forwarded read of the table below
 comes from this wait. A decode that stops, reaches its limit or is ended
 finishes at a zero test with no posterior write in flight, and it clears the
 scoreboard and drops the reads in flight. A decode that has reached its limit
@@ -707,8 +725,8 @@ decode of 1, 5 or 20 iterations with these figures.
 Iterations Read stalls Stalls on columns Forwarded reads Write stream (cycles)
 ========== =========== ================= =============== =====================
 1          0           0                 0               590
-5          13          13                147             2,814
-20         118         118               1,167           11,154
+5          16          16                81              2,814
+20         121         121               486             11,154
 ========== =========== ================= =============== =====================
 
 A codeword is loaded in 73 cycles into the posterior banks, the channel signs
