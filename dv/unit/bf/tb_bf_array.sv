@@ -32,6 +32,8 @@ module tb_bf_array #(
     eu_cw_t hard;
     bit     ok;
     int     iterations;
+    int     steps;
+    bit     at_limit;
     int     corrected;
     eu_cw_t decisions;
     bit     released;
@@ -102,6 +104,8 @@ module tb_bf_array #(
       item.errors = errors;
       model.decode(item.hard, item.ok, item.iterations, item.corrected, item.decisions);
       item.flip_backs = model.flip_backs;
+      item.steps      = model.steps_run;
+      item.at_limit   = model.stop_rule == 2;
       return item;
     endfunction
 
@@ -179,6 +183,7 @@ module tb_bf_array #(
       end while (average > 5.0);
       return average;
     endfunction
+
     // Codewords the model decodes in exactly one and exactly nine iterations,
     // in pairs of each. Few errors converge in the first iteration, and many
     // run to the iteration limit of nine. Two one-iteration decodes in a row
@@ -336,6 +341,24 @@ module tb_bf_array #(
       .res     (res_bus)
   );
 
+  bind eu_bf tb_bf_timing u_timing (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .job_valid(job_valid),
+      .job_ready(job_ready),
+      .job_id   (job_id),
+      .job_slot (job_slot),
+      .rd_req   (rd_req),
+      .rd_gnt   (rd_gnt),
+      .rd_slot  (rd_slot),
+      .rd_rvalid(rd_rvalid),
+      .res_valid(res_valid),
+      .res_ready(res_ready),
+      .res_hdr  (res_hdr),
+      .res_job  (res_job),
+      .res_last (res_last)
+  );
+
   // ---------------------------------------------------------------------------
   // Bench state
   // ---------------------------------------------------------------------------
@@ -376,7 +399,16 @@ module tb_bf_array #(
     end
   endfunction
 
+  // Decode cycle checks of the instances
+  function automatic void fold_timing();
+    passed += tb_bf_timing_pkg::passed;
+    failed += tb_bf_timing_pkg::failed;
+    tb_bf_timing_pkg::passed = 0;
+    tb_bf_timing_pkg::failed = 0;
+  endfunction
+
   function automatic void summary();
+    fold_timing();
     $display("%0d passed, %0d failed", passed, failed);
   endfunction
 
@@ -635,6 +667,7 @@ module tb_bf_array #(
     ready_pct    = next.ready_pct;
     ready_stalls = next.stalls;
     header_cycles.delete();
+    tb_bf_timing_pkg::checked = 0;
     repeat (4) @(posedge clk);
     start = cycle;
 
@@ -655,6 +688,8 @@ module tb_bf_array #(
       slot_keep[item.slot] = item.keep;
       slot_held[item.slot] <= 1'b1;
       outstanding[item.job] = item;
+      tb_bf_timing_pkg::steps[item.job]    = item.steps;
+      tb_bf_timing_pkg::at_limit[item.job] = item.at_limit;
 
       dispatch_bus.valid <= 1'b1;
       dispatch_bus.job   <= JOB_W'(item.job);
@@ -690,6 +725,10 @@ module tb_bf_array #(
     repeat (20) @(posedge clk);
     check(free_slots.size() == SLOTS, $sformatf(
           "%s: %0d slots not released", next.name, SLOTS - free_slots.size()));
+    check(tb_bf_timing_pkg::checked == next.items.size(), $sformatf(
+          "%s: cycles of %0d of %0d decodes checked", next.name, tb_bf_timing_pkg::checked,
+          next.items.size()));
+    fold_timing();
     $display("case %-14s %3d decodes, %3d ok, model average %0.2f iterations, %0d failed so far",
              next.name, next.items.size(), ok_count, real'(iteration_sum) / next.items.size(),
              failed);
@@ -797,6 +836,15 @@ module tb_bf_array #(
         check(kept != 0 && kept != next.items.size(), "keep mixed case holds both kinds");
       end
       if (next.items.size() != 0) run_case(next);
+    end
+
+    // Every instance must have decodes checked at their own figure
+    check(tb_bf_timing_pkg::instances == NUM_BF, "one cycle monitor an instance");
+    for (int i = 0; i < tb_bf_timing_pkg::instances; i++) begin
+      $display("decode cycles: instance %0d, %0d decodes at their own figure, %0d behind a result",
+               i, tb_bf_timing_pkg::on_time[i], tb_bf_timing_pkg::behind[i]);
+      check(tb_bf_timing_pkg::on_time[i] > 0, $sformatf(
+            "instance %0d has decodes at their own figure", i));
     end
 
     check(completed > 0, "results received");

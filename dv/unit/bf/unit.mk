@@ -29,5 +29,5 @@ BF_NUM_bf_array_single = 1
 $(addprefix test-,$(BF_TESTS)): test-%:
 	mkdir -p $(BUILD)/test/$*
 	$(VERILATOR) $(VFLAGS) $(COV_VFLAGS) --top-module tb_bf_array -GNUM_BF=$(BF_NUM_$*) -Mdir $(BUILD)/test/$* \
-	  $(BF_FILES) dv/unit/bf/tb_bf_array.sv
+	  $(BF_FILES) dv/unit/bf/tb_bf_timing_pkg.sv dv/unit/bf/tb_bf_timing.sv dv/unit/bf/tb_bf_array.sv
 	$(BUILD)/test/$*/Vtb_bf_array $(call cov_file,$*)
