@@ -21,6 +21,14 @@ module tb_bf_array #(
   localparam int BIMODAL_TRIES = 400;
   localparam int BIMODAL_LOW = 1;
   localparam int BIMODAL_HIGH = 9;
+  localparam int BIMODAL_BASES = 3;
+
+  // Growth of error patterns to a slow decode
+  localparam int GROW_START_ERRORS = 80;
+  localparam int GROW_START_TRIES = 100;
+  localparam int GROW_ROUNDS = 60;
+  localparam int GROW_CANDIDATES = 48;
+  localparam int GROW_STARTS = 8;
 
   // One decode, stimulus and predicted result
   class bf_item;
@@ -50,6 +58,7 @@ module tb_bf_array #(
     bit     stalls         = 1'b0;
     bit     throughput     = 1'b0;
     bit     bimodal        = 1'b0;
+    int     bases;
     real    average;
     int     errors;
   endclass
@@ -184,29 +193,134 @@ module tb_bf_array #(
       return average;
     endfunction
 
+    // Bit k of column c sits in check (k - s) mod Z of each row it touches, and
+    // that check covers bit (m + s') mod Z of every other column of the row
+    function void neighbours(int position, ref int found[$]);
+      int c = position / Z;
+      int k = position % Z;
+      found.delete();
+      eu_ref_code::build();
+      for (int e = 0; e < eu_ref_code::col_degree[c]; e++) begin
+        int row = eu_ref_code::col_row[c][e];
+        int check = (k - eu_ref_code::col_shift[c][e] + Z) % Z;
+        for (int other = 0; other < COLS; other++) begin
+          if (other == c) continue;
+          for (int f = 0; f < eu_ref_code::col_degree[other]; f++) begin
+            if (eu_ref_code::col_row[other][f] == row)
+              found.push_back(other * Z + (check + eu_ref_code::col_shift[other][f]) % Z);
+          end
+        end
+      end
+    endfunction
+
+    // The decode of a pattern on any codeword is that of the pattern alone
+    function int pattern_iterations(const ref eu_cw_t flips);
+      bit     ok;
+      int     iterations;
+      int     corrected;
+      eu_cw_t decisions;
+      model.decode(flips, ok, iterations, corrected, decisions);
+      return ok ? iterations : -1;
+    endfunction
+
+    // From a random pattern that the model corrects, each round adds one error
+    // beside an existing one. The first candidate that still converges in more
+    // iterations (at most wanted) is kept, or else one that keeps the count, so
+    // the pattern can cross a plateau.
+    function bit grow(int wanted, ref eu_cw_t flips);
+      for (int start = 0; start < GROW_STARTS; start++) begin
+        int positions[$];
+        int taken = -1;
+
+        for (int tries = 0; tries < GROW_START_TRIES && taken < 0; tries++) begin
+          foreach (flips[b]) flips[b] = '0;
+          add_errors(flips, GROW_START_ERRORS, 0, N_BITS - 1);
+          taken = pattern_iterations(flips);
+        end
+        if (taken < 0) continue;
+        positions.delete();
+        for (int position = 0; position < N_BITS; position++) begin
+          if (flips[position/BEAT_W][position%BEAT_W]) positions.push_back(position);
+        end
+
+        for (int round = 0; round < GROW_ROUNDS && taken < wanted; round++) begin
+          int level = -1;
+          int added = -1;
+          for (int n = 0; n < GROW_CANDIDATES && level <= taken; n++) begin
+            int     near [$];
+            int     position;
+            int     seen;
+            eu_cw_t trial;
+            neighbours(positions[$urandom_range(positions.size() - 1)], near);
+            position = near[$urandom_range(near.size() - 1)];
+            if (flips[position/BEAT_W][position%BEAT_W]) continue;
+            trial = flips;
+            trial[position/BEAT_W][position%BEAT_W] = 1'b1;
+            seen = pattern_iterations(trial);
+            if (seen <= wanted && seen >= taken && seen > level) begin
+              level = seen;
+              added = position;
+            end
+          end
+          if (added >= 0) begin
+            flips[added/BEAT_W][added%BEAT_W] = 1'b1;
+            positions.push_back(added);
+            taken = level;
+          end
+        end
+        if (taken == wanted) return 1'b1;
+      end
+      return 1'b0;
+    endfunction
+
+    // Every column rotated by the same amount, which the quasi-cyclic code and
+    // the column-wise decoder map onto the same decode
+    function void rotate(const ref eu_cw_t flips, input int amount, ref eu_cw_t rotated);
+      foreach (rotated[b]) rotated[b] = '0;
+      for (int position = 0; position < N_BITS; position++) begin
+        if (flips[position/BEAT_W][position%BEAT_W]) begin
+          int moved = position - position % Z + (position % Z + amount) % Z;
+          rotated[moved/BEAT_W][moved%BEAT_W] = 1'b1;
+        end
+      end
+    endfunction
+
     // Codewords the model decodes in exactly one and exactly nine iterations,
-    // in pairs of each. Few errors converge in the first iteration, and many
-    // run to the iteration limit of nine. Two one-iteration decodes in a row
-    // leave the core waiting if a buffer turns round slowly.
-    function void bimodal(ref bf_item items[$], input int wanted);
+    // in pairs of each. Few errors converge in the first iteration. The slow
+    // ones are grown patterns, each rotated by a random amount onto a random
+    // codeword. Two one-iteration decodes in a row leave the core waiting if a
+    // buffer turns round slowly.
+    function int bimodal(ref bf_item items[$], input int wanted);
       bf_item item;
       bf_item low      [$];
       bf_item high     [$];
-      for (int tried = 0; tried < BIMODAL_TRIES && (low.size() < wanted || high.size() < wanted);
-           tried++) begin
-        if (low.size() < wanted) begin
-          item = with_errors("one iteration", $urandom_range(12, 1));
-          if (item.iterations == BIMODAL_LOW) low.push_back(item);
-        end
-        if (high.size() < wanted) begin
-          item = with_errors("nine iterations", $urandom_range(130, 110));
-          if (item.iterations == BIMODAL_HIGH) high.push_back(item);
-        end
+      eu_cw_t bases    [BIMODAL_BASES];
+      int     grown = 0;
+
+      for (int n = 0; n < BIMODAL_BASES; n++) grown += grow(BIMODAL_HIGH, bases[grown]);
+
+      for (int tried = 0; tried < BIMODAL_TRIES && low.size() < wanted; tried++) begin
+        item = with_errors("one iteration", $urandom_range(12, 1));
+        if (item.iterations == BIMODAL_LOW) low.push_back(item);
       end
+      while (grown != 0 && high.size() < wanted) begin
+        eu_cw_t cw;
+        eu_cw_t rotated;
+        int     errors = 0;
+        random_codeword(cw);
+        rotate(bases[$urandom_range(grown - 1)], $urandom_range(Z - 1), rotated);
+        foreach (cw[b]) begin
+          cw[b] ^= rotated[b];
+          errors += $countones(rotated[b]);
+        end
+        high.push_back(predict(cw, "nine iterations", errors));
+      end
+
       while (low.size() != 0 || high.size() != 0) begin
         repeat (2) if (low.size() != 0) items.push_back(low.pop_front());
         repeat (2) if (high.size() != 0) items.push_back(high.pop_front());
       end
+      return grown;
     endfunction
 
     function void reset_config();
@@ -304,8 +418,7 @@ module tb_bf_array #(
         end
         13: begin
           // Measured with one instance only, as the throughput case. The stall
-          // rule is off, so a codeword that does not converge ends at the
-          // limit of nine iterations.
+          // rule is off and the limit is nine iterations.
           next.name = "bimodal";
           if (num_bf != 1) return next;
           next.gap_max      = 0;
@@ -314,7 +427,7 @@ module tb_bf_array #(
           next.bimodal      = 1'b1;
           model.max_iter    = BIMODAL_HIGH;
           model.stall_limit = 0;
-          bimodal(next.items, BIMODAL_EACH);
+          next.bases        = bimodal(next.items, BIMODAL_EACH);
         end
         default: return null;
       endcase
@@ -767,7 +880,10 @@ module tb_bf_array #(
                steady, overall);
       $display("bimodal: limit %0d cycles in the small build, %0d in the large build",
                SMALL_LIMIT, LARGE_LIMIT);
+      $display("bimodal: %0d patterns of %0d model iterations grown", next.bases, BIMODAL_HIGH);
+      check(next.bases == BIMODAL_BASES, "bimodal patterns grown");
       check(low == BIMODAL_EACH && high == BIMODAL_EACH, "bimodal codewords found");
+      check(high_ok == BIMODAL_EACH, "bimodal nine-iteration codewords corrected");
       check(header_cycles.size() == next.items.size(), "bimodal results counted");
       check(steady <= real'(SMALL_LIMIT), $sformatf("bimodal %0.1f cycles a codeword", steady));
     end
