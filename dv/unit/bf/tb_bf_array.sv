@@ -323,10 +323,17 @@ module tb_bf_array #(
       return grown;
     endfunction
 
+    // A bound beyond the weight field of a reduced Z is held at the largest
+    // value of the field, which no syndrome of that size reaches
+    function int fit_weight(int bound);
+      int largest = (1 << WEIGHT_W) - 1;
+      return bound > largest ? largest : bound;
+    endfunction
+
     function void reset_config();
       model.max_iter     = 40;
       model.stall_limit  = 4;
-      model.weight_bound = '{32, 256, 1024};
+      model.weight_bound = '{fit_weight(32), fit_weight(256), fit_weight(1024)};
       model.thresh       = '{'{3, 2, 2}, '{3, 2, 2}, '{4, 3, 2}, '{4, 3, 2}};
     endfunction
 
@@ -510,6 +517,21 @@ module tb_bf_array #(
       failed++;
       if (failed <= PRINT_MAX) $display("FAIL cycle %0d: %s", cycle, what);
     end
+  endfunction
+
+  // Model settings that the register fields of the configuration carry unchanged
+  function automatic bit fits_fields(eu_ref_bf settings);
+    eu_ref_bf copy = new();
+    bit       same;
+    copy.set_cfg(settings.get_cfg());
+    same = copy.max_iter == settings.max_iter && copy.stall_limit == settings.stall_limit;
+    for (int b = 0; b < 3; b++) same &= copy.weight_bound[b] == settings.weight_bound[b];
+    for (int level = 0; level < 4; level++) begin
+      for (int cls = 0; cls < 3; cls++) begin
+        same &= copy.thresh[level][cls] == settings.thresh[level][cls];
+      end
+    end
+    return same;
   endfunction
 
   // Decode cycle checks of the instances
@@ -775,6 +797,7 @@ module tb_bf_array #(
     real    overall;
 
     // Configuration changes only while every instance is idle
+    check(fits_fields(model), $sformatf("%s: settings fit the configuration fields", next.name));
     cfg <= model.get_cfg();
     gnt_pct      = next.gnt_pct;
     ready_pct    = next.ready_pct;
