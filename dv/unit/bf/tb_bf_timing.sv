@@ -27,15 +27,15 @@ module tb_bf_timing
   localparam longint LIMIT_WAIT     = BF_LAG - 1;
   localparam longint AFTER_RESULT   = 1;
 
-  int     index;
-  longint cycle;
-  int     slot_job    [MAX_SLOTS];
-  int     slot_beats  [MAX_SLOTS];
-  logic   [SLOT_W-1:0] open_reads [$];
-  longint due         [int];
-  longint previous_due;
-  longint last_taken;
-  bit     header_open;
+  int                  index;
+  longint              cycle;
+  int                  slot_job     [MAX_SLOTS];
+  int                  slot_beats   [MAX_SLOTS];
+  logic   [SLOT_W-1:0] open_reads   [$];
+  longint              due          [int];
+  longint              previous_due;
+  longint              last_taken;
+  bit                  header_open;
 
   // The result of a decode is due AFTER_LOAD cycles after the last beat of its
   // codeword is returned, or AFTER_PREVIOUS cycles after the result of the
@@ -51,8 +51,9 @@ module tb_bf_timing
                               "instance %0d loaded job %0d with no model decode", index, job));
       return;
     end
-    run          = tb_bf_timing_pkg::steps[job] + (tb_bf_timing_pkg::at_limit[job] ? LIMIT_WAIT : 0);
-    due[job]     = start + run;
+    run = tb_bf_timing_pkg::steps[job];
+    if (tb_bf_timing_pkg::at_limit[job]) run += LIMIT_WAIT;
+    due[job] = start + run;
     previous_due = due[job];
   endfunction
 
@@ -63,8 +64,8 @@ module tb_bf_timing
     string  note;
     if (!due.exists(job)) begin
       tb_bf_timing_pkg::check(1'b0, cycle, $sformatf(
-                              "instance %0d header of job %0d before its codeword was loaded", index,
-                              job));
+                              "instance %0d header of job %0d before its codeword was loaded",
+                              index, job));
       return;
     end
     expected = due[job];
@@ -74,7 +75,7 @@ module tb_bf_timing
     if (tb_bf_timing_pkg::at_limit[job]) note = ", at the limit";
     if (held) note = {note, ", behind the previous result"};
     tb_bf_timing_pkg::check(cycle == expected, cycle, $sformatf(
-                            "instance %0d job %0d header at cycle %0d, expected %0d (%0d model steps%s)",
+                            "instance %0d job %0d header at cycle %0d, expected %0d (%0d steps%s)",
                             index, job, cycle, expected, tb_bf_timing_pkg::steps[job], note));
     tb_bf_timing_pkg::checked++;
     if (held) tb_bf_timing_pkg::behind[index]++;
