@@ -21,6 +21,14 @@ module tb_bf_array #(
   localparam int BIMODAL_TRIES = 400;
   localparam int BIMODAL_LOW = 1;
   localparam int BIMODAL_HIGH = 9;
+  localparam int BIMODAL_BASES = 3;
+
+  // Growth of error patterns to a slow decode
+  localparam int GROW_START_ERRORS = 80;
+  localparam int GROW_START_TRIES = 100;
+  localparam int GROW_ROUNDS = 60;
+  localparam int GROW_CANDIDATES = 48;
+  localparam int GROW_STARTS = 8;
 
   // One decode, stimulus and predicted result
   class bf_item;
@@ -32,6 +40,8 @@ module tb_bf_array #(
     eu_cw_t hard;
     bit     ok;
     int     iterations;
+    int     steps;
+    bit     at_limit;
     int     corrected;
     eu_cw_t decisions;
     bit     released;
@@ -48,6 +58,7 @@ module tb_bf_array #(
     bit     stalls         = 1'b0;
     bit     throughput     = 1'b0;
     bit     bimodal        = 1'b0;
+    int     bases;
     real    average;
     int     errors;
   endclass
@@ -102,6 +113,8 @@ module tb_bf_array #(
       item.errors = errors;
       model.decode(item.hard, item.ok, item.iterations, item.corrected, item.decisions);
       item.flip_backs = model.flip_backs;
+      item.steps      = model.steps_run;
+      item.at_limit   = model.stop_rule == 2;
       return item;
     endfunction
 
@@ -179,35 +192,148 @@ module tb_bf_array #(
       end while (average > 5.0);
       return average;
     endfunction
+
+    // Bit k of column c sits in check (k - s) mod Z of each row it touches, and
+    // that check covers bit (m + s') mod Z of every other column of the row
+    function void neighbours(int position, ref int found[$]);
+      int c = position / Z;
+      int k = position % Z;
+      found.delete();
+      eu_ref_code::build();
+      for (int e = 0; e < eu_ref_code::col_degree[c]; e++) begin
+        int row = eu_ref_code::col_row[c][e];
+        int check = (k - eu_ref_code::col_shift[c][e] + Z) % Z;
+        for (int other = 0; other < COLS; other++) begin
+          if (other == c) continue;
+          for (int f = 0; f < eu_ref_code::col_degree[other]; f++) begin
+            if (eu_ref_code::col_row[other][f] == row)
+              found.push_back(other * Z + (check + eu_ref_code::col_shift[other][f]) % Z);
+          end
+        end
+      end
+    endfunction
+
+    // The decode of a pattern on any codeword is that of the pattern alone
+    function int pattern_iterations(const ref eu_cw_t flips);
+      bit     ok;
+      int     iterations;
+      int     corrected;
+      eu_cw_t decisions;
+      model.decode(flips, ok, iterations, corrected, decisions);
+      return ok ? iterations : -1;
+    endfunction
+
+    // From a random pattern that the model corrects, each round adds one error
+    // beside an existing one. The first candidate that still converges in more
+    // iterations (at most wanted) is kept, or else one that keeps the count, so
+    // the pattern can cross a plateau.
+    function bit grow(int wanted, ref eu_cw_t flips);
+      for (int start = 0; start < GROW_STARTS; start++) begin
+        int positions[$];
+        int taken = -1;
+
+        for (int tries = 0; tries < GROW_START_TRIES && taken < 0; tries++) begin
+          foreach (flips[b]) flips[b] = '0;
+          add_errors(flips, GROW_START_ERRORS, 0, N_BITS - 1);
+          taken = pattern_iterations(flips);
+        end
+        if (taken < 0) continue;
+        positions.delete();
+        for (int position = 0; position < N_BITS; position++) begin
+          if (flips[position/BEAT_W][position%BEAT_W]) positions.push_back(position);
+        end
+
+        for (int round = 0; round < GROW_ROUNDS && taken < wanted; round++) begin
+          int level = -1;
+          int added = -1;
+          for (int n = 0; n < GROW_CANDIDATES && level <= taken; n++) begin
+            int     near [$];
+            int     position;
+            int     seen;
+            eu_cw_t trial;
+            neighbours(positions[$urandom_range(positions.size() - 1)], near);
+            position = near[$urandom_range(near.size() - 1)];
+            if (flips[position/BEAT_W][position%BEAT_W]) continue;
+            trial = flips;
+            trial[position/BEAT_W][position%BEAT_W] = 1'b1;
+            seen = pattern_iterations(trial);
+            if (seen <= wanted && seen >= taken && seen > level) begin
+              level = seen;
+              added = position;
+            end
+          end
+          if (added >= 0) begin
+            flips[added/BEAT_W][added%BEAT_W] = 1'b1;
+            positions.push_back(added);
+            taken = level;
+          end
+        end
+        if (taken == wanted) return 1'b1;
+      end
+      return 1'b0;
+    endfunction
+
+    // Every column rotated by the same amount, which the quasi-cyclic code and
+    // the column-wise decoder map onto the same decode
+    function void rotate(const ref eu_cw_t flips, input int amount, ref eu_cw_t rotated);
+      foreach (rotated[b]) rotated[b] = '0;
+      for (int position = 0; position < N_BITS; position++) begin
+        if (flips[position/BEAT_W][position%BEAT_W]) begin
+          int moved = position - position % Z + (position % Z + amount) % Z;
+          rotated[moved/BEAT_W][moved%BEAT_W] = 1'b1;
+        end
+      end
+    endfunction
+
     // Codewords the model decodes in exactly one and exactly nine iterations,
-    // in pairs of each. Few errors converge in the first iteration, and many
-    // run to the iteration limit of nine. Two one-iteration decodes in a row
-    // leave the core waiting if a buffer turns round slowly.
-    function void bimodal(ref bf_item items[$], input int wanted);
+    // in pairs of each. Few errors converge in the first iteration. The slow
+    // ones are grown patterns, each rotated by a random amount onto a random
+    // codeword. Two one-iteration decodes in a row leave the core waiting if a
+    // buffer turns round slowly.
+    function int bimodal(ref bf_item items[$], input int wanted);
       bf_item item;
       bf_item low      [$];
       bf_item high     [$];
-      for (int tried = 0; tried < BIMODAL_TRIES && (low.size() < wanted || high.size() < wanted);
-           tried++) begin
-        if (low.size() < wanted) begin
-          item = with_errors("one iteration", $urandom_range(12, 1));
-          if (item.iterations == BIMODAL_LOW) low.push_back(item);
-        end
-        if (high.size() < wanted) begin
-          item = with_errors("nine iterations", $urandom_range(130, 110));
-          if (item.iterations == BIMODAL_HIGH) high.push_back(item);
-        end
+      eu_cw_t bases    [BIMODAL_BASES];
+      int     grown = 0;
+
+      for (int n = 0; n < BIMODAL_BASES; n++) grown += grow(BIMODAL_HIGH, bases[grown]);
+
+      for (int tried = 0; tried < BIMODAL_TRIES && low.size() < wanted; tried++) begin
+        item = with_errors("one iteration", $urandom_range(12, 1));
+        if (item.iterations == BIMODAL_LOW) low.push_back(item);
       end
+      while (grown != 0 && high.size() < wanted) begin
+        eu_cw_t cw;
+        eu_cw_t rotated;
+        int     errors = 0;
+        random_codeword(cw);
+        rotate(bases[$urandom_range(grown - 1)], $urandom_range(Z - 1), rotated);
+        foreach (cw[b]) begin
+          cw[b] ^= rotated[b];
+          errors += $countones(rotated[b]);
+        end
+        high.push_back(predict(cw, "nine iterations", errors));
+      end
+
       while (low.size() != 0 || high.size() != 0) begin
         repeat (2) if (low.size() != 0) items.push_back(low.pop_front());
         repeat (2) if (high.size() != 0) items.push_back(high.pop_front());
       end
+      return grown;
+    endfunction
+
+    // A bound beyond the weight field of a reduced Z is held at the largest
+    // value of the field, which no syndrome of that size reaches
+    function int fit_weight(int bound);
+      int largest = (1 << WEIGHT_W) - 1;
+      return bound > largest ? largest : bound;
     endfunction
 
     function void reset_config();
       model.max_iter     = 40;
       model.stall_limit  = 4;
-      model.weight_bound = '{32, 256, 1024};
+      model.weight_bound = '{fit_weight(32), fit_weight(256), fit_weight(1024)};
       model.thresh       = '{'{3, 2, 2}, '{3, 2, 2}, '{4, 3, 2}, '{4, 3, 2}};
     endfunction
 
@@ -299,8 +425,7 @@ module tb_bf_array #(
         end
         13: begin
           // Measured with one instance only, as the throughput case. The stall
-          // rule is off, so a codeword that does not converge ends at the
-          // limit of nine iterations.
+          // rule is off and the limit is nine iterations.
           next.name = "bimodal";
           if (num_bf != 1) return next;
           next.gap_max      = 0;
@@ -309,7 +434,7 @@ module tb_bf_array #(
           next.bimodal      = 1'b1;
           model.max_iter    = BIMODAL_HIGH;
           model.stall_limit = 0;
-          bimodal(next.items, BIMODAL_EACH);
+          next.bases        = bimodal(next.items, BIMODAL_EACH);
         end
         default: return null;
       endcase
@@ -334,6 +459,24 @@ module tb_bf_array #(
       .dispatch(dispatch_bus),
       .bulk_rd (bulk_bus),
       .res     (res_bus)
+  );
+
+  bind eu_bf tb_bf_timing u_timing (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .job_valid(job_valid),
+      .job_ready(job_ready),
+      .job_id   (job_id),
+      .job_slot (job_slot),
+      .rd_req   (rd_req),
+      .rd_gnt   (rd_gnt),
+      .rd_slot  (rd_slot),
+      .rd_rvalid(rd_rvalid),
+      .res_valid(res_valid),
+      .res_ready(res_ready),
+      .res_hdr  (res_hdr),
+      .res_job  (res_job),
+      .res_last (res_last)
   );
 
   // ---------------------------------------------------------------------------
@@ -376,7 +519,31 @@ module tb_bf_array #(
     end
   endfunction
 
+  // Model settings that the register fields of the configuration carry unchanged
+  function automatic bit fits_fields(eu_ref_bf settings);
+    eu_ref_bf copy = new();
+    bit       same;
+    copy.set_cfg(settings.get_cfg());
+    same = copy.max_iter == settings.max_iter && copy.stall_limit == settings.stall_limit;
+    for (int b = 0; b < 3; b++) same &= copy.weight_bound[b] == settings.weight_bound[b];
+    for (int level = 0; level < 4; level++) begin
+      for (int cls = 0; cls < 3; cls++) begin
+        same &= copy.thresh[level][cls] == settings.thresh[level][cls];
+      end
+    end
+    return same;
+  endfunction
+
+  // Decode cycle checks of the instances
+  function automatic void fold_timing();
+    passed += tb_bf_timing_pkg::passed;
+    failed += tb_bf_timing_pkg::failed;
+    tb_bf_timing_pkg::passed = 0;
+    tb_bf_timing_pkg::failed = 0;
+  endfunction
+
   function automatic void summary();
+    fold_timing();
     $display("%0d passed, %0d failed", passed, failed);
   endfunction
 
@@ -630,11 +797,13 @@ module tb_bf_array #(
     real    overall;
 
     // Configuration changes only while every instance is idle
+    check(fits_fields(model), $sformatf("%s: settings fit the configuration fields", next.name));
     cfg <= model.get_cfg();
     gnt_pct      = next.gnt_pct;
     ready_pct    = next.ready_pct;
     ready_stalls = next.stalls;
     header_cycles.delete();
+    tb_bf_timing_pkg::checked = 0;
     repeat (4) @(posedge clk);
     start = cycle;
 
@@ -655,6 +824,8 @@ module tb_bf_array #(
       slot_keep[item.slot] = item.keep;
       slot_held[item.slot] <= 1'b1;
       outstanding[item.job] = item;
+      tb_bf_timing_pkg::steps[item.job]    = item.steps;
+      tb_bf_timing_pkg::at_limit[item.job] = item.at_limit;
 
       dispatch_bus.valid <= 1'b1;
       dispatch_bus.job   <= JOB_W'(item.job);
@@ -690,6 +861,10 @@ module tb_bf_array #(
     repeat (20) @(posedge clk);
     check(free_slots.size() == SLOTS, $sformatf(
           "%s: %0d slots not released", next.name, SLOTS - free_slots.size()));
+    check(tb_bf_timing_pkg::checked == next.items.size(), $sformatf(
+          "%s: cycles of %0d of %0d decodes checked", next.name, tb_bf_timing_pkg::checked,
+          next.items.size()));
+    fold_timing();
     $display("case %-14s %3d decodes, %3d ok, model average %0.2f iterations, %0d failed so far",
              next.name, next.items.size(), ok_count, real'(iteration_sum) / next.items.size(),
              failed);
@@ -728,7 +903,10 @@ module tb_bf_array #(
                steady, overall);
       $display("bimodal: limit %0d cycles in the small build, %0d in the large build",
                SMALL_LIMIT, LARGE_LIMIT);
+      $display("bimodal: %0d patterns of %0d model iterations grown", next.bases, BIMODAL_HIGH);
+      check(next.bases == BIMODAL_BASES, "bimodal patterns grown");
       check(low == BIMODAL_EACH && high == BIMODAL_EACH, "bimodal codewords found");
+      check(high_ok == BIMODAL_EACH, "bimodal nine-iteration codewords corrected");
       check(header_cycles.size() == next.items.size(), "bimodal results counted");
       check(steady <= real'(SMALL_LIMIT), $sformatf("bimodal %0.1f cycles a codeword", steady));
     end
@@ -797,6 +975,15 @@ module tb_bf_array #(
         check(kept != 0 && kept != next.items.size(), "keep mixed case holds both kinds");
       end
       if (next.items.size() != 0) run_case(next);
+    end
+
+    // Every instance must have decodes checked at their own figure
+    check(tb_bf_timing_pkg::instances == NUM_BF, "one cycle monitor an instance");
+    for (int i = 0; i < tb_bf_timing_pkg::instances; i++) begin
+      $display("decode cycles: instance %0d, %0d decodes at their own figure, %0d behind a result",
+               i, tb_bf_timing_pkg::on_time[i], tb_bf_timing_pkg::behind[i]);
+      check(tb_bf_timing_pkg::on_time[i] > 0, $sformatf(
+            "instance %0d has decodes at their own figure", i));
     end
 
     check(completed > 0, "results received");
