@@ -498,6 +498,29 @@ of about 140 for an unload followed by a load. If the result link
 stalls, the load stalls with it while it owns the bulk port. A failed decode
 unloads only its header, and its buffer is free once the header is queued.
 
+6.7 Decode cycles
+~~~~~~~~~~~~~~~~~
+
+The cycles of a decode are counted at the ports of its eu_bf instance, and
+the core runs one step a cycle. The result header of a decode is offered
+17 + t cycles after the last beat of its codeword is returned, where t is the
+step before which the decode stops (section 6.4). When the core is still busy
+with the decode of the other buffer, the header is offered 12 + t cycles after
+that of the decode before it, if that is later. A decode that stops at its
+limit takes BF_LAG - 1 = 3 cycles more, because the flips of its last three
+steps must reach the syndrome before the final check. A header is never
+offered before the cycle after the last beat of the previous result of the
+instance is taken. The intervals are given in the following table.
+
+================================================== ======
+Interval                                           Cycles
+================================================== ======
+Last returned beat of a codeword to its header      17 + t
+Header of a decode to the header of the next one    12 + t
+Final check of a decode that stops at its limit     3
+Last beat of a result taken to the next header      1
+================================================== ======
+
 7 Soft Read and Min-Sum Decoder
 -------------------------------
 
