@@ -21,6 +21,20 @@ rm -f "$OUT/figures.txt" "$OUT/summary.txt"
 if [ -z "$EU_PNR_RESUME" ]; then
   rm -rf "$OUT/results" "$OUT/logs" "$OUT/reports" "$OUT/objects"
 fi
+# EU_ROUTE_LOCK names a lock file held through detailed routing alone, the
+# step that takes most memory, so that a shared machine runs no other large
+# job beside it. EU_ROUTE_FLAG names a file that exists while it is held.
+if [ -n "$EU_ROUTE_LOCK" ]; then
+  EU_RESET_TIMED=1 orfs syn/pnr.mk grt
+  exec 9>"$EU_ROUTE_LOCK"
+  flock 9
+  trap '[ -z "$EU_ROUTE_FLAG" ] || rm -f "$EU_ROUTE_FLAG"' EXIT
+  [ -z "$EU_ROUTE_FLAG" ] || touch "$EU_ROUTE_FLAG"
+  EU_RESET_TIMED=1 orfs syn/pnr.mk route
+  [ -z "$EU_ROUTE_FLAG" ] || rm -f "$EU_ROUTE_FLAG"
+  flock -u 9
+  exec 9>&-
+fi
 EU_RESET_TIMED=1 orfs syn/pnr.mk finish
 
 # -----------------------------------------------------------------------------
