@@ -6,8 +6,8 @@ IVERILOG ?= iverilog
 VVP      ?= vvp
 
 GATE_CELLS   = $(FLOW_HOME)/platforms/asap7/verilog/stdcell
-GATE_DIR     = $(BUILD)/gate/$(UNIT)
-GATE_NETLIST = $(BUILD)/pnr/$(UNIT)/results/asap7/$(UNIT)/base/6_final.v
+GATE_DIR     = $(BUILD)/gate/$(UNIT_OUT)
+GATE_NETLIST = $(BUILD)/pnr/$(UNIT_OUT)/results/asap7/$(UNIT)/base/6_final.v
 GATE_TOPS    = eu_top_small eu_top_large
 
 # -----------------------------------------------------------------------------
@@ -15,6 +15,7 @@ GATE_TOPS    = eu_top_small eu_top_large
 # -----------------------------------------------------------------------------
 GATE_X_MODELS = $(wildcard $(GATE_CELLS)/asap7sc7p5t_*_RVT_*.v) $(GATE_CELLS)/empty.v
 GATE_X_BENCH  = dv/gate/tb_gate_$(UNIT:eu_%=%).sv
+GATE_X_SIZE   = $(if $(LAYOUT_Z),-DEU_LAYOUT_Z=$(LAYOUT_Z))
 
 # -----------------------------------------------------------------------------
 # Unit bench against the netlist, two-state from random initial values
@@ -43,8 +44,8 @@ gate-x:
 	@test -f $(GATE_X_BENCH) || { echo "no gate bench $(GATE_X_BENCH)" >&2; exit 1; }
 	@test -f $(GATE_NETLIST) || { echo "no routed netlist $(GATE_NETLIST), run make pnr" >&2; exit 1; }
 	mkdir -p $(GATE_DIR)
-	$(IVERILOG) -g2012 -o $(GATE_DIR)/x.vvp -s tb_gate_$(UNIT:eu_%=%) rtl/pkg/eu_pkg.sv \
-	  $(GATE_X_MODELS) $(GATE_NETLIST) $(GATE_X_BENCH)
+	$(IVERILOG) -g2012 -o $(GATE_DIR)/x.vvp -s tb_gate_$(UNIT:eu_%=%) $(GATE_X_SIZE) rtl/pkg/eu_pkg.sv \
+	  $(GATE_X_MODELS) $(GATE_MACROS) $(GATE_NETLIST) $(GATE_X_BENCH)
 	$(VVP) -n $(GATE_DIR)/x.vvp | tee $(GATE_DIR)/x.log
 	@grep -q "^[1-9][0-9]* passed, 0 failed$$" $(GATE_DIR)/x.log
 
