@@ -57,11 +57,13 @@ module eu_seq_dies
   localparam int JOB_IDX_W = $clog2(NUM_JOBS);
   localparam int DIE_IDX_W = (NUM_DIES > 1) ? $clog2(NUM_DIES) : 1;
   localparam int CREDIT_W = 3;
+  localparam int TOTAL_W = $bits(credits_out);
 
   logic        [ NUM_DIES-1:0] nonempty;
-  logic        [    JOB_W-1:0] head       [NUM_DIES];
-  logic        [    JOB_W-1:0] tail       [NUM_DIES];
-  logic        [ CREDIT_W-1:0] outstanding[NUM_DIES];
+  logic        [    JOB_W-1:0] head            [NUM_DIES];
+  logic        [    JOB_W-1:0] tail            [NUM_DIES];
+  logic        [ CREDIT_W-1:0] outstanding     [NUM_DIES];
+  logic        [ CREDIT_W-1:0] outstanding_next[NUM_DIES];
 
   logic        [DIE_IDX_W-1:0] link_idx;
   logic        [DIE_IDX_W-1:0] return_idx;
@@ -215,6 +217,17 @@ module eu_seq_dies
   // ---------------------------------------------------------------------------
   // Die credits
   // ---------------------------------------------------------------------------
+  // The counts are loaded every cycle rather than through an enable. With an
+  // enable the mapped next-state logic let an unknown count through the reset
+  // in a gate-level run from X.
+  always_comb begin
+    for (int d = 0; d < NUM_DIES; d++) begin
+      outstanding_next[d] = outstanding[d] +
+          CREDIT_W'(issue && sel_die == DIE_IDX_W'(unsigned'(d))) -
+          CREDIT_W'(die_credit_valid && return_idx == DIE_IDX_W'(unsigned'(d)));
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       credits_out <= '0;
@@ -222,19 +235,9 @@ module eu_seq_dies
         outstanding[d] <= '0;
       end
     end else begin
+      credits_out <= credits_out + TOTAL_W'(issue) - TOTAL_W'(die_credit_valid);
       for (int d = 0; d < NUM_DIES; d++) begin
-        if (issue && sel_die == DIE_IDX_W'(unsigned'(d)) &&
-            !(die_credit_valid && return_idx == DIE_IDX_W'(unsigned'(d)))) begin
-          outstanding[d] <= outstanding[d] + 1'b1;
-        end else if (!(issue && sel_die == DIE_IDX_W'(unsigned'(d))) &&
-                     die_credit_valid && return_idx == DIE_IDX_W'(unsigned'(d))) begin
-          outstanding[d] <= outstanding[d] - 1'b1;
-        end
-      end
-      if (issue && !die_credit_valid) begin
-        credits_out <= credits_out + 1'b1;
-      end else if (!issue && die_credit_valid) begin
-        credits_out <= credits_out - 1'b1;
+        outstanding[d] <= outstanding_next[d];
       end
     end
   end
