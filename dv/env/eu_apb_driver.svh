@@ -4,6 +4,8 @@
 
 class eu_apb_driver;
   virtual eu_tb_apb_if vif;
+  eu_case_file         cases;
+  bit            [2:0] prot;
 
   function void drive_idle();
     vif.psel    <= 1'b0;
@@ -25,7 +27,8 @@ class eu_apb_driver;
     vif.paddr   <= addr[15:0];
     vif.pwdata  <= wdata;
     vif.pstrb   <= write ? strb : 4'h0;
-    vif.pprot   <= 3'($urandom_range(7));
+    prot = 3'($urandom_range(7));
+    vif.pprot   <= prot;
     @(posedge vif.clk);
     vif.penable <= 1'b1;
     @(posedge vif.clk);
@@ -41,6 +44,7 @@ class eu_apb_driver;
     bit [31:0] unused;
     bit        error;
     transfer(1'b1, addr, data, strb, unused, error);
+    if (cases != null) cases.apb_write(addr, data, strb, prot, expect_error);
     eu_check::check(error == expect_error, $sformatf(
                     "APB write %h PSLVERR %0b, expected %0b", addr, error, expect_error));
   endtask
@@ -48,6 +52,7 @@ class eu_apb_driver;
   task read(int addr, output bit [31:0] data, input bit expect_error = 0);
     bit error;
     transfer(1'b0, addr, '0, 4'h0, data, error);
+    if (cases != null) cases.apb_read(addr, prot, expect_error);
     eu_check::check(error == expect_error, $sformatf(
                     "APB read %h PSLVERR %0b, expected %0b", addr, error, expect_error));
   endtask

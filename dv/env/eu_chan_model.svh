@@ -18,6 +18,7 @@ class eu_chan_model;
   eu_media              media;
   eu_scoreboard         board;
   eu_patrol_model       patrol;
+  eu_case_file          cases;
 
   // ---------------------------------------------------------------------------
   // Knobs
@@ -235,6 +236,7 @@ class eu_chan_model;
       patrol_weight[read.die].push_back(read.sensings ? 3 : 1);
     end
     media.fill(read);
+    if (cases != null) cases.descriptor(read);
     if (read.plan.hold_until > read.ready_cycle) read.ready_cycle = read.plan.hold_until;
     die_queue[read.die].push_back(read);
   endfunction
@@ -321,6 +323,7 @@ class eu_chan_model;
       beat_error.push_back(1'b0);
     end
     beat_index = 0;
+    if (cases != null) cases.plane(current, plane, beats, beat_error);
   endfunction
 
   // A stray sensing plane waits while its job number has a read with sensings

@@ -15,6 +15,7 @@ package eu_env_pkg;
   `include "eu_stripe.svh"
   `include "eu_media.svh"
   `include "eu_bf_search.svh"
+  `include "eu_case_file.svh"
   `include "eu_scoreboard.svh"
   `include "eu_patrol_model.svh"
   `include "eu_apb_driver.svh"

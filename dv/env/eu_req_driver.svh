@@ -5,6 +5,7 @@
 class eu_req_driver;
   virtual eu_tb_req_if vif;
   eu_scoreboard        board;
+  eu_case_file         cases;
   eu_flow              flow           = new(FLOW_FULL);
 
   eu_job               pending   [$];
@@ -51,6 +52,7 @@ class eu_req_driver;
     if (current != null && vif.valid === 1'b1 && vif.ready === 1'b1) begin
       current.accept_cycle = eu_check::now();
       board.on_accept(current);
+      if (cases != null) cases.request(current);
       accepted++;
       current = null;
     end

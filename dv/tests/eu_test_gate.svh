@@ -9,6 +9,8 @@
 // netlist. The retry count is set to zero, so a failed Hard read goes straight
 // to the Soft rung.
 class eu_test_gate_ladder extends eu_test;
+  eu_case_file cases;
+
   function new(eu_env env);
     super.new("gate_ladder", env);
     watchdog = 60_000;
@@ -17,9 +19,33 @@ class eu_test_gate_ladder extends eu_test;
   task expect_read(int addr, bit [31:0] expected, string what);
     bit [31:0] value;
     env.regs.read(addr, value);
+    if (cases != null) cases.expect_read(expected);
     eu_check::check(value == expected, $sformatf("%s reads %h, expected %h", what, value, expected
                     ));
   endtask
+
+  // ---------------------------------------------------------------------------
+  // Case file of the gate-level replay (+CASE=<file>)
+  // ---------------------------------------------------------------------------
+  function void open_case_file();
+    string path;
+    if (!$value$plusargs("CASE=%s", path)) return;
+    cases          = new(path, name, watchdog, cfg, env.board, env.dram);
+    env.apb.cases  = cases;
+    env.req.cases  = cases;
+    env.chan.cases = cases;
+  endfunction
+
+  // Values of the idle check's reads, from the build
+  function void idle_expectations();
+    longint settle = eu_env::ENDED_DECODE_CYCLES + eu_env::ENTRY_FREE_CYCLES;
+    cases.expect_at(eu_regs_agent::JOBS, 32'h0, 32'h01FF_01FF, 1'b1, settle);
+    cases.expect_at(eu_regs_agent::FREE_SLOTS, {
+                    8'd0, 8'(cfg.pool_size[2]), 8'(cfg.pool_size[1]), 8'(cfg.pool_size[0])},
+                    32'h007F_7F7F);
+    cases.expect_at(eu_regs_agent::DIE_CREDITS_OUT, 32'h0, 32'h0000_01FF);
+    cases.expect_at(eu_regs_agent::SECTIONS_FREE, 32'(cfg.num_sections), 32'h0000_0007);
+  endfunction
 
   // ---------------------------------------------------------------------------
   // Registers
@@ -70,6 +96,7 @@ class eu_test_gate_ladder extends eu_test;
     expect_read(eu_regs_agent::IRQ_ENABLE, 32'h0, "IRQ_ENABLE after a write of 0");
     env.apb.write('h0050, 32'hFFFF_FFFF, 1'b1);
     env.apb.read('h0050, value, 1'b1);
+    if (cases != null) cases.expect_read(32'h0);
     eu_check::check(value == 0, $sformatf("unmapped address reads %h", value));
   endtask
 
@@ -123,6 +150,7 @@ class eu_test_gate_ladder extends eu_test;
     eu_job sensed;
     int    count;
 
+    open_case_file();
     registers();
 
     clean = clean_read(1);
@@ -134,6 +162,7 @@ class eu_test_gate_ladder extends eu_test;
       eu_plan plans[$] = '{heavy_plan(), soft_case(500, 250, 0)};
       sensed = scripted_read(3, plans);
     end
+    if (cases != null) idle_expectations();
     finish(40_000);
     print_reads(clean);
     print_reads(flipped);
@@ -154,14 +183,19 @@ class eu_test_gate_ladder extends eu_test;
 
     // Counters against the jobs of this test
     env.regs.stat(eu_regs_agent::STAT_ACCEPTED, count);
+    if (cases != null) cases.expect_read(32'd3);
     eu_check::check(count == 3, $sformatf("STAT_ACCEPTED %0d, expected 3", count));
     env.regs.stat(eu_regs_agent::STAT_CPL_CLEAN, count);
+    if (cases != null) cases.expect_read(32'd1);
     eu_check::check(count == 1, $sformatf("STAT_CPL_CLEAN %0d, expected 1", count));
     env.regs.stat(eu_regs_agent::STAT_CPL_CORRECTED, count);
+    if (cases != null) cases.expect_read(32'd2);
     eu_check::check(count == 2, $sformatf("STAT_CPL_CORRECTED %0d, expected 2", count));
     env.regs.stat(eu_regs_agent::STAT_DEC_FAIL, count);
+    if (cases != null) cases.expect_read(32'(model_failures('{clean, flipped, sensed})));
     eu_check::check(count == model_failures('{clean, flipped, sensed}), $sformatf(
                     "STAT_DEC_FAIL %0d, expected %0d from the model", count,
                     model_failures('{clean, flipped, sensed})));
+    if (cases != null) cases.write();
   endtask
 endclass
