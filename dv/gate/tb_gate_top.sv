@@ -304,10 +304,12 @@ module tb_gate_top;
              m_axi_arvalid, m_axi_rready);
   endtask
 
-  // Sampled at the falling edge, when the outputs of the last rising edge have settled
+  // Sampled at the falling edge, when the outputs of the last rising edge have settled.
+  // Icarus 13 gives $isunknown of a concatenation as 1 even when every bit is
+  // known, so an unknown bit is found by reduction instead.
   always @(negedge clk) begin
     if (watch) begin
-      if ($isunknown(control())) begin
+      if ((^control()) === 1'bx) begin
         check(1'b0, "control output unknown");
         show_control();
         $display("%0d passed, %0d failed", passed, failed);
