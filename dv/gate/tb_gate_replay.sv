@@ -4,6 +4,12 @@
 
 `timescale 1ns / 10ps
 
+// The neighbours are behavioural processes that assign blocking at the clock
+// edges, and case-file fields are read as integers into narrower ports
+/* verilator lint_off BLKSEQ */
+/* verilator lint_off WIDTHEXPAND */
+/* verilator lint_off WIDTHTRUNC */
+
 module tb_gate_replay;
   import eu_pkg::*;
 
@@ -11,13 +17,13 @@ module tb_gate_replay;
   // Table sizes and neighbour timing
   // ---------------------------------------------------------------------------
   localparam int RESET_CYCLES   = 8;
-  localparam int MAX_STEPS      = 1024;
-  localparam int MAX_READS      = 64;
-  localparam int MAX_PLANES     = 3 * MAX_READS;
-  localparam int MAX_BEATS      = MAX_PLANES * 96;
-  localparam int MAX_JOBS       = 64;
-  localparam int MAX_HOST_BEATS = MAX_JOBS * HOST_BEATS;
-  localparam int MAX_WORDS      = 1024;
+  localparam int CASE_STEPS      = 1024;
+  localparam int CASE_READS      = 64;
+  localparam int CASE_PLANES     = 3 * CASE_READS;
+  localparam int CASE_BEATS      = CASE_PLANES * 96;
+  localparam int CASE_JOBS       = 64;
+  localparam int CASE_HOST_BEATS = CASE_JOBS * HOST_BEATS;
+  localparam int CASE_WORDS      = 1024;
   localparam int QUEUE_DEPTH    = 32;
   localparam int SENSE_CYCLES   = 24;
   localparam int DRAM_CYCLES    = 20;
@@ -152,66 +158,66 @@ module tb_gate_replay;
 
   // Steps
   integer                  step_count;
-  integer                  step_kind       [MAX_STEPS];
-  logic   [          15:0] step_addr       [MAX_STEPS];
-  logic   [          31:0] step_data       [MAX_STEPS];
-  logic   [          31:0] step_mask       [MAX_STEPS];
-  logic   [           3:0] step_strb       [MAX_STEPS];
-  logic   [           2:0] step_prot       [MAX_STEPS];
-  integer                  step_value      [MAX_STEPS];
-  logic   [     TAG_W-1:0] step_tag        [MAX_STEPS];
-  logic   [     DIE_W-1:0] step_die        [MAX_STEPS];
-  logic   [   BLOCK_W-1:0] step_block      [MAX_STEPS];
-  logic   [    PAGE_W-1:0] step_page       [MAX_STEPS];
-  logic   [     CWI_W-1:0] step_cw         [MAX_STEPS];
-  logic   [   PTYPE_W-1:0] step_ptype      [MAX_STEPS];
-  logic                    step_stripe_en  [MAX_STEPS];
-  logic   [   GROUP_W-1:0] step_group      [MAX_STEPS];
-  logic   [DEADLINE_W-1:0] step_deadline   [MAX_STEPS];
+  integer                  step_kind       [CASE_STEPS];
+  logic   [          15:0] step_addr       [CASE_STEPS];
+  logic   [          31:0] step_data       [CASE_STEPS];
+  logic   [          31:0] step_mask       [CASE_STEPS];
+  logic   [           3:0] step_strb       [CASE_STEPS];
+  logic   [           2:0] step_prot       [CASE_STEPS];
+  integer                  step_value      [CASE_STEPS];
+  logic   [     TAG_W-1:0] step_tag        [CASE_STEPS];
+  logic   [     DIE_W-1:0] step_die        [CASE_STEPS];
+  logic   [   BLOCK_W-1:0] step_block      [CASE_STEPS];
+  logic   [    PAGE_W-1:0] step_page       [CASE_STEPS];
+  logic   [     CWI_W-1:0] step_cw         [CASE_STEPS];
+  logic   [   PTYPE_W-1:0] step_ptype      [CASE_STEPS];
+  logic                    step_stripe_en  [CASE_STEPS];
+  logic   [   GROUP_W-1:0] step_group      [CASE_STEPS];
+  logic   [DEADLINE_W-1:0] step_deadline   [CASE_STEPS];
 
   // Reads and their planes
   integer                  read_count;
   integer                  beat_count;
-  logic   [     DIE_W-1:0] read_die        [MAX_READS];
-  logic   [   BLOCK_W-1:0] read_block      [MAX_READS];
-  logic   [    PAGE_W-1:0] read_page       [MAX_READS];
-  logic   [     CWI_W-1:0] read_cw         [MAX_READS];
-  logic   [  OFFSET_W-1:0] read_offset     [MAX_READS];
-  integer                  read_occurrence [MAX_READS];
-  logic                    read_sensings   [MAX_READS];
-  logic   [  OFFSET_W-1:0] read_delta      [MAX_READS];
-  integer                  read_pool       [MAX_READS];
-  logic                    read_patrol     [MAX_READS];
-  integer                  read_planes     [MAX_READS];
-  bit                      read_used       [MAX_READS];
-  integer                  plane_first     [MAX_PLANES];
-  integer                  plane_beats     [MAX_PLANES];
-  logic   [    BEAT_W-1:0] beat_data       [MAX_BEATS];
-  logic                    beat_error      [MAX_BEATS];
+  logic   [     DIE_W-1:0] read_die        [CASE_READS];
+  logic   [   BLOCK_W-1:0] read_block      [CASE_READS];
+  logic   [    PAGE_W-1:0] read_page       [CASE_READS];
+  logic   [     CWI_W-1:0] read_cw         [CASE_READS];
+  logic   [  OFFSET_W-1:0] read_offset     [CASE_READS];
+  integer                  read_occurrence [CASE_READS];
+  logic                    read_sensings   [CASE_READS];
+  logic   [  OFFSET_W-1:0] read_delta      [CASE_READS];
+  integer                  read_pool       [CASE_READS];
+  logic                    read_patrol     [CASE_READS];
+  integer                  read_planes     [CASE_READS];
+  bit                      read_used       [CASE_READS];
+  integer                  plane_first     [CASE_PLANES];
+  integer                  plane_beats     [CASE_PLANES];
+  logic   [    BEAT_W-1:0] beat_data       [CASE_BEATS];
+  logic                    beat_error      [CASE_BEATS];
 
   // Expected completions
   integer                  job_count;
   integer                  host_beat_count;
-  logic   [     TAG_W-1:0] job_tag         [MAX_JOBS];
-  integer                  job_beats       [MAX_JOBS];
-  integer                  job_outcome     [MAX_JOBS];
-  integer                  job_path        [MAX_JOBS];
-  integer                  job_retries     [MAX_JOBS];
-  integer                  job_iterations  [MAX_JOBS];
-  integer                  job_corrected   [MAX_JOBS];
-  integer                  job_known       [MAX_JOBS];
-  integer                  job_first       [MAX_JOBS];
-  bit                      job_issued      [MAX_JOBS];
-  bit                      job_done        [MAX_JOBS];
-  integer                  job_received    [MAX_JOBS];
-  logic   [    BEAT_W-1:0] host_beat       [MAX_HOST_BEATS];
+  logic   [     TAG_W-1:0] job_tag         [CASE_JOBS];
+  integer                  job_beats       [CASE_JOBS];
+  integer                  job_outcome     [CASE_JOBS];
+  integer                  job_path        [CASE_JOBS];
+  integer                  job_retries     [CASE_JOBS];
+  integer                  job_iterations  [CASE_JOBS];
+  integer                  job_corrected   [CASE_JOBS];
+  integer                  job_known       [CASE_JOBS];
+  integer                  job_first       [CASE_JOBS];
+  bit                      job_issued      [CASE_JOBS];
+  bit                      job_done        [CASE_JOBS];
+  integer                  job_received    [CASE_JOBS];
+  logic   [    BEAT_W-1:0] host_beat       [CASE_HOST_BEATS];
   integer                  issued;
   integer                  completed;
 
   // Record memory
   integer                  word_count;
-  logic   [AXI_ADDR_W-1:0] word_addr       [MAX_WORDS];
-  logic   [AXI_DATA_W-1:0] word_data       [MAX_WORDS];
+  logic   [AXI_ADDR_W-1:0] word_addr       [CASE_WORDS];
+  logic   [AXI_DATA_W-1:0] word_data       [CASE_WORDS];
 
   // ---------------------------------------------------------------------------
   // Block under test
@@ -440,13 +446,14 @@ module tb_gate_replay;
     logic   [BEAT_W-1:0] data;
     code = $fscanf(fd, "%s %d %d", word, plane_index, beats);
     expect_fields(code, 3, "plane");
-    check(word == "plane", "plane line after a read line");
+    check(word == "plane" && plane_index == index % 3, $sformatf(
+          "plane %0d line in its place after a read line", plane_index));
     plane_first[index] = beat_count;
     plane_beats[index] = beats;
     for (int b = 0; b < beats; b++) begin
       code = $fscanf(fd, "%d %h", error, data);
       expect_fields(code, 2, "plane beat");
-      check(beat_count < MAX_BEATS, "read beats within the table");
+      check(beat_count < CASE_BEATS, "read beats within the table");
       beat_data[beat_count]  = data;
       beat_error[beat_count] = error != 0;
       beat_count             = beat_count + 1;
@@ -490,12 +497,12 @@ module tb_gate_replay;
       end else if (word == "mem") begin
         code = $fscanf(fd, "%h %h", address, contents);
         expect_fields(code, 2, "mem");
-        check(word_count < MAX_WORDS, "record words within the table");
+        check(word_count < CASE_WORDS, "record words within the table");
         word_addr[word_count] = address;
         word_data[word_count] = contents;
         word_count            = word_count + 1;
       end else if (word == "read") begin
-        check(read_count < MAX_READS, "reads within the table");
+        check(read_count < CASE_READS, "reads within the table");
         code = $fscanf(fd, "%h %h %h %d %h %d %d %h %d %d %d", value[0], value[1], value[2],
                        value[3], value[4], value[5], value[6], value[7], value[8], value[9],
                        value[10]);
@@ -515,7 +522,7 @@ module tb_gate_replay;
         for (int p = 0; p < value[10]; p++) load_plane(fd, 3 * read_count + p);
         read_count = read_count + 1;
       end else if (word == "completion") begin
-        check(job_count < MAX_JOBS, "jobs within the table");
+        check(job_count < CASE_JOBS, "jobs within the table");
         code = $fscanf(fd, "%h %d %d %d %d %d %d %d", value[0], value[1], value[2], value[3],
                        value[4], value[5], value[6], value[7]);
         expect_fields(code, 8, "completion");
@@ -534,13 +541,13 @@ module tb_gate_replay;
         for (int b = 0; b < value[1]; b++) begin
           code = $fscanf(fd, "%h", data);
           expect_fields(code, 1, "host beat");
-          check(host_beat_count < MAX_HOST_BEATS, "host beats within the table");
+          check(host_beat_count < CASE_HOST_BEATS, "host beats within the table");
           host_beat[host_beat_count] = data;
           host_beat_count            = host_beat_count + 1;
         end
         job_count = job_count + 1;
       end else begin
-        check(step_count < MAX_STEPS, "steps within the table");
+        check(step_count < CASE_STEPS, "steps within the table");
         if (word == "wait") begin
           step_kind[step_count] = STEP_WAIT;
           code = $fscanf(fd, "%d", step_value[step_count]);
@@ -726,10 +733,10 @@ module tb_gate_replay;
   // Descriptors, die credits and the read stream
   // ---------------------------------------------------------------------------
   integer             accepted;
-  integer             accept_read     [MAX_READS];
-  logic   [JOB_W-1:0] accept_job      [MAX_READS];
-  integer             accept_ready    [MAX_READS];
-  integer             accept_state    [MAX_READS];
+  integer             accept_read     [CASE_READS];
+  logic   [JOB_W-1:0] accept_job      [CASE_READS];
+  integer             accept_ready    [CASE_READS];
+  integer             accept_state    [CASE_READS];
   integer             credit_queue    [QUEUE_DEPTH];
   integer             credit_head;
   integer             credit_tail;
@@ -964,7 +971,7 @@ module tb_gate_replay;
     logic   [AXI_DATA_W-1:0] value;
     w = word_of(aw_addr[aw_head%QUEUE_DEPTH]);
     if (w < 0) begin
-      check(word_count < MAX_WORDS, "record words within the table");
+      check(word_count < CASE_WORDS, "record words within the table");
       w                     = word_count;
       word_addr[w]          = aw_addr[aw_head%QUEUE_DEPTH] >> 4;
       word_data[w]          = '0;
@@ -1105,7 +1112,7 @@ module tb_gate_replay;
 `else
     xcheck = $test$plusargs("XCHECK");
 `endif
-    if (!$value$plusargs("JOBS=%d", job_limit)) job_limit = MAX_JOBS;
+    if (!$value$plusargs("JOBS=%d", job_limit)) job_limit = CASE_JOBS;
     if (!$value$plusargs("CASE=%s", case_path)) case_path = "gate_ladder.case";
     load_case();
     $display("replay of %0s%0s, %0d jobs at most", case_path, xcheck ? " in the X mode" : "",

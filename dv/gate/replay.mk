@@ -1,0 +1,89 @@
+# =============================================================================
+# replay.mk : case file and replay bench of the small build top
+# =============================================================================
+
+IVERILOG ?= iverilog
+VVP      ?= vvp
+
+# -----------------------------------------------------------------------------
+# Case file from the class testbench at RTL
+# -----------------------------------------------------------------------------
+REPLAY_TEST  ?= gate_ladder
+REPLAY_SEED  ?= 1
+REPLAY_DIR    = $(BUILD)/replay
+REPLAY_CASE  ?= $(REPLAY_DIR)/$(REPLAY_TEST).case
+
+# -----------------------------------------------------------------------------
+# Bench, for Verilator on the RTL and Icarus on a netlist
+# -----------------------------------------------------------------------------
+# The package goes ahead of the cell models and the netlist, the bench after
+# them. Plusargs: +CASE=<file>, +XCHECK, +JOBS=<n> and +CYCLES=<n>.
+REPLAY_TOP        = tb_gate_replay
+REPLAY_PKG        = rtl/pkg/eu_pkg.sv
+REPLAY_BENCH      = dv/gate/tb_gate_replay.sv
+REPLAY_IV_FLAGS   = -g2012 -s $(REPLAY_TOP) -DEU_SMALL
+REPLAY_VL_DEFINES = +define+EU_SMALL
+REPLAY_X_JOBS    ?= 1
+REPLAY_PLUSARGS   = +CASE=$(abspath $(REPLAY_CASE))
+REPLAY_X_PLUSARGS = $(REPLAY_PLUSARGS) +XCHECK +JOBS=$(REPLAY_X_JOBS)
+
+REPLAY_RTL_DIR = $(REPLAY_DIR)/rtl
+REPLAY_RTL_BIN = $(REPLAY_RTL_DIR)/V$(REPLAY_TOP)
+REPLAY_DEPS    = $(REPLAY_BENCH) $(wildcard rtl/*.f rtl/*/*.f rtl/*/*.sv rtl/*/*.svh)
+
+# A log passes only with its final count line and no failure
+replay_passed = grep -q "^[1-9][0-9]* passed, 0 failed$$" $(1)
+
+.PHONY: replay-case replay-rtl replay-rtl-corrupt replay-icarus
+
+# -----------------------------------------------------------------------------
+# Rules
+# -----------------------------------------------------------------------------
+replay-case: $(REPLAY_CASE)
+
+$(REPLAY_CASE): $(BUILD)/top_small/Veu_tb
+	mkdir -p $(dir $@)
+	$(BUILD)/top_small/Veu_tb +TEST=$(REPLAY_TEST) +SEED=$(REPLAY_SEED) +CASE=$@.part \
+	  +verilator+coverage+file+$(abspath $(REPLAY_DIR))/case.dat > $(REPLAY_DIR)/case.log 2>&1 || \
+	  { tail -n 20 $(REPLAY_DIR)/case.log; exit 1; }
+	@$(call replay_passed,$(REPLAY_DIR)/case.log)
+	mv $@.part $@
+
+$(REPLAY_RTL_BIN): $(REPLAY_DEPS)
+	mkdir -p $(REPLAY_RTL_DIR)
+	$(VERILATOR) $(VFLAGS) --build-jobs $(TOP_BUILD_JOBS) --top-module $(REPLAY_TOP) \
+	  -Mdir $(REPLAY_RTL_DIR) -o V$(REPLAY_TOP) $(REPLAY_VL_DEFINES) -f rtl/eu_small.f \
+	  -f rtl/eu_checkers.f $(REPLAY_BENCH)
+
+replay-rtl: $(REPLAY_RTL_BIN) $(REPLAY_CASE)
+	@status=0; $(REPLAY_RTL_BIN) $(REPLAY_PLUSARGS) > $(REPLAY_DIR)/rtl.log 2>&1 || status=$$?; \
+	cat $(REPLAY_DIR)/rtl.log; test $$status -eq 0 && $(call replay_passed,$(REPLAY_DIR)/rtl.log)
+	@status=0; $(REPLAY_RTL_BIN) $(REPLAY_X_PLUSARGS) > $(REPLAY_DIR)/rtl_x.log 2>&1 || status=$$?; \
+	cat $(REPLAY_DIR)/rtl_x.log; test $$status -eq 0 && $(call replay_passed,$(REPLAY_DIR)/rtl_x.log)
+
+# Deliberate test of the bench: the last hex digit of beat 9 of the first
+# 65-beat completion is changed in a copy, and the run must stop on that beat
+replay-rtl-corrupt: $(REPLAY_RTL_BIN) $(REPLAY_CASE)
+	awk -v digits=0123456789abcdef 'BEGIN { beat = -1 } \
+	  /^completion / { beat = (!done && $$3 == 65) ? 0 : -1; print; next } \
+	  beat == 9 { i = index(digits, substr($$0, length($$0), 1)) - 1; \
+	    $$0 = substr($$0, 1, length($$0) - 1) substr(digits, (i % 2 ? i - 1 : i + 1) + 1, 1); \
+	    done = 1 } \
+	  beat >= 0 { beat++ } { print }' $(REPLAY_CASE) > $(REPLAY_DIR)/corrupt.case
+	@! cmp -s $(REPLAY_CASE) $(REPLAY_DIR)/corrupt.case || { echo "no beat was changed" >&2; exit 1; }
+	@status=0; $(REPLAY_RTL_BIN) +CASE=$(abspath $(REPLAY_DIR))/corrupt.case \
+	  > $(REPLAY_DIR)/corrupt.log 2>&1 || status=$$?; grep -A2 "^FAIL" $(REPLAY_DIR)/corrupt.log; \
+	tail -n 1 $(REPLAY_DIR)/corrupt.log; \
+	test $$status -ne 0 || { echo "the bench passed a corrupted case file" >&2; exit 1; }
+	@grep -q "^FAIL cycle [0-9]*: tid [0-9a-f]* beat 9 equals the model" $(REPLAY_DIR)/corrupt.log
+	@grep -q "^[0-9]* passed, 1 failed$$" $(REPLAY_DIR)/corrupt.log
+
+# The bench alone in Icarus, against a stand-in of the top's ports with every
+# output tied low, to find what Icarus does not take
+replay-icarus:
+	mkdir -p $(REPLAY_DIR)
+	awk '/^\);/ { print; for (i = 1; i <= n; i++) print "  assign " outs[i] " = '"'"'0;"; \
+	  print "endmodule"; exit } { print } /^ *output/ { name = $$NF; sub(/,$$/, "", name); \
+	  outs[++n] = name }' rtl/top/eu_top_small.sv > $(REPLAY_DIR)/eu_top_small_ports.sv
+	$(IVERILOG) $(REPLAY_IV_FLAGS) -o $(REPLAY_DIR)/ports.vvp $(REPLAY_PKG) \
+	  $(REPLAY_DIR)/eu_top_small_ports.sv $(REPLAY_BENCH)
