@@ -230,8 +230,7 @@ class eu_case_file;
     end
     $fdisplay(fd, "completion %04h %0d %0d %0d %0d %0d %0d %0d", job.tag[15:0],
               data ? eu_pkg::HOST_BEATS : 1, int'(p.outcome), int'(p.path), p.retries,
-              p.iterations, data ? p.corrected : p.corrected_known ? p.corrected : 0,
-              {data || p.corrected_known, data || p.iterations_known});
+              p.iterations, p.corrected, {data || p.corrected_known, data || p.iterations_known});
     if (data) foreach (p.data[b]) $fdisplay(fd, "%h", p.data[b]);
     else $fdisplay(fd, "%h", eu_beat_t'(0));
   endfunction
