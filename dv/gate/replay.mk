@@ -27,6 +27,10 @@ REPLAY_X_JOBS    ?= 1
 REPLAY_PLUSARGS   = +CASE=$(abspath $(REPLAY_CASE))
 REPLAY_X_PLUSARGS = $(REPLAY_PLUSARGS) +XCHECK +JOBS=$(REPLAY_X_JOBS)
 
+# The run is a few thousand cycles, so the bench C++ is compiled without
+# optimization to shorten a build of the whole RTL
+REPLAY_CFLAGS ?= -CFLAGS -O0
+
 REPLAY_RTL_DIR = $(REPLAY_DIR)/rtl
 REPLAY_RTL_BIN = $(REPLAY_RTL_DIR)/V$(REPLAY_TOP)
 REPLAY_DEPS    = $(REPLAY_BENCH) $(wildcard rtl/*.f rtl/*/*.f rtl/*/*.sv rtl/*/*.svh)
@@ -51,7 +55,7 @@ $(REPLAY_CASE): $(BUILD)/top_small/Veu_tb
 
 $(REPLAY_RTL_BIN): $(REPLAY_DEPS)
 	mkdir -p $(REPLAY_RTL_DIR)
-	$(VERILATOR) $(VFLAGS) --build-jobs $(TOP_BUILD_JOBS) --top-module $(REPLAY_TOP) \
+	$(VERILATOR) $(VFLAGS) $(REPLAY_CFLAGS) --build-jobs $(TOP_BUILD_JOBS) --top-module $(REPLAY_TOP) \
 	  -Mdir $(REPLAY_RTL_DIR) -o V$(REPLAY_TOP) $(REPLAY_VL_DEFINES) -f rtl/eu_small.f \
 	  -f rtl/eu_checkers.f $(REPLAY_BENCH)
 
