@@ -330,8 +330,8 @@ module tb_gate_replay;
   end
 
   task automatic finish_run();
-    $display("figures: %0d cycles, %0d of %0d jobs issued and completed, %0d unknown data bits",
-             cycle, completed, job_count, unknown_bits);
+    $display("figures: %0d cycles, %0d jobs issued and %0d completed of %0d, %0d unknown data bits",
+             cycle, issued, completed, job_count, unknown_bits);
     $display("%0d passed, %0d failed", passed, failed);
     if (failed > 0 || passed == 0) $fatal(1, "replay of %s failed", case_path);
     $finish;
@@ -577,7 +577,7 @@ module tb_gate_replay;
       end
     end
     $fclose(fd);
-    $display("case: %0d steps, %0d reads, %0d planes beats, %0d jobs, %0d record words",
+    $display("case: %0d steps, %0d reads, %0d plane beats, %0d jobs, %0d record words",
              step_count, read_count, beat_count, job_count, word_count);
   endtask
 
