@@ -65,22 +65,37 @@ replay-rtl: $(REPLAY_RTL_BIN) $(REPLAY_CASE)
 	@status=0; $(REPLAY_RTL_BIN) $(REPLAY_X_PLUSARGS) > $(REPLAY_DIR)/rtl_x.log 2>&1 || status=$$?; \
 	cat $(REPLAY_DIR)/rtl_x.log; test $$status -eq 0 && $(call replay_passed,$(REPLAY_DIR)/rtl_x.log)
 
-# Deliberate test of the bench: the last hex digit of beat 9 of the first
-# 65-beat completion is changed in a copy, and the run must stop on that beat
+# Deliberate tests of the bench. Each copy of the case file carries one change
+# that the run must stop on: the last hex digit of beat 9 of the first 65-beat
+# completion (beat), the iteration count of the first min-sum completion plus
+# one (status), and the last read entry left out (read).
+REPLAY_CORRUPT_beat   = BEGIN { beat = -1 } \
+  /^completion / { beat = (!done && $$3 == 65) ? 0 : -1; print; next } \
+  beat == 9 { i = index("0123456789abcdef", substr($$0, length($$0), 1)) - 1; \
+    $$0 = substr($$0, 1, length($$0) - 1) substr("0123456789abcdef", (i % 2 ? i - 1 : i + 1) + 1, 1); \
+    done = 1 } \
+  beat >= 0 { beat++ } { print }
+REPLAY_CORRUPT_status = /^completion / && $$5 == 2 && !done { $$7 = $$7 + 1; done = 1 } { print }
+REPLAY_CORRUPT_read   = /^read / { skip = ++reads == last } /^(completion|wait|apb|request)/ { skip = 0 } !skip
+REPLAY_EXPECT_beat    = ^FAIL cycle [0-9]*: tid [0-9a-f]* beat 9 equals the model
+REPLAY_EXPECT_status  = ^FAIL cycle [0-9]*: tid [0-9a-f]* outcome .*, expected
+REPLAY_EXPECT_read    = ^FAIL cycle [0-9]*: descriptor .* in the case file
+
+define replay_corrupt
+	awk -v last=$$(grep -c "^read " $(REPLAY_CASE)) '$(REPLAY_CORRUPT_$(1))' $(REPLAY_CASE) \
+	  > $(REPLAY_DIR)/corrupt_$(1).case
+	@! cmp -s $(REPLAY_CASE) $(REPLAY_DIR)/corrupt_$(1).case || { echo "$(1): case file unchanged" >&2; exit 1; }
+	@status=0; $(REPLAY_RTL_BIN) +CASE=$(abspath $(REPLAY_DIR))/corrupt_$(1).case \
+	  > $(REPLAY_DIR)/corrupt_$(1).log 2>&1 || status=$$?; grep "^FAIL" $(REPLAY_DIR)/corrupt_$(1).log; \
+	test $$status -ne 0 || { echo "$(1): the bench passed a changed case file" >&2; exit 1; }
+	@grep -q "$(REPLAY_EXPECT_$(1))" $(REPLAY_DIR)/corrupt_$(1).log
+	@grep -q "^[0-9]* passed, 1 failed$$" $(REPLAY_DIR)/corrupt_$(1).log
+endef
+
 replay-rtl-corrupt: $(REPLAY_RTL_BIN) $(REPLAY_CASE)
-	awk -v digits=0123456789abcdef 'BEGIN { beat = -1 } \
-	  /^completion / { beat = (!done && $$3 == 65) ? 0 : -1; print; next } \
-	  beat == 9 { i = index(digits, substr($$0, length($$0), 1)) - 1; \
-	    $$0 = substr($$0, 1, length($$0) - 1) substr(digits, (i % 2 ? i - 1 : i + 1) + 1, 1); \
-	    done = 1 } \
-	  beat >= 0 { beat++ } { print }' $(REPLAY_CASE) > $(REPLAY_DIR)/corrupt.case
-	@! cmp -s $(REPLAY_CASE) $(REPLAY_DIR)/corrupt.case || { echo "no beat was changed" >&2; exit 1; }
-	@status=0; $(REPLAY_RTL_BIN) +CASE=$(abspath $(REPLAY_DIR))/corrupt.case \
-	  > $(REPLAY_DIR)/corrupt.log 2>&1 || status=$$?; grep -A2 "^FAIL" $(REPLAY_DIR)/corrupt.log; \
-	tail -n 1 $(REPLAY_DIR)/corrupt.log; \
-	test $$status -ne 0 || { echo "the bench passed a corrupted case file" >&2; exit 1; }
-	@grep -q "^FAIL cycle [0-9]*: tid [0-9a-f]* beat 9 equals the model" $(REPLAY_DIR)/corrupt.log
-	@grep -q "^[0-9]* passed, 1 failed$$" $(REPLAY_DIR)/corrupt.log
+	$(call replay_corrupt,beat)
+	$(call replay_corrupt,status)
+	$(call replay_corrupt,read)
 
 # The bench alone in Icarus, against a stand-in of the top's ports with every
 # output tied low, to find what Icarus does not take

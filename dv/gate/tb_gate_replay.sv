@@ -1115,8 +1115,8 @@ module tb_gate_replay;
     if (!$value$plusargs("JOBS=%d", job_limit)) job_limit = CASE_JOBS;
     if (!$value$plusargs("CASE=%s", case_path)) case_path = "gate_ladder.case";
     load_case();
-    $display("replay of %0s%0s, %0d jobs at most", case_path, xcheck ? " in the X mode" : "",
-             job_limit);
+    if (xcheck) $display("replay of %0s in the X mode, %0d jobs at most", case_path, job_limit);
+    else $display("replay of %0s, %0d jobs at most", case_path, job_limit);
 
     // Reset with every input known
     rst_n = 1'b0;
@@ -1145,8 +1145,12 @@ module tb_gate_replay;
       s = s + 1;
     end
 
-    // Every issued job completed, then every credit home
-    while (completed < issued) @(negedge clk);
+    // Every issued job completed within the watchdog, then every credit home
+    while (completed < issued && cycle < watchdog) @(negedge clk);
+    for (int j = 0; j < job_count; j++) begin
+      check(!job_issued[j] || job_done[j], $sformatf("tag %h completed (%0d of %0d beats received)",
+                                                     job_tag[j], job_received[j], job_beats[j]));
+    end
     home = 1'b0;
     for (int c = 0; c < IDLE_CYCLES && !home; c++) begin
       @(negedge clk);
@@ -1163,9 +1167,6 @@ module tb_gate_replay;
     check(credit_head == credit_tail && current < 0, "idle: every plane sent, die credits home");
     check(ar_head == ar_tail && b_head == b_tail && aw_head == aw_tail && w_head == w_tail,
           "idle: no record memory transaction open");
-    for (int j = 0; j < job_count; j++) begin
-      check(!job_issued[j] || job_done[j], $sformatf("tag %h completed", job_tag[j]));
-    end
     $display("figures: %0d descriptors, %0d record reads, %0d record writes", accepted,
              dram_reads, dram_writes);
     finish_run();
