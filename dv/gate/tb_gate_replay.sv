@@ -741,6 +741,10 @@ module tb_gate_replay;
   integer             credit_head;
   integer             credit_tail;
 
+  function automatic integer steps_of(input logic [OFFSET_W-1:0] value);
+    return value[OFFSET_W-1] ? integer'(value) - (1 << OFFSET_W) : integer'(value);
+  endfunction
+
   task automatic take_descriptor();
     integer r;
     integer count;
@@ -755,13 +759,13 @@ module tb_gate_replay;
     end
     check(r >= 0 && read_occurrence[r] == count, $sformatf(
           "descriptor die %0d block %0d page %0d cw %0d offset %0d (occurrence %0d) in the case file",
-          desc_die, desc_block, desc_page, desc_cw, $signed(desc_offset), count));
+          desc_die, desc_block, desc_page, desc_cw, steps_of(desc_offset), count));
     check(desc_sensings === read_sensings[r] && desc_pool === read_pool[r]
           && desc_patrol === read_patrol[r] && (!read_sensings[r]
           || desc_soft_delta === read_delta[r]), $sformatf(
           "descriptor die %0d block %0d sensings %b delta %0d pool %0d patrol %b, expected %b %0d %0d %b",
-          desc_die, desc_block, desc_sensings, $signed(desc_soft_delta), desc_pool, desc_patrol,
-          read_sensings[r], $signed(read_delta[r]), read_pool[r], read_patrol[r]));
+          desc_die, desc_block, desc_sensings, steps_of(desc_soft_delta), desc_pool, desc_patrol,
+          read_sensings[r], steps_of(read_delta[r]), read_pool[r], read_patrol[r]));
     check(die_busy[desc_die] < die_credits, $sformatf("die %0d descriptor within its %0d credits",
                                                       desc_die, die_credits));
     read_used[r]           = 1'b1;
