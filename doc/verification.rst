@@ -179,9 +179,10 @@ lib_syn             Syndrome contribution and accumulator against H times the wo
 model_selftest      Reference CRC, encoder, verdict, bit-flipping decoder against a
                     bit-by-bit decoder, and the die model's offset response
 bf_array_single     One eu_bf against the model, bit for bit, with backpressure, its
-                    throughput, and a bimodal mix of one- and nine-iteration codewords
+                    throughput, a bimodal mix of one- and nine-iteration successes,
+                    and the cycles of every decode (functional specification, 6.7)
 bf_array            Four eu_bf instances against the model, bit for bit, with and
-                    without the dispatch keep bit
+                    without the dispatch keep bit, and the cycles of every decode
 ingress_smoke       Slot store, credits, failed and drained planes, precheck verdicts,
                     and soft planes read back last beat first while bulk reads of
                     another soft slot hold their last beat in its bank queue
@@ -291,22 +292,23 @@ table.
        iterations 6 corrected 497, model ok 1 iterations 0 corrected 0``
    * - ``eu_bf``: the load valid and data pass one more register at the
        decoder input
-     - ``bf_array_single``
-     - Passes, 352.5 and 382.9 cycles a codeword for the throughput and
-       bimodal cases
+     - ``bf_array_single``, ``bf_array``
+     - Fails on ``FAIL cycle 149: instance 0 job 0 header at cycle 149,
+       expected 148 (0 steps)`` (359 failures in ``bf_array_single``, 180 in
+       ``bf_array``)
 
 A delay at the return register of either unit is caught by its bound
-checker, and a beat taken late by the bench data checks. The delay of valid
-and data together inside ``eu_bf`` passed ``bf_array_single`` and every
-checker. It moves no port signal, only the timing of the results, and the
-functional specification gives no figure for the time from a returned beat to
-its decode, so no bench check can be drawn for it (section 5).
+checker, and a beat taken late by the bench data checks. A delay inside
+``eu_bf`` moves no port value, only the timing of the results. It is caught
+by the decode cycle check of the eu_bf bench (``tb_bf_timing``, bound to the
+ports of every eu_bf instance), which compares the cycle of every result
+header with the figures of section 6.7 of the functional specification. The
+eu_bf rows are deliberate test bugs, applied to a copy of the tree only.
 
 A model that drives the inverse of its last beat outside the rvalid cycle was
 tried. ``xor_unit``, ``bf_array``, ``llr_smoke`` and ``out_smoke`` passed with
-it, but ``bf_array_single`` gave 324.6 and 382.6 cycles a codeword instead of
-355.1 and 381.8, with different stimulus from its second case on. The cause
-was not found, so the model keeps its last beat.
+it, but ``bf_array_single`` changed its stimulus from its second case on. The
+cause was not found, so the model keeps its last beat.
 
 The record cache bench (``dv/unit/rec``) takes the following readings where
 section 9 of the functional specification leaves a choice.
@@ -716,24 +718,28 @@ Every measurement of ``make accuracy`` is given in the following table, each
 over 2,000 codewords at d = 0.3 with the limit of 20 iterations. "Previous"
 is the offset min-sum of the two minima with posteriors rebuilt from the
 6-bit variable message, and "log-sum" is the rule of section 7.2 of the
-functional specification. The first three runs used seeds 1 and 2, and the
+functional specification. "Rows" decodes the layers in row order, and
+"Shared" in the most-shared order of section 3.3.3, which ``LAYER_ORDER`` of
+``eu_code_pkg`` now holds. The first three runs used seeds 1 and 2, and the
 log-sum rule was screened on the same codewords (section 3.3.2), so its
 figures on those seeds are biased. A new rule or table is measured on seeds
 that no earlier row holds.
 
-======== ===== == ===== ==== ======== ======== ===== ======
-Rule     S, W  O  Sigma Seed Floating Min-sum  Ratio Result
-                             errors   errors
-======== ===== == ===== ==== ======== ======== ===== ======
-Previous 9, 2  1  0.476 1    47       667      14.2  FAIL
-Previous 9, 2  1  0.478 2    118      978      8.3   FAIL
-Previous 8, 2  1  0.476 1    47       552      11.7  FAIL
-Previous 8, 2  1  0.478 2    118      978      8.3   FAIL
-Log-sum  15, 4 0  0.476 1    47       85       1.81  PASS
-Log-sum  15, 4 0  0.478 2    118      269      2.28  FAIL
-Log-sum  15, 4 0  0.476 101  30       91       3.03  FAIL
-Log-sum  15, 4 0  0.478 102  132      270      2.05  FAIL
-======== ===== == ===== ==== ======== ======== ===== ======
+======== ====== ===== == ===== ==== ======== ======== ===== ======
+Rule     Layers S, W  O  Sigma Seed Floating Min-sum  Ratio Result
+                                    errors   errors
+======== ====== ===== == ===== ==== ======== ======== ===== ======
+Previous Rows   9, 2  1  0.476 1    47       667      14.2  FAIL
+Previous Rows   9, 2  1  0.478 2    118      978      8.3   FAIL
+Previous Rows   8, 2  1  0.476 1    47       552      11.7  FAIL
+Previous Rows   8, 2  1  0.478 2    118      978      8.3   FAIL
+Log-sum  Rows   15, 4 0  0.476 1    47       85       1.81  PASS
+Log-sum  Rows   15, 4 0  0.478 2    118      269      2.28  FAIL
+Log-sum  Rows   15, 4 0  0.476 101  30       91       3.03  FAIL
+Log-sum  Rows   15, 4 0  0.478 102  132      270      2.05  FAIL
+Log-sum  Shared 15, 4 0  0.476 103  48       91       1.90  PASS
+Log-sum  Shared 15, 4 0  0.478 104  109      241      2.21  FAIL
+======== ====== ===== == ===== ==== ======== ======== ===== ======
 
 The model and the NumPy port agreed on every one of the 4,000 codewords of
 the log-sum run on seeds 1 and 2 (``scripts/accuracy.py compare`` on each
@@ -848,8 +854,8 @@ the log-sum rule, offset 0 and the limit of 20 iterations. It ran in the NumPy
 port on the screening seed 500 only (``make accuracy-screen``, which passes
 ``ACC_SCREEN`` to ``scripts/accuracy.py search``). The ``--order`` option of
 ``search`` and ``diagnose`` takes the 16 rows in the order the layers are
-decoded, and exists for screening only, because the schedule of
-``eu_code_pkg`` takes the layers in row order. The candidates and codewords
+decoded, and exists for screening. Without it the port takes the order of
+``LAYER_ORDER`` of ``eu_code_pkg``. The candidates and codewords
 were fixed before the pass and kept small, because the machine was shared
 with a layout run and other builds and ran well over its cores. Six
 candidates were decoded on the first 200 codewords of sigma 0.478: the row
@@ -897,11 +903,14 @@ which is well within the spread of counts of about 30. On the first 200
 codewords of sigma 0.476 of seed 500 the floating decoder fails 2, and both
 the row order and the most-shared order fail 11 (ratio 5.50), so the order
 is not worse there. By the rule set before the pass the most-shared order
-closes the gap on the screening seed. It changes the generated schedule of
-``eu_code_pkg``, its write order and its stall figures, so it is not applied
-here, and it has not been measured by ``make accuracy``. The counts behind it
-are small, and it must be measured on seeds of its own (not 101 or 102) once
-the schedule is regenerated.
+closes the gap on the screening seed. It is generated into the schedule of
+``eu_code_pkg`` (``LAYER_ORDER``) with its write order and stall figures
+(functional specification, section 7.4), and ``make accuracy`` measured it
+on the seeds 103 and 104, which were fixed in ``dv/accuracy/accuracy.mk``
+before the run and have measured no other rule (section 3.3.1). It meets the
+target at sigma 0.476 (ratio 1.90) and misses it at 0.478 (ratio 2.21). By
+the rule set for this pass no further screening follows, and the miss is a
+listed known issue (section 5).
 
 3.3.4 Failed frames
 '''''''''''''''''''
@@ -1615,12 +1624,14 @@ today.
        they have not made it faster, and the cause of the longer run has not
        been found. A machine with two cores will take far longer, and the
        120-minute limit of CI has not been tried there.
-   * - Read return delay inside ``eu_bf``
-     - A one-cycle delay of the load valid and data at the decoder input of
-       ``eu_bf`` passed ``bf_array_single`` (section 3.1).
-       The decode results are unchanged, and no figure of the functional
-       specification bounds the time from a returned beat to its decode
-       tightly enough to fail on one cycle.
+   * - Decode cycle figures of ``eu_bf``
+     - The four intervals of section 6.7 of the functional specification
+       (17 + t, 12 + t, 3 and 1 cycles) were read off a run of the design
+       and then written into the specification, so the decode cycle check
+       holds the design to its present timing and does not show that the
+       timing was designed so. The pace of a load itself is not checked,
+       and a header that waits behind the previous result of its instance
+       is checked only against the one-cycle rule after that result.
    * - Coverage target
      - ``make coverage`` passes its limits over every ``make test`` run of
        the fresh-clone CI run, after the exclusions of section 2.1. The
@@ -1642,11 +1653,6 @@ today.
        an ``eu_ms`` decode, with an ``eu_xor`` accumulator part filled,
        during a patrol sensing or with a record write-back in flight has not
        run at the top level, and ``c_reset_rungs`` is unreached.
-   * - Bimodal case of ``bf_array_single``
-     - The nine-iteration codewords of the bimodal case run at an iteration
-       limit of 9, and none of them is corrected, so the bench has no
-       successful nine-iteration decode. Only ``top_*_throughput_bimodal``
-       decodes such codewords to success.
    * - Layout code tables
      - The layout code tables of Z = 128, 64, 32, 16 and 8 (``eu_code_z*``
        and ``eu_edge_z*``) are committed beside the full-size tables,
@@ -1686,12 +1692,11 @@ today.
        (section 3.6.1) is in place, but the eu_ms netlist was not made and
        the build with the eu_bf netlist did not finish.
    * - Unit benches at a reduced size
-     - ``bf_array`` built with ``LAYOUT_Z=32`` fails from job 15 on, where the
-       decoder and the model disagree on iterations and corrected bits. The
-       probable cause is that the bench's syndrome-weight bounds (up to
-       1,024) do not fit the 10-bit weight field at that size, which has not
-       been confirmed. No other unit bench has been run at a reduced size,
-       and ``tb_lib_crc`` and ``tb_model_selftest`` run at Z = 256 only.
+     - ``bf_array`` passes at ``LAYOUT_Z=32`` (``make test-bf_array
+       LAYOUT_Z=32``, 19,318 checks), with its syndrome-weight bounds held
+       within the 10-bit weight field of that size. No other unit bench has
+       been run at a reduced size, and ``tb_lib_crc`` and
+       ``tb_model_selftest`` run at Z = 256 only.
    * - ``eu_ms_read`` at Z = 16
      - ``make synth UNIT=eu_ms_read LAYOUT_Z=16`` misses by 23.1 ps from the
        sums of a check-node lane to the ``token_state`` output of the engine,
