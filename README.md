@@ -131,13 +131,13 @@ machine. Each names the make target that measured it.
 | Large build, every codeword in error, half at one and half at nine model iterations (5.00 on average) | 4.274 M codewords/s | 3.5 M | `make test-top_large_throughput_bimodal` |
 | Small build, every codeword in error, half at one and half at nine model iterations (5.00 on average) | 1.113 M codewords/s | 1 M | `make test-top_small_throughput_bimodal` |
 | eu_bf cycles a codeword at 4.56 model iterations | 324.6 | 400 (small), 457 (large) | `make test-bf_array_single` |
-| eu_bf cycles a codeword, 30 codewords at 1 model iteration and 30 at 9 (iteration limit 9, every one a failure), two of each in turn | 382.6 | 400 (small), 457 (large) | `make test-bf_array_single` |
+| eu_bf cycles a codeword, 30 codewords at 1 model iteration and 30 at 9 (iteration limit 9, every one a success), two of each in turn | 345.3 | 400 (small), 457 (large) | `make test-bf_array_single` |
 | Large build simulation speed, 16,146 cycles on a shared 8-core machine | 785 cycles/s | | `make test-top_large_throughput` |
 | eu_ms cycles a codeword at 5 and at 20 model iterations, one codeword at a time | 3,043 and 11,242 | | `make test-ms_unit` |
 | Host reads of blocks over the break-even threshold, 4 us a sensing (large and small) | 1.83 M codewords/s | 1.8 M (input bound) | `make test-top_large_soft_rate`, `make test-top_small_soft_rate` |
 | Deadline bound, random traffic through every rung with patrol running and the host at 90 % acceptance, DEADLINE_GUARD 20 us, worst margin before the deadline (large, small) | 21.91 us, 18.82 us | 0 or more | `make test-top_large_deadline_bound`, `make test-top_small_deadline_bound` |
 | Deadline bound, worst wait of a host read behind patrol sensings (large and small) | 1 sensing | at most 1 | `make test-top_large_deadline_bound`, `make test-top_small_deadline_bound` |
-| Min-sum frame error rate against floating sum-product, sigma 0.476 and 0.478, 2,000 codewords each on seeds 101 and 102 that no screening saw, log-sum check node (reference model, bit-exact to eu_ms in `make test-ms_unit`), table 15/4, offset 0 | 0.0455 against 0.0150, 0.1350 against 0.0660 (ratios 3.03 and 2.05) | at most 2 x | `make accuracy` |
+| Min-sum frame error rate against floating sum-product, sigma 0.476 and 0.478, 2,000 codewords each on seeds 103 and 104 that no screening saw, log-sum check node, layers in the most-shared order (reference model, bit-exact to eu_ms in `make test-ms_unit`), table 15/4, offset 0 | 0.0455 against 0.0240, 0.1205 against 0.0545 (ratios 1.90 and 2.21) | at most 2 x | `make accuracy` |
 | RTL line and branch coverage merged over every `make test` run of both builds, after the listed exclusions | 94.9 % of lines (2,102 of 2,214), 97.9 % of branches (1,328 of 1,356) | 90 % each | `make coverage` |
 | `bash .ci/run` in a fresh clone with an empty HOME and CI=true, wall time | 54 min 31 s (`make test` 45 min 48 s) | 30 min (aim) | `bash .ci/run` |
 | Tests of `make test` in that run | 144 passed, 0 failed (91 of them run again from the same binaries) | all pass | `make test` |
@@ -187,8 +187,8 @@ The block is not yet at its first release. The open items are listed below,
 one line each with its reason. The verification plan holds the full list
 with the figures (section 5, Known Issues).
 
-* Min-sum accuracy misses the target at both points, mostly because of the
-  iteration limit of 20.
+* Min-sum accuracy misses the target at sigma 0.478 (ratio 2.21), mostly
+  because of the iteration limit of 20.
 * Only eu_patrol and eu_rec_arb have passed `make pnr`. The eu_xor route was
   stopped out of memory, and no other unit has been run.
 * No synthesized netlist has run a top-level test or the reset-from-X check,
@@ -201,14 +201,10 @@ with the figures (section 5, Known Issues).
 * Reset with jobs in every rung is untested (`c_reset_rungs` is a listed
   coverage gap), because the reset test holds jobs in the Hard and Retry
   rungs only.
-* A one-cycle delay inside eu_bf between a returned read beat and its decode
-  passes the unit bench, because no check counts decode cycles.
+* The decode cycle figures of eu_bf in the specification were read off the
+  design, so the bench's cycle check holds eu_bf to its present timing only.
 * A rebuilt codeword failing its CRC guard is checked at unit level only,
   because no stimulus at the ports reaches that event.
-* The bimodal case of `make test-bf_array_single` has no successful
-  nine-iteration decode, so only the top-level bimodal tests exercise one.
-* The bf_array bench fails at `LAYOUT_Z=32`, probably because its
-  syndrome-weight bounds do not fit the narrower weight field.
 * The layout code and edge tables of Z = 8 to 128 are committed beside the
   full-size tables, although they are generated output.
 * The fresh-clone CI run takes longer than the aim of 30 minutes, and the
