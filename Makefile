@@ -10,7 +10,7 @@ BUILD     ?= build
 JOBS      ?= $(shell nproc)
 
 VFLAGS = --binary --timing --assert -Wall -Wno-fatal -j 2 \
-         -Wno-UNUSEDPARAM -Wno-DECLFILENAME $(LAYOUT_DEFS) $(if $(LAYOUT_Z),$(LAYOUT_INCS))
+         -Wno-UNUSEDPARAM -Wno-DECLFILENAME $(LAYOUT_DEFS) $(LAYOUT_INCS)
 LINT_FLAGS = --lint-only -Wall -Wno-UNUSEDPARAM
 
 # Wall time of a command, in seconds to a tenth, into a file. The command's
@@ -67,20 +67,35 @@ TOP_TESTS  =
 all: lint test elab
 
 # -----------------------------------------------------------------------------
-# Generated code table
+# Generated code tables
 # -----------------------------------------------------------------------------
-# Layout tables at reduced circulant sizes, each checked with the full table
+# Only the full-size tables are committed. A layout size has its code and
+# edge tables generated into LAYOUT_DIR, which every tool takes as an include
+# folder. Each file is written under a temporary name and moved into place,
+# so a stopped run leaves no partial table behind.
 LAYOUT_SIZES = 128 64 32 16 8
-CHECK_SIZES  = $(sort $(LAYOUT_SIZES) $(patsubst rtl/pkg/eu_code_z%.svh,%,$(wildcard rtl/pkg/eu_code_z*.svh)) \
-                 $(patsubst rtl/lib/eu_edge_z%.svh,%,$(wildcard rtl/lib/eu_edge_z*.svh)))
+LAYOUT_DIR   = $(abspath $(BUILD))/layout
+layout_tables = $(foreach z,$(1),$(LAYOUT_DIR)/eu_code_z$(z).svh $(LAYOUT_DIR)/eu_edge_z$(z).svh)
 
-code-check:
+$(LAYOUT_DIR)/eu_code_z%.svh: scripts/gen_code.py
+	@mkdir -p $(LAYOUT_DIR)
+	$(PYTHON) scripts/gen_code.py --z $* --out $@.tmp > /dev/null && mv $@.tmp $@
+
+$(LAYOUT_DIR)/eu_edge_z%.svh: scripts/gen_edges.py $(LAYOUT_DIR)/eu_code_z%.svh
+	@mkdir -p $(LAYOUT_DIR)
+	$(PYTHON) scripts/gen_edges.py --z $* --code $(LAYOUT_DIR)/eu_code_z$*.svh --out $@.tmp && mv $@.tmp $@
+
+.PHONY: layout-tables
+layout-tables: $(call layout_tables,$(LAYOUT_Z))
+
+code-check: $(call layout_tables,$(LAYOUT_SIZES))
 	$(PYTHON) scripts/gen_code.py --check rtl/pkg/eu_code_pkg.sv
 	$(PYTHON) scripts/gen_edges.py --check rtl/lib/eu_edge_pkg.sv
-	@set -e; for z in $(CHECK_SIZES); do \
+	@set -e; for z in $(LAYOUT_SIZES); do \
 	  echo "Z = $$z"; \
-	  $(PYTHON) scripts/gen_code.py --z $$z --check rtl/pkg/eu_code_z$$z.svh; \
-	  $(PYTHON) scripts/gen_edges.py --z $$z --check rtl/lib/eu_edge_z$$z.svh; \
+	  $(PYTHON) scripts/gen_code.py --z $$z --check $(LAYOUT_DIR)/eu_code_z$$z.svh; \
+	  $(PYTHON) scripts/gen_edges.py --z $$z --code $(LAYOUT_DIR)/eu_code_z$$z.svh \
+	    --check $(LAYOUT_DIR)/eu_edge_z$$z.svh; \
 	done
 
 # -----------------------------------------------------------------------------
@@ -179,19 +194,24 @@ coverage:
 # One unit at a layout size
 # -----------------------------------------------------------------------------
 # LAYOUT_Z=<n> builds at circulant size n with the layout code table of that
-# size, for make lint-unit, make synth and make pnr. The default is the full
-# code.
-LAYOUT_Z    ?=
-LAYOUT_DEFS  = $(if $(LAYOUT_Z),+define+EU_LAYOUT_Z=$(LAYOUT_Z))
-LAYOUT_INCS  = +incdir+rtl/pkg +incdir+rtl/lib
-UNIT_OUT     = $(UNIT)$(if $(LAYOUT_Z),_z$(LAYOUT_Z))
+# size, for make lint-unit, synth, timing, pnr and gate and for the unit
+# benches. The default is the full code. The flow takes its include folder
+# from VERILOG_INCLUDE_DIRS, which syn/config.mk leaves to the caller.
+LAYOUT_Z     ?=
+LAYOUT_DEFS   = $(if $(LAYOUT_Z),+define+EU_LAYOUT_Z=$(LAYOUT_Z))
+LAYOUT_INCS   = $(if $(LAYOUT_Z),+incdir+$(LAYOUT_DIR))
+LAYOUT_DEPS   = $(call layout_tables,$(LAYOUT_Z))
+LAYOUT_FLOW   = $(if $(LAYOUT_Z),VERILOG_INCLUDE_DIRS=$(LAYOUT_DIR))
+UNIT_OUT      = $(UNIT)$(if $(LAYOUT_Z),_z$(LAYOUT_Z))
+
+$(addprefix test-,$(UNIT_TESTS)) lint-unit synth timing pnr gate gate-x gate-2s: $(LAYOUT_DEPS)
 
 lint-unit:
 	$(VERILATOR) $(LINT_FLAGS) $(LAYOUT_DEFS) $(LAYOUT_INCS) dv/lint/unit_top.vlt -f rtl/eu_large.f --top-module $(UNIT)
 	$(SLANG) $(LAYOUT_DEFS) $(LAYOUT_INCS) -f rtl/eu_large.f --top $(UNIT) --allow-toplevel-iface-ports $(SLANG_FLAGS)
 	mkdir -p $(BUILD)/elab
-	TMPDIR=/tmp $(YOSYS) -q -l $(BUILD)/elab/$(UNIT_OUT).log -p "read_slang $(LAYOUT_DEFS) -f rtl/eu_large.f \
-	  --top $(UNIT) --allow-toplevel-iface-ports; \
+	TMPDIR=/tmp $(YOSYS) -q -l $(BUILD)/elab/$(UNIT_OUT).log -p "read_slang $(LAYOUT_DEFS) $(LAYOUT_INCS) \
+	  -f rtl/eu_large.f --top $(UNIT) --allow-toplevel-iface-ports; \
 	  hierarchy -top $(UNIT); proc; flatten; opt_clean; check -assert -noinit; \
 	  select -assert-none t:\$$dlatch t:\$$adlatch t:\$$dlatchsr"
 
@@ -235,17 +255,17 @@ ifneq ($(SYNTH_TOPS),)
 	done; \
 	exit $$status
 else
-	sh syn/run.sh $(UNIT) $(BUILD)/syn/$(UNIT_OUT)
+	$(LAYOUT_FLOW) sh syn/run.sh $(UNIT) $(BUILD)/syn/$(UNIT_OUT)
 endif
 
 # Buffered register-to-register timing of the synthesis netlist, or of NETLIST
 timing:
-	sh syn/timing.sh $(UNIT) $(BUILD)/timing/$(UNIT_OUT) \
+	$(LAYOUT_FLOW) sh syn/timing.sh $(UNIT) $(BUILD)/timing/$(UNIT_OUT) \
 	  $(or $(NETLIST),$(BUILD)/syn/$(UNIT_OUT)/results/asap7/$(UNIT)/base/1_2_yosys.v)
 
 # Layout of one unit, with a summary that fails on any miss (outside CI)
 pnr:
-	sh syn/pnr.sh $(UNIT) $(BUILD)/pnr/$(UNIT_OUT)
+	$(LAYOUT_FLOW) sh syn/pnr.sh $(UNIT) $(BUILD)/pnr/$(UNIT_OUT)
 
 clean:
 	rm -rf $(BUILD)
