@@ -145,8 +145,20 @@ TEST_ORDER     = $(LATE_TESTS) $(LONG_TESTS) $(filter-out $(LATE_TESTS) $(LONG_T
 
 result-accuracy_check: $(ACC_BENCH)
 
-test: code-check
+# A second make test or make clean in the same folder would remove the
+# results of the first, so both hold the folder's lock file and refuse to
+# start while another make holds it
+TEST_LOCK = $(BUILD)/test.lock
+locked    = mkdir -p $(BUILD) && flock -n -E 75 $(TEST_LOCK) $(1) || { rc=$$?; \
+            [ $$rc -ne 75 ] || echo "$(TEST_LOCK) is held by another make in this folder" >&2; exit $$rc; }
+
+.PHONY: locked-test
+test:
+	@$(call locked,$(MAKE) --no-print-directory locked-test)
+
+locked-test: code-check
 	rm -rf $(RESULTS) $(COV_DIR) && mkdir -p $(RESULTS) $(COV_DIR) && touch $(RESULTS)/times.txt.start
+	@echo "$(JOBS) jobs, $(TOP_AT_ONCE) top builds verilating at once ($(MEM_TOTAL_MB) MB of memory)"
 	$(MAKE) --no-print-directory -k -j$(JOBS) TEST_RUN=1 $(filter $(BUILD)/top_%,$(TEST_BINARIES)) \
 	  $(filter-out $(BUILD)/top_%,$(TEST_BINARIES)) $(addprefix result-,$(TEST_ORDER))
 	@pass=0; fail=0; known=0; \
@@ -268,4 +280,4 @@ pnr:
 	$(LAYOUT_FLOW) sh syn/pnr.sh $(UNIT) $(BUILD)/pnr/$(UNIT_OUT)
 
 clean:
-	rm -rf $(BUILD)
+	@$(call locked,rm -rf $(BUILD))

@@ -12,4 +12,4 @@ MUTANT_FLAGS      ?=
 # MUTANT_JOBS_AFTER from then on
 mutants:
 	$(PYTHON) dv/mutants/run.py --build $(BUILD) --jobs $(MUTANT_JOBS) \
-	  --jobs-after-test $(MUTANT_JOBS_AFTER) $(MUTANT_FLAGS)
+	  --jobs-after-test $(MUTANT_JOBS_AFTER) $(if $(CCACHE),--cache $(EU_CCACHE_DIR)) $(MUTANT_FLAGS)

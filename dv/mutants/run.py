@@ -6,6 +6,7 @@
 # the tracked files, never to the tree itself.
 import argparse
 import concurrent.futures
+import fcntl
 import heapq
 import itertools
 import os
@@ -314,6 +315,8 @@ def main():
                         help="take each baseline from a make test started beside this run")
     parser.add_argument("--jobs-after-test", type=int, default=0,
                         help="jobs at a time once the make test beside this run has finished")
+    parser.add_argument("--cache", default="",
+                        help="compiler cache of make test, by default <build>/ccache")
     args = parser.parse_args()
 
     check_judge()
@@ -324,6 +327,14 @@ def main():
     build = os.path.join(ROOT, args.build) if not os.path.isabs(args.build) else args.build
     out = os.path.join(build, "mutants")
     os.makedirs(out, exist_ok=True)
+
+    # A second run would remove the copies of this one
+    lock = open(os.path.join(build, "mutants.lock"), "w")
+    try:
+        fcntl.flock(lock, fcntl.LOCK_EX | fcntl.LOCK_NB)
+    except OSError:
+        raise SystemExit("mutants: %s is held by another run in this folder" % lock.name)
+
     # Every copy is taken from one snapshot, so a change to the tree during
     # the run reaches none of them
     files = tracked_files()
@@ -333,10 +344,10 @@ def main():
     RESULTS = os.path.join(build, "results")
     results = RESULTS
 
-    # Copies compile through the tree's own compiler cache, which make test
-    # fills with the baseline objects
+    # Copies compile through the compiler cache of make test, which holds
+    # the baseline objects
     global CACHE
-    CACHE = os.path.join(build, "ccache")
+    CACHE = os.path.abspath(args.cache) if args.cache else os.path.join(build, "ccache")
 
     print("mutants: %d in the table, %d jobs at a time" % (len(rows), args.jobs), flush=True)
     failures = []
