@@ -129,19 +129,20 @@ RESULTS     = $(BUILD)/results
 
 # A binary shared by several tests is a prerequisite of each of their results,
 # so it is built once, and the unit tests run while the top builds compile.
-# Goals are taken in order, so the builds and the longest top-level runs
-# start first. The macro-model runs lead the order although their binaries
-# are built last, because make starts a goal only once every ready goal ahead
-# of it has started, and behind the other top-level runs they would start at
-# the very end.
+# make starts a goal only once every ready goal ahead of it has started, so
+# the order puts the macro-model runs first, whose builds are the largest and
+# end last, then the longest top-level runs, longest first. The unit tests of
+# the mutant table lead the unit tests, because each mutant waits for the
+# result of its test.
 TEST_BINARIES ?=
-LONG_CASES     = soft_rate soft_timing upfront_soft bypass_latency rebuild_deadline_reuse \
-                 rebuild_even rebuild_reset soft sensing_error rebuild_second_fail rebuild_odd \
-                 patrol_count patrol_preempt deadline_bound backpressure
+LONG_CASES     = reset_every_rung soft_rate soft_timing rebuild_deadline_reuse soft sensing_error \
+                 rebuild_even rebuild_reset rebuild_odd rebuild_second_fail upfront_soft \
+                 bypass_latency patrol_count patrol_preempt deadline_bound backpressure
 LONG_TESTS     = $(foreach c,$(LONG_CASES),$(filter top_large_$(c) top_small_$(c),$(TOP_TESTS)))
-LATE_TESTS     = $(filter $(XINIT_TESTS),$(TOP_TESTS))
+XINIT_RUNS     = $(filter $(XINIT_TESTS),$(TOP_TESTS))
+LATE_TESTS     = $(filter %_macro_soft,$(XINIT_RUNS)) $(filter-out %_macro_soft,$(XINIT_RUNS))
 TEST_ORDER     = $(LATE_TESTS) $(LONG_TESTS) $(filter-out $(LATE_TESTS) $(LONG_TESTS),$(TOP_TESTS)) \
-                 $(UNIT_TESTS)
+                 $(filter $(MUTANT_TESTS),$(UNIT_TESTS)) $(filter-out $(MUTANT_TESTS),$(UNIT_TESTS))
 
 result-accuracy_check: $(ACC_BENCH)
 

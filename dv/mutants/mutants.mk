@@ -5,6 +5,7 @@
 MUTANT_JOBS       ?= $(shell echo $$(( $$(nproc) > 1 ? $$(nproc) / 2 : 1 )))
 MUTANT_JOBS_AFTER ?= $(shell nproc)
 MUTANT_FLAGS      ?=
+MUTANT_TESTS       = $(sort $(shell awk -F'\t' '!/^\#/ && NF == 9 {print $$7}' dv/mutants/mutants.tsv))
 
 .PHONY: mutants
 
