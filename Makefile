@@ -13,11 +13,16 @@ VFLAGS = --binary --timing --assert -Wall -Wno-fatal -j 2 \
          -Wno-UNUSEDPARAM -Wno-DECLFILENAME $(LAYOUT_DEFS) $(LAYOUT_INCS)
 LINT_FLAGS = --lint-only -Wall -Wno-UNUSEDPARAM
 
-# Wall time of a command, in seconds to a tenth, into a file. The command's
-# exit status is kept.
+# Wall time of a command, in seconds to a tenth, into a file, and the CPU
+# time of its processes into the same name with .cpu. The shell's own times
+# builtin gives the CPU time, because in a pipe it would count only its
+# subshell. The command's exit status is kept.
 timed = start=$$(date +%s%N); $(2); rc=$$?; \
         tenths=$$(( ($$(date +%s%N) - start) / 100000000 )); \
-        echo "$$((tenths / 10)).$$((tenths % 10))" > $(1); (exit $$rc)
+        echo "$$((tenths / 10)).$$((tenths % 10))" > $(1); \
+        times > $(basename $(1)).cpu; awk 'NR == 2 {split($$1, u, /[ms]/); split($$2, k, /[ms]/); \
+          printf "%.1f\n", u[1] * 60 + u[2] + k[1] * 60 + k[2]}' $(basename $(1)).cpu > $(1).cpu && \
+        mv $(1).cpu $(basename $(1)).cpu; (exit $$rc)
 
 # -----------------------------------------------------------------------------
 # Coverage
@@ -173,17 +178,19 @@ locked-test: code-check
 	  fi; \
 	done; \
 	echo "$$known listed known issues failed"; \
-	echo "Slowest tests and top builds, wall time:"; \
+	echo "Slowest tests and top builds, wall and CPU time:"; \
 	for t in $(ALL_TESTS); do \
-	  [ -f $(RESULTS)/$$t.time ] && echo "$$(cat $(RESULTS)/$$t.time) $$t"; \
+	  [ -f $(RESULTS)/$$t.time ] && echo "$$(cat $(RESULTS)/$$t.time) $$(cat $(RESULTS)/$$t.cpu 2>/dev/null || echo -) $$t"; \
 	done > $(RESULTS)/times.txt; \
 	for f in $(BUILD)/*/build.time; do \
 	  [ -f $$f ] && [ $$f -nt $(RESULTS)/times.txt.start ] && \
-	    echo "$$(cat $$f) build of $$(basename $$(dirname $$f))"; \
+	    echo "$$(cat $$f) $$(cat $${f%.time}.cpu 2>/dev/null || echo -) build of $$(basename $$(dirname $$f))"; \
 	done >> $(RESULTS)/times.txt; \
-	sort -rn $(RESULTS)/times.txt | head -n 15 | while read -r secs name; do \
-	  printf '  %8s s  %s\n' "$$secs" "$$name"; \
+	sort -rn $(RESULTS)/times.txt | head -n 15 | while read -r secs cpu name; do \
+	  printf '  %8s s  %8s s  %s\n' "$$secs" "$$cpu" "$$name"; \
 	done; \
+	awk '$$2 != "-" {cpu += $$2} END {printf "CPU time of the tests and top builds: %.0f s\n", cpu}' \
+	  $(RESULTS)/times.txt; \
 	echo "$$pass passed, $$fail failed"; \
 	[ $$fail -eq 0 ] && [ $$((pass + known)) -gt 0 ]
 

@@ -11,10 +11,30 @@ TOP_TB_DEPS  = $(wildcard dv/tb/*.sv dv/env/*.sv dv/env/*.svh dv/tests/*.sv dv/t
 TOP_DEFINES_large =
 TOP_DEFINES_small = +define+EU_SMALL
 
-# A top build is on the critical path of make test, so its C++ compiles with
-# more jobs than a unit bench
-TOP_BUILD_JOBS ?= $(shell echo $$(( $$(nproc) > 2 ? $$(nproc) / 2 : 2 )))
-TOP_VFLAGS      = $(COV_VFLAGS) --build-jobs $(TOP_BUILD_JOBS)
+# -----------------------------------------------------------------------------
+# Build slots
+# -----------------------------------------------------------------------------
+# A top build verilates in one process of about 1.1 GB, then compiles its
+# C++ in TOP_OUTPUT_GROUPS parts. Verilator otherwise makes as many parts as
+# build jobs, and the largest of four held 49 MB of C++ that took most of a
+# build on one core. Files larger than a part stay on their own. In make test
+# the compile goes through the jobserver of make test, so the top builds and
+# the unit tests share its -j. Outside make test it takes TOP_BUILD_JOBS.
+# TOP_AT_ONCE verilations run side by side, as many as the cores and the
+# memory allow once TOP_SPARE_MB is kept for the compiles and runs beside them.
+TOP_OUTPUT_GROUPS ?= 24
+TOP_VERILATE_MB   ?= 1500
+TOP_SPARE_MB      ?= 8000
+MEM_TOTAL_MB      := $(shell awk '/^MemTotal:/ {print int($$2 / 1024)}' /proc/meminfo)
+ifndef TOP_AT_ONCE
+TOP_AT_ONCE       := $(shell n=$$(( ($(MEM_TOTAL_MB) - $(TOP_SPARE_MB)) / $(TOP_VERILATE_MB) )); \
+                       c=$$(( $$(nproc) / 2 )); [ $$c -lt $$n ] && n=$$c; \
+                       [ $$n -gt 4 ] && n=4; [ $$n -lt 1 ] && n=1; echo $$n)
+endif
+TOP_BUILD_JOBS    ?= $(shell echo $$(( $$(nproc) > 2 ? $$(nproc) / 2 : 2 )))
+TOP_VFLAGS         = $(filter-out --binary,$(VFLAGS)) --cc --exe --main $(COV_VFLAGS) \
+                     --output-groups $(TOP_OUTPUT_GROUPS)
+TOP_MAKE_JOBS      = $(if $(filter 1,$(TEST_RUN)),,-j$(TOP_BUILD_JOBS))
 
 # -----------------------------------------------------------------------------
 # Test list
@@ -89,11 +109,25 @@ TOP_TESTS += $(addprefix top_small_,$(TOP_SMALL_CASES))
 # -----------------------------------------------------------------------------
 # One testbench binary a build
 # -----------------------------------------------------------------------------
-$(BUILD)/top_%/Veu_tb: $(TOP_TB_DEPS)
-	mkdir -p $(BUILD)/top_$*
-	$(call timed,$(BUILD)/top_$*/build.time,$(VERILATOR) $(VFLAGS) $(TOP_VFLAGS) --top-module eu_tb \
-	  -Mdir $(BUILD)/top_$* -o Veu_tb $(TOP_DEFINES_$*) -f rtl/eu_$*.f -f rtl/eu_checkers.f \
-	  -f dv/model/files.f $(TOP_TB_INC) $(TOP_TB_FILES))
+# top_build_rule folder, build, extra flags. build.time holds the verilation
+# and the compile together.
+define top_build_rule
+$$(BUILD)/$(1)/Veu_tb.mk: $$(TOP_TB_DEPS)
+	mkdir -p $$(BUILD)/$(1)
+	$$(call timed,$$(BUILD)/$(1)/verilate.time,$$(VERILATOR) $$(TOP_VFLAGS) $(3) --top-module eu_tb \
+	  -Mdir $$(BUILD)/$(1) -o Veu_tb $$(TOP_DEFINES_$(2)) -f rtl/eu_$(2).f -f rtl/eu_checkers.f \
+	  -f dv/model/files.f $$(TOP_TB_INC) $$(TOP_TB_FILES))
+
+$$(BUILD)/$(1)/Veu_tb: $$(BUILD)/$(1)/Veu_tb.mk
+	$$(call timed,$$(BUILD)/$(1)/compile.time,$$(MAKE) --no-print-directory $$(TOP_MAKE_JOBS) \
+	  -C $$(BUILD)/$(1) -f Veu_tb.mk Veu_tb)
+	@for part in time cpu; do \
+	  cat $$(BUILD)/$(1)/verilate.$$$$part $$(BUILD)/$(1)/compile.$$$$part | \
+	    awk '{sum += $$$$1} END {printf "%.1f\n", sum}' > $$(BUILD)/$(1)/build.$$$$part; \
+	done
+endef
+
+$(foreach b,$(BUILDS),$(eval $(call top_build_rule,top_$(b),$(b))))
 
 # -----------------------------------------------------------------------------
 # Runs

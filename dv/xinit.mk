@@ -30,20 +30,25 @@ TEST_BINARIES += $(foreach b,$(XINIT_BUILDS),$(BUILD)/macro_$(b)/Veu_tb)
 # -----------------------------------------------------------------------------
 # One testbench binary a build
 # -----------------------------------------------------------------------------
-define xinit_build_rule
-$$(BUILD)/macro_$(1)/Veu_tb: $$(TOP_TB_DEPS)
-	mkdir -p $$(BUILD)/macro_$(1)
-	$$(call timed,$$(BUILD)/macro_$(1)/build.time,$$(VERILATOR) $$(VFLAGS) $$(TOP_VFLAGS) \
-	  $$(XINIT_FLAGS) --top-module eu_tb -Mdir $$(BUILD)/macro_$(1) -o Veu_tb $$(TOP_DEFINES_$(1)) \
-	  -f rtl/eu_$(1).f -f rtl/eu_checkers.f -f dv/model/files.f $$(TOP_TB_INC) $$(TOP_TB_FILES))
-endef
+$(foreach b,$(XINIT_BUILDS),$(eval $(call top_build_rule,macro_$(b),$(b),$$(XINIT_FLAGS))))
 
-$(foreach b,$(XINIT_BUILDS),$(eval $(call xinit_build_rule,$(b))))
-
-# In make test a macro build waits for the plain one, so that at most two top
-# builds are in memory at a time
+# In make test a build past the first TOP_AT_ONCE verilates once the build
+# that many places ahead of it in TOP_BUILD_ORDER has verilated, which keeps
+# the verilations in memory within TOP_AT_ONCE
+TOP_BUILD_ORDER = $(foreach b,large small,top_$(b)) $(foreach b,$(XINIT_BUILDS),macro_$(b))
+top_verilated   = $(BUILD)/$(word $(1),$(TOP_BUILD_ORDER))/Veu_tb.mk
+top_wait        = $(eval $(call top_verilated,$(1)): | $(call top_verilated,$(2)))
 ifeq ($(TEST_RUN),1)
-$(foreach b,$(XINIT_BUILDS),$(eval $(BUILD)/macro_$(b)/Veu_tb: | $(BUILD)/top_$(b)/Veu_tb))
+ifeq ($(TOP_AT_ONCE),1)
+$(call top_wait,2,1)
+$(call top_wait,3,2)
+$(call top_wait,4,3)
+else ifeq ($(TOP_AT_ONCE),2)
+$(call top_wait,3,1)
+$(call top_wait,4,2)
+else ifeq ($(TOP_AT_ONCE),3)
+$(call top_wait,4,1)
+endif
 endif
 
 # -----------------------------------------------------------------------------
