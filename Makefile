@@ -140,9 +140,10 @@ RESULTS     = $(BUILD)/results
 # the mutant table lead the unit tests, because each mutant waits for the
 # result of its test.
 TEST_BINARIES ?=
-LONG_CASES     = reset_every_rung soft_rate soft_timing rebuild_deadline_reuse soft sensing_error \
-                 rebuild_even rebuild_reset rebuild_odd rebuild_second_fail upfront_soft \
-                 bypass_latency patrol_count patrol_preempt deadline_bound backpressure
+LONG_CASES     = reset_every_rung backpressure soft_rate soft_timing rebuild_deadline_reuse \
+                 patrol_preempt soft bypass_latency die_isolation deadline random_s1 rebuild_even \
+                 rebuild_odd rebuild_reset rebuild_second_fail patrol_count deadline_bound \
+                 upfront_soft sensing_error
 LONG_TESTS     = $(foreach c,$(LONG_CASES),$(filter top_large_$(c) top_small_$(c),$(TOP_TESTS)))
 XINIT_RUNS     = $(filter $(XINIT_TESTS),$(TOP_TESTS))
 LATE_TESTS     = $(filter %_macro_soft,$(XINIT_RUNS)) $(filter-out %_macro_soft,$(XINIT_RUNS))
