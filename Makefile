@@ -136,9 +136,9 @@ RESULTS     = $(BUILD)/results
 # so it is built once, and the unit tests run while the top builds compile.
 # make starts a goal only once every ready goal ahead of it has started, so
 # the order puts the macro-model runs first, whose builds are the largest and
-# end last, then the longest top-level runs, longest first. The unit tests of
-# the mutant table lead the unit tests, because each mutant waits for the
-# result of its test.
+# end last, then the longest top-level runs, longest first. The longest unit
+# tests and then the other unit tests of the mutant table lead the unit
+# tests, because each mutant waits for the result of its test.
 TEST_BINARIES ?=
 LONG_CASES     = reset_every_rung backpressure soft_rate soft_timing rebuild_deadline_reuse \
                  patrol_preempt soft bypass_latency die_isolation deadline random_s1 rebuild_even \
@@ -147,8 +147,11 @@ LONG_CASES     = reset_every_rung backpressure soft_rate soft_timing rebuild_dea
 LONG_TESTS     = $(foreach c,$(LONG_CASES),$(filter top_large_$(c) top_small_$(c),$(TOP_TESTS)))
 XINIT_RUNS     = $(filter $(XINIT_TESTS),$(TOP_TESTS))
 LATE_TESTS     = $(filter %_macro_soft,$(XINIT_RUNS)) $(filter-out %_macro_soft,$(XINIT_RUNS))
+UNIT_LONG      = ms_unit patrol_unit bf_array ingress_smoke regs_large out_smoke
+UNIT_FIRST     = $(foreach t,$(UNIT_LONG),$(filter $(t),$(UNIT_TESTS)))
 TEST_ORDER     = $(LATE_TESTS) $(LONG_TESTS) $(filter-out $(LATE_TESTS) $(LONG_TESTS),$(TOP_TESTS)) \
-                 $(filter $(MUTANT_TESTS),$(UNIT_TESTS)) $(filter-out $(MUTANT_TESTS),$(UNIT_TESTS))
+                 $(UNIT_FIRST) $(filter-out $(UNIT_FIRST),$(filter $(MUTANT_TESTS),$(UNIT_TESTS))) \
+                 $(filter-out $(UNIT_FIRST) $(MUTANT_TESTS),$(UNIT_TESTS))
 
 result-accuracy_check: $(ACC_BENCH)
 
