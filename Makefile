@@ -20,9 +20,9 @@ LINT_FLAGS = --lint-only -Wall -Wno-UNUSEDPARAM
 timed = start=$$(date +%s%N); $(2); rc=$$?; \
         tenths=$$(( ($$(date +%s%N) - start) / 100000000 )); \
         echo "$$((tenths / 10)).$$((tenths % 10))" > $(1); \
-        times > $(basename $(1)).cpu; awk 'NR == 2 {split($$1, u, /[ms]/); split($$2, k, /[ms]/); \
-          printf "%.1f\n", u[1] * 60 + u[2] + k[1] * 60 + k[2]}' $(basename $(1)).cpu > $(1).cpu && \
-        mv $(1).cpu $(basename $(1)).cpu; (exit $$rc)
+        times > $(1).times; awk 'NR == 2 {split($$1, u, /[ms]/); split($$2, k, /[ms]/); \
+          printf "%.1f\n", u[1] * 60 + u[2] + k[1] * 60 + k[2]}' $(1).times > $(basename $(1)).cpu; \
+        rm -f $(1).times; (exit $$rc)
 
 # -----------------------------------------------------------------------------
 # Coverage
