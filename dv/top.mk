@@ -44,6 +44,9 @@ TOP_CASES += backpressure
 # (56 s) and 157 s (34 s), rebuild_reset 212 s (33 s) and 126 s (21 s).
 TOP_CASES += rebuild_odd rebuild_even rebuild_second_fail rebuild_erased1 rebuild_erased2 \
              rebuild_deadline_reuse rebuild_reset
+# Reset with a job in every rung, then traffic through every rung, wall time on
+# the large and small builds: to be measured
+TOP_CASES += reset_every_rung
 # Patrol passes and the deadline bound, wall time on the large and small builds with
 # every core busy: patrol_preempt 155 s and 143 s, patrol_count 164 s, patrol_skip 53 s
 # and 26 s, patrol_threshold 40 s and 23 s, deadline_bound 148 s on the large build

@@ -77,6 +77,7 @@ class eu_env;
     repeat (cycles) @(posedge clock.clk);
     board.flush();
     patrol.flush();
+    cfg.reset_registers();
     clock.rst_n <= 1'b1;
     @(posedge clock.clk);
     set_resetting(1'b0);

@@ -17,21 +17,21 @@ class eu_env_cfg;
   // ---------------------------------------------------------------------------
   // Register values (reset values unless a test writes them)
   // ---------------------------------------------------------------------------
-  int       erased_zeros                                                = 512;
-  int       retry_count                                                 = 8;
+  int       erased_zeros;
+  int       retry_count;
   int       retry_offset    [eu_pkg::NUM_PTYPES] [eu_pkg::MAX_RETRIES];
-  int       soft_delta                                                  = 4;
-  int       break_even                                                  = 0;
+  int       soft_delta;
+  int       break_even;
   int       llr             [eu_pkg::LLR_TABLES] [eu_pkg::LLR_CODES];
   int       host_limit;
-  int       die_credits                                                 = 2;
-  int       tick_prescale                                               = 400;
-  longint   deadline_default                                            = 100000;
-  longint   deadline_guard                                              = 0;
-  longint   table_base                                                  = 0;
-  int       block_bits                                                  = 12;
-  int       patrol_cap                                                  = 8;
-  int       patrol_pages                                                = 256;
+  int       die_credits;
+  int       tick_prescale;
+  longint   deadline_default;
+  longint   deadline_guard;
+  longint   table_base;
+  int       block_bits;
+  int       patrol_cap;
+  int       patrol_pages;
   int       num_cursors;
   eu_ref_bf bf;
   eu_ref_ms ms;
@@ -54,7 +54,6 @@ class eu_env_cfg;
       pool_size[0] = 10;
       pool_size[1] = 2;
       pool_size[2] = 4;
-      host_limit   = 60;  // 64 jobs less four for the one stripe accumulator
       num_cursors  = 2;
     end else begin
       num_jobs     = 256;
@@ -64,9 +63,26 @@ class eu_env_cfg;
       pool_size[0] = 48;
       pool_size[1] = 8;
       pool_size[2] = 8;
-      host_limit   = 248;
       num_cursors  = 8;
     end
+    reset_registers();
+  endfunction
+
+  // The mirror follows the block through every reset
+  function void reset_registers();
+    erased_zeros     = 512;
+    retry_count      = 8;
+    soft_delta       = 4;
+    break_even       = 0;
+    host_limit       = small_build ? 60 : 248;  // NUM_JOBS less four for each accumulator
+    die_credits      = 2;
+    tick_prescale    = 400;
+    deadline_default = 100000;
+    deadline_guard   = 0;
+    table_base       = 0;
+    block_bits       = 12;
+    patrol_cap       = 8;
+    patrol_pages     = 256;
     foreach (retry_offset[ptype, i]) retry_offset[ptype][i] = -4 * (i + 1);
     foreach (llr[t]) eu_ref_llr::reset_table(llr[t]);
     bf = new();

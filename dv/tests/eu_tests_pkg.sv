@@ -24,6 +24,7 @@ package eu_tests_pkg;
   `include "eu_test_patrol.svh"
   `include "eu_test_guard.svh"
   `include "eu_test_gate.svh"
+  `include "eu_test_reset_every_rung.svh"
 
   function automatic eu_test make_test(string name, eu_env env);
     eu_test_smoke            smoke;
@@ -72,6 +73,7 @@ package eu_tests_pkg;
     eu_test_rebuild_member_sensings rebuild_member_sensings;
     eu_test_rebuild_member_ms      rebuild_member_ms;
     eu_test_rebuild_group_write    rebuild_group_write;
+    eu_test_reset_every_rung       reset_every_rung;
     eu_test_patrol_preempt   patrol_preempt;
     eu_test_patrol_count     patrol_count;
     eu_test_patrol_skip      patrol_skip;
@@ -256,6 +258,10 @@ package eu_tests_pkg;
       "rebuild_reset": begin
         rebuild_reset = new(env);
         return rebuild_reset;
+      end
+      "reset_every_rung": begin
+        reset_every_rung = new(env);
+        return reset_every_rung;
       end
       "rebuild_member_sensings": begin
         rebuild_member_sensings = new(env);
