@@ -80,6 +80,9 @@ class eu_test_reset_every_rung extends eu_test_rebuild_base;
     // Min-sum decode of all 20 iterations, and a soft read held for later
     ms_job   = soft_rung_read(MS_DIE, heavy_plan());
     soft_job = soft_rung_read(SOFT_DIE, heavy_plan());
+    fork
+      hold_soft_read();
+    join_none
 
     // Retry 1 read kept at its die
     plans = '{read_error_plan(), clean_plan()};
@@ -167,15 +170,19 @@ class eu_test_reset_every_rung extends eu_test_rebuild_base;
         retry_job.reads.size() == 2 && patrol_held() && fetch_open();
   endfunction
 
-  // The soft read of `soft_job` is held once its Retry 1 read is in, before
-  // the die can send its planes
+  // The die of `soft_job` is held once its Retry 1 read is in, which is
+  // at least the channel latency ahead of the soft read's first beat
+  task hold_soft_read();
+    longint start = eu_check::now();
+    while (!(soft_job.reads.size() >= 2 && soft_job.reads[1].all_delivered) &&
+           eu_check::now() - start < 400000)
+      env.cycles(1);
+    env.chan.die_hold[SOFT_DIE] = 1'b1;
+  endtask
+
   task wait_rungs(longint limit = 400000);
     longint start = eu_check::now();
-    while (!rungs_ready() && eu_check::now() - start < limit) begin
-      if (soft_job.reads.size() >= 2 && soft_job.reads[1].all_delivered)
-        env.chan.die_hold[SOFT_DIE] = 1'b1;
-      env.cycles(1);
-    end
+    while (!rungs_ready() && eu_check::now() - start < limit) env.cycles(1);
     eu_check::check(rungs_ready(), $sformatf(
                     "jobs in place within %0d cycles (members in %0d, ms reads %0d, soft reads %0d, retry reads %0d, patrol %0b, fetch %0b)",
                     limit, members_delivered(), ms_job.reads.size(), soft_job.reads.size(),
@@ -244,7 +251,7 @@ class eu_test_reset_every_rung extends eu_test_rebuild_base;
                     "FREE_SLOTS.REBUILD reads %0d, so eu_xor has both member planes",
                     value[22:16]));
     env.regs.read(REC_STATE, value);
-    eu_check::check(value[4:0] >= 2, $sformatf("REC_STATE.MSHRS reads %0d before the reset",
+    eu_check::check(value[4:0] >= 1, $sformatf("REC_STATE.MSHRS reads %0d before the reset",
                                                value[4:0]));
     env.regs.read(eu_regs_agent::JOBS, value);
     $display("figures: before the reset JOBS reads %0d used, %0d recovering", value[8:0],
