@@ -468,13 +468,11 @@ class eu_test_reset_every_rung extends eu_test_rebuild_base;
     env.patrol.end_pass();
   endtask
 
-  // Every MSHR takes a miss again: 16 lookups with their R beats held leave
-  // 16 reads open on distinct IDs
-  task check_mshrs();
-    eu_job  probes[$];
+  // Lookups of 16 new blocks with their R beats held, so that each free MSHR
+  // opens one fetch on an ID of its own. Returns the IDs with a fetch open.
+  task fetch_probe(ref eu_job probes[$], output int open);
     longint start;
     longint until_cycle = eu_check::now() + 6000;
-    int     open;
     for (int i = 0; i < 16; i++) begin
       int die = (2 * i) % cfg.num_dies;
       int block = fresh_block();
@@ -488,10 +486,7 @@ class eu_test_reset_every_rung extends eu_test_rebuild_base;
       open = 0;
       foreach (env.dram.reads[id]) if (env.dram.reads[id].size() > 0) open++;
     end while (open < 16 && eu_check::now() - start < 4000);
-    eu_check::check(open == 16, $sformatf("%0d record fetches open on distinct IDs, expected 16",
-                                          open));
     env.wait_all(probes, 40000);
-    foreach (probes[i]) after_reset.push_back(probes[i]);
   endtask
 
   task check_restored(string when);
@@ -508,6 +503,11 @@ class eu_test_reset_every_rung extends eu_test_rebuild_base;
   task body();
     longint completions;
     int     count = cfg.small_build ? 40 : 60;
+    int     open;
+    eu_job  probes[$];
+
+    fetch_probe(probes, open);
+    eu_check::check(open == 16, $sformatf("%0d record fetches open at once after power-up", open));
 
     start_rungs();
     wait_rungs();
@@ -534,7 +534,10 @@ class eu_test_reset_every_rung extends eu_test_rebuild_base;
 
     traffic(count);
     check_patrol();
-    check_mshrs();
+    probes.delete();
+    fetch_probe(probes, open);
+    eu_check::check(open == 16, $sformatf("%0d record fetches open at once after the reset", open));
+    foreach (probes[i]) after_reset.push_back(probes[i]);
     finish(400000);
     check_restored("idle");
 
