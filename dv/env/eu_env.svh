@@ -72,12 +72,19 @@ class eu_env;
 
   // Reset the block and every neighbour; live jobs are dropped
   task reset(int cycles = 8);
+    longint known[$];
     set_resetting(1'b1);
     clock.rst_n <= 1'b0;
     repeat (cycles) @(posedge clock.clk);
+    foreach (board.records[k]) known.push_back(k);
     board.flush();
     patrol.flush();
     cfg.reset_registers();
+
+    // A block the bench knew reads back from DRAM after the reset, where a
+    // write-back may have left its update
+    foreach (known[i]) board.records[known[i]] = dram.record(int'(known[i] >> 16),
+                                                             int'(known[i] & 'hFFFF));
     clock.rst_n <= 1'b1;
     @(posedge clock.clk);
     set_resetting(1'b0);
