@@ -4,17 +4,17 @@
 
 class eu_test_reset_every_rung extends eu_test_rebuild_base;
   // Dies of the jobs held at reset
-  localparam int HARD_DIE = 1;
-  localparam int RETRY_DIE = 2;
-  localparam int MS_DIE = 3;
-  localparam int SOFT_DIE = 4;
-  localparam int FETCH_DIE = 5;
+  localparam int HARD_DIE   = 1;
+  localparam int RETRY_DIE  = 2;
+  localparam int MS_DIE     = 3;
+  localparam int SOFT_DIE   = 4;
+  localparam int FETCH_DIE  = 5;
   localparam int PARENT_DIE = 6;
-  localparam int HOST_DIE = 11;
+  localparam int HOST_DIE   = 11;
   localparam int PATROL_DIE = 12;
   localparam int RECORD_DIE = 13;
-  localparam int GROUP = 2;
-  localparam int REC_STATE = 'h070C;
+  localparam int GROUP      = 2;
+  localparam int REC_STATE  = 'h070C;
 
   // Write stream of a min-sum decode that runs all 20 iterations
   localparam longint MS_CYCLES_20 = 11154;
