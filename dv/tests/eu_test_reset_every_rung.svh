@@ -489,10 +489,12 @@ class eu_test_reset_every_rung extends eu_test_rebuild_base;
     env.wait_all(probes, 40000);
   endtask
 
-  task check_restored(string when);
+  // REC_STATE.BUSY is left out after the reset, while the cache may still be
+  // clearing its sets, and checked once the traffic has drained
+  task check_restored(string when, bit idle);
     bit [31:0] value;
     env.regs.read(REC_STATE, value);
-    eu_check::check(value[4:0] == 0 && !value[8] && !value[9], $sformatf(
+    eu_check::check(value[4:0] == 0 && !value[9] && !(idle && value[8]), $sformatf(
                     "%s: REC_STATE reads %h, no miss or flush open", when, value));
     check_accumulators_free(when);
   endtask
@@ -524,7 +526,7 @@ class eu_test_reset_every_rung extends eu_test_rebuild_base;
     env.dram.write_hold.delete();
 
     env.cycles(300);
-    check_restored("after the reset");
+    check_restored("after the reset", 1'b0);
     eu_check::check(env.chan.slot_credits[0] == cfg.pool_size[0] &&
                     env.chan.slot_credits[1] == cfg.pool_size[1] &&
                     env.chan.slot_credits[2] == cfg.pool_size[2], $sformatf(
@@ -539,7 +541,7 @@ class eu_test_reset_every_rung extends eu_test_rebuild_base;
     eu_check::check(open == 16, $sformatf("%0d record fetches open at once after the reset", open));
     foreach (probes[i]) after_reset.push_back(probes[i]);
     finish(400000);
-    check_restored("idle");
+    check_restored("idle", 1'b1);
 
     foreach (before_reset[i])
       eu_check::check(!before_reset[i].done, $sformatf(
