@@ -3,6 +3,7 @@
 # top.py : assembled-top timing from out-of-context unit netlists
 # =============================================================================
 
+import concurrent.futures
 import contextlib
 import fcntl
 import hashlib
@@ -216,37 +217,70 @@ def import_netlist(block, folder, netlist):
     store(block, folder, netlist, f"imported from {os.path.abspath(netlist)}")
 
 
+def held(variable):
+    """The lock file named by an environment variable, taken, or no lock"""
+    path = os.environ.get(variable)
+    if not path:
+        return contextlib.nullcontext()
+    handle = open(path, "a")
+    log(f"waiting for {path}")
+    fcntl.flock(handle, fcntl.LOCK_EX)
+    return handle
+
+
+def unit_netlist(block, units_dir):
+    unit = block["unit"]
+    folder = os.path.join(units_dir, f"{unit}-{block['stamp'][:12]}")
+    netlist = os.path.join(folder, "netlist.v")
+    if os.path.isfile(netlist):
+        log(f"{unit}: reusing {netlist}")
+        return netlist
+    if os.environ.get(f"EU_NETLIST_{unit}"):
+        import_netlist(block, folder, os.environ[f"EU_NETLIST_{unit}"])
+        return netlist
+    big = unit in os.environ.get("EU_BIG_UNITS", "").split()
+    with held("EU_BIG_LOCK" if big else "EU_LOCK"):
+        params = " ".join(f"{name} {value}" for name, value in sorted(block["params"].items()))
+        log(f"{unit}: synthesizing with parameters '{params}' into {folder}")
+        os.makedirs(folder, exist_ok=True)
+        run(["sh", "syn/unit.sh", unit, os.path.join(folder, "orfs"), params,
+             " ".join(block["blackboxes"])], os.path.join(folder, "synth.log"))
+        result = os.path.join(folder, "orfs", "results", "asap7", unit, "base", "1_2_yosys.v")
+        store(block, folder, result, "synthesized by syn/unit.sh")
+        log(f"{unit}: done, {spent(os.path.join(folder, 'synth.log')).strip()}")
+    return netlist
+
+
 def unit_netlists(plan_data, units_dir):
-    netlists = {}
-    missing = []
-    for block in plan_data["blocks"]:
-        unit = block["unit"]
-        folder = os.path.join(units_dir, f"{unit}-{block['stamp'][:12]}")
-        netlist = os.path.join(folder, "netlist.v")
-        big = unit in os.environ.get("EU_BIG_UNITS", "").split()
-        lock = os.environ.get("EU_BIG_LOCK" if big else "EU_LOCK")
-        with open(lock, "a") if lock else contextlib.nullcontext() as handle:
-            if handle:
-                log(f"{unit}: waiting for {lock}")
-                fcntl.flock(handle, fcntl.LOCK_EX)
-            if os.path.isfile(netlist):
-                log(f"{unit}: reusing {netlist}")
-            elif os.environ.get(f"EU_NETLIST_{unit}"):
-                import_netlist(block, folder, os.environ[f"EU_NETLIST_{unit}"])
-            elif unit in os.environ.get("EU_NO_SYNTH", "").split():
-                missing.append(f"{unit} (stamp {block['stamp'][:12]})")
-                continue
-            else:
-                params = " ".join(f"{name} {value}" for name, value in sorted(block["params"].items()))
-                log(f"{unit}: synthesizing with parameters '{params}' into {folder}")
-                os.makedirs(folder, exist_ok=True)
-                run(["sh", "syn/unit.sh", unit, os.path.join(folder, "orfs"), params,
-                     " ".join(block["blackboxes"])], os.path.join(folder, "synth.log"))
-                result = os.path.join(folder, "orfs", "results", "asap7", unit, "base", "1_2_yosys.v")
-                store(block, folder, result, "synthesized by syn/unit.sh")
-        netlists[block["stamp"]] = netlist
+    blocks = plan_data["blocks"]
+    missing = [f"{block['unit']} (stamp {block['stamp'][:12]})" for block in blocks
+               if block["unit"] in os.environ.get("EU_NO_SYNTH", "").split()
+               and not os.environ.get(f"EU_NETLIST_{block['unit']}")
+               and not os.path.isfile(os.path.join(units_dir, f"{block['unit']}-{block['stamp'][:12]}",
+                                                   "netlist.v"))]
     if missing:
         raise FlowError(f"no netlist of {', '.join(missing)}, which are not synthesized here")
+
+    # The large units run beside the others under their own lock, and the
+    # rest share EU_SYNTH_JOBS workers, largest source set first
+    big = [block for block in blocks if block["unit"] in os.environ.get("EU_BIG_UNITS", "").split()]
+    rest = sorted((block for block in blocks if block not in big),
+                  key=lambda block: -sum(os.path.getsize(path) for path in block["sources"]))
+    jobs = max(1, int(os.environ.get("EU_SYNTH_JOBS", "1")))
+    netlists = {}
+    errors = []
+    with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool, \
+            concurrent.futures.ThreadPoolExecutor(max_workers=1) as big_pool:
+        futures = {big_pool.submit(unit_netlist, block, units_dir): block for block in big}
+        futures.update({pool.submit(unit_netlist, block, units_dir): block for block in rest})
+        for future in concurrent.futures.as_completed(futures):
+            try:
+                netlists[futures[future]["stamp"]] = future.result()
+            except FlowError as error:
+                errors.append(str(error))
+                log(f"FAIL {error}")
+    if errors:
+        raise FlowError(f"{len(errors)} unit synthesis runs failed:\n" + "\n".join(errors))
     return netlists
 
 
@@ -287,8 +321,10 @@ def timing(plan_data, work, netlists, glue_netlist):
                EU_SPLIT=" ".join(SPLIT),
                EU_SDC=os.path.abspath("syn/constraint.sdc"))
     log_path = os.path.join(work, "sta.log")
-    log("timing the assembled top")
-    run([os.environ.get("OPENSTA_EXE", "sta"), "-exit", "-no_splash", "syn/top.tcl"], log_path, env)
+    # The large build's timing peaked near 14 GB, so it waits for the big-memory lock
+    with held("EU_BIG_LOCK"):
+        log("timing the assembled top")
+        run([os.environ.get("OPENSTA_EXE", "sta"), "-exit", "-no_splash", "syn/top.tcl"], log_path, env)
     return log_path
 
 

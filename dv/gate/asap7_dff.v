@@ -1,14 +1,34 @@
 // =============================================================================
-// asap7_dff.v : two-state ASAP7 flop models for Verilator
+// asap7_dff.v : two-state ASAP7 flop models for netlist runs
 // =============================================================================
 
 // UDP tables are not taken by the two-state build, so the flop kinds of the
-// netlists are modelled here. Their initial state comes from --x-initial.
+// netlists are modelled here. Verilator gives their initial state from
+// --x-initial. Icarus has no such option, so with EU_GATE_RANDOM every flop
+// draws its first value from the seed of eu_gate_seed (plusarg EU_SEED). The
+// draw waits for #0 so that the seed is read after it is set.
+
+// -----------------------------------------------------------------------------
+// Seed
+// -----------------------------------------------------------------------------
+`ifdef EU_GATE_RANDOM
+module eu_gate_seed;
+  integer seed;
+  initial if (!$value$plusargs("EU_SEED=%d", seed)) seed = 1;
+endmodule
+`endif
+
+// -----------------------------------------------------------------------------
+// Flops
+// -----------------------------------------------------------------------------
 module DFFHQx4_ASAP7_75t_R (
     output reg Q,
     input      D,
     input      CLK
 );
+`ifdef EU_GATE_RANDOM
+  initial #0 Q = $random(eu_gate_seed.seed);
+`endif
   always @(posedge CLK) Q <= D;
 endmodule
 
@@ -17,6 +37,9 @@ module DFFHQNx1_ASAP7_75t_R (
     input      D,
     input      CLK
 );
+`ifdef EU_GATE_RANDOM
+  initial #0 QN = $random(eu_gate_seed.seed);
+`endif
   always @(posedge CLK) QN <= ~D;
 endmodule
 
@@ -25,6 +48,9 @@ module DFFHQNx2_ASAP7_75t_R (
     input      D,
     input      CLK
 );
+`ifdef EU_GATE_RANDOM
+  initial #0 QN = $random(eu_gate_seed.seed);
+`endif
   always @(posedge CLK) QN <= ~D;
 endmodule
 
@@ -33,5 +59,8 @@ module DFFHQNx3_ASAP7_75t_R (
     input      D,
     input      CLK
 );
+`ifdef EU_GATE_RANDOM
+  initial #0 QN = $random(eu_gate_seed.seed);
+`endif
   always @(posedge CLK) QN <= ~D;
 endmodule

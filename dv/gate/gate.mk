@@ -5,6 +5,8 @@
 IVERILOG ?= iverilog
 VVP      ?= vvp
 
+-include dv/gate/replay.mk
+
 GATE_CELLS   = $(FLOW_HOME)/platforms/asap7/verilog/stdcell
 GATE_DIR     = $(BUILD)/gate/$(UNIT)
 GATE_NETLIST = $(BUILD)/pnr/$(UNIT)/results/asap7/$(UNIT)/base/6_final.v
@@ -30,12 +32,12 @@ GATE_2S_FILES_eu_patrol = -f rtl/pkg/files.f -f rtl/lib/files.f -f rtl/if/files.
                           dv/gate/eu_patrol_shell.sv dv/unit/patrol/tb_patrol.sv
 GATE_2S_PARAMS_eu_patrol = -GNUM_CURSORS=8 -GNUM_DIES=64 -GSEED=1
 
-.PHONY: gate gate-x gate-2s gate-top-x gate-top-2s
+.PHONY: gate gate-x gate-2s
 
 ifeq ($(filter $(GATE_TOPS),$(UNIT)),)
 gate: gate-x $(if $(GATE_2S_TOP_$(UNIT)),gate-2s)
 else
-gate: gate-top-2s $(if $(filter all,$(GATE_UNITS)),gate-top-x)
+gate: $(if $(filter all,$(GATE_UNITS)),gate-top-data gate-top-x,gate-top-2s)
 endif
 
 gate-x:
@@ -66,17 +68,20 @@ gate-2s:
 # Build top on the unit netlists of make synth
 # -----------------------------------------------------------------------------
 # GATE_SYN is the folder of make synth UNIT=eu_top_small (its top_small and
-# units). GATE_UNITS is all for the whole netlist with its glue, or a comma
-# list of units taken at gate level inside the RTL top. Every heavy step runs
-# under a virtual memory limit, so it stops on its own rather than pushing
-# other jobs out of memory, and under a time limit.
-GATE_SYN          ?= $(BUILD)/syn
-GATE_UNITS        ?= all
-GATE_TEST         ?= gate_ladder
-GATE_MEMORY       ?= 9000000
-GATE_BUILD_LIMIT  ?= 3h
-GATE_RUN_LIMIT    ?= 3h
-GATE_X_CYCLES     ?= 120
+# units). GATE_UNITS is all for the whole netlist with its glue, which runs in
+# Icarus, or a comma list of units taken at gate level inside the RTL top,
+# which runs the class testbench in Verilator. Every heavy step runs under a
+# virtual memory limit, so it stops on its own rather than pushing other jobs
+# out of memory, and under a time limit.
+GATE_SYN           ?= $(BUILD)/syn
+GATE_UNITS         ?= all
+GATE_TEST          ?= gate_ladder
+GATE_MEMORY        ?= 9000000
+GATE_ICARUS_MEMORY ?= 16000000
+GATE_BUILD_LIMIT   ?= 3h
+GATE_RUN_LIMIT     ?= 3h
+GATE_X_CYCLES      ?= 120
+GATE_SEED          ?= 1
 
 # The C++ of a netlist bench is compiled without optimization, because at
 # these sizes the compile takes far longer than the short run it serves
@@ -85,47 +90,103 @@ GATE_CFLAGS       ?= -CFLAGS -O0
 GATE_TOP_BUILD  = $(UNIT:eu_top_%=%)
 GATE_TOP_DIR    = $(BUILD)/gate/$(UNIT)/$(if $(filter all,$(GATE_UNITS)),netlist,$(subst $(comma),+,$(GATE_UNITS)))
 GATE_MACROS     = $(wildcard rtl/lib/asap7/*.sv)
-GATE_TOP_X      = dv/gate/tb_gate_top.sv
-GATE_X_DEFINES_small = -DEU_SMALL
 comma          := ,
 
 # Peak memory and wall time of a step from its /usr/bin/time -v record
 gate_figures = sed -n -e 's/^.*Maximum resident set size (kbytes): /$(1): peak kB /p' \
                  -e 's/^.*Elapsed (wall clock) time (h:mm:ss or m:ss): /$(1): wall /p' $(2)
 
+# A command under the memory and time limits, timed, with its output in a log
+# $(call gate_step,name,memory kB,limit,time file,log,command)
+define gate_step
+	@status=0; ( ulimit -v $(2); /usr/bin/time -v -o $(4) timeout $(3) $(6) ) > $(5) 2>&1 || status=$$?; \
+	tail -n 20 $(5); $(call gate_figures,$(1),$(4)); \
+	test $$status -eq 0 || { echo "$(1) failed, exit $$status" >&2; exit 1; }
+endef
+
+.PHONY: gate-top-data gate-top-x gate-top-2s
+
+# -----------------------------------------------------------------------------
+# Whole netlist in Icarus
+# -----------------------------------------------------------------------------
+# Both runs take the replay bench (GATE_BENCH=replay) and its case file. The
+# data run starts every flop and macro word from a value drawn from GATE_SEED
+# and compares the outputs with the model's. The X run starts the PDK flops
+# unknown and checks the control outputs through the register setup and the
+# clean codeword. GATE_BENCH=top runs dv/gate/tb_gate_top.sv from X instead,
+# which needs no case file. Combinational cells go in as user-defined
+# primitives (dv/gate/top_gate.py), which are checked against the cell models
+# on every input before the netlist is compiled.
+GATE_BENCH ?= replay
+
+GATE_FLAGS_replay  = $(REPLAY_IV_FLAGS)
+GATE_FILES_replay  = $(REPLAY_BENCH)
+GATE_ARGS_replay   = $(REPLAY_PLUSARGS)
+GATE_X_ARGS_replay = $(REPLAY_X_PLUSARGS)
+GATE_FLAGS_top     = -g2012 -s tb_gate_top $(if $(filter small,$(GATE_TOP_BUILD)),-DEU_SMALL) \
+                     -DEU_GATE_CYCLES=$(GATE_X_CYCLES)
+GATE_FILES_top     = dv/gate/tb_gate_top.sv
+GATE_X_ARGS_top    =
+
+GATE_DATA_DIR = $(GATE_TOP_DIR)/data
+GATE_X_DIR    = $(GATE_TOP_DIR)/x_$(GATE_BENCH)
+
+gate_case_check = @test "$(GATE_BENCH)" != replay -o -f "$(REPLAY_CASE)" || \
+	{ echo "no case file $(REPLAY_CASE), run make replay-case" >&2; exit 1; }
+
+# $(call gate_primitive_check,dir,models)
+define gate_primitive_check
+	$(IVERILOG) -g2012 -o $(1)/primitive_check.vvp -s eu_udp_check $(1)/primitives.v \
+	  $(1)/primitive_check.v $(filter %.v,$(2)) > $(1)/primitive_check.log 2>&1
+	$(VVP) -n $(1)/primitive_check.vvp >> $(1)/primitive_check.log
+	@tail -n 2 $(1)/primitive_check.log
+	@grep -q "^[1-9][0-9]* passed, 0 failed$$" $(1)/primitive_check.log
+endef
+
+gate-top-data:
+	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME is not set" >&2; exit 1; }
+	@test "$(GATE_BENCH)" = replay || { echo "the data run takes the replay bench only" >&2; exit 1; }
+	$(gate_case_check)
+	mkdir -p $(GATE_DATA_DIR)
+	$(PYTHON) dv/gate/top_gate.py $(GATE_TOP_BUILD) $(GATE_SYN) $(GATE_DATA_DIR) --primitives \
+	  --models $(GATE_2S_MODELS) $(GATE_MACROS) --random-macros $(GATE_MACROS)
+	$(call gate_primitive_check,$(GATE_DATA_DIR),$(GATE_2S_MODELS))
+	$(call gate_step,icarus build,$(GATE_ICARUS_MEMORY),$(GATE_BUILD_LIMIT),$(GATE_DATA_DIR)/build.time,\
+	  $(GATE_DATA_DIR)/build.log,$(IVERILOG) $(GATE_FLAGS_$(GATE_BENCH)) -s eu_gate_seed -DEU_GATE_RANDOM \
+	  -o $(GATE_DATA_DIR)/sim.vvp $(REPLAY_PKG) $(GATE_2S_MODELS) -c $(GATE_DATA_DIR)/macros.f \
+	  -c $(GATE_DATA_DIR)/netlist.f $(GATE_FILES_$(GATE_BENCH)))
+	$(call gate_step,icarus run,$(GATE_ICARUS_MEMORY),$(GATE_RUN_LIMIT),$(GATE_DATA_DIR)/run.time,\
+	  $(GATE_DATA_DIR)/run.log,$(VVP) -n $(GATE_DATA_DIR)/sim.vvp $(GATE_ARGS_$(GATE_BENCH)) +EU_SEED=$(GATE_SEED))
+	@grep -q "^[1-9][0-9]* passed, 0 failed$$" $(GATE_DATA_DIR)/run.log
+
+gate-top-x:
+	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME is not set" >&2; exit 1; }
+	$(gate_case_check)
+	mkdir -p $(GATE_X_DIR)
+	$(PYTHON) dv/gate/top_gate.py $(GATE_TOP_BUILD) $(GATE_SYN) $(GATE_X_DIR) --primitives \
+	  --models $(GATE_X_MODELS) $(GATE_MACROS)
+	$(call gate_primitive_check,$(GATE_X_DIR),$(GATE_X_MODELS))
+	$(call gate_step,icarus build,$(GATE_ICARUS_MEMORY),$(GATE_BUILD_LIMIT),$(GATE_X_DIR)/build.time,\
+	  $(GATE_X_DIR)/build.log,$(IVERILOG) $(GATE_FLAGS_$(GATE_BENCH)) -o $(GATE_X_DIR)/sim.vvp \
+	  rtl/pkg/eu_pkg.sv $(GATE_X_MODELS) $(GATE_MACROS) -c $(GATE_X_DIR)/netlist.f $(GATE_FILES_$(GATE_BENCH)))
+	$(call gate_step,icarus run,$(GATE_ICARUS_MEMORY),$(GATE_RUN_LIMIT),$(GATE_X_DIR)/run.time,\
+	  $(GATE_X_DIR)/run.log,$(VVP) -n $(GATE_X_DIR)/sim.vvp $(GATE_X_ARGS_$(GATE_BENCH)))
+	@grep -q "^[1-9][0-9]* passed, 0 failed$$" $(GATE_X_DIR)/run.log
+
+# -----------------------------------------------------------------------------
+# Unit netlists inside the RTL top, class testbench in Verilator
+# -----------------------------------------------------------------------------
 gate-top-2s:
 	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME is not set" >&2; exit 1; }
 	mkdir -p $(GATE_TOP_DIR)/2s
 	$(PYTHON) dv/gate/top_gate.py $(GATE_TOP_BUILD) $(GATE_SYN) $(GATE_TOP_DIR)/2s \
 	  --units $(GATE_UNITS) --models $(GATE_2S_MODELS) $(GATE_MACROS)
-	@status=0; ( ulimit -v $(GATE_MEMORY); /usr/bin/time -v -o $(GATE_TOP_DIR)/2s/build.time \
-	  timeout $(GATE_BUILD_LIMIT) $(VERILATOR) $(VFLAGS) $(GATE_2S_FLAGS) $(GATE_CFLAGS) --build-jobs $(TOP_BUILD_JOBS) \
-	  --top-module eu_tb -Mdir $(GATE_TOP_DIR)/2s/obj -o Veu_tb $(TOP_DEFINES_$(GATE_TOP_BUILD)) \
-	  $(GATE_2S_MODELS) $(GATE_MACROS) -f $(GATE_TOP_DIR)/2s/design.f -f dv/model/files.f \
-	  $(TOP_TB_INC) $(TOP_TB_FILES) ) > $(GATE_TOP_DIR)/2s/build.log 2>&1 || status=$$?; \
-	tail -n 20 $(GATE_TOP_DIR)/2s/build.log; $(call gate_figures,verilator build,$(GATE_TOP_DIR)/2s/build.time); \
-	test $$status -eq 0 || { echo "verilator build failed, exit $$status" >&2; exit 1; }
-	@status=0; ( ulimit -v $(GATE_MEMORY); /usr/bin/time -v -o $(GATE_TOP_DIR)/2s/run.time \
-	  timeout $(GATE_RUN_LIMIT) $(GATE_TOP_DIR)/2s/obj/Veu_tb +TEST=$(GATE_TEST) +SEED=1 \
-	  +verilator+rand+reset+2 +verilator+seed+$(GATE_2S_SEED) ) > $(GATE_TOP_DIR)/2s/run.log 2>&1 || status=$$?; \
-	cat $(GATE_TOP_DIR)/2s/run.log; $(call gate_figures,netlist run,$(GATE_TOP_DIR)/2s/run.time); \
-	test $$status -eq 0 || { echo "netlist run failed, exit $$status" >&2; exit 1; }
+	$(call gate_step,verilator build,$(GATE_MEMORY),$(GATE_BUILD_LIMIT),$(GATE_TOP_DIR)/2s/build.time,\
+	  $(GATE_TOP_DIR)/2s/build.log,$(VERILATOR) $(VFLAGS) $(GATE_2S_FLAGS) $(GATE_CFLAGS) \
+	  --build-jobs $(TOP_BUILD_JOBS) --top-module eu_tb -Mdir $(GATE_TOP_DIR)/2s/obj -o Veu_tb \
+	  $(TOP_DEFINES_$(GATE_TOP_BUILD)) $(GATE_2S_MODELS) $(GATE_MACROS) -f $(GATE_TOP_DIR)/2s/design.f \
+	  -f dv/model/files.f $(TOP_TB_INC) $(TOP_TB_FILES))
+	$(call gate_step,netlist run,$(GATE_MEMORY),$(GATE_RUN_LIMIT),$(GATE_TOP_DIR)/2s/run.time,\
+	  $(GATE_TOP_DIR)/2s/run.log,$(GATE_TOP_DIR)/2s/obj/Veu_tb +TEST=$(GATE_TEST) +SEED=1 \
+	  +verilator+rand+reset+2 +verilator+seed+$(GATE_2S_SEED))
 	@grep -q "^[1-9][0-9]* passed, 0 failed$$" $(GATE_TOP_DIR)/2s/run.log
-
-gate-top-x:
-	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME is not set" >&2; exit 1; }
-	mkdir -p $(GATE_TOP_DIR)/x
-	$(PYTHON) dv/gate/top_gate.py $(GATE_TOP_BUILD) $(GATE_SYN) $(GATE_TOP_DIR)/x \
-	  --models $(GATE_X_MODELS) $(GATE_MACROS)
-	@status=0; ( ulimit -v $(GATE_MEMORY); /usr/bin/time -v -o $(GATE_TOP_DIR)/x/build.time \
-	  timeout $(GATE_BUILD_LIMIT) $(IVERILOG) -g2012 -o $(GATE_TOP_DIR)/x/x.vvp -s tb_gate_top \
-	  $(GATE_X_DEFINES_$(GATE_TOP_BUILD)) -DEU_GATE_CYCLES=$(GATE_X_CYCLES) rtl/pkg/eu_pkg.sv \
-	  $(GATE_X_MODELS) $(GATE_MACROS) -c $(GATE_TOP_DIR)/x/netlist.f $(GATE_TOP_X) ) \
-	  > $(GATE_TOP_DIR)/x/build.log 2>&1 || status=$$?; \
-	tail -n 20 $(GATE_TOP_DIR)/x/build.log; $(call gate_figures,icarus build,$(GATE_TOP_DIR)/x/build.time); \
-	test $$status -eq 0 || { echo "icarus build failed, exit $$status" >&2; exit 1; }
-	@status=0; ( ulimit -v $(GATE_MEMORY); /usr/bin/time -v -o $(GATE_TOP_DIR)/x/run.time \
-	  timeout $(GATE_RUN_LIMIT) $(VVP) -n $(GATE_TOP_DIR)/x/x.vvp ) > $(GATE_TOP_DIR)/x/run.log 2>&1 || status=$$?; \
-	cat $(GATE_TOP_DIR)/x/run.log; $(call gate_figures,icarus run,$(GATE_TOP_DIR)/x/run.time); \
-	test $$status -eq 0 || { echo "icarus run failed, exit $$status" >&2; exit 1; }
-	@grep -q "^[1-9][0-9]* passed, 0 failed$$" $(GATE_TOP_DIR)/x/run.log
