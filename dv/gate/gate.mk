@@ -1,5 +1,5 @@
 # =============================================================================
-# gate.mk : routed netlist of one unit against its benches
+# gate.mk : gate-level benches of units and build tops
 # =============================================================================
 
 IVERILOG ?= iverilog
@@ -11,6 +11,7 @@ GATE_CELLS   = $(FLOW_HOME)/platforms/asap7/verilog/stdcell
 GATE_DIR     = $(BUILD)/gate/$(UNIT)
 GATE_NETLIST = $(BUILD)/pnr/$(UNIT)/results/asap7/$(UNIT)/base/6_final.v
 GATE_TOPS    = eu_top_small eu_top_large
+GATE_UNITS  ?= all
 
 # -----------------------------------------------------------------------------
 # Icarus from unknown state, with the PDK models (UDP flops start unknown)
@@ -37,7 +38,7 @@ GATE_2S_PARAMS_eu_patrol = -GNUM_CURSORS=8 -GNUM_DIES=64 -GSEED=1
 ifeq ($(filter $(GATE_TOPS),$(UNIT)),)
 gate: gate-x $(if $(GATE_2S_TOP_$(UNIT)),gate-2s)
 else
-gate: $(if $(filter all,$(GATE_UNITS)),gate-top-data gate-top-x,gate-top-2s)
+gate: $(if $(filter all,$(GATE_UNITS)),gate-top-data-build gate-top-data gate-top-x-build gate-top-x,gate-top-2s)
 endif
 
 gate-x:
@@ -74,7 +75,6 @@ gate-2s:
 # virtual memory limit, so it stops on its own rather than pushing other jobs
 # out of memory, and under a time limit.
 GATE_SYN           ?= $(BUILD)/syn
-GATE_UNITS         ?= all
 GATE_TEST          ?= gate_ladder
 GATE_MEMORY        ?= 9000000
 GATE_ICARUS_MEMORY ?= 16000000
@@ -104,7 +104,7 @@ define gate_step
 	test $$status -eq 0 || { echo "$(1) failed, exit $$status" >&2; exit 1; }
 endef
 
-.PHONY: gate-top-data gate-top-x gate-top-2s
+.PHONY: gate-top-data-build gate-top-data gate-top-x-build gate-top-x gate-top-2s
 
 # -----------------------------------------------------------------------------
 # Whole netlist in Icarus
@@ -116,7 +116,9 @@ endef
 # clean codeword. GATE_BENCH=top runs dv/gate/tb_gate_top.sv from X instead,
 # which needs no case file. Combinational cells go in as user-defined
 # primitives (dv/gate/top_gate.py), which are checked against the cell models
-# on every input before the netlist is compiled.
+# on every input before the netlist is compiled. Each run has a build target
+# (gate-top-data-build, gate-top-x-build) that leaves its image, because the
+# compile needs far more memory than the run.
 GATE_BENCH ?= replay
 
 GATE_FLAGS_replay  = $(REPLAY_IV_FLAGS)
@@ -143,7 +145,7 @@ define gate_primitive_check
 	@grep -q "^[1-9][0-9]* passed, 0 failed$$" $(1)/primitive_check.log
 endef
 
-gate-top-data:
+gate-top-data-build:
 	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME is not set" >&2; exit 1; }
 	@test "$(GATE_BENCH)" = replay || { echo "the data run takes the replay bench only" >&2; exit 1; }
 	$(gate_case_check)
@@ -155,11 +157,14 @@ gate-top-data:
 	  $(GATE_DATA_DIR)/build.log,$(IVERILOG) $(GATE_FLAGS_$(GATE_BENCH)) -s eu_gate_seed -DEU_GATE_RANDOM \
 	  -o $(GATE_DATA_DIR)/sim.vvp $(REPLAY_PKG) $(GATE_2S_MODELS) -c $(GATE_DATA_DIR)/macros.f \
 	  -c $(GATE_DATA_DIR)/netlist.f $(GATE_FILES_$(GATE_BENCH)))
+
+gate-top-data:
+	@test -f $(GATE_DATA_DIR)/sim.vvp || { echo "no image $(GATE_DATA_DIR)/sim.vvp, run make gate-top-data-build" >&2; exit 1; }
 	$(call gate_step,icarus run,$(GATE_ICARUS_MEMORY),$(GATE_RUN_LIMIT),$(GATE_DATA_DIR)/run.time,\
 	  $(GATE_DATA_DIR)/run.log,$(VVP) -n $(GATE_DATA_DIR)/sim.vvp $(GATE_ARGS_$(GATE_BENCH)) +EU_SEED=$(GATE_SEED))
 	@grep -q "^[1-9][0-9]* passed, 0 failed$$" $(GATE_DATA_DIR)/run.log
 
-gate-top-x:
+gate-top-x-build:
 	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME is not set" >&2; exit 1; }
 	$(gate_case_check)
 	mkdir -p $(GATE_X_DIR)
@@ -169,6 +174,9 @@ gate-top-x:
 	$(call gate_step,icarus build,$(GATE_ICARUS_MEMORY),$(GATE_BUILD_LIMIT),$(GATE_X_DIR)/build.time,\
 	  $(GATE_X_DIR)/build.log,$(IVERILOG) $(GATE_FLAGS_$(GATE_BENCH)) -o $(GATE_X_DIR)/sim.vvp \
 	  rtl/pkg/eu_pkg.sv $(GATE_X_MODELS) $(GATE_MACROS) -c $(GATE_X_DIR)/netlist.f $(GATE_FILES_$(GATE_BENCH)))
+
+gate-top-x:
+	@test -f $(GATE_X_DIR)/sim.vvp || { echo "no image $(GATE_X_DIR)/sim.vvp, run make gate-top-x-build" >&2; exit 1; }
 	$(call gate_step,icarus run,$(GATE_ICARUS_MEMORY),$(GATE_RUN_LIMIT),$(GATE_X_DIR)/run.time,\
 	  $(GATE_X_DIR)/run.log,$(VVP) -n $(GATE_X_DIR)/sim.vvp $(GATE_X_ARGS_$(GATE_BENCH)))
 	@grep -q "^[1-9][0-9]* passed, 0 failed$$" $(GATE_X_DIR)/run.log
