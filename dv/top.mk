@@ -45,7 +45,7 @@ TOP_CASES += backpressure
 TOP_CASES += rebuild_odd rebuild_even rebuild_second_fail rebuild_erased1 rebuild_erased2 \
              rebuild_deadline_reuse rebuild_reset
 # Reset with a job in every rung, then traffic through every rung, wall time on
-# the small build with most cores busy: reset_every_rung 27 s
+# the large and small builds with most cores busy: reset_every_rung 43 s and 40 s
 TOP_CASES += reset_every_rung
 # Patrol passes and the deadline bound, wall time on the large and small builds with
 # every core busy: patrol_preempt 155 s and 143 s, patrol_count 164 s, patrol_skip 53 s
