@@ -373,8 +373,8 @@ on fresh seeds.
        signal. The rebuild K point is split into ``c_rebuild_k`` and
        ``c_rebuild_no_k``.
      - ``make coverage``. Eight points were reached by their named tests on
-       the large build. ``c_reset_rungs`` is unreached and listed in
-       ``dv/coverage/known_gaps.txt``
+       the large build, and ``c_reset_rungs`` by ``reset_every_rung`` on both
+       builds, so ``dv/coverage/known_gaps.txt`` lists no gap
    * - R32
      - ``eu_bf_array`` repeated the owner lock, request mux and return queue
        of ``eu_bulk_share``, and one read-request struct was declared twice.
@@ -480,8 +480,8 @@ on fresh seeds.
      - A top-level test in both builds resets with jobs in every rung, then
        checks that every job accepted after the reset completes exactly once
        and that slots and credits are restored.
-     - ``top_large_reset_every_rung``, ``top_small_reset_every_rung`` and the
-       ``c_reset_rungs`` cover point. Not done
+     - ``top_large_reset_every_rung`` and ``top_small_reset_every_rung``
+       pass, each reaching ``c_reset_rungs`` once. No RTL fault was found
    * - R44
      - A one-cycle delay inside ``eu_bf`` between a returned read beat and its
        decode passes the unit bench, because no check counts the cycles of a
@@ -490,8 +490,10 @@ on fresh seeds.
      - The ``eu_bf`` bench checks the cycles of every decode exactly against
        the figure of the functional specification.
      - The decode-cycle check of the ``eu_bf`` bench in ``make
-       test-bf_array`` and ``make test-bf_array_single``, and a delay planted
-       on a copy that must fail it. Not done
+       test-bf_array`` and ``make test-bf_array_single`` (functional
+       specification, section 6.7). The delay planted on a copy fails both
+       (verification plan, section 3.1). The figures of section 6.7 were read
+       off the design, which is a listed known issue
    * - R45
      - Five generated layout code tables of about 2,400 lines each are
        committed beside the code table, and one of them (Z = 8) is used by no
@@ -500,8 +502,11 @@ on fresh seeds.
      - A layout table is generated into the build folder whenever a make
        target is given a reduced Z, and only the full-size table is
        committed.
-     - ``make lint-unit`` and ``make pnr`` at a reduced Z from a clean clone,
-       with the layout tables generated into the build folder. Not done
+     - ``make lint-unit UNIT=eu_bf LAYOUT_Z=32``, ``make lint-unit
+       UNIT=eu_precheck LAYOUT_Z=64`` and ``make synth UNIT=eu_precheck
+       LAYOUT_Z=64`` pass from a clean clone, and ``make code-check``
+       generates and checks every layout size. ``make pnr`` at a reduced Z
+       has not run
    * - R46
      - The detailed route of ``eu_xor`` was stopped out of memory at 15.6 GB
        while top-level bench builds shared the machine, so no unit beyond

@@ -322,7 +322,7 @@ JOBS            USED          8:0   Job table entries in use
 JOBS            RECOVERING    24:16 Jobs past the hard rung
 SECTIONS_FREE   SECTIONS      2:0   Free result buffer sections
 REC_STATE       MSHRS         4:0   Record misses outstanding
-REC_STATE       BUSY          8     Record cache busy
+REC_STATE       BUSY          8     Record cache busy, also during the reset sweep
 REC_STATE       FLUSH_BUSY    9     Record flush in progress
 DIE_IDLE_LO     IDLE          31:0  Dies 0 to 31 idle
 DIE_IDLE_HI     IDLE          31:0  Dies 32 to 63 idle

@@ -823,6 +823,10 @@ operations applied. A miss to a block whose write-back is not yet acknowledged
 waits for the B response. The table base must be a multiple of 4, so a record
 never straddles two 16-byte words.
 
+After reset the cache clears its tags one set a cycle, for 512 cycles in the
+large build and 128 in the small build. Operations wait at the record ports
+during the sweep, and REC_STATE.BUSY is set until it ends.
+
 A DRAM error response to a fetch leaves the default record (all fields zero)
 in the cache. An error response to a write-back frees the miss register and
 the update it carried is lost, which is acceptable because records are only

@@ -509,6 +509,16 @@ rebuild_deadline_reuse A parent deadline with two members held at the channel, t
                        the next rebuild on its accumulator returns its own data (R11)
 rebuild_reset          Reset mid-rebuild, every pool, credit, entry and accumulator at
                        its reset value, then a rebuild from scratch
+reset_every_rung       Reset while a Hard decode runs in eu_bf, a Retry 1 read waits
+                       at the channel, a soft read stops inside its first sensing
+                       plane, an eu_ms decode is mid-iteration, a rebuild holds an
+                       accumulator with two members in and two at their dies, a
+                       patrol sensing is outstanding, a record write-back waits for
+                       its B response, a record fetch waits for its R beat and a
+                       completion is held by the host. Random traffic through every
+                       rung follows, with two rebuilds, a patrol pass and a probe of
+                       the 16 record misses, and every pool, credit, entry, MSHR and
+                       accumulator is back at its reset value when it drains
 rebuild_guard          Two members whose Hard reads fail the guard after a decoder
                        success count in STAT_MISCORRECTION and set MISCORRECTION,
                        while rebuilds with and without K and a group without the
@@ -1450,8 +1460,8 @@ fails.
      - protocol
      - ``c_read_fail``, ``c_drained``, ``c_beat_error``
    * - Reset with jobs in every rung
-     - reset
-     - ``c_reset_rungs`` (Hard, Retry, Soft and Rebuild), not reached (section 5)
+     - reset_every_rung
+     - ``c_reset_rungs`` (Hard, Retry, Soft and Rebuild)
    * - Host read offered during a patrol sensing of its die
      - patrol_preempt
      - ``c_patrol_preempt`` (patrol read of the die taken by the channel, its hard plane not yet checked)
@@ -1635,9 +1645,8 @@ today.
    * - Coverage target
      - ``make coverage`` passes its limits over every ``make test`` run of
        the fresh-clone CI run, after the exclusions of section 2.1. The
-       README gives the figures (Measured Results). Reset with jobs in every
-       rung (``c_reset_rungs``) is the one listed gap in
-       ``dv/coverage/known_gaps.txt``. The patrol
+       README gives the figures (Measured Results).
+       ``dv/coverage/known_gaps.txt`` lists no gap. The patrol
        preemption property counts a host descriptor offered while the
        patrol read of its die is at the channel, from its handshake until
        its hard plane is checked. The sensing lies within that span and is
@@ -1648,16 +1657,14 @@ today.
        uncovered. Coverage slowed the ``bf_array_single`` bench by 5 % to
        12 %, and its cost on a top-level test has not been measured apart.
    * - Reset with jobs in every rung
-     - ``reset`` resets with jobs in the Hard and Retry rungs only, because
-       none of its jobs reaches Soft or names a stripe group. A reset during
-       an ``eu_ms`` decode, with an ``eu_xor`` accumulator part filled,
-       during a patrol sensing or with a record write-back in flight has not
-       run at the top level, and ``c_reset_rungs`` is unreached.
-   * - Layout code tables
-     - The layout code tables of Z = 128, 64, 32, 16 and 8 (``eu_code_z*``
-       and ``eu_edge_z*``) are committed beside the full-size tables,
-       although they are generated output. The Z = 8 table is used by no
-       run.
+     - ``reset_every_rung`` places its jobs from the ports, and no port shows
+       a decoder busy, so the eu_bf and eu_ms decodes at the reset cycle are
+       inferred from delivery times, the model's iteration counts and a
+       one-decoder-at-a-time bound. ``c_reset_rungs`` confirms the four rungs
+       at the reset. The traffic after the reset uses new blocks, so the
+       reload of records written back before a reset is run by
+       ``rebuild_reset`` only, and no job after the reset ended
+       uncorrectable in the seeds run.
    * - Formal and mutant limits
      - ``make formal`` (section 3.4) proves its properties at reduced sizes
        only. The ``seq_sweep`` proof cuts the other job-table sources free,
