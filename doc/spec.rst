@@ -179,8 +179,11 @@ The shipped builds use Z = 256. A build at a smaller size is a layout build,
 which is used to lay out the lane datapaths of one unit within the cell limit
 of a layout run. The define ``EU_LAYOUT_Z`` (for example
 ``EU_LAYOUT_Z=32``) sets Z and selects the layout code table of that size in
-both ``eu_code_pkg`` and ``eu_edge_pkg``. Tables are generated for Z = 128, 64,
-32, 16 and 8. The make variable ``LAYOUT_Z`` passes the define to unit lint,
+both ``eu_code_pkg`` and ``eu_edge_pkg``. Only the full-size tables are
+committed. A make target given a reduced size first generates its two tables
+into ``build/layout``, which every tool takes as an include folder, and ``make
+code-check`` generates and checks the tables of Z = 128, 64, 32, 16 and 8. The
+make variable ``LAYOUT_Z`` passes the define to unit lint,
 synthesis, layout and the unit benches (for example
 ``make synth UNIT=eu_bf LAYOUT_Z=32``). The RTL has no other layout path.
 

@@ -198,15 +198,10 @@ with the figures (section 5, Known Issues).
   present flow script has not yet timed a whole build.
 * eu_ms_read misses timing at Z = 16 on an engine port, which gets the
   boundary budget only in an engine run.
-* Reset with jobs in every rung is untested (`c_reset_rungs` is a listed
-  coverage gap), because the reset test holds jobs in the Hard and Retry
-  rungs only.
 * The decode cycle figures of eu_bf in the specification were read off the
   design, so the bench's cycle check holds eu_bf to its present timing only.
 * A rebuilt codeword failing its CRC guard is checked at unit level only,
   because no stimulus at the ports reaches that event.
-* The layout code and edge tables of Z = 8 to 128 are committed beside the
-  full-size tables, although they are generated output.
 * The fresh-clone CI run takes longer than the aim of 30 minutes, and the
   cause has not been found.
 * Mutant m12 is waived, and m04 is proved equivalent only for a well-formed
