@@ -147,7 +147,7 @@ host_tready       in  1     Beat accepted
 host_tdata        out 512   Beat data
 host_tid          out 16    Host tag of the request
 host_tuser        out 31    Status (below), valid with ``host_tlast``
-host_tlast        out 1     Last beat of a completion
+host_tlast        out 1     Last beat of a completion, low while host_tvalid is low
 ================= === ===== ==============================================
 
 The status fields on ``host_tuser`` are listed in the following table.

@@ -538,7 +538,9 @@ module eu_out
   assign host_tdata = host_head.data;
   assign host_tid   = host_head.tid;
   assign host_tuser = host_head.user;
-  assign host_tlast = host_head.last;
+  // The slice data register is not reset, so the last flag is gated with the
+  // valid to keep the output known from reset
+  assign host_tlast = host_tvalid && host_head.last;
 
   // ---------------------------------------------------------------------------
   // Events
