@@ -1397,6 +1397,117 @@ two-state run from random values cannot show an unknown, and the Icarus run
 covers only idle streams and register accesses. The large build has not been
 run.
 
+3.6.2 Replay Bench
+''''''''''''''''''
+
+The assembled netlist cannot run the class testbench in Icarus, which takes no
+classes, so ``dv/gate/tb_gate_replay.sv`` drives the flat ports of
+``eu_top_small`` from a case file written by a run of the class testbench at
+RTL. ``make replay-case`` runs ``gate_ladder`` (seed 1) with
+``+CASE=build/replay/gate_ladder.case``. The test then records the stimulus
+of the run and the expected results, and writes the file at its end, only
+when every check of the run passed. The expected values come from the
+scoreboard's model and the die model, never from the design's outputs.
+Without the plusarg the test and its checks are unchanged.
+
+A descriptor is answered by the read entry with its die, block, page,
+codeword and read offset, taken in the order of that key's occurrences, so a
+codeword read twice at one offset gets the planes of each read in turn. The
+sensings, soft delta, pool and patrol fields of the entry are those the
+scoreboard predicts for the read. The file is plain text with one record a
+line and hexadecimal addresses, data and beats, as the following table
+shows.
+
+=============== =================================================================
+Line            Fields
+=============== =================================================================
+``case``        Test name and build
+``watchdog``    Cycle limit of the replay (the test's watchdog)
+``pools``       Slots of the normal, soft and rebuild pools
+``die_credits`` Die credits of a die (DIE_CREDITS)
+``mem``         Word address (byte address / 16) and 128-bit contents of a
+                record-table word that the DRAM model held at the first request
+``read``        Die, block, page, codeword, offset (two's complement),
+                occurrence, sensings, soft delta, pool, patrol and plane count,
+                followed for each plane by a ``plane`` line
+``plane``       Plane and beat count, followed by one line a beat with the
+                read-error flag and the 512-bit beat
+``completion``  Tag, beat count, outcome, path, retries, iterations, corrected
+                bits and a mask of the known counts (1 iterations, 2 corrected
+                bits), followed by one line a beat
+``wait``        The steps after it wait until this many completions arrived
+``apb_write``   Address, data, PSTRB, PPROT and expected PSLVERR
+``apb_read``    Address, expected data, compare mask, PPROT and expected PSLVERR
+``apb_poll``    Address, expected data, mask, PPROT and a cycle limit. The read
+                is repeated until the masked data match
+``request``     Tag, die, block, page, codeword, page type, stripe enable,
+                stripe group and deadline
+``end``         Last line
+=============== =================================================================
+
+The bench is a plain module with tasks, so Icarus 13 compiles it with
+``-g2012``. It reads the whole file, holds reset for 8 cycles with every
+input known, and then takes the steps in order. Every neighbour samples the
+outputs 1 ns before the rising edge and drives at the falling edge. The
+neighbours of the following table are set up.
+
+============== ==================================================================
+Port group     Behaviour and checks
+============== ==================================================================
+APB            One access every three cycles. PREADY must be high in the access
+               phase, and PSLVERR and the masked read data must equal the file
+Requests       Driven in file order and held until ``req_ready``
+Descriptors    ``desc_ready`` is always high. A descriptor must have a read
+               entry with the expected fields, and its die must hold a credit
+Read data      The planes of a read follow 24 cycles after its descriptor,
+               after one slot credit of its pool, back to back, with TVALID low
+               in about one cycle of four (a 16-bit LFSR from 0xACE1). A die
+               credit is returned after the last plane, one a cycle
+Host data      TREADY is low in about one cycle of four (an LFSR from 0x5A5A).
+               Every beat is compared with the model by TID, ``host_tuser``
+               must be zero before TLAST and the status fields must match on
+               TLAST, at most two completions may be open, and a beat must be
+               held until TREADY
+Record memory  Address and write channels always ready, single 16-byte INCR
+               bursts, OKAY responses in order 20 cycles after the request,
+               from a memory loaded with the ``mem`` lines
+Encoder        Idle
+============== ==================================================================
+
+The bench stops at the first failed check, which includes an X or Z on any
+control output (PREADY, PSLVERR, irq, ``req_ready``, ``desc_valid``,
+``slot_credit``, ``rd_tready``, ``host_tvalid``, ``host_tlast``, the AXI
+valids and readies and ``wlast``, ``enc_in_tready``, ``enc_out_tvalid`` and
+``enc_out_tlast``) in any cycle after reset, a descriptor without an entry,
+a missing completion and the cycle watchdog. At the end every issued job must
+have completed and every slot credit, die credit and record transaction must
+be home. ``+XCHECK`` (or the define ``EU_XCHECK``) is the mode of the run from
+the PDK's flops, which start unknown. In it a host or register data bit that
+is X is counted and reported, and only the known bits are compared.
+``+JOBS=<n>`` stops the steps before request n + 1, so the X run takes the
+register setup and the clean codeword. Icarus 13 returns 1 from
+``$isunknown`` of a concatenation even when every bit is known, so both
+gate-level top benches find unknown bits by a reduction XOR.
+
+``make replay-rtl`` builds the bench on the RTL of the small build with the
+bound checkers in Verilator and runs both modes, and ``make
+replay-rtl-corrupt`` runs the deliberate tests of the bench, each a copy of
+the case file with one change that the bench must stop on. The results are
+given in the following table.
+
+================================== ==================================================
+Run                                Result
+================================== ==================================================
+``make replay-case``               408 passed, 0 failed. 43 steps, 4 reads with 6
+                                   planes, 3 jobs
+``make replay-rtl``, data run      17,754 passed, 0 failed in 3,930 cycles
+``make replay-rtl``, X run         2,736 passed, 0 failed in 390 cycles (1 job)
+``make replay-rtl-corrupt``, beat  Stops at beat 9 of the clean completion
+``make replay-rtl-corrupt``,       Stops at the min-sum completion's status
+status
+``make replay-rtl-corrupt``, read  Stops at the soft read's descriptor
+================================== ==================================================
+
 4 Cover Points
 --------------
 
