@@ -470,7 +470,8 @@ module tb_model_selftest;
 
     while (iterations < limit) begin
       bit satisfied = 1'b1;
-      for (int r = 0; r < ROWS; r++) begin
+      for (int layer = 0; layer < ROWS; layer++) begin
+        int r = int'(eu_code_pkg::LAYER_ORDER[layer]);
         for (int m = 0; m < Z; m++) begin
           int cols[$];
           int bits[$];
