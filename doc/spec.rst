@@ -1153,7 +1153,13 @@ line a port pair.
 
 The following table gives the cells after synthesis, the macros and the worst
 setup slack of the register-bounded paths, each from one run of the target
-named in its row.
+named in its row. The eu_ms row was measured before the layer order of
+section 7.4 and the eu_out row before the host last flag was gated with its
+valid. Neither unit was synthesized again at the large build's size since.
+The eu_seq row is of the design whose per-die credit counts are loaded every
+cycle under the reset, with no enable. With an enable, synthesis folded the
+reset into a next-state cone that fed back on the count, and the count stayed
+unknown through the reset in a gate-level run from X.
 
 .. list-table::
    :header-rows: 1
@@ -1209,9 +1215,9 @@ named in its row.
      - none
      - ``make synth UNIT=eu_rec``
    * - eu_seq
-     - 116,176
+     - 116,042
      - 14 fakeregfile_128x64
-     - +8.3 ps
+     - +3.6 ps
      - ``patrol.req_valid`` to the job table macro through ``u_arb``, 20
        cells
      - none
@@ -1520,10 +1526,15 @@ paths between units, the worst path of every unit link and one line a top
 port bus. The reset is not timed, so the ``load_open`` register of eu_ms,
 which only the reset drives, is listed as untimed.
 
-The following table gives the figures of one run of ``make synth
-SYNTH_SKIP=eu_ms EU_NETLIST_eu_ms=<file>``, with the eu_ms netlist of ``make
-synth UNIT=eu_ms`` of the same sources. The run took 29 min for both builds,
-with a peak of 13.9 GB in the timing of the large build.
+The following table gives the figures of two runs. The small build was timed
+by the present flow script with every unit netlist made by the run itself,
+on the sources with the layer order of section 7.4 and the eu_seq die credit
+counts loaded every cycle, before the host last flag of eu_out was gated. The
+timing step took 6 min 42 s at a peak of 7.84 GB, and the eu_ms synthesis
+2,437 s at 4.75 GB. The large build row is of an earlier run by the earlier
+form of the script (``make synth SYNTH_SKIP=eu_ms EU_NETLIST_eu_ms=<file>``,
+29 min for both builds, 13.9 GB peak), on the sources before both changes.
+The large build has not been timed again.
 
 .. list-table::
    :header-rows: 1
@@ -1542,25 +1553,26 @@ with a peak of 13.9 GB in the timing of the large build.
      - 0
      - ``make synth UNIT=eu_top_large``
    * - eu_top_small
-     - +110.8 ps, inside eu_ms
-     - +110.8 ps, inside eu_ms
+     - +110.8 ps, inside eu_ms (``u_read/s4[14]`` to ``acc[22]`` of check
+       lane 9)
+     - +110.8 ps, the same path
      - +1,412.0 ps, eu_xor result FIFO to the result CRC of eu_out
      - 0
      - ``make synth UNIT=eu_top_small``
 
 Every top port with a timed path meets, the worst being ``req_valid``
-(+28.8 ps) and ``enc_in_tvalid`` (+134.4 ps), which reach a macro enable
-within the 1000 ps left after the input delay. The AXI burst, length and size
+(+28.8 ps in the large build) and ``enc_in_tvalid`` (+134.4 ps), which reach
+a macro enable within the 1000 ps left after the input delay. In the small
+build ``req_deadline`` (+262.5 ps), ``paddr`` (+270.7 ps) and ``req_valid``
+(+279.2 ps) follow ``enc_in_tvalid``, and 53 unit links have timed paths. The AXI burst, length and size
 fields, ``bready``, ``rready``, ``wlast``, ``rlast`` and ``pprot`` have no
 timed path, because those outputs are driven by constants and those inputs
 reach no register.
 
-These figures were measured with the earlier form of the flow script, which
-did the module renaming and the netlist checks in Python. The present script
-has not yet timed a whole build. Its plan, link and checks have run on real
-unit netlists with five port-only stand-ins, and each failure listed above
-was shown on a deliberate case in a copy (the unconstrained endpoint on a
-small hand-written netlist only).
+The present script gives the same figures for the small build as the earlier
+one did on its sources. Each failure listed above was shown on a deliberate
+case in a copy (the unconstrained endpoint on a small hand-written netlist
+only).
 
 13.7 Reduced sizes
 ~~~~~~~~~~~~~~~~~~
