@@ -17,3 +17,9 @@ export CORE_UTILIZATION ?= 40
 ifeq ($(UNIT),eu_rec_arb)
   export CORE_UTILIZATION = 30
 endif
+# eu_regs drives every configuration field out, 6,089 pins. At 40 % the pin
+# placer has 5,200 positions on a 505 um perimeter and asks for 585 um, which
+# 30 % gives, so the core is set a little below that.
+ifeq ($(UNIT),eu_regs)
+  export CORE_UTILIZATION = 28
+endif
