@@ -23,3 +23,10 @@ endif
 ifeq ($(UNIT),eu_regs)
   export CORE_UTILIZATION = 28
 endif
+# eu_llr at Z = 128 has 5,458 pins, two LLR ports of 256 x 5 bits each and the
+# bulk read data. A 40 % core gives about 4,300 positions on a 417 um
+# perimeter, and the placer needs about 0.096 um a pin, so the core is set to
+# 24 % (about 540 um).
+ifeq ($(UNIT),eu_llr)
+  export CORE_UTILIZATION = 24
+endif
