@@ -17,3 +17,16 @@ export CORE_UTILIZATION ?= 40
 ifeq ($(UNIT),eu_rec_arb)
   export CORE_UTILIZATION = 30
 endif
+# eu_regs drives every configuration field out, 6,089 pins. At 40 % the pin
+# placer has 5,200 positions on a 505 um perimeter and asks for 585 um, which
+# 30 % gives, so the core is set a little below that.
+ifeq ($(UNIT),eu_regs)
+  export CORE_UTILIZATION = 28
+endif
+# eu_llr at Z = 128 has 5,458 pins, two LLR ports of 256 x 5 bits each and the
+# bulk read data. A 40 % core gives about 4,300 positions on a 417 um
+# perimeter, and the placer needs about 0.096 um a pin, so the core is set to
+# 24 % (about 540 um).
+ifeq ($(UNIT),eu_llr)
+  export CORE_UTILIZATION = 24
+endif
