@@ -515,7 +515,8 @@ on fresh seeds.
      - Layouts run back to back in one background queue, and no other job
        above a few GB runs while a detailed route is in progress.
      - ``make pnr`` of every unit at its stated size (README, Place and
-       Route). Not done
+       Route). Not done: eu_ms_unload passes, and the detailed route of
+       eu_xor was stopped again at 11.9 GB beside the gate-level runs
    * - R47
      - The README was 467 lines and carried the history of runs (results lost
        to a second make, machine load, stopped runs) beside the figures,

@@ -1596,11 +1596,12 @@ eu_llr                    128 39,678 none                  +526.7 ps   ``make sy
 eu_ms_read with its lanes 16  53,790 none                  -23.1 ps    ``make synth UNIT=eu_ms_read LAYOUT_Z=16``
 eu_ms_syn                 64  40,045 none                  +404.0 ps   ``make synth UNIT=eu_ms_syn LAYOUT_Z=64``
 eu_ms_write               64  45,812 none                  +154.8 ps   ``SYNTH_MEMORY_MAX_BITS=8704 make synth UNIT=eu_ms_write LAYOUT_Z=64``
-eu_ms_unload              64  4,632  2 fakeregfile_128x64  +561.4 ps   ``make synth UNIT=eu_ms_unload LAYOUT_Z=64``
+eu_ms_unload              256 15,635 8 fakeregfile_128x64  +467.0 ps   ``make synth UNIT=eu_ms_unload``
 ========================= === ====== ===================== =========== ======================================================================
 
 eu_bf is shown to be at its largest size by a measured miss one size up
 (87,761 cells at Z = 64), and eu_llr by its full-size run of section 13.2.
+eu_ms_unload fits at full size and is laid out whole.
 The next size up of the other units has not been synthesized. The units that
 place or check the codeword fields stop at Z = 64 (section 2.6).
 
@@ -1634,6 +1635,9 @@ given in the Place and Route table of the README.
 eu_rec_arb takes its client requests into slices and registers the request to
 the server and the responses, so it has no input-to-output path. Its core is
 set to 30 % utilization, because its 338 ports do not fit around a 40 % core.
+For the same reason the core of eu_regs (6,089 pins) is set to 28 % and that
+of eu_llr at Z = 128 (5,458 pins) to 24 %, since the pin placement of eu_regs
+failed at 40 % with 5,200 positions on a 505 um perimeter.
 eu_patrol holds a request until it is taken, and eu_seq refuses one for a
 busy die at the handshake (section 10.1.1), so no input of eu_patrol reaches
 an output. The reset paths meet at +975.4 ps setup at WC in ``make pnr

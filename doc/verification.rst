@@ -1730,21 +1730,15 @@ today.
        guard failures of members raise MISCORRECTION alone.
    * - CI time
      - The last run of ``bash .ci/run`` in a fresh clone with an empty HOME
-       and CI=true took 54 min 31 s (3,271 s) on the 8-core build machine,
-       against an aim of 30 minutes. Its parts took: lint 120 s, elaboration
-       738 s, formal 106 s, ``make test`` 2,748 s and the mutants 3,271 s,
-       which ended last. The two plain top-level builds finished after 17
-       and 20 minutes and the macro-model large build took 822 s after them.
-       A layout shared the machine for the first 5 minutes, and a second
-       make started in the same folder near the end removed the results of
-       the tests that had ended, which were run again from the same
-       binaries and passed. The earlier runs took 27 min 52 s and 30 min
-       18 s, and one took 40 min 20 s. The order and priority changes of
-       section 2 (macro-model runs first, unit tests at nice 5, mutants by
-       test time and on every core after ``make test``) ran in this run, so
-       they have not made it faster, and the cause of the longer run has not
-       been found. A machine with two cores will take far longer, and the
-       120-minute limit of CI has not been tried there.
+       and CI=true took 2,514 s (41 min 54 s) on the 8-core build machine,
+       against an aim of 30 minutes, while two whole-netlist Icarus runs and
+       a layout shared the machine (61 % of the cores went to the run). Its
+       parts took: lint 96 s, elaboration 674 s, formal 103 s, ``make test``
+       2,506 s and the mutants 2,514 s. The run used 12,277 s of CPU time,
+       which is about 26 minutes of 8 cores fully packed, so the aim is not
+       shown to be met on a machine of its own. The four top-level builds
+       took 826 s to 1,092 s each. A machine with two cores will take far
+       longer, and the 120-minute limit of CI has not been tried there.
    * - Decode cycle figures of ``eu_bf``
      - The four intervals of section 6.7 of the functional specification
        (17 + t, 12 + t, 3 and 1 cycles) were read off a run of the design
@@ -1796,13 +1790,17 @@ today.
      - The whole top is timed only as assembled from unit netlists and is
        not laid out. Units are laid out one at a time (``make pnr
        UNIT=...``), whole up to about 60,000 cells after synthesis and the
-       lane units at a reduced circulant size. eu_patrol and eu_rec_arb pass
-       their summaries. The detailed
-       routing of eu_xor was stopped out of memory at 15.6 GB while other
-       builds shared the machine, after its global routing had met setup at
-       +0.05 ps. No other unit has a layout. The README gives the figures
-       (Place and Route), and section 13.8 of the functional specification
-       the size at which each unit is laid out.
+       lane units at a reduced circulant size. eu_patrol, eu_rec_arb and
+       eu_ms_unload (whole, at full size) pass their summaries. eu_xor met
+       setup after global routing (+0.31 ps at WC), and its detailed route
+       was stopped at 20 % of its first pass at 11.9 GB, because it could not
+       share the machine with the whole-netlist Icarus compiles. eu_precheck
+       at Z = 64 met setup after global routing (+605.6 ps at WC) and was not
+       routed. The pin placement of eu_regs failed at a 40 % core, and the
+       run with its 28 % core did not reach routing. No other unit has been
+       started. The README gives the figures (Place and Route), and section
+       13.8 of the functional specification the size at which each unit is
+       laid out.
    * - Gate-level top test
      - No synthesized netlist has run a top-level test, and the check that
        the block leaves reset from X with every control output known has not
@@ -1819,10 +1817,9 @@ today.
      - ``make synth UNIT=eu_ms_read LAYOUT_Z=16`` misses by 23.1 ps from the
        sums of a check-node lane to the ``token_state`` output of the engine,
        which carries the 1500 ps boundary budget in an engine run.
-   * - Assembled-top flow script
-     - The flow script of ``make synth UNIT=eu_top_small`` was cut to
-       planning, reuse, the checks of ``syn/top.tcl`` and the summary. Its
-       plan matches the earlier script's, and its failures were shown on
-       deliberate cases, but it has not timed a whole build, so the figures
-       of section 13.6 of the functional specification come from the earlier
-       script.
+   * - Assembled-top timing of the large build
+     - ``make synth UNIT=eu_top_small`` was timed by the present flow script
+       on the final sources apart from the gated host last flag of eu_out
+       (functional specification, section 13.6). The large build was last
+       timed by the earlier script, before the min-sum layer order and the
+       eu_seq and eu_out changes, and has not been timed again.
