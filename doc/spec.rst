@@ -1641,4 +1641,8 @@ failed at 40 % with 5,200 positions on a 505 um perimeter.
 eu_patrol holds a request until it is taken, and eu_seq refuses one for a
 busy die at the handshake (section 10.1.1), so no input of eu_patrol reaches
 an output. The reset paths meet at +975.4 ps setup at WC in ``make pnr
-UNIT=eu_rec_arb`` and at +631.3 ps in ``make pnr UNIT=eu_patrol``.
+UNIT=eu_rec_arb``, at +631.3 ps in ``make pnr UNIT=eu_patrol`` and at
++757.8 ps in ``make pnr UNIT=eu_ms_unload``. ``make gate UNIT=<unit>`` runs
+each of these routed netlists in Icarus from unknown state through reset and
+a short stimulus, with every control output checked for X or Z every cycle
+after reset (2,366 checks for eu_rec_arb and 346 for eu_ms_unload).
