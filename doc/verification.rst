@@ -1306,96 +1306,97 @@ No timing is simulated (the cell models are run without delays).
 
 ``make gate UNIT=eu_top_small`` runs the small build assembled from the unit
 netlists of ``make synth UNIT=eu_top_small`` and its glue netlist, which are
-synthesis netlists before placement. ``GATE_SYN`` names the folder of that
-run (``build/syn`` by default). ``dv/gate/top_gate.py`` reads its plan, takes
-the netlist of every unit instance from the unit cache, and fails when a
-netlist or the glue is missing, when a netlist was made from sources that
-differ from the tree, or when a cell of a netlist has no model. The target then
-runs two benches, each build and run under a virtual memory limit
-(``GATE_MEMORY``, 9,000,000 kB) and a time limit, and fails on a build or run
-that stops, on a time-out, and on a log without a line ``N passed, 0
-failed``.
+synthesis netlists before placement, in Icarus on the replay bench
+``dv/gate/tb_gate_replay.sv`` (section 3.6.2). ``GATE_SYN`` names the folder
+of the synthesis run (``build/syn`` by default) and ``REPLAY_CASE`` the case
+file, which ``make replay-case`` writes from a ``gate_ladder`` run of the
+class testbench at RTL in the same tree. ``dv/gate/top_gate.py`` reads the
+plan of the synthesis run, takes the netlist of every unit instance from the
+unit cache, and fails when a netlist or the glue is missing, when a netlist
+was made from sources that differ from the tree, or when a cell of a netlist
+has no model.
 
-The following table gives the two benches.
+Icarus needs about 11 kB of memory for every cell instance while it compiles,
+which puts the 2,318,518 cells of the small build near 26 GB. ``top_gate.py``
+therefore writes a copy of each netlist in which every combinational cell of
+up to six inputs (68 kinds, 2,098,187 cells) is a user-defined primitive for
+each output. Its table is the PDK cell model evaluated on every 0, 1 and X
+input, so the primitive and the model agree on every input. A generated bench
+drives every primitive beside its cell model with every 0, 1, X and Z input
+and must pass before the netlist is compiled. Flops, tie cells and macros stay
+instances of their models.
 
-=============== ========= ============================================================
-Bench           Simulator Run
-=============== ========= ============================================================
-``eu_tb``       Verilator The class testbench of section 3.2 with the test
-                          ``gate_ladder`` (seed 1), every scoreboard, model and
-                          bench assertion on, the ASAP7 RVT cell models with
-                          ``dv/gate/asap7_dff.v`` for the flops, the macro models of
-                          ``rtl/lib/asap7`` and every flop and macro word started
-                          from a seeded random value
-``tb_gate_top`` Icarus    ``dv/gate/tb_gate_top.sv`` with the PDK cell models, whose
-                          UDP flops start unknown. Reset is held for 8 cycles with
-                          every input known, then the streams stay idle, with the
-                          descriptor, host, AXI and encoder readies high, and nine
-                          APB accesses read ID and BUILD_JOBS, write and read back
-                          IRQ_ENABLE and RETRY_COUNT, read JOBS and write and read
-                          an unmapped address. From the first cycle after reset to
-                          the end of the run (``GATE_X_CYCLES``, 120 by default) the
-                          bench fails on the first X or Z in PREADY, PSLVERR, irq,
-                          ``req_ready``, ``desc_valid``, ``slot_credit``,
-                          ``rd_tready``, ``host_tvalid``, ``host_tlast``, the AXI
-                          valids and readies and ``wlast``, ``enc_in_tready``,
-                          ``enc_out_tvalid`` and ``enc_out_tlast``. It also checks
-                          the APB responses and read data, one slot credit a slot
-                          of each pool and irq low
-=============== ========= ============================================================
+Each run has a build target and a run target. The build runs under a virtual
+memory limit (``GATE_ICARUS_MEMORY``, 16,000,000 kB) and every step under a
+time limit (3 h). A target fails on a build or run that stops, on a time-out,
+and on a log without a line ``N passed, 0 failed``. The following table gives
+the two runs.
 
-``GATE_UNITS=eu_ms,eu_bf`` (a comma list) runs ``eu_tb`` on the RTL top with
-those units at gate level and the rest at RTL, for a build whose whole netlist
-does not fit. Each listed unit gets a generated shell with the RTL module's
-name, parameters and interface ports around its renamed netlist, and the
-shell fails elaboration when the parameters differ from those of the
+===================== =================================================================
+Target                Run
+===================== =================================================================
+``gate-top-data``     ``dv/gate/asap7_dff.v`` for the flops and the macro models of
+                      ``rtl/lib/asap7``, every flop and macro word, and the read data
+                      of a macro in a cycle without a read, drawn from ``GATE_SEED``.
+                      The bench drives the case file's stimulus, answers every
+                      descriptor by its key and every AXI request from its memory
+                      model, and compares every host beat and completion with the
+                      model's expectation
+``gate-top-x``        The PDK flop models, whose UDP state starts unknown, and the
+                      macro models, whose words start unknown. The bench replays the
+                      register setup and the first job (``REPLAY_X_JOBS``, 1) and
+                      fails on the first X or Z, from the first cycle after reset, in
+                      a valid, ready or last flag of every stream, the descriptor,
+                      credit and AXI channel valids and readies, PREADY, PSLVERR and
+                      the interrupt
+===================== =================================================================
+
+In the Icarus data run each flop of ``asap7_dff.v`` waits on a ``buf`` copy
+of its clock, because Icarus compares every edge event with every other one on
+the same net while it compiles, which took 269 s for 40,000 flops on one clock
+and does not end in useful time for 219,824. ``GATE_BENCH=top`` runs the
+earlier idle bench ``dv/gate/tb_gate_top.sv`` from X instead of the replay.
+
+``GATE_UNITS=eu_ms,eu_bf`` (a comma list) runs the class testbench ``eu_tb``
+in Verilator on the RTL top with those units at gate level and the rest at
+RTL (``gate-top-2s``). Each listed unit gets a generated shell with the RTL
+module's name, parameters and interface ports around its renamed netlist,
+and the shell fails elaboration when the parameters differ from those of the
 synthesized instance. A unit that holds another as a black box (``eu_bf``
 inside ``eu_bf_array``) takes that netlist too. Netlist C++ is compiled at
-``-O0`` (``GATE_CFLAGS``).
+``-O0`` (``GATE_CFLAGS``). A Verilator build with the eu_bf netlist (350,297
+cells) was still elaborating after 32 minutes, so this form serves small
+units only.
 
 The bound checkers of ``rtl/eu_checkers.f`` bind to RTL modules and cannot
-reach inside a netlist. The whole-netlist run has none of them. A mixed run
-keeps every checker on the RTL units, drops the checker of each listed unit
-and loses the checker instances of the modules inside that unit's netlist,
-which ``top_gate.py`` lists in ``report.txt``. For ``eu_bf`` these are the
-checkers of ``eu_bf``, ``eu_bf_core``, ``eu_syn_acc``, ``eu_res_out``,
-``eu_fifo``, ``eu_fifo_ram`` and ``eu_ram_1r1w``. The scoreboard, the
-reference model, the idle check and ``eu_tb_plane_chk`` see the top-level
-ports only and stay on in every run.
+reach inside a netlist, so the whole-netlist runs have none of them. The
+scoreboard's expectations reach the replay through the case file.
 
-The runs of the following table were made on the shared 8-core build
-machine with other builds beside them. Build time and peak memory are those
-of ``/usr/bin/time -v`` over the Verilator build (elaboration and C++) and
-over the run, except for the stopped build, whose memory was read with ``ps``.
+The runs of the following table were made on the shared 8-core build machine
+with other jobs beside them. The X run used the netlists of the final
+sources, and the data run those of the sources before the host last flag of
+eu_out was gated with its valid, a change that leaves every beat and
+completion as it was. Wall time and peak memory are those of ``/usr/bin/time
+-v``.
 
-======================================= ============== ============== =================================
-Run                                     Build          Simulation     Result
-======================================= ============== ============== =================================
-``make test-top_small_gate_ladder``,    25 min 20 s,   50.8 s, 35 MB  408 passed, 0 failed,
-RTL, bench C++ at ``-O0``               2.85 GB                       3,839 cycles
-``GATE_UNITS=eu_bf``, eu_bf netlist     stopped after  not run        Stopped by hand while Verilator
-(350,297 cells) in the RTL top          32 min, 3.45                  was still elaborating, before
-                                        GB (ps)                       any C++ was written
-Whole netlist (Verilator and Icarus)    not run        not run        The eu_ms netlist and the glue
-                                                                      were not made in time
-======================================= ============== ============== =================================
+============================== ============== ============== ===============================
+Run                            Build          Simulation     Result
+============================== ============== ============== ===============================
+``make gate-top-x``            4 min 26 s,    4 min 56 s,    2,733 passed, 0 failed,
+                               8.80 GB        2.65 GB        390 cycles, 1 job
+``make gate-top-data``         3 min 9 s,     68 min 40 s,   17,735 passed, 0 failed,
+                               8.40 GB        3.64 GB        3,927 cycles, 3 jobs
+============================== ============== ============== ===============================
 
-The whole small build has not run at gate level. Its synthesis stopped at
-eu_ms on its memory guard, so neither the ``eu_tb`` run on the whole netlist
-nor the Icarus run from unknown state has been made, and the peak memory of a
-whole-netlist Verilator build is not known. The Icarus bench has been
-compiled and run only against the glue netlist with three unit netlists and
-empty stand-ins for the others, where it stopped at the first cycle after
-reset on their undriven outputs. Of the units of the fallback order (eu_ms,
-eu_bf, eu_enc, eu_precheck, eu_ingress, eu_seq), eu_ms had no netlist and
-the eu_bf build did not finish, so no synthesized netlist has yet run a
-top-level test.
+The first X run, on the netlists before the host last flag was gated, failed
+at the first cycle after reset on ``host_tlast``, which was the unreset data
+register of the output slice of eu_out. An earlier unit run from X found the
+die credit counts of eu_seq unknown after reset. Both were fixed in the RTL.
 
-The gate runs simulate no delay, so they show neither timing nor glitches,
-and they use synthesis netlists, not the routed ones of section 3.6. A
-two-state run from random values cannot show an unknown, and the Icarus run
-covers only idle streams and register accesses. The large build has not been
-run.
+The runs simulate no delay, so they show neither timing nor glitches, and
+they use synthesis netlists, not the routed ones of section 3.6. A run from
+random values cannot show an unknown, and the X run covers the register setup
+and the clean codeword only. The large build has not been run at gate level.
 
 3.6.2 Replay Bench
 ''''''''''''''''''
@@ -1802,11 +1803,13 @@ today.
        13.8 of the functional specification the size at which each unit is
        laid out.
    * - Gate-level top test
-     - No synthesized netlist has run a top-level test, and the check that
-       the block leaves reset from X with every control output known has not
-       run on a netlist of a whole build. ``make gate UNIT=eu_top_small``
-       (section 3.6.1) is in place, but the eu_ms netlist was not made and
-       the build with the eu_bf netlist did not finish.
+     - ``make gate UNIT=eu_top_small`` passes both runs on the whole small
+       build netlist (section 3.6.1), with the register setup, a clean
+       codeword, a bit-flipping correction and a Soft-rung min-sum
+       correction. The runs use synthesis netlists without delays and carry
+       no bound checker, the X run covers the register setup and the clean
+       codeword only, the data run used the eu_out netlist before the host
+       last flag was gated, and the large build has not run at gate level.
    * - Unit benches at a reduced size
      - ``bf_array`` passes at ``LAYOUT_Z=32`` (``make test-bf_array
        LAYOUT_Z=32``, 19,318 checks), with its syndrome-weight bounds held

@@ -108,7 +108,7 @@ slowest tests. The benches compile through ccache with the cache in
 | `make timing UNIT=eu_ms` | Buffered register-to-register timing of the netlist of `make synth` (outside CI) |
 | `make pnr UNIT=eu_patrol` | ASAP7 layout of one unit with a pass or fail summary (outside CI); `LAYOUT_Z=<z>` lays a lane unit out at a reduced circulant size |
 | `make gate UNIT=eu_patrol` | Routed netlist of one unit in Icarus from unknown state, and against its unit bench where one is set up (outside CI) |
-| `make gate UNIT=eu_top_small` | Small build assembled from the netlists of `make synth UNIT=eu_top_small` under the `gate_ladder` test of the class testbench in Verilator, and from unknown state in Icarus (outside CI) |
+| `make gate UNIT=eu_top_small` | Whole small-build netlist of `make synth UNIT=eu_top_small` in Icarus on the replay bench, once from seeded flop and macro values against the model's outputs and once from unknown state with the PDK flops (outside CI) |
 | `make lint-unit UNIT=eu_bf LAYOUT_Z=32` | Verilator, slang and Yosys elaboration of one unit, at a reduced circulant size when `LAYOUT_Z` is given |
 | `make accuracy-screen` | Screening of the min-sum rule in the NumPy port on the screening seed (outside CI) |
 
@@ -128,21 +128,22 @@ machine. Each names the make target that measured it.
 | Clean bypass, worst last host beat after the last input beat, 32 jobs in recovery (large and small) | 75 cycles | 80 | `make test-top_large_bypass_latency`, `make test-top_small_bypass_latency` |
 | Large build, every codeword in error, 4.34 model iterations on average | 5.368 M codewords/s | 3.5 M | `make test-top_large_throughput` |
 | Small build, every codeword in error, 4.15 model iterations on average | 1.395 M codewords/s | 1 M | `make test-top_small_throughput` |
-| Large build, every codeword in error, half at one and half at nine model iterations (5.00 on average) | 4.274 M codewords/s | 3.5 M | `make test-top_large_throughput_bimodal` |
-| Small build, every codeword in error, half at one and half at nine model iterations (5.00 on average) | 1.113 M codewords/s | 1 M | `make test-top_small_throughput_bimodal` |
+| Large build, every codeword in error, half at one and half at nine model iterations (5.00 on average) | 4.249 M codewords/s | 3.5 M | `make test-top_large_throughput_bimodal` |
+| Small build, every codeword in error, half at one and half at nine model iterations (5.00 on average) | 1.078 M codewords/s | 1 M | `make test-top_small_throughput_bimodal` |
 | eu_bf cycles a codeword at 4.56 model iterations | 324.6 | 400 (small), 457 (large) | `make test-bf_array_single` |
 | eu_bf cycles a codeword, 30 codewords at 1 model iteration and 30 at 9 (iteration limit 9, every one a success), two of each in turn | 345.3 | 400 (small), 457 (large) | `make test-bf_array_single` |
 | Large build simulation speed, 16,146 cycles on a shared 8-core machine | 785 cycles/s | | `make test-top_large_throughput` |
 | eu_ms cycles a codeword at 5 and at 20 model iterations, one codeword at a time | 3,043 and 11,242 | | `make test-ms_unit` |
 | Host reads of blocks over the break-even threshold, 4 us a sensing (large and small) | 1.83 M codewords/s | 1.8 M (input bound) | `make test-top_large_soft_rate`, `make test-top_small_soft_rate` |
-| Deadline bound, random traffic through every rung with patrol running and the host at 90 % acceptance, DEADLINE_GUARD 20 us, worst margin before the deadline (large, small) | 21.91 us, 18.82 us | 0 or more | `make test-top_large_deadline_bound`, `make test-top_small_deadline_bound` |
+| Deadline bound, random traffic through every rung with patrol running and the host at 90 % acceptance, DEADLINE_GUARD 20 us, worst margin before the deadline (large, small) | 18.45 us, 30.07 us | 0 or more | `make test-top_large_deadline_bound`, `make test-top_small_deadline_bound` |
 | Deadline bound, worst wait of a host read behind patrol sensings (large and small) | 1 sensing | at most 1 | `make test-top_large_deadline_bound`, `make test-top_small_deadline_bound` |
 | Min-sum frame error rate against floating sum-product, sigma 0.476 and 0.478, 2,000 codewords each on seeds 103 and 104 that no screening saw, log-sum check node, layers in the most-shared order (reference model, bit-exact to eu_ms in `make test-ms_unit`), table 15/4, offset 0 | 0.0455 against 0.0240, 0.1205 against 0.0545 (ratios 1.90 and 2.21) | at most 2 x | `make accuracy` |
-| RTL line and branch coverage merged over every `make test` run of both builds, after the listed exclusions | 94.9 % of lines (2,102 of 2,214), 97.9 % of branches (1,328 of 1,356) | 90 % each | `make coverage` |
-| `bash .ci/run` in a fresh clone with an empty HOME and CI=true, wall time | 54 min 31 s (`make test` 45 min 48 s) | 30 min (aim) | `bash .ci/run` |
-| Tests of `make test` in that run | 144 passed, 0 failed (91 of them run again from the same binaries) | all pass | `make test` |
+| RTL line and branch coverage merged over every `make test` run of both builds, after the listed exclusions | 94.9 % of lines (2,103 of 2,215), 97.9 % of branches (1,324 of 1,352) | 90 % each | `make coverage` |
+| `bash .ci/run` in a fresh clone with an empty HOME and CI=true, wall time, with two gate-level runs and a layout on the same machine | 41 min 54 s (`make test` 41 min 46 s, 12,277 s of CPU time on 8 cores) | 30 min (aim) | `bash .ci/run` |
+| Tests of `make test` in that run | 145 passed, 1 failed (`model_selftest`, fixed after the run and then passed in the same clone, with `make coverage`) | all pass | `make test` |
 | Formal runs and mutants in that run | 32 formal runs passed, 28 mutants killed, 1 proved equivalent, 1 waived | no survivor, at most 2 waived | `make formal`, `make mutants` |
-| Small build netlist, top-level test and reset from X | not run | pass | `make gate UNIT=eu_top_small` |
+| Small build netlist (2,318,518 cells) from X with the PDK flops, register setup and a clean codeword, every control output known every cycle after reset (Icarus compile 4 min 26 s at 8.80 GB, run 4 min 56 s at 2.65 GB) | pass, 2,733 checks, 390 cycles | pass | `make gate-top-x UNIT=eu_top_small` |
+| Small build netlist, `gate_ladder` replay from seeded flop and macro values, every host beat and completion against the model (Icarus compile 3 min 9 s at 8.40 GB) | pass, 17,735 checks, 3,927 cycles, run 68 min 40 s at 3.64 GB | pass | `make gate-top-data UNIT=eu_top_small` |
 
 Synthesis of every unit, the timing of both builds assembled from unit
 netlists (met at 2500 ps at the slow corner) and the reduced sizes used for
@@ -155,7 +156,8 @@ one configuration (`syn/config.mk` with `syn/pnr.mk`) and one SDC
 (`syn/constraint.sdc`). eu_rec, eu_regs, eu_xor, eu_patrol and eu_rec_arb are
 laid out whole at the large build's size, eu_seq at the small build's 64
 jobs, the lane units at the reduced circulant size that their make target
-gives, and eu_ms by its four engines. The reasons and the cell counts are in
+gives, and eu_ms by its four engines, of which eu_ms_unload fits whole at
+full size. The reasons and the cell counts are in
 the functional specification, sections 13.7 and 13.8.
 
 The following table gives the result of each `make pnr` run. Slacks are in
@@ -166,12 +168,12 @@ without fill and tap cells. A unit with no figures has not passed layout.
 |------|-------|-------------|--------------|-------------|--------------|-------------|-----|-------------|---------|-------------|
 | eu_rec_arb | 2,125 | 33 % | +530.2 | +96.3 | +790.5 | +47.4 | 0 | 2,285 of 2,285 | pass | `make pnr UNIT=eu_rec_arb` |
 | eu_patrol | 11,800 | 42.8 % | +215.4 | +100.3 | +658.9 | +49.8 | 0 | 13,274 of 13,274 | pass | `make pnr UNIT=eu_patrol` |
-| eu_xor | | | | | | | | | not complete, detailed route stopped out of memory | `make pnr UNIT=eu_xor` |
+| eu_xor | | | | | | | | | not complete: global route met setup (+0.31 ps at WC), the detailed route was stopped at 20 % of its first pass at 11.9 GB to keep the machine in memory | `make pnr UNIT=eu_xor` |
 | eu_rec | | | | | | | | | not run | `make pnr UNIT=eu_rec` |
-| eu_regs | | | | | | | | | not run | `make pnr UNIT=eu_regs` |
+| eu_regs | | | | | | | | | not complete: pin placement failed at a 40 % core (6,089 pins), and the run with the 28 % core of `syn/pnr.mk` did not reach routing | `make pnr UNIT=eu_regs` |
 | eu_seq (64 jobs) | | | | | | | | | not run | `make pnr UNIT=eu_seq` |
 | eu_ingress | | | | | | | | | not run | `make pnr UNIT=eu_ingress LAYOUT_Z=64` |
-| eu_precheck | | | | | | | | | not run | `make pnr UNIT=eu_precheck LAYOUT_Z=64` |
+| eu_precheck | | | | | | | | | not complete: global route met setup (+605.6 ps at WC) and hold, the detailed route was not run | `make pnr UNIT=eu_precheck LAYOUT_Z=64` |
 | eu_out | | | | | | | | | not run | `make pnr UNIT=eu_out LAYOUT_Z=64` |
 | eu_enc | | | | | | | | | not run | `make pnr UNIT=eu_enc LAYOUT_Z=64` |
 | eu_bf | | | | | | | | | not run | `make pnr UNIT=eu_bf LAYOUT_Z=32` |
@@ -179,7 +181,7 @@ without fill and tap cells. A unit with no figures has not passed layout.
 | eu_ms_read | | | | | | | | | not run | `make pnr UNIT=eu_ms_read LAYOUT_Z=16` |
 | eu_ms_syn | | | | | | | | | not run | `make pnr UNIT=eu_ms_syn LAYOUT_Z=64` |
 | eu_ms_write | | | | | | | | | not run | `SYNTH_MEMORY_MAX_BITS=8704 make pnr UNIT=eu_ms_write LAYOUT_Z=64` |
-| eu_ms_unload | | | | | | | | | not run | `make pnr UNIT=eu_ms_unload LAYOUT_Z=64` |
+| eu_ms_unload (whole, Z = 256) | 17,429 | 41.8 % | +77.3 | +74.1 | +477.7 | +6.5 | 0 | 18,865 of 18,865 | pass | `make pnr UNIT=eu_ms_unload` |
 
 ## Known Issues
 
@@ -189,20 +191,24 @@ with the figures (section 5, Known Issues).
 
 * Min-sum accuracy misses the target at sigma 0.478 (ratio 2.21), mostly
   because of the iteration limit of 20.
-* Only eu_patrol and eu_rec_arb have passed `make pnr`. The eu_xor route was
-  stopped out of memory, and no other unit has been run.
-* No synthesized netlist has run a top-level test or the reset-from-X check,
-  because the eu_ms netlist was not made and the eu_bf netlist build did not
-  finish.
-* The timing of the assembled top models no placement or wire, and the
-  present flow script has not yet timed a whole build.
+* Only eu_patrol, eu_rec_arb and eu_ms_unload have passed `make pnr`. The
+  detailed route of a larger unit takes most of the machine's memory (eu_xor
+  passed 11.9 GB a fifth into its first pass), so it could not share the
+  machine with the gate-level and CI runs.
+* The gate-level top test runs the small build's synthesis netlist without
+  delays and without the bound checkers, and the large build has not run at
+  gate level.
+* The timing of the assembled top models no placement or wire, and the large
+  build has not been timed again since the min-sum layer order and the eu_seq
+  and eu_out changes of the gate-level work.
 * eu_ms_read misses timing at Z = 16 on an engine port, which gets the
   boundary budget only in an engine run.
 * The decode cycle figures of eu_bf in the specification were read off the
   design, so the bench's cycle check holds eu_bf to its present timing only.
 * A rebuilt codeword failing its CRC guard is checked at unit level only,
   because no stimulus at the ports reaches that event.
-* The fresh-clone CI run takes longer than the aim of 30 minutes, and the
-  cause has not been found.
+* The fresh-clone CI run here took 41 min 54 s against the aim of 30 minutes,
+  with gate-level runs and a layout on the same machine. Its 12,277 s of CPU
+  time are about 26 minutes of the 8 cores, so the aim is not shown to be met.
 * Mutant m12 is waived, and m04 is proved equivalent only for a well-formed
   result stream.
