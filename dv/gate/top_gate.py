@@ -225,11 +225,11 @@ def checker_lists(units, unit_sources):
 # Combinational cells as user-defined primitives
 # -----------------------------------------------------------------------------
 # Icarus spends about 11 kB of memory on every module instance of a cell while
-# it compiles, which puts the whole small build near 26 GB. A cell made of gate
-# primitives is therefore given to it as one user-defined primitive a output,
-# whose table is the cell model evaluated on every 0, 1 and X input. The
-# primitive and the model then agree on every input, unknown values included,
-# and check_primitives proves that in simulation before a run.
+# it compiles, which puts the whole small build near 26 GB. Each combinational
+# cell is therefore given to it as one user-defined primitive for each output,
+# whose table is the cell model evaluated on every 0, 1 and X input, so the
+# two agree on every input, unknown values included. The bench written by
+# write_primitive_check shows this in simulation before a netlist is compiled.
 GATE = {"and", "or", "not", "buf", "nand", "nor", "xor", "xnor"}
 PRIMITIVE_INPUTS = 6
 PIN = re.compile(r"^ *\.(\w+)\((.*)\),?$")
