@@ -10,14 +10,19 @@ BUILD     ?= build
 JOBS      ?= $(shell nproc)
 
 VFLAGS = --binary --timing --assert -Wall -Wno-fatal -j 2 \
-         -Wno-UNUSEDPARAM -Wno-DECLFILENAME $(LAYOUT_DEFS) $(if $(LAYOUT_Z),$(LAYOUT_INCS))
+         -Wno-UNUSEDPARAM -Wno-DECLFILENAME $(LAYOUT_DEFS) $(LAYOUT_INCS)
 LINT_FLAGS = --lint-only -Wall -Wno-UNUSEDPARAM
 
-# Wall time of a command, in seconds to a tenth, into a file. The command's
-# exit status is kept.
+# Wall time of a command, in seconds to a tenth, into a file, and the CPU
+# time of its processes into the same name with .cpu. The shell's own times
+# builtin gives the CPU time, because in a pipe it would count only its
+# subshell. The command's exit status is kept.
 timed = start=$$(date +%s%N); $(2); rc=$$?; \
         tenths=$$(( ($$(date +%s%N) - start) / 100000000 )); \
-        echo "$$((tenths / 10)).$$((tenths % 10))" > $(1); (exit $$rc)
+        echo "$$((tenths / 10)).$$((tenths % 10))" > $(1); \
+        times > $(1).times; awk 'NR == 2 {split($$1, u, /[ms]/); split($$2, k, /[ms]/); \
+          printf "%.1f\n", u[1] * 60 + u[2] + k[1] * 60 + k[2]}' $(1).times > $(basename $(1)).cpu; \
+        rm -f $(1).times; (exit $$rc)
 
 # -----------------------------------------------------------------------------
 # Coverage
@@ -67,20 +72,35 @@ TOP_TESTS  =
 all: lint test elab
 
 # -----------------------------------------------------------------------------
-# Generated code table
+# Generated code tables
 # -----------------------------------------------------------------------------
-# Layout tables at reduced circulant sizes, each checked with the full table
+# Only the full-size tables are committed. A layout size has its code and
+# edge tables generated into LAYOUT_DIR, which every tool takes as an include
+# folder. Each file is written under a temporary name and moved into place,
+# so a stopped run leaves no partial table behind.
 LAYOUT_SIZES = 128 64 32 16 8
-CHECK_SIZES  = $(sort $(LAYOUT_SIZES) $(patsubst rtl/pkg/eu_code_z%.svh,%,$(wildcard rtl/pkg/eu_code_z*.svh)) \
-                 $(patsubst rtl/lib/eu_edge_z%.svh,%,$(wildcard rtl/lib/eu_edge_z*.svh)))
+LAYOUT_DIR   = $(abspath $(BUILD))/layout
+layout_tables = $(foreach z,$(1),$(LAYOUT_DIR)/eu_code_z$(z).svh $(LAYOUT_DIR)/eu_edge_z$(z).svh)
 
-code-check:
+$(LAYOUT_DIR)/eu_code_z%.svh: scripts/gen_code.py
+	@mkdir -p $(LAYOUT_DIR)
+	$(PYTHON) scripts/gen_code.py --z $* --out $@.tmp > /dev/null && mv $@.tmp $@
+
+$(LAYOUT_DIR)/eu_edge_z%.svh: scripts/gen_edges.py $(LAYOUT_DIR)/eu_code_z%.svh
+	@mkdir -p $(LAYOUT_DIR)
+	$(PYTHON) scripts/gen_edges.py --z $* --code $(LAYOUT_DIR)/eu_code_z$*.svh --out $@.tmp && mv $@.tmp $@
+
+.PHONY: layout-tables
+layout-tables: $(call layout_tables,$(LAYOUT_Z))
+
+code-check: $(call layout_tables,$(LAYOUT_SIZES))
 	$(PYTHON) scripts/gen_code.py --check rtl/pkg/eu_code_pkg.sv
 	$(PYTHON) scripts/gen_edges.py --check rtl/lib/eu_edge_pkg.sv
-	@set -e; for z in $(CHECK_SIZES); do \
+	@set -e; for z in $(LAYOUT_SIZES); do \
 	  echo "Z = $$z"; \
-	  $(PYTHON) scripts/gen_code.py --z $$z --check rtl/pkg/eu_code_z$$z.svh; \
-	  $(PYTHON) scripts/gen_edges.py --z $$z --check rtl/lib/eu_edge_z$$z.svh; \
+	  $(PYTHON) scripts/gen_code.py --z $$z --check $(LAYOUT_DIR)/eu_code_z$$z.svh; \
+	  $(PYTHON) scripts/gen_edges.py --z $$z --code $(LAYOUT_DIR)/eu_code_z$$z.svh \
+	    --check $(LAYOUT_DIR)/eu_edge_z$$z.svh; \
 	done
 
 # -----------------------------------------------------------------------------
@@ -114,24 +134,41 @@ RESULTS     = $(BUILD)/results
 
 # A binary shared by several tests is a prerequisite of each of their results,
 # so it is built once, and the unit tests run while the top builds compile.
-# Goals are taken in order, so the builds and the longest top-level runs
-# start first. The macro-model runs lead the order although their binaries
-# are built last, because make starts a goal only once every ready goal ahead
-# of it has started, and behind the other top-level runs they would start at
-# the very end.
+# make starts a goal only once every ready goal ahead of it has started, so
+# the order puts the macro-model runs first, whose builds are the largest and
+# end last, then the longest top-level runs, longest first. The longest unit
+# tests and then the other unit tests of the mutant table lead the unit
+# tests, because each mutant waits for the result of its test.
 TEST_BINARIES ?=
-LONG_CASES     = soft_rate soft_timing upfront_soft bypass_latency rebuild_deadline_reuse \
-                 rebuild_even rebuild_reset soft sensing_error rebuild_second_fail rebuild_odd \
-                 patrol_count patrol_preempt deadline_bound backpressure
+LONG_CASES     = reset_every_rung backpressure soft_rate soft_timing rebuild_deadline_reuse \
+                 patrol_preempt soft bypass_latency die_isolation deadline random_s1 rebuild_even \
+                 rebuild_odd rebuild_reset rebuild_second_fail patrol_count deadline_bound \
+                 upfront_soft sensing_error
 LONG_TESTS     = $(foreach c,$(LONG_CASES),$(filter top_large_$(c) top_small_$(c),$(TOP_TESTS)))
-LATE_TESTS     = $(filter $(XINIT_TESTS),$(TOP_TESTS))
+XINIT_RUNS     = $(filter $(XINIT_TESTS),$(TOP_TESTS))
+LATE_TESTS     = $(filter %_macro_soft,$(XINIT_RUNS)) $(filter-out %_macro_soft,$(XINIT_RUNS))
+UNIT_LONG      = ms_unit patrol_unit bf_array ingress_smoke regs_large out_smoke
+UNIT_FIRST     = $(foreach t,$(UNIT_LONG),$(filter $(t),$(UNIT_TESTS)))
 TEST_ORDER     = $(LATE_TESTS) $(LONG_TESTS) $(filter-out $(LATE_TESTS) $(LONG_TESTS),$(TOP_TESTS)) \
-                 $(UNIT_TESTS)
+                 $(UNIT_FIRST) $(filter-out $(UNIT_FIRST),$(filter $(MUTANT_TESTS),$(UNIT_TESTS))) \
+                 $(filter-out $(UNIT_FIRST) $(MUTANT_TESTS),$(UNIT_TESTS))
 
 result-accuracy_check: $(ACC_BENCH)
 
-test: code-check
+# A second make test or make clean in the same folder would remove the
+# results of the first, so both hold the folder's lock file and refuse to
+# start while another make holds it
+TEST_LOCK = $(BUILD)/test.lock
+locked    = mkdir -p $(BUILD) && flock -n -E 75 $(TEST_LOCK) $(1) || { rc=$$?; \
+            [ $$rc -ne 75 ] || echo "$(TEST_LOCK) is held by another make in this folder" >&2; exit $$rc; }
+
+.PHONY: locked-test
+test:
+	@$(call locked,$(MAKE) --no-print-directory locked-test)
+
+locked-test: code-check
 	rm -rf $(RESULTS) $(COV_DIR) && mkdir -p $(RESULTS) $(COV_DIR) && touch $(RESULTS)/times.txt.start
+	@echo "$(JOBS) jobs, $(TOP_AT_ONCE) top builds verilating at once ($(MEM_TOTAL_MB) MB of memory)"
 	$(MAKE) --no-print-directory -k -j$(JOBS) TEST_RUN=1 $(filter $(BUILD)/top_%,$(TEST_BINARIES)) \
 	  $(filter-out $(BUILD)/top_%,$(TEST_BINARIES)) $(addprefix result-,$(TEST_ORDER))
 	@pass=0; fail=0; known=0; \
@@ -145,17 +182,19 @@ test: code-check
 	  fi; \
 	done; \
 	echo "$$known listed known issues failed"; \
-	echo "Slowest tests and top builds, wall time:"; \
+	echo "Slowest tests and top builds, wall and CPU time:"; \
 	for t in $(ALL_TESTS); do \
-	  [ -f $(RESULTS)/$$t.time ] && echo "$$(cat $(RESULTS)/$$t.time) $$t"; \
+	  [ -f $(RESULTS)/$$t.time ] && echo "$$(cat $(RESULTS)/$$t.time) $$(cat $(RESULTS)/$$t.cpu 2>/dev/null || echo -) $$t"; \
 	done > $(RESULTS)/times.txt; \
 	for f in $(BUILD)/*/build.time; do \
 	  [ -f $$f ] && [ $$f -nt $(RESULTS)/times.txt.start ] && \
-	    echo "$$(cat $$f) build of $$(basename $$(dirname $$f))"; \
+	    echo "$$(cat $$f) $$(cat $${f%.time}.cpu 2>/dev/null || echo -) build of $$(basename $$(dirname $$f))"; \
 	done >> $(RESULTS)/times.txt; \
-	sort -rn $(RESULTS)/times.txt | head -n 15 | while read -r secs name; do \
-	  printf '  %8s s  %s\n' "$$secs" "$$name"; \
+	sort -rn $(RESULTS)/times.txt | head -n 15 | while read -r secs cpu name; do \
+	  printf '  %8s s  %8s s  %s\n' "$$secs" "$$cpu" "$$name"; \
 	done; \
+	awk '$$2 != "-" {cpu += $$2} END {printf "CPU time of the tests and top builds: %.0f s\n", cpu}' \
+	  $(RESULTS)/times.txt; \
 	echo "$$pass passed, $$fail failed"; \
 	[ $$fail -eq 0 ] && [ $$((pass + known)) -gt 0 ]
 
@@ -179,19 +218,24 @@ coverage:
 # One unit at a layout size
 # -----------------------------------------------------------------------------
 # LAYOUT_Z=<n> builds at circulant size n with the layout code table of that
-# size, for make lint-unit, make synth and make pnr. The default is the full
-# code.
-LAYOUT_Z    ?=
-LAYOUT_DEFS  = $(if $(LAYOUT_Z),+define+EU_LAYOUT_Z=$(LAYOUT_Z))
-LAYOUT_INCS  = +incdir+rtl/pkg +incdir+rtl/lib
-UNIT_OUT     = $(UNIT)$(if $(LAYOUT_Z),_z$(LAYOUT_Z))
+# size, for make lint-unit, synth, timing, pnr and gate and for the unit
+# benches. The default is the full code. The flow takes its include folder
+# from VERILOG_INCLUDE_DIRS, which syn/config.mk leaves to the caller.
+LAYOUT_Z     ?=
+LAYOUT_DEFS   = $(if $(LAYOUT_Z),+define+EU_LAYOUT_Z=$(LAYOUT_Z))
+LAYOUT_INCS   = $(if $(LAYOUT_Z),+incdir+$(LAYOUT_DIR))
+LAYOUT_DEPS   = $(call layout_tables,$(LAYOUT_Z))
+LAYOUT_FLOW   = $(if $(LAYOUT_Z),VERILOG_INCLUDE_DIRS=$(LAYOUT_DIR))
+UNIT_OUT      = $(UNIT)$(if $(LAYOUT_Z),_z$(LAYOUT_Z))
+
+$(addprefix test-,$(UNIT_TESTS)) lint-unit synth timing pnr gate gate-x gate-2s: $(LAYOUT_DEPS)
 
 lint-unit:
 	$(VERILATOR) $(LINT_FLAGS) $(LAYOUT_DEFS) $(LAYOUT_INCS) dv/lint/unit_top.vlt -f rtl/eu_large.f --top-module $(UNIT)
 	$(SLANG) $(LAYOUT_DEFS) $(LAYOUT_INCS) -f rtl/eu_large.f --top $(UNIT) --allow-toplevel-iface-ports $(SLANG_FLAGS)
 	mkdir -p $(BUILD)/elab
-	TMPDIR=/tmp $(YOSYS) -q -l $(BUILD)/elab/$(UNIT_OUT).log -p "read_slang $(LAYOUT_DEFS) -f rtl/eu_large.f \
-	  --top $(UNIT) --allow-toplevel-iface-ports; \
+	TMPDIR=/tmp $(YOSYS) -q -l $(BUILD)/elab/$(UNIT_OUT).log -p "read_slang $(LAYOUT_DEFS) $(LAYOUT_INCS) \
+	  -f rtl/eu_large.f --top $(UNIT) --allow-toplevel-iface-ports; \
 	  hierarchy -top $(UNIT); proc; flatten; opt_clean; check -assert -noinit; \
 	  select -assert-none t:\$$dlatch t:\$$adlatch t:\$$dlatchsr"
 
@@ -235,17 +279,17 @@ ifneq ($(SYNTH_TOPS),)
 	done; \
 	exit $$status
 else
-	sh syn/run.sh $(UNIT) $(BUILD)/syn/$(UNIT_OUT)
+	$(LAYOUT_FLOW) sh syn/run.sh $(UNIT) $(BUILD)/syn/$(UNIT_OUT)
 endif
 
 # Buffered register-to-register timing of the synthesis netlist, or of NETLIST
 timing:
-	sh syn/timing.sh $(UNIT) $(BUILD)/timing/$(UNIT_OUT) \
+	$(LAYOUT_FLOW) sh syn/timing.sh $(UNIT) $(BUILD)/timing/$(UNIT_OUT) \
 	  $(or $(NETLIST),$(BUILD)/syn/$(UNIT_OUT)/results/asap7/$(UNIT)/base/1_2_yosys.v)
 
 # Layout of one unit, with a summary that fails on any miss (outside CI)
 pnr:
-	sh syn/pnr.sh $(UNIT) $(BUILD)/pnr/$(UNIT_OUT)
+	$(LAYOUT_FLOW) sh syn/pnr.sh $(UNIT) $(BUILD)/pnr/$(UNIT_OUT)
 
 clean:
-	rm -rf $(BUILD)
+	@$(call locked,rm -rf $(BUILD))

@@ -179,8 +179,11 @@ The shipped builds use Z = 256. A build at a smaller size is a layout build,
 which is used to lay out the lane datapaths of one unit within the cell limit
 of a layout run. The define ``EU_LAYOUT_Z`` (for example
 ``EU_LAYOUT_Z=32``) sets Z and selects the layout code table of that size in
-both ``eu_code_pkg`` and ``eu_edge_pkg``. Tables are generated for Z = 128, 64,
-32, 16 and 8. The make variable ``LAYOUT_Z`` passes the define to unit lint,
+both ``eu_code_pkg`` and ``eu_edge_pkg``. Only the full-size tables are
+committed. A make target given a reduced size first generates its two tables
+into ``build/layout``, which every tool takes as an include folder, and ``make
+code-check`` generates and checks the tables of Z = 128, 64, 32, 16 and 8. The
+make variable ``LAYOUT_Z`` passes the define to unit lint,
 synthesis, layout and the unit benches (for example
 ``make synth UNIT=eu_bf LAYOUT_Z=32``). The RTL has no other layout path.
 
@@ -822,6 +825,10 @@ and every lookup waiting on the miss receives the record with all earlier
 operations applied. A miss to a block whose write-back is not yet acknowledged
 waits for the B response. The table base must be a multiple of 4, so a record
 never straddles two 16-byte words.
+
+After reset the cache clears its tags one set a cycle, for 512 cycles in the
+large build and 128 in the small build. Operations wait at the record ports
+during the sweep, and REC_STATE.BUSY is set until it ends.
 
 A DRAM error response to a fetch leaves the default record (all fields zero)
 in the cache. An error response to a write-back frees the miss register and
