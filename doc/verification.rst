@@ -1388,6 +1388,11 @@ Run                            Build          Simulation     Result
                                8.40 GB        3.64 GB        3,927 cycles, 3 jobs
 ============================== ============== ============== ===============================
 
+The data run counted 17,735 checks in 3,927 cycles, against 17,754 in 3,930
+cycles for the same case file on the RTL (section 3.6.2). The difference has
+not been looked into. An X run over all three jobs had no failure up to about
+3,597 cycles when it was stopped, so it has no result.
+
 The first X run, on the netlists before the host last flag was gated, failed
 at the first cycle after reset on ``host_tlast``, which was the unreset data
 register of the output slice of eu_out. An earlier unit run from X found the
