@@ -1799,11 +1799,12 @@ today.
        lane units at a reduced circulant size. eu_patrol, eu_rec_arb and
        eu_ms_unload (whole, at full size) pass their summaries. eu_xor met
        setup after global routing (+0.31 ps at WC), and its detailed route
-       was stopped at 20 % of its first pass at 11.9 GB, because it could not
+       was stopped 30 % into its first pass at 11.9 GB, because it could not
        share the machine with the whole-netlist Icarus compiles. eu_precheck
        at Z = 64 met setup after global routing (+605.6 ps at WC) and was not
-       routed. The pin placement of eu_regs failed at a 40 % core, and the
-       run with its 28 % core did not reach routing. No other unit has been
+       routed. The pin placement of eu_regs failed at a 40 % core, and with
+       its 28 % core it reached global route (+1.28 ps at WC) and was not
+       routed. No other unit has been
        started. The README gives the figures (Place and Route), and section
        13.8 of the functional specification the size at which each unit is
        laid out.

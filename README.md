@@ -168,9 +168,9 @@ without fill and tap cells. A unit with no figures has not passed layout.
 |------|-------|-------------|--------------|-------------|--------------|-------------|-----|-------------|---------|-------------|
 | eu_rec_arb | 2,125 | 33 % | +530.2 | +96.3 | +790.5 | +47.4 | 0 | 2,285 of 2,285 | pass | `make pnr UNIT=eu_rec_arb` |
 | eu_patrol | 11,800 | 42.8 % | +215.4 | +100.3 | +658.9 | +49.8 | 0 | 13,274 of 13,274 | pass | `make pnr UNIT=eu_patrol` |
-| eu_xor | | | | | | | | | not complete: global route met setup (+0.31 ps at WC), the detailed route was stopped at 20 % of its first pass at 11.9 GB to keep the machine in memory | `make pnr UNIT=eu_xor` |
+| eu_xor | | | | | | | | | not complete: global route met setup (+0.31 ps at WC), the detailed route was stopped 30 % into its first pass at 11.9 GB to keep the machine in memory | `make pnr UNIT=eu_xor` |
 | eu_rec | | | | | | | | | not run | `make pnr UNIT=eu_rec` |
-| eu_regs | | | | | | | | | not complete: pin placement failed at a 40 % core (6,089 pins), and the run with the 28 % core of `syn/pnr.mk` did not reach routing | `make pnr UNIT=eu_regs` |
+| eu_regs | | | | | | | | | not complete: pin placement failed at a 40 % core (6,089 pins); with the 28 % core of `syn/pnr.mk` it reached global route (setup +1.28 ps at WC), and the detailed route was not run | `make pnr UNIT=eu_regs` |
 | eu_seq (64 jobs) | | | | | | | | | not run | `make pnr UNIT=eu_seq` |
 | eu_ingress | | | | | | | | | not run | `make pnr UNIT=eu_ingress LAYOUT_Z=64` |
 | eu_precheck | | | | | | | | | not complete: global route met setup (+605.6 ps at WC) and hold, the detailed route was not run | `make pnr UNIT=eu_precheck LAYOUT_Z=64` |
@@ -193,7 +193,7 @@ with the figures (section 5, Known Issues).
   because of the iteration limit of 20.
 * Only eu_patrol, eu_rec_arb and eu_ms_unload have passed `make pnr`. The
   detailed route of a larger unit takes most of the machine's memory (eu_xor
-  passed 11.9 GB a fifth into its first pass), so it could not share the
+  passed 11.9 GB 30 % into its first pass), so it could not share the
   machine with the gate-level and CI runs.
 * The gate-level top test runs the small build's synthesis netlist without
   delays and without the bound checkers, and the large build has not run at
