@@ -21,6 +21,12 @@ rm -f "$OUT/figures.txt" "$OUT/summary.txt"
 if [ -z "$EU_PNR_RESUME" ]; then
   rm -rf "$OUT/results" "$OUT/logs" "$OUT/reports" "$OUT/objects"
 fi
+# EU_PNR_UNTIL=grt stops after global routing, so that a queue can prepare
+# the next unit while one routes and take it up later with EU_PNR_RESUME=1.
+if [ "$EU_PNR_UNTIL" = grt ]; then
+  EU_RESET_TIMED=1 orfs syn/pnr.mk grt
+  exit 0
+fi
 # EU_ROUTE_LOCK names a lock file held through detailed routing alone, the
 # step that takes most memory, so that a shared machine runs no other large
 # job beside it. EU_ROUTE_FLAG names a file that exists while it is held.
