@@ -203,10 +203,12 @@ on fresh seeds.
        forms a log-sum of table weights in half-bit steps, leaves out the own
        weight of the two least inputs, and rebuilds the posterior from the
        8-bit extrinsic value (functional specification, section 7.2).
-     - ``make accuracy``: 85 against 47 frame errors at 0.476 (ratio 1.81,
-       met) and 269 against 118 at 0.478 (ratio 2.28, missed and listed).
-       ``ms_unit`` and ``ms_unit_long`` bit-exact against the model, and
-       ``accuracy_check`` (model against the port)
+     - ``make accuracy`` with the layers in the most-shared order, on the
+       seeds of R28: ratio 1.90 at sigma 0.476 (met) and 2.21 at 0.478
+       (missed and listed). ``ms_unit`` bit-exact against the model in
+       ``make test``, with a longer run of the same bench in ``make
+       test-ms_unit_long`` outside it, and ``accuracy_check`` (model against
+       the port)
    * - R18
      - ``eu_ms`` missed 400 MHz by 1,877.7 ps, because the schedule lookup,
        the pending check and the issue decision drove a 91-load enable and
@@ -238,7 +240,7 @@ on fresh seeds.
      - ``make pnr UNIT=eu_patrol`` passes with no input-to-output path, and
        ``patrol_unit`` checks the held request. ``make synth`` of
        ``eu_ingress`` (+370.9 ps), ``eu_xor`` (+123.4 ps), ``eu_rec``
-       (+201.5 ps), ``eu_rec_arb`` (+708.1 ps) and ``eu_seq`` (+8.3 ps) with
+       (+201.5 ps), ``eu_rec_arb`` (+708.1 ps) and ``eu_seq`` (+3.6 ps) with
        no input-to-output pair, the ``bulk_share``, ``slice_pair`` and
        ``rec_arb`` proofs, and ``rec_unit`` with the order of every take
        from a slice checked. ``make synth UNIT=eu_top_large`` (+28.8 ps,
@@ -251,7 +253,8 @@ on fresh seeds.
      - Medium
      - The array address comes from the first pipeline register, and the
        pipeline Murphi model was changed to the four-stage hold rule first.
-     - ``make synth UNIT=eu_rec`` (+112.7 ps), ``make model`` (no error in
+     - ``make synth UNIT=eu_rec`` (+201.5 ps, with the record port slices of
+       R19), ``make model`` (no error in
        either model, and a counterexample when either hold is removed), and
        the hold sweeps of ``rec_unit`` and ``rec_unit_small``
    * - R21
@@ -302,11 +305,12 @@ on fresh seeds.
      - Medium
      - The next load of a buffer follows its unload word by word and never
        overtakes it.
-     - The bimodal case of ``bf_array_single`` (381.8 cycles a codeword, 396.0
-       before) and the load-after-read assertion of the ``eu_bf`` checker.
-       ``top_large_throughput_bimodal`` (4.274 M codewords a second) and
-       ``top_small_throughput_bimodal`` (1.113 M against 1 M), with half the
-       codewords corrected in nine model iterations and unloaded whole
+     - The bimodal case of ``bf_array_single`` (345.3 cycles a codeword
+       against 400 in the small build) and the load-after-read assertion of
+       the ``eu_bf`` checker. ``top_large_throughput_bimodal`` (4.249 M
+       codewords a second against 3.5 M) and ``top_small_throughput_bimodal``
+       (1.078 M against 1 M), with half the codewords corrected in nine model
+       iterations and unloaded whole
    * - R26
      - Registers added on cross-unit links would eat the bypass margin, and a
        ready taken from a plain register would hand ``eu_rec`` a lookup in
@@ -337,12 +341,16 @@ on fresh seeds.
        sigma 0.476 that ``make accuracy`` then measured, so its ratio of 1.81
        was biased low.
      - High
-     - Screening draws from a seed of its own (500), and each measured point
-       has its own seed (101 and 102), fixed in ``dv/accuracy/accuracy.mk``
-       before the run and never used for another rule.
-     - ``make accuracy`` on seeds 101 and 102: ratios 3.03 and 2.05, so the
-       target is missed at both points and listed (verification plan,
-       sections 3.3 and 5). The earlier figures are kept as screening
+     - Screening draws from a seed of its own (500). Each measured rule has
+       a seed of its own for each point, fixed in ``dv/accuracy/accuracy.mk``
+       before its run and never used for another rule: 101 and 102 for the
+       layers in row order, and 103 and 104 for the most-shared order that
+       the schedule now holds.
+     - ``make accuracy`` on seeds 103 and 104: 91 against 48 frame errors at
+       sigma 0.476 (ratio 1.90, met) and 241 against 109 at 0.478 (ratio
+       2.21, missed and listed in the verification plan, section 5). The
+       row order on seeds 101 and 102 and the biased figures of seeds 1 and
+       2 are kept in the measurement log (verification plan, section 3.3.1)
    * - R29
      - Z and the beat width were literals, so no lane datapath could be laid
        out at a reduced size, and the stated 35,000-cell reach left out units
@@ -359,12 +367,17 @@ on fresh seeds.
      - No synthesized netlist had run a top-level test, and nothing showed
        that the block leaves reset from X with its control outputs known.
      - High
-     - ``make gate UNIT=eu_top_small`` runs the class bench test
-       ``gate_ladder`` on the small build's own netlists, or on one large
-       unit's netlist at a time, and an Icarus bench checks every control
-       output for X or Z after reset.
-     - Not done. ``gate_ladder`` passes on the RTL small build in ``make
-       test``. No netlist run has finished (verification plan, section 3.6.1)
+     - ``make gate UNIT=eu_top_small`` runs the whole netlist of the small
+       build in Icarus on the replay bench of R42, which replays the
+       ``gate_ladder`` test (register setup, a clean codeword, a bit-flipping
+       correction and a Soft-rung min-sum correction), once from seeded flop
+       values against the model's outputs and once from X with every control
+       output checked after reset.
+     - ``make gate-top-data UNIT=eu_top_small`` and ``make gate-top-x
+       UNIT=eu_top_small`` pass (R42, and verification plan, section 3.6.1).
+       The runs simulate no delay and carry no bound checker, the X run
+       covers the register setup and the clean codeword only, and the large
+       build has not run at gate level
    * - R31
      - Nine cover points of the test plan had no cover property, so ``make
        coverage`` could not fail on them.
@@ -383,7 +396,8 @@ on fresh seeds.
        checker. ``eu_bulk_share`` is the client slices around it, and
        ``eu_bf_array`` uses it directly. ``eu_slot_req_t`` is in ``eu_pkg``.
      - ``bf_array_single`` (identical output), ``llr_smoke``, ``xor_unit``,
-       ``ingress_smoke``, ``out_smoke``, the ``bulk_share`` proof and m28
+       ``ingress_smoke``, ``out_smoke``, the ``bulk_share`` proof, and mutant
+       m28 of ``eu_bulk_core``, which ``llr_smoke`` kills
    * - R33
      - ``tb_xor`` and ``tb_bf_array`` accept a slot read beat returned a
        cycle late.
@@ -409,16 +423,19 @@ on fresh seeds.
        when the other slice holds a flush waiting for that walk.
      - Low
      - Measured. The wait is bounded by one walk, so no change was made.
-     - ``rec_unit`` case ``walk_wait``: 527 cycles against a 530-cycle walk
-       (large), 143 against 146 (small). Listed
+     - The ``walk_wait`` case of ``rec_unit`` (527 cycles against a 530-cycle
+       walk) and ``rec_unit_small`` (143 against 146). Listed
    * - R36
      - The assembled-top script was about 1,000 lines.
      - Low
-     - ``syn/top.py`` keeps planning, reuse by stamp, linking, the checks of
-       ``syn/top.tcl`` and the summary (432 lines), and its stamp now covers
-       ``syn/unit.sh`` and ``syn/flow.sh``.
-     - The plan matches the earlier script's, and each failure was shown on
-       a deliberate case. No whole build has been timed on the cut script
+     - ``syn/top.py`` (468 lines) keeps planning, unit synthesis in
+       parallel, reuse by stamp, linking, the checks of ``syn/top.tcl`` and
+       the summary, and its stamp covers ``syn/unit.sh`` and ``syn/flow.sh``.
+     - ``make synth UNIT=eu_top_small`` on the cut script: +110.8 ps worst
+       slack, +1,412.0 ps worst between units and no failing endpoint, the
+       same figures as the earlier script gave (functional specification,
+       section 13.6). Each failure check was shown on a deliberate case. The
+       large build has not been timed on the cut script
    * - R37
      - Release did not ask for the full-size design to meet timing, so a
        path that closes only at a reduced Z could ship listed as a miss.
@@ -433,8 +450,9 @@ on fresh seeds.
      - ``eu_bf`` at Z = 32, ``eu_ms`` by its engines, from measured counts.
      - ``make synth``: ``eu_bf`` 42,971 cells at Z = 32 and 87,761 at 64,
        ``eu_ms`` 84,188 cells whole at Z = 8, so by engines: ``eu_ms_read``
-       53,790 at Z = 16 (misses by 23.1 ps), ``eu_ms_syn``, ``eu_ms_write``
-       and ``eu_ms_unload`` at Z = 64. No layout yet
+       53,790 at Z = 16 (misses by 23.1 ps), ``eu_ms_syn`` and
+       ``eu_ms_write`` at Z = 64, and ``eu_ms_unload`` whole at Z = 256
+       (15,635 cells). No layout yet
    * - R39
      - Units synthesized once for the large build give a small-build top of
        mismatched ports or a hybrid.
@@ -442,7 +460,9 @@ on fresh seeds.
      - Each unit is synthesized once for every parameter set a build gives
        it, and ``dv/gate/top_gate.py`` refuses a netlist whose parameters or
        sources differ from the tree's.
-     - Not run. ``make gate UNIT=eu_top_small`` has not finished on a netlist
+     - ``make gate UNIT=eu_top_small`` passes both runs on the netlists that
+       ``make synth UNIT=eu_top_small`` made for the small build's own
+       parameters (R42)
    * - R40
      - The first clean beat leaves at cycle 11 of 12, so one more stage on
        the grant or verdict link breaks the bypass target.
@@ -471,8 +491,10 @@ on fresh seeds.
        for the control outputs.
      - ``make gate UNIT=eu_top_small``, both runs pass in Icarus on the
        2,318,518-cell netlist (17,735 checks from seeded values, 2,733 from
-       X). The X run found two control outputs unknown after reset, which
-       were fixed in the RTL of eu_seq and eu_out
+       X). The first X run found the host last flag of eu_out unknown after
+       reset, and a unit run from X the die credit counts of eu_seq, and both
+       were fixed in the RTL. The data run used the eu_out netlist from
+       before that fix
    * - R43
      - The reset test resets with jobs in the Hard and Retry rungs only, so a
        reset during an ``eu_ms`` decode, with an ``eu_xor`` accumulator part
@@ -528,7 +550,10 @@ on fresh seeds.
        with their make targets, use and known issues. The implementation
        figures go to a numbered section of the functional specification,
        which states what was run and its result.
-     - Read at release. Not done
+     - The README was cut to 214 lines with the block diagram, features,
+       builds, use, measured results, the layout table and the known issues,
+       and the implementation figures moved to section 13 of the functional
+       specification. The reading at release has not been done
 
 A further point from the budget review is kept as a requirement rather than a
 fault. Reads of blocks over the threshold carry three planes, so their rate is
