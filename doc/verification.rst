@@ -10,8 +10,8 @@ and one transaction-level reference model (package ``eu_model_pkg``). The model
 and the tests are written from the functional specification and the interface
 description, and expected values come from the model, never from the design.
 The model is bit-accurate for both CRCs, the encoder, the syndrome, the
-precheck verdict and the bit-flipping decoder. A min-sum class exists for the
-coming soft rung and is checked only by its own self-test.
+precheck verdict, the bit-flipping decoder and the layered min-sum decoder
+(``eu_ref_ms``), which an integer NumPy port checks in turn (section 3.3).
 
 The top-level testbench (``eu_tb``) drives every port group of ``eu_top_large``
 or ``eu_top_small``:
@@ -72,14 +72,17 @@ test`` has finished.
 
 ``make test`` hands every test to one parallel make run with ``nproc`` jobs.
 The four top-level binaries (``top_large``, ``top_small``, ``macro_large``
-and ``macro_small`` under ``build/``) start first, and each macro-model build
-waits for the plain build of its configuration, so at most two of them
-compile at a time. A top build compiles its C++ with half of ``nproc`` jobs.
-The unit tests run while they compile, at nice 5, so that the top builds keep
-most of the machine. Make starts a ready test only once every ready test
-ahead of it in its order has started. The order therefore begins with the
-macro-model runs, whose binaries are built last, and follows with the longest
-top-level runs, longest first.
+and ``macro_small`` under ``build/``) start first. Up to ``TOP_AT_ONCE`` of
+them verilate side by side, at most four and at most half of ``nproc``, and
+no more than the memory holds at 1,500 MB a verilation once 8,000 MB are kept
+for the work beside them (``dv/top.mk``). Each build splits its C++ into 24
+parts, which compile through the jobserver of ``make test``, so the top
+builds and the unit tests share its ``-j``. The unit tests run while they
+compile, at nice 5, so that the top builds keep most of the machine. Make
+starts a ready test only once every ready test ahead of it in its order has
+started. The order therefore begins with the macro-model runs, whose binaries
+are built last, and follows with the longest top-level runs, longest first,
+then the longest unit tests and the unit tests of the mutant table.
 
 The wall time of every test, with the build of a unit bench, is written to
 ``build/results/<test>.time``, and that of a top build to ``build.time`` in
@@ -156,10 +159,10 @@ Excluded                     Reason
 3.1 Unit tests
 ~~~~~~~~~~~~~~
 
-The unit tests are listed in the following table. Only the hardest unit, the
-bit-flipping decoder, has a testbench written against the reference model. The
-other unit benches check against independent computations written in the bench,
-and all but the record cache bench are smoke benches of their designers.
+The unit tests are listed in the following table. The two decoders have
+testbenches written against the reference model. The other unit benches check
+against independent computations written in the bench, and all but the record
+cache bench are smoke benches of their designers.
 
 =================== =================================================================
 Test                Checks
@@ -183,6 +186,22 @@ bf_array_single     One eu_bf against the model, bit for bit, with backpressure,
                     and the cycles of every decode (functional specification, 6.7)
 bf_array            Four eu_bf instances against the model, bit for bit, with and
                     without the dispatch keep bit, and the cycles of every decode
+ms_unit             One eu_ms against the model, bit for bit, over noise sweeps, offsets
+                    0 to 3, iteration limits 0, 1, 7, 20 and 63, errors in columns
+                    shared two layers back and in columns of three layers in a row,
+                    back-to-back codewords, host backpressure, reset during a decode
+                    and during a load, and jobs ended before their load, during it
+                    and during the decode. The cycles, read stalls and forwarded
+                    reads of every 1, 5 and 20-iteration decode are compared with
+                    the schedule generator (functional specification, 7.4).
+                    ``make test-ms_unit_long`` runs the same bench with four times
+                    the codewords in most cases, outside ``make test``
+llr_smoke           eu_llr and eu_bulk_share against a slot store model: every LLR
+                    lane against its table and the soft code of its three plane
+                    bits, table writes during a stream, one slot release a codeword,
+                    a stream of 73 beats within three cycles a beat at full rate,
+                    then random grant gaps, backpressure and plane loads of another
+                    client on the shared port
 ingress_smoke       Slot store, credits, failed and drained planes, precheck verdicts,
                     and soft planes read back last beat first while bulk reads of
                     another soft slot hold their last beat in its bank queue
@@ -588,19 +607,20 @@ patrol_preempt_s2      patrol_preempt with seed 2
 ====================== ==============================================================
 
 The figures of the deadline bound and of the throughput tests, measured with
-seed 1, are given in the following table.
+seed 1 in the fresh-clone CI run of commit 2fbc1de, are given in the
+following table.
 
 ============================================ ================================= ============== ======
 Target                                       Figure                            Requirement    Result
 ============================================ ================================= ============== ======
-``make test-top_large_deadline_bound``       Worst margin 21.91 us             0 us or more   PASS
+``make test-top_large_deadline_bound``       Worst margin 18.45 us             0 us or more   PASS
 ``make test-top_large_deadline_bound``       Patrol wait worst 1 sensing       At most 1      PASS
-``make test-top_small_deadline_bound``       Worst margin 18.82 us             0 us or more   PASS
+``make test-top_small_deadline_bound``       Worst margin 30.07 us             0 us or more   PASS
 ``make test-top_small_deadline_bound``       Patrol wait worst 1 sensing       At most 1      PASS
 ``make test-top_small_throughput``           1.395 M codewords a second        1.0 M          PASS
-``make test-top_large_throughput_bimodal``   4.274 M codewords a second        3.5 M          PASS
+``make test-top_large_throughput_bimodal``   4.249 M codewords a second        3.5 M          PASS
 ``make test-top_large_throughput_bimodal``   5.00 model iterations on average  At most 5      PASS
-``make test-top_small_throughput_bimodal``   1.113 M codewords a second        1.0 M          PASS
+``make test-top_small_throughput_bimodal``   1.078 M codewords a second        1.0 M          PASS
 ``make test-top_small_throughput_bimodal``   5.00 model iterations on average  At most 5      PASS
 ============================================ ================================= ============== ======
 
@@ -694,26 +714,29 @@ accuracy-screen``). The seeds are set in ``dv/accuracy/accuracy.mk`` before a
 run, and a seed that has measured one rule is never used to measure another,
 so a rule is never chosen on the codewords that measure it.
 ``scripts/accuracy.py run`` refuses seeds that repeat or that equal the
-screening seed. The results measured by ``make accuracy`` with d = 0.3,
-S = 15, W = 4, offset 0 and seeds 101 and 102 are given in the following
-table.
+screening seed. The results measured by ``make accuracy`` with the rule of
+section 7.2 of the functional specification, the layers in the order of
+``LAYER_ORDER`` (section 3.3.3), d = 0.3, S = 15, W = 4, offset 0 and seeds
+103 and 104 are given in the following table.
 
 ===== ===== ==== ========= ============ ============ ===== ====== ======
 Sigma d     Seed Codewords Floating FER Min-sum FER  Ratio Target Result
 ===== ===== ==== ========= ============ ============ ===== ====== ======
-0.476 0.3   101  2,000     0.0150 (30)  0.0455 (91)  3.03  2      FAIL
-0.478 0.3   102  2,000     0.0660 (132) 0.1350 (270) 2.05  2      FAIL
+0.476 0.3   103  2,000     0.0240 (48)  0.0455 (91)  1.90  2      PASS
+0.478 0.3   104  2,000     0.0545 (109) 0.1205 (241) 2.21  2      FAIL
 ===== ===== ==== ========= ============ ============ ===== ====== ======
 
-The run took 76 minutes (4,566 s) with ``ACC_JOBS=2`` on the shared machine,
-whose load average stood between 8 and 49 on its 8 cores, and 72 minutes of it went
-to the model and floating shards. Its own check found no difference between
-the model and the NumPy port on the 20 sample codewords of each point. The
-NumPy port was not run over the whole shards of this run, because at that
-load it decoded about one codeword in two seconds. At sigma 0.476 the
-floating decoder fails 30 codewords of seed 101 against 47 of seed 1, about
-two standard deviations of counts of that size apart, and the ratio moves
-with it.
+The run took 1,985 s with ``ACC_JOBS=2``, of which 1,705 s went to the
+model and floating shards, and its own check found no difference between the
+model and the NumPy port on the 20 sample codewords of each point. The
+earlier run of the row order on seeds 101 and 102 (section 3.3.1) took
+4,566 s with ``ACC_JOBS=2`` on the shared machine, whose load average stood
+between 8 and 49 on its 8 cores, and its sample check also found no
+difference. The NumPy port was not run over the whole shards of either run,
+because at that load it decoded about one codeword in two seconds. At sigma
+0.476 the floating decoder fails 30 codewords of seed 101 against 47 of
+seed 1 and 48 of seed 103, about two standard deviations of counts of that
+size apart, and the ratio moves with it.
 
 The points were found with ``scripts/accuracy.py sweep`` on 200 codewords a
 point, which gave a floating FER of 0 at sigma 0.470 and 0.4725, 0.010 at
@@ -949,9 +972,9 @@ Doubling the iteration limit removes 25 of the 30 frame errors above the
 floating decoder, and an exact check node at 20 iterations removes 9, so the
 iteration limit sets most of the remaining gap at sigma 0.478.
 
-The failed frames of the measurement on seed 102 were analysed on its first
-200 codewords of sigma 0.478 (``diagnose --sigma 0.478 --seed 102
---codewords 200 --cap 40`` with ``--table 15 4 --offset 0``), where the
+The failed frames of the measurement on seed 102 (layers in row order) were
+analysed on its first 200 codewords of sigma 0.478 (``diagnose --sigma 0.478
+--seed 102 --codewords 200 --cap 40`` with ``--table 15 4 --offset 0``), where the
 floating decoder fails 15 codewords, as the following table shows. The run
 took 506 s on one core of the loaded machine.
 
@@ -1159,20 +1182,17 @@ by the ``eu_out`` checker in simulation, which asserts that every dropped claim
 raises exactly one ``dup_claim`` event. The environment rule of ``rec_wait``
 holds in ``eu_rec`` because a fill and a lookup are both operations of the
 same pipeline stage, and the ``eu_rec_wait`` checker asserts it. The checker
-assertions of these five proofs held in the unit tests of their modules
-(``out_smoke``, ``out_smoke_small``, ``llr_smoke``, ``xor_unit``, ``rec_unit``,
-``rec_unit_small``, ``seq_kinds``) and in ``top_small_random_s1``,
-``top_small_decode`` and ``top_small_deadline``, the only runs in which
-``eu_res_merge`` is checked so far. The large build has not been run with them.
+assertions of these five proofs are compiled into the unit tests of their
+modules (``out_smoke``, ``out_smoke_small``, ``llr_smoke``, ``xor_unit``,
+``rec_unit``, ``rec_unit_small``, ``seq_kinds``) and into every top-level
+test of both builds, and they held in every one of them in the fresh-clone CI
+run of commit 2fbc1de.
 
-All 30 runs (fifteen proofs, fifteen cover tasks) passed in ``make formal``
-of the fresh-clone CI run. The
-longest proofs, ``res_merge`` and ``rec_wait``, took 74 s and 64 s in an
-earlier run with the machine fully loaded, within the limit of 180 s a run. The harnesses take their reset and stall blocks from
-``dv/formal/eu_formal_common.svh``. The ``rec_arb_owed`` proof came after
-that run. Its proof and cover task passed in 7 s and 9 s of a run of the
-record proofs alone on the loaded shared machine, in which ``rec_arb`` took
-70 s and ``rec_wait`` 122 s.
+All 32 runs (sixteen proofs, sixteen cover tasks) passed in ``make formal``
+of that CI run. The longest proofs, ``res_merge``, ``rec_wait`` and
+``rec_arb``, took 59 s, 49 s and 48 s beside ``make test``, within the limit
+of 180 s a run, and ``rec_arb_owed`` took 5 s. The harnesses take their reset
+and stall blocks from ``dv/formal/eu_formal_common.svh``.
 
 3.5 Mutants
 ~~~~~~~~~~~
@@ -1234,16 +1254,17 @@ of the bulk request slice, m12 and m13 name ``eu_seq_arb``, to which the
 sweep and verdict logic moved, and m28 names ``eu_bulk_core``, to which the
 bulk request mux moved.
 
-In the CI run of commit e4799c3 (``bash .ci/run`` in a fresh clone), 28
-mutants were killed, m04 and m12 survived and are waived with the reasons of
-the table, and none survived otherwise. Five mutants survived the benches as
-they stood when the table was drawn. m01, m14 and m26 are now killed by new
-cases of ``ingress_smoke``, ``seq_kinds`` and ``xor_unit``. m04 was waived after the
-cases written for it gave the same outputs with and without the fault, and
-m12 because no test drawn from the specification can fail on it.
+In the fresh-clone CI run of commit 2fbc1de (``bash .ci/run``), 28 mutants
+were killed, m04 survived its test and was proved equivalent, m12 is waived
+with the reason of the table, and none survived otherwise. Five mutants
+survived the benches as they stood when the table was drawn. m01, m14 and m26
+are now killed by new cases of ``ingress_smoke``, ``seq_kinds`` and
+``xor_unit``. m04 was first waived after the cases written for it gave the
+same outputs with and without the fault, and m12 is waived because no test
+drawn from the specification can fail on it.
 
-m04 has since been proved equivalent by ``dv/mutants/eqy/m04.eqy`` and is
-marked proved, so m12 is the only waiver. The proof compares ``eu_out_dec``
+m04 is proved equivalent by ``dv/mutants/eqy/m04.eqy`` and marked proved,
+so m12 is the only waiver. The proof compares ``eu_out_dec``
 with and without the fault inside a wrapper (``m04_env.sv``) that feeds it a
 well-formed result stream, in which a header opens every result and a failure
 header is its own last beat, and that shows each output field only while its
@@ -1271,35 +1292,69 @@ for the unit. Icarus runs it with the ASAP7 RVT cell models of the flow, whose
 UDP flops start unknown, in the bench ``dv/gate/tb_gate_<unit>.sv``. Reset is
 held for 8 cycles with unknown inputs in the first four. After reset every
 valid, ready, event and status output must be known, with the valids and
-events low, and it must stay known through a short directed sequence. The benches of the
-following table are set up.
+events low, and it must stay known through a short directed sequence. A bench
+of a lane unit is built at the size of its layout (``LAYOUT_Z``). The benches
+are listed in the following table with the netlists they have run on.
 
-============== ================================================================
-Bench          Directed sequence after reset
-============== ================================================================
-``eu_patrol``  A pass over an empty list, which must end at once with one pass
-               event, PASSES at one and no request. The request fields are
-               checked for known values whenever a request is valid.
-``eu_rec_arb`` Random traffic from both clients and from the server port, where
-               the server must show the oldest request handed over and hold it
-               until taken, and responses must reach the client named by the
-               route bit one cycle later with that bit cleared. ``make gate
-               UNIT=eu_rec_arb`` on the routed netlist passed (2,366 checks)
-============== ================================================================
+================ ============================================================== ==========================
+Bench            Directed sequence after reset                                  Netlist run, checks passed
+================ ============================================================== ==========================
+``eu_patrol``    A pass over an empty list, which must end at once with one     Routed
+                 pass event, PASSES at one and no request, then a pass over
+                 three blocks of two pages, two of them on one die, with every
+                 few request handshakes refused. The request fields are checked
+                 for known values whenever a request is valid
+``eu_rec_arb``   Random traffic from both clients and from the server port,     Routed, 2,366
+                 where the server must show the oldest request handed over and
+                 hold it until taken, and responses must reach the client named
+                 by the route bit one cycle later with that bit cleared
+``eu_ms_unload`` A failed decode, which sends its header alone, then a success  Routed, 346
+                 that sends its header and the 65 systematic beats of the
+                 decisions with its corrected count, under result stalls
+``eu_xor``       A rebuild for a failed die outside its group, which ends at    Synthesis, 503
+                 once with no member read, then a rebuild aborted by a failed
+                 member
+``eu_regs``      Identity and reset reads, a write read back, an unmapped       Synthesis, 408
+                 access, and a firmware record read whose end raises the
+                 enabled interrupt
+``eu_precheck``  An erased plane, then two random planes back to back (Z = 64)  Synthesis, 323
+``eu_llr``       One dispatch, its three planes read and streamed as 73 LLR     Synthesis, 1,534
+                 beats, each lane checked against the table (Z = 128)
+``eu_out``       A status completion, then a clean bypass of 65 beats checked   Synthesis, 872
+                 against the slot (Z = 64)
+``eu_bf``        The zero codeword, then the same with one bit flipped, which   Synthesis, 969
+                 is corrected in one iteration (Z = 32)
+``eu_rec``       A lookup that misses and fetches its record from DRAM, the     Synthesis, 2,346
+                 same lookup as a hit, and a firmware read of another block
+``eu_enc``       A codeword of the host format under output stalls, then one    Synthesis, 583
+                 that ends early with its length error (Z = 64)
+``eu_ingress``   The credits of every pool after reset, a hard plane to the     Synthesis, 1,612
+                 precheck stream and back over the clean port, and a plane with
+                 a read error (Z = 64)
+``eu_seq``       One host read of the small build (64 jobs) from its request    Synthesis, 646
+                 through the lookup, the descriptor with its context and the
+                 clean verdict to the bypass notice of eu_out
+================ ============================================================== ==========================
+
+The benches marked synthesis have run only on the netlist of ``make synth
+UNIT=<unit>`` at their size (``make gate-x`` with ``GATE_NETLIST`` naming that
+netlist), because their units have no routed netlist yet, and ``make gate``
+has not run them. The first run of the eu_seq bench found the per-die credit
+counts unknown after reset, which was fixed in the RTL (functional
+specification, section 13.2). A deliberately faulty copy of the eu_xor
+bench, in which the ``rebuild.ended`` input stays unknown after reset, failed
+2,090 checks, so the known-value check can fail.
 
 For eu_patrol ``make gate`` also runs the unit bench ``tb_patrol`` (large
 parameters, seed 1) against the routed netlist in Verilator. A shell with the
 unit's own ports (``dv/gate/eu_patrol_shell.sv``) holds the netlist, whose top
 is renamed, and ``dv/gate/asap7_dff.v`` models the flops, because Verilator
-takes no UDP table. Every flop starts from a seeded random value in this run.
+takes no UDP table. Every flop starts from a seeded random value in this run,
+so it covers long sequences but cannot show an unknown value.
 
 The checks above are unit-level checks, and section 3.6.1 gives the build
-top on synthesized netlists. A longer sequence from unknown state cannot be run in Icarus, because the
-cursor fields of eu_patrol are not reset and the cell models carry an unknown
-value through the load logic of a cursor (a reconverging select), so a
-cursor stays unknown after it takes an entry. The Verilator run covers those
-sequences from random initial values, and it cannot show an unknown value.
-No timing is simulated (the cell models are run without delays).
+top on synthesized netlists. No timing is simulated (the cell models are run
+without delays).
 
 3.6.1 Build Top on Unit Netlists
 ''''''''''''''''''''''''''''''''
@@ -1656,24 +1711,24 @@ today.
        the channel since its last patrol read, and cannot see a host
        descriptor that waits in the block's own die queue.
    * - Min-sum accuracy
-     - The requirement is missed at both points on the seeds that no
-       screening saw (101 and 102), with the log-sum rule, d = 0.3, S = 15,
-       W = 4 and offset 0 (section 3.3). At sigma 0.476 the min-sum FER is
-       0.0455 against 0.0150 (ratio 3.03), and at sigma 0.478 it is 0.1350
-       against 0.0660 (ratio 2.05), against the allowed 2. The pass of 1.81
-       at sigma 0.476 was measured on the codewords that chose the rule and
-       is biased (section 3.3.1). The floating FER rises steeply between the
-       two points, 0.002 apart in sigma, so a loss of about 0.001 in sigma
-       (0.02 dB) already costs the allowed factor of 2. The check degree of
-       34 and 35 rules out corrections of the two minima alone (section
-       3.3.2). On the first 400 codewords of sigma 0.478 of seed 2, 40
-       iterations instead of 20 bring the errors from 55 to 30 against 25 of
-       the floating decoder, so the iteration limit of 20 is the main
-       remaining loss (section 3.3.4). The floating decoder runs up to 50
-       flooding iterations. On the screening seed neither table 15/3 nor
-       15/5 closes the gap. The most-shared layer order reached a ratio of
-       2.00 on 200 codewords of sigma 0.478 and was no worse at 0.476, but it
-       changes the generated schedule and has not been measured (section
+     - The requirement is met at sigma 0.476 and missed at sigma 0.478 on the
+       seeds that no screening saw (103 and 104), with the log-sum rule, the
+       most-shared layer order, d = 0.3, S = 15, W = 4 and offset 0 (section
+       3.3). At sigma 0.476 the min-sum FER is 0.0455 against 0.0240 (ratio
+       1.90), and at sigma 0.478 it is 0.1205 against 0.0545 (ratio 2.21),
+       against the allowed 2. The row order had missed both points on seeds
+       101 and 102 (ratios 3.03 and 2.05), and its pass of 1.81 on seed 1 was
+       measured on the codewords that chose the rule and is biased (section
+       3.3.1). The floating FER rises steeply between the two points, 0.002
+       apart in sigma, so a loss of about 0.001 in sigma (0.02 dB) already
+       costs the allowed factor of 2. The check degree of 34 and 35 rules out
+       corrections of the two minima alone (section 3.3.2). On the first 400
+       codewords of sigma 0.478 of seed 2, 40 iterations instead of 20 bring
+       the errors from 55 to 30 against 25 of the floating decoder, so the
+       iteration limit of 20 is the main remaining loss (section 3.3.4). The
+       floating decoder runs up to 50 flooding iterations. On the screening
+       seed neither table 15/3 nor 15/5 closes the gap. By the rule set before
+       the layer-order screening, no further screening follows (section
        3.3.3).
    * - Record cache cases 3 to 5
      - ``record_p1_hold``, ``record_p2_hold`` and ``record_port_order`` sweep
@@ -1692,17 +1747,17 @@ today.
    * - Random initial state and macro models
      - Only smoke and random (seeds 1 and 2 on the large build, seed 1 on the
        small build), rebuild_odd and soft run on the macro-model builds from
-       random initial state (section 3.2.2). The seven runs passed when
-       run one by one outside a full ``make test``.
+       random initial state (section 3.2.2). The seven runs passed in the
+       ``make test`` of the fresh-clone CI run of commit 2fbc1de.
    * - Timing of the assembled top
      - ``make synth UNIT=eu_top_large`` and ``UNIT=eu_top_small`` time each
        build from out-of-context unit netlists and meet 2500 ps (+28.8 ps
        and +110.8 ps, no failing endpoint). The run models no placement and
        no wire, no optimization crosses a unit boundary, and the reset is not
-       timed. The eu_ms netlist of that run was made by ``make synth
-       UNIT=eu_ms`` and imported, because the run leaves the 33-minute eu_ms
-       synthesis out. The figures are in section 13.6 of the functional
-       specification.
+       timed. The small-build run made every unit netlist itself, eu_ms
+       included. The large-build run is older and imported the eu_ms netlist
+       of ``make synth UNIT=eu_ms`` (see the last item of this list). The
+       figures are in section 13.6 of the functional specification.
    * - Record port slice order
      - The two record port slices of ``eu_rec`` keep the handshake order of
        both ports. A head that has two older operations of the other port
