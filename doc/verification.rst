@@ -474,10 +474,11 @@ gate_ladder         The identity, build and reset values of the register map, a
 =================== =================================================================
 
 Every test ends with an idle check. Once the channel, host, DRAM and encoder
-models are idle, JOBS must read zero within 750 cycles of the last completion,
-which is the stop of an ended ``eu_ms`` decode after its first iteration and
-zero test (604 cycles, section 7.3 of the functional specification) and the
-73-cycle loads of the two codewords that ``eu_llr`` may hold. One sweep pass
+models are idle, JOBS must read zero by the later of 32 cycles after that
+point and 750 cycles after the last completion. The 750 cycles are the stop
+of an ended ``eu_ms`` decode after its first iteration and zero test (604
+cycles, section 7.3 of the functional specification) and the 73-cycle loads
+of the two codewords that ``eu_llr`` may hold. One sweep pass
 (4 x NUM_JOBS cycles) is added when a rebuild parent ended by its deadline
 with members, because its members are marked ended within that pass.
 
@@ -605,6 +606,9 @@ patrol_lost            A patrol read held at the channel past its deadline ends 
                        same codeword again
 patrol_preempt_s2      patrol_preempt with seed 2
 ====================== ==============================================================
+
+3.2.3 Figures and random initial state
+''''''''''''''''''''''''''''''''''''''
 
 The figures of the deadline bound and of the throughput tests, measured with
 seed 1 in the fresh-clone CI run of commit 2fbc1de, are given in the
@@ -1702,9 +1706,10 @@ today.
        in the two-entry dispatch FIFO of ``eu_llr`` is still streamed to
        ``eu_ms`` in 73 cycles before ``eu_ms`` fails it without a decode.
        The idle check of every test allows 750 cycles after the last
-       completion for this (section 3.2). ``top_small_deadline_bound`` found
-       the job table empty 222 cycles after the last completion and
-       ``top_small_backpressure`` 347 cycles, both with seed 1.
+       completion for this (section 3.2). In the fresh-clone CI run of commit
+       2fbc1de, ``top_small_backpressure`` found the job table empty 654
+       cycles after the last completion and ``top_small_deadline_bound`` 5
+       cycles, both with seed 1.
    * - Patrol checks at the ports
      - ``eu_seq`` refuses a patrol request for a busy die at the handshake,
        which the ports do not show. The patrol model therefore only requires an idle cycle of the die at
@@ -1747,7 +1752,7 @@ today.
    * - Random initial state and macro models
      - Only smoke and random (seeds 1 and 2 on the large build, seed 1 on the
        small build), rebuild_odd and soft run on the macro-model builds from
-       random initial state (section 3.2.2). The seven runs passed in the
+       random initial state (section 3.2.3). The seven runs passed in the
        ``make test`` of the fresh-clone CI run of commit 2fbc1de.
    * - Timing of the assembled top
      - ``make synth UNIT=eu_top_large`` and ``UNIT=eu_top_small`` time each
