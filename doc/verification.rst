@@ -418,6 +418,30 @@ backpressure        Host at 90 % acceptance under mostly clean load with decoded
                     deadline
 random_s1           Random traffic with backpressure and errors, seed 1
 random_s2           Random traffic with backpressure and errors, seed 2
+soft                A die-model page that no hard read decodes and its sensings do,
+                    the Soft rung at the offset of lowest verdict weight of the
+                    earlier reads (the first on a tie), a page that min-sum cannot
+                    correct, a Soft-rung hard plane corrected by bit-flipping, a
+                    decode after MS_LIMITS changes, and die-model pages whose
+                    retries all fail, of which at least one is corrected by min-sum
+upfront_soft        First reads with sensings on blocks at the break-even threshold,
+                    released clean, by bit-flipping, by min-sum, by min-sum through
+                    the LLR table the record selects, and clean at Retry 1, a first
+                    read below the threshold hard at offset 0, the records read
+                    back, and a later read starting at the new best offset
+sensing_error       Read errors, short and long planes in the sensing planes while
+                    eu_bf decodes the hard plane for 40 iterations, a hard-plane
+                    read error, a Soft-rung read ending uncorrectable after a failed
+                    sensing, STAT_READ_FAIL after six failed planes, and a failed
+                    sensing beside a bit-flipping success
+soft_timing         eu_bf ending before the last sensing plane (input at a fifth of
+                    full rate, stall limit 1) and after it (many iterations at full
+                    rate), and sensings of 10 us on two dies while hard reads of
+                    other dies complete
+soft_rate           Host reads of over-threshold blocks, clean at their best offset
+                    with 4 us sensings, 300 on the large build and 120 on the small,
+                    every one with sensings, at no less than the 1.8 M codewords a
+                    second of the read input
 record_wb_wait      Lookup and firmware read of a block whose write-back has its B
                     response held, read issued only after the B
 record_flush_merge  Set offset joining a held write-back, then a flush (case 1)
