@@ -343,9 +343,9 @@ on fresh seeds.
      - High
      - Screening draws from a seed of its own (500). Each measured rule has
        a seed of its own for each point, fixed in ``dv/accuracy/accuracy.mk``
-       before its run and never used for another rule: 101 and 102 for the
-       layers in row order, and 103 and 104 for the most-shared order that
-       the schedule now holds.
+       before its run and never used for another rule. The layers in row
+       order were measured on seeds 101 and 102, and the most-shared order
+       that the schedule now holds on 103 and 104.
      - ``make accuracy`` on seeds 103 and 104: 91 against 48 frame errors at
        sigma 0.476 (ratio 1.90, met) and 241 against 109 at 0.478 (ratio
        2.21, missed and listed in the verification plan, section 5). The
@@ -431,9 +431,9 @@ on fresh seeds.
      - ``syn/top.py`` (468 lines) keeps planning, unit synthesis in
        parallel, reuse by stamp, linking, the checks of ``syn/top.tcl`` and
        the summary, and its stamp covers ``syn/unit.sh`` and ``syn/flow.sh``.
-     - ``make synth UNIT=eu_top_small`` on the cut script: +110.8 ps worst
-       slack, +1,412.0 ps worst between units and no failing endpoint, the
-       same figures as the earlier script gave (functional specification,
+     - ``make synth UNIT=eu_top_small`` on the cut script meets with
+       +110.8 ps worst slack, +1,412.0 ps worst between units and no failing
+       endpoint, the same figures as the earlier script gave (functional specification,
        section 13.6). Each failure check was shown on a deliberate case. The
        large build has not been timed on the cut script
    * - R37
