@@ -673,9 +673,7 @@ module tb_xor #(
     end
   endtask
 
-  // verilator lint_off BLKSEQ
   `EU_UNIT_STORE(clk, rst_n, store, gnt_pct, planes[store.slot][store.beat], store_release();)
-  // verilator lint_on BLKSEQ
 
   // Plane loads of normal slots on the other share port
   int                load_slot;
@@ -710,6 +708,48 @@ module tb_xor #(
         load_slot <= roll(LOAD_SLOTS - 1);
         load_beat <= 0;
       end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Read return timing
+  // ---------------------------------------------------------------------------
+  // The share passes a store beat to its client through one register. The
+  // registered member_beat.ready falls only to hold a slot beat that came back
+  // beside a member beat, so a fall must follow a cycle with a beat returned at
+  // the eu_xor port and a member beat taken.
+  bit                store_valid_before;
+  logic [BEAT_W-1:0] store_data_before;
+  bit                member_ready_before;
+  bit                returned_beside;
+  int                share_returns;
+  int                beats_beside;
+  int                ready_falls;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      store_valid_before  = 1'b0;
+      member_ready_before = 1'b0;
+      returned_beside     = 1'b0;
+    end else begin
+      if (store_valid_before || client[0].rvalid || client[1].rvalid) begin
+        check(store_valid_before && (client[0].rvalid != client[1].rvalid) &&
+                (client[0].rvalid ? client[0].rdata : client[1].rdata) == store_data_before,
+              "a store beat reaches one share client a cycle later with its data");
+        share_returns++;
+      end
+
+      if (member_ready_before && !member_beat.ready) begin
+        check(returned_beside,
+              "member_beat.ready falls only after a slot beat returned beside a member beat");
+        ready_falls++;
+      end
+
+      store_valid_before  = store.rvalid;
+      store_data_before   = store.rdata;
+      returned_beside     = client[1].rvalid && member_beat.valid && member_beat.ready;
+      beats_beside += int'(returned_beside);
+      member_ready_before = member_beat.ready;
     end
   end
 
@@ -1029,6 +1069,11 @@ module tb_xor #(
     end
     wait_idle("after reset");
     check_counts("after reset", rebuilds);
+
+    $display("read returns: %0d share beats, %0d slot beats beside a member beat, %0d ready falls",
+             share_returns, beats_beside, ready_falls);
+    check(share_returns > 0, "share beats checked");
+    check(ready_falls > 0, "member_beat.ready fell beside a returned slot beat");
 
     $display("tb_xor NUM_ACC=%0d NUM_JOBS=%0d seed %0d, %0d cycles", NUM_ACC, NUM_JOBS, seed,
              cycle);
