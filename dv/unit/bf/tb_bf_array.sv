@@ -472,6 +472,7 @@ module tb_bf_array #(
       .rd_gnt   (rd_gnt),
       .rd_slot  (rd_slot),
       .rd_rvalid(rd_rvalid),
+      .rd_rdata (rd_rdata),
       .res_valid(res_valid),
       .res_ready(res_ready),
       .res_hdr  (res_hdr),
@@ -572,6 +573,18 @@ module tb_bf_array #(
       end
     end
   end
+
+  // ---------------------------------------------------------------------------
+  // Read return latency
+  // ---------------------------------------------------------------------------
+  // The array's read core passes a returned beat to its instance through one
+  // register. Beats are recorded at the rising edge, as the instance monitors
+  // record theirs, and matched at the falling edge.
+  always @(posedge clk) begin
+    if (rst_n && bulk_bus.rvalid) tb_bf_timing_pkg::port_return(bulk_bus.rdata);
+  end
+
+  always @(negedge clk) tb_bf_timing_pkg::match_returns(rst_n, cycle);
 
   // ---------------------------------------------------------------------------
   // Slot store on the bulk port
@@ -985,6 +998,13 @@ module tb_bf_array #(
       check(tb_bf_timing_pkg::on_time[i] > 0, $sformatf(
             "instance %0d has decodes at their own figure", i));
     end
+
+    // Every returned beat reached its instance a cycle after the array port
+    $display("read returns: %0d beats passed to an instance a cycle after the array port",
+             tb_bf_timing_pkg::returns_checked);
+    check(tb_bf_timing_pkg::returns_checked == CW_BEATS * completed, $sformatf(
+          "%0d read returns checked for %0d decodes", tb_bf_timing_pkg::returns_checked,
+          completed));
 
     check(completed > 0, "results received");
     summary();

@@ -1,5 +1,5 @@
 // =============================================================================
-// tb_bf_timing.sv : decode cycles of one eu_bf against the model
+// tb_bf_timing.sv : decode cycles and read returns of one eu_bf
 // =============================================================================
 
 module tb_bf_timing
@@ -15,6 +15,7 @@ module tb_bf_timing
     input logic              rd_gnt,
     input logic [SLOT_W-1:0] rd_slot,
     input logic              rd_rvalid,
+    input logic [BEAT_W-1:0] rd_rdata,
     input logic              res_valid,
     input logic              res_ready,
     input logic              res_hdr,
@@ -100,6 +101,7 @@ module tb_bf_timing
 
       // Load beats, returned in the order the reads were taken
       if (rd_rvalid) begin
+        tb_bf_timing_pkg::instance_return(index, rd_rdata);
         if (open_reads.size() == 0) begin
           tb_bf_timing_pkg::check(1'b0, cycle, $sformatf(
                                   "instance %0d read data with no read open", index));
