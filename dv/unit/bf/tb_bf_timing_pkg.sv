@@ -78,7 +78,7 @@ package tb_bf_timing_pkg;
         check(instance_beats[n].data == sent.data, cycle, $sformatf(
               "instance %0d read data differs from the array port beat a cycle before",
               instance_beats[n].index));
-        returns_checked++;
+        if (instance_beats[n].data == sent.data) returns_checked++;
       end
     end
     instance_beats.delete();
