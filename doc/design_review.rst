@@ -403,11 +403,18 @@ on fresh seeds.
        cycle late.
      - Medium
      - A late beat at the return register of either unit fails its bound
-       checker, and a beat taken late fails the bench data checks (faults
-       applied to a copy, verification plan, section 3.1).
-     - Not closed. A one-cycle delay inside ``eu_bf`` at the decoder input
-       passes ``bf_array_single``, and no bench checks the return latency
-       itself. Listed
+       checker, and a beat taken late fails the bench data checks. Both
+       benches also check the return cycle at the ports. ``tb_bf_array``
+       requires every beat returned at the array port to reach one eu_bf
+       instance a cycle later with its data. ``tb_xor`` requires every fall
+       of ``member_beat.ready`` to follow a slot beat returned at the eu_xor
+       port beside a member beat taken, and every store beat to reach one
+       client of ``eu_bulk_share`` a cycle later (faults applied to a copy,
+       verification plan, section 3.1).
+     - ``xor_unit``, ``xor_unit_small``, ``bf_array_single`` and
+       ``bf_array``. A one-cycle delay of the returned valid and data at the
+       input of either unit fails both tests of its bench. The same delay at
+       the input of ``eu_llr`` passes ``llr_smoke``, which is listed
    * - R34
      - The ``rec_arb`` proof had lost its property on the count of answers
        owed, which was undecided past ten minutes.

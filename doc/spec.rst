@@ -385,7 +385,9 @@ data one registered cycle after the store. A bulk read therefore returns 5 or
 more cycles after the reader's transfer, with at most 7 reads open for a
 reader. ``eu_bf_array`` shares its own client port among the ``eu_bf``
 instances through a second ``eu_bulk_core`` without slices, with a return
-queue of those 7 reads. Read data cannot be stalled, so a reader requests only
+queue of those 7 reads. That core returns each beat one registered cycle
+after the array's own port, so an ``eu_bf`` instance sees a beat in the cycle
+after it returns at ``bulk_rd`` of ``eu_bf_array``. Read data cannot be stalled, so a reader requests only
 with room for the data, and a request that has not been taken may be withdrawn
 or changed.
 
@@ -1326,7 +1328,8 @@ input, are given in the following table with the latency each adds.
    * - eu_xor
      - The event pulses, a cycle after the step they count. The ready of the
        member-section input is low only while a slot beat that came back
-       beside a member beat is held
+       beside a member beat is held, and it can fall only in the cycle after
+       a slot beat returns at ``bulk_rd`` while a member beat is taken
      - No path from ``bulk_rd.rvalid`` to ``member_beat.ready`` or from
        ``member.req_ready`` and ``stripes`` to ``evt``
      - Events one cycle later

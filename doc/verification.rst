@@ -183,9 +183,11 @@ model_selftest      Reference CRC, encoder, verdict, bit-flipping decoder agains
                     bit-by-bit decoder, and the die model's offset response
 bf_array_single     One eu_bf against the model, bit for bit, with backpressure, its
                     throughput, a bimodal mix of one- and nine-iteration successes,
-                    and the cycles of every decode (functional specification, 6.7)
+                    the cycles of every decode (functional specification, 6.7), and
+                    every returned beat at its instance a cycle after the array port
 bf_array            Four eu_bf instances against the model, bit for bit, with and
-                    without the dispatch keep bit, and the cycles of every decode
+                    without the dispatch keep bit, the cycles of every decode, and
+                    every returned beat at its instance a cycle after the array port
 ms_unit             One eu_ms against the model, bit for bit, over noise sweeps, offsets
                     0 to 3, iteration limits 0, 1, 7, 20 and 63, errors in columns
                     shared two layers back and in columns of three layers in a row,
@@ -222,7 +224,10 @@ xor_unit            eu_xor with 2 accumulators against models of the sequencer, 
                     that owns no accumulator (and, with 1 accumulator, of an
                     accumulator the build lacks) sent into running rebuilds, and
                     reset mid-rebuild, with the rebuilt beats against the bench XOR of
-                    the members and the K rule
+                    the members and the K rule. Every store beat must reach one
+                    client of eu_bulk_share a cycle later, and every fall of
+                    member_beat.ready must follow a slot beat returned at the eu_xor
+                    port while a member beat was taken
 xor_unit_small      The same with 1 accumulator and 64 jobs
 enc_smoke           Encoder against a serial encoder, wrong lengths, full rate
 out_smoke           Completion gate, clean path, guard, status beats, and decoded and
@@ -275,7 +280,7 @@ and keeps its last beat on rdata between answers.
 
 One-cycle delays were planted in the read return paths of ``eu_xor`` and
 ``eu_bf_array`` in a copy of the tree, with the results of the following
-table.
+table. Every row is a deliberate test bug, applied to a copy of the tree only.
 
 .. list-table::
    :header-rows: 1
@@ -315,14 +320,33 @@ table.
      - Fails on ``FAIL cycle 149: instance 0 job 0 header at cycle 149,
        expected 148 (0 steps)`` (359 failures in ``bf_array_single``, 180 in
        ``bf_array``)
+   * - ``eu_xor``: the returned read valid and data pass one more register
+       at the input of the unit
+     - ``xor_unit``, ``xor_unit_small``
+     - Fails on ``FAIL cycle 620: member_beat.ready falls only after a slot
+       beat returned beside a member beat`` (1,616 failures in
+       ``xor_unit``, 785 in ``xor_unit_small``)
+   * - ``eu_bf_array``: the returned read valid and data pass one more
+       register at the input of the unit
+     - ``bf_array_single``, ``bf_array``
+     - Fails on ``FAIL cycle 24: beat returned at the array port reached no
+       instance a cycle later`` (34,463 failures in ``bf_array_single``,
+       20,434 in ``bf_array``)
 
 A delay at the return register of either unit is caught by its bound
-checker, and a beat taken late by the bench data checks. A delay inside
-``eu_bf`` moves no port value, only the timing of the results. It is caught
-by the decode cycle check of the eu_bf bench (``tb_bf_timing``, bound to the
-ports of every eu_bf instance), which compares the cycle of every result
-header with the figures of section 6.7 of the functional specification. The
-eu_bf rows are deliberate test bugs, applied to a copy of the tree only.
+checker, and a beat taken late by the bench data checks. A delay at the
+input of either unit changes no value that these checks see, so each bench
+also checks the cycle of the return at the ports. The eu_bf_array bench
+requires every beat returned at the array port to reach exactly one eu_bf
+instance in the next cycle with the same data (functional specification,
+section 4.1). The eu_xor bench requires every fall of ``member_beat.ready``
+to follow a cycle in which a slot beat returned at the eu_xor port while a
+member beat was taken (section 13.3), and every beat of the store to reach
+one client of ``eu_bulk_share`` a cycle later. A delay inside ``eu_bf``
+moves no port value, only the timing of the results. It is caught by the
+decode cycle check of the eu_bf bench (``tb_bf_timing``, bound to the ports
+of every eu_bf instance), which compares the cycle of every result header
+with the figures of section 6.7 of the functional specification.
 
 A model that drives the inverse of its last beat outside the rvalid cycle was
 tried. ``xor_unit``, ``bf_array``, ``llr_smoke`` and ``out_smoke`` passed with
@@ -1734,6 +1758,12 @@ today.
        2fbc1de, ``top_small_backpressure`` found the job table empty 654
        cycles after the last completion and ``top_small_deadline_bound`` 5
        cycles, both with seed 1.
+   * - Read return cycle of ``eu_llr``
+     - A one-cycle delay of the returned read valid and data at the input of
+       ``eu_llr``, planted on a copy of the tree, passes ``llr_smoke``,
+       because the bench checks only the span of a stream. The functional
+       specification gives no cycle from a returned beat to the LLR link, so
+       the bench has no figure to check it against.
    * - Patrol checks at the ports
      - ``eu_seq`` refuses a patrol request for a busy die at the handshake,
        which the ports do not show. The patrol model therefore only requires an idle cycle of the die at
