@@ -39,7 +39,9 @@ module tb_gate_replay;
   // ---------------------------------------------------------------------------
   // Ports
   // ---------------------------------------------------------------------------
-  logic                    clk;
+  // The clock starts low in its declaration, because Icarus takes an
+  // assignment at time 0 as a falling edge from X.
+  logic                    clk = 1'b0;
   logic                    rst_n;
   logic [  APB_ADDR_W-1:0] paddr;
   logic                    psel;
@@ -145,6 +147,7 @@ module tb_gate_replay;
   integer                  passed;
   integer                  failed;
   bit                      running;
+  bit                      driving;
   bit                      xcheck;
   integer                  job_limit;
   integer                  watchdog;
@@ -320,10 +323,7 @@ module tb_gate_replay;
   // ---------------------------------------------------------------------------
   // Clock, checks and end of run
   // ---------------------------------------------------------------------------
-  initial begin
-    clk = 1'b0;
-    forever #1.25 clk = !clk;
-  end
+  initial forever #1.25 clk = !clk;
 
   always @(posedge clk) begin
     cycle <= cycle + 1;
@@ -806,7 +806,7 @@ module tb_gate_replay;
   endfunction
 
   always @(negedge clk) begin
-    if (running) begin
+    if (driving) begin
       gap_lfsr = lfsr_next(gap_lfsr);
 
       // Die credits, one a cycle
@@ -919,7 +919,7 @@ module tb_gate_replay;
 
   // TREADY is low in about one cycle of four
   always @(negedge clk) begin
-    if (running) begin
+    if (driving) begin
       ready_lfsr  = lfsr_next(ready_lfsr);
       host_tready = ready_lfsr[3:2] != 2'b00;
       #1;
@@ -995,7 +995,7 @@ module tb_gate_replay;
   endtask
 
   always @(negedge clk) begin
-    if (running) begin
+    if (driving) begin
       if (!r_presenting && ar_head != ar_tail && ar_ready[ar_head%QUEUE_DEPTH] <= cycle) begin
         read_word    = word_of(ar_addr[ar_head%QUEUE_DEPTH]);
         m_axi_rvalid = 1'b1;
@@ -1072,6 +1072,7 @@ module tb_gate_replay;
     passed          = 0;
     failed          = 0;
     running         = 1'b0;
+    driving         = 1'b0;
     unknown_bits    = 0;
     watchdog        = 100_000;
     die_credits     = 0;
@@ -1128,6 +1129,12 @@ module tb_gate_replay;
     rst_n   = 1'b1;
     running = 1'b1;
 
+    // The neighbours are started at the rising edge, because a flag raised at
+    // this falling edge reaches them in this cycle in Verilator and in the
+    // next one in Icarus.
+    @(posedge clk);
+    driving = 1'b1;
+
     // Steps of the case file, up to the job limit
     s        = 0;
     requests = 0;
@@ -1156,12 +1163,14 @@ module tb_gate_replay;
                                                      job_tag[j], job_received[j], job_beats[j]));
     end
     home = 1'b0;
+    // Sampled at the rising edge, where no neighbour is writing its state
     for (int c = 0; c < IDLE_CYCLES && !home; c++) begin
-      @(negedge clk);
+      @(posedge clk);
       home = current < 0 && credit_head == credit_tail && open_count == 0 && ar_head == ar_tail
           && b_head == b_tail && aw_head == aw_tail && w_head == w_tail;
       for (int p = 0; p < NUM_POOLS; p++) home = home && credits[p] == pool_size[p];
       for (int k = 0; k < accepted; k++) home = home && accept_state[k] == 2;
+      @(negedge clk);
     end
     for (int p = 0; p < NUM_POOLS; p++) begin
       check(credits[p] == pool_size[p], $sformatf("idle: pool %0d credits %0d equal its %0d slots",
