@@ -115,9 +115,11 @@ endef
 # and compares the outputs with the model's. The X run starts the PDK flops
 # unknown and checks the control outputs through the register setup and the
 # clean codeword. GATE_BENCH=top runs dv/gate/tb_gate_top.sv from X instead,
-# which needs no case file. Combinational cells go in as user-defined
-# primitives (dv/gate/top_gate.py), which are checked against the cell models
-# on every input before the netlist is compiled. Each run has a build target
+# which needs no case file and is the only bench that takes the large build.
+# Both benches take their port list from dv/gate/eu_gate_ports.svh.
+# Combinational cells go in as user-defined primitives (dv/gate/top_gate.py),
+# which are checked against the cell models on every input before the
+# netlist is compiled. Each run has a build target
 # (gate-top-data-build, gate-top-x-build) that leaves its image, because the
 # compile needs far more memory than the run.
 GATE_BENCH ?= replay
@@ -127,7 +129,7 @@ GATE_FILES_replay  = $(REPLAY_BENCH)
 GATE_ARGS_replay   = $(REPLAY_PLUSARGS)
 GATE_X_ARGS_replay = $(REPLAY_X_PLUSARGS)
 GATE_FLAGS_top     = -g2012 -s tb_gate_top $(if $(filter small,$(GATE_TOP_BUILD)),-DEU_SMALL) \
-                     -DEU_GATE_CYCLES=$(GATE_X_CYCLES)
+                     -DEU_GATE_CYCLES=$(GATE_X_CYCLES) -I dv/gate
 GATE_FILES_top     = dv/gate/tb_gate_top.sv
 GATE_X_ARGS_top    =
 

@@ -21,8 +21,9 @@ REPLAY_CASE  ?= $(REPLAY_DIR)/$(REPLAY_TEST).case
 REPLAY_TOP        = tb_gate_replay
 REPLAY_PKG        = rtl/pkg/eu_pkg.sv
 REPLAY_BENCH      = dv/gate/tb_gate_replay.sv
-REPLAY_IV_FLAGS   = -g2012 -s $(REPLAY_TOP) -DEU_SMALL
-REPLAY_VL_DEFINES = +define+EU_SMALL
+REPLAY_PORTS      = dv/gate/eu_gate_ports.svh
+REPLAY_IV_FLAGS   = -g2012 -s $(REPLAY_TOP) -DEU_SMALL -I dv/gate
+REPLAY_VL_DEFINES = +define+EU_SMALL +incdir+dv/gate
 REPLAY_X_JOBS    ?= 1
 REPLAY_PLUSARGS   = +CASE=$(abspath $(REPLAY_CASE))
 REPLAY_X_PLUSARGS = $(REPLAY_PLUSARGS) +XCHECK +JOBS=$(REPLAY_X_JOBS)
@@ -33,7 +34,7 @@ REPLAY_CFLAGS ?= -CFLAGS -O0
 
 REPLAY_RTL_DIR = $(REPLAY_DIR)/rtl
 REPLAY_RTL_BIN = $(REPLAY_RTL_DIR)/V$(REPLAY_TOP)
-REPLAY_DEPS    = $(REPLAY_BENCH) $(wildcard rtl/*.f rtl/*/*.f rtl/*/*.sv rtl/*/*.svh)
+REPLAY_DEPS    = $(REPLAY_BENCH) $(REPLAY_PORTS) $(wildcard rtl/*.f rtl/*/*.f rtl/*/*.sv rtl/*/*.svh)
 
 # A log passes only with its final count line and no failure
 replay_passed = grep -q "^[1-9][0-9]* passed, 0 failed$$" $(1)
