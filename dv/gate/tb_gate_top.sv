@@ -159,6 +159,10 @@ module tb_gate_top;
     apb(1'b0, ADDR_UNMAPPED, '0, '0, 1'b1);
     while (cycle < RESET_CYCLES + RUN_CYCLES) @(negedge clk);
 
+    // Wait 1 ns so that the watch of this edge is counted, because it runs
+    // before or after this process depending on the simulator.
+    #1;
+
     // Every slot credited once after reset, and no interrupt without an event
     check(credits[0] == NORMAL_SLOTS, $sformatf("%0d normal credits, expected %0d", credits[0],
                                                 NORMAL_SLOTS));
