@@ -1462,7 +1462,10 @@ In the Icarus data run each flop of ``asap7_dff.v`` waits on a ``buf`` copy
 of its clock, because Icarus compares every edge event with every other one on
 the same net while it compiles, which took 269 s for 40,000 flops on one clock
 and does not end in useful time for 219,824. ``GATE_BENCH=top`` runs the
-earlier idle bench ``dv/gate/tb_gate_top.sv`` from X instead of the replay.
+idle bench ``dv/gate/tb_gate_top.sv`` from X instead of the replay. It needs
+no case file and is the only bench that takes the large build. Both benches
+take the ports of the build top, the control output vector and the idle
+inputs from ``dv/gate/eu_gate_ports.svh``.
 
 ``GATE_UNITS=eu_ms,eu_bf`` (a comma list) runs the class testbench ``eu_tb``
 in Verilator on the RTL top with those units at gate level and the rest at
@@ -1495,9 +1498,21 @@ Run                            Build          Simulation     Result
                                8.40 GB        3.64 GB        3,927 cycles, 3 jobs
 ============================== ============== ============== ===============================
 
-The data run counted 17,735 checks in 3,927 cycles, against 17,754 in 3,930
-cycles for the same case file on the RTL (section 3.6.2). The difference has
-not been looked into. An X run over all three jobs had no failure up to about
+The data run counted 17,735 checks in 3,927 cycles and the X run 2,733 checks
+in 390 cycles. The replay bench on the RTL in Verilator gives the same two
+figures for the same case file (``make replay-rtl``, section 3.6.2). Only the
+totals of checks and cycles were compared, not a trace of every cycle.
+
+An earlier version of the bench set its run flag on the falling edge that
+releases reset, and the read-data, host and record-memory neighbours woke on
+that same edge. Whether they saw the flag in that cycle depended on the order
+of the processes. Verilator ran them from that cycle and Icarus from the
+next, so the two LFSRs of the TVALID gaps and the host backpressure ran one
+step apart, and the RTL run counted 17,754 checks in 3,930 cycles (2,736 in
+390 cycles in the X run). The neighbours are now started at the following
+rising edge, which is the cycle in which Icarus started them before. The
+netlist runs of the table above were made with the earlier bench and have
+not been repeated with the present one. An X run over all three jobs had no failure up to about
 3,597 cycles when it was stopped, so it has no result.
 
 The first X run, on the netlists before the host last flag was gated, failed
@@ -1560,9 +1575,19 @@ Line            Fields
 
 The bench is a plain module with tasks, so Icarus 13 compiles it with
 ``-g2012``. It reads the whole file, holds reset for 8 cycles with every
-input known, and then takes the steps in order. Every neighbour samples the
-outputs 1 ns before the rising edge and drives at the falling edge. The
-neighbours of the following table are set up.
+input known, and then takes the steps in order. Every neighbour drives at the
+falling edge and samples the outputs 1 ns later, which is 0.25 ns before the
+rising edge. The control outputs are checked from the falling edge that
+releases reset. The read-data, host and record-memory neighbours start at the
+rising edge after it, and the idle state at the end of the run is sampled at
+a rising edge, where no neighbour writes. The bench draws no random numbers,
+so a case file gives the same cycles and checks in Icarus and in Verilator
+wherever the design is cycle-exact. Only a failing run can count a few checks
+more in one simulator, because the processes that check in the cycle of the
+first failure run in each simulator's own order. Icarus 13 cannot elaborate
+the RTL of the small build (unpacked array parameters of the packages and
+the RAM wrappers, and syntax of several units), so the replay runs on the RTL
+in Verilator only. The neighbours of the following table are set up.
 
 ============== ==================================================================
 Port group     Behaviour and checks
@@ -1613,8 +1638,8 @@ Run                                Result
 ================================== ==================================================
 ``make replay-case``               408 passed, 0 failed. 43 steps, 4 reads with 6
                                    planes, 3 jobs
-``make replay-rtl``, data run      17,754 passed, 0 failed in 3,930 cycles
-``make replay-rtl``, X run         2,736 passed, 0 failed in 390 cycles (1 job)
+``make replay-rtl``, data run      17,735 passed, 0 failed in 3,927 cycles
+``make replay-rtl``, X run         2,733 passed, 0 failed in 390 cycles (1 job)
 ``make replay-rtl-corrupt``, beat  Stops at beat 9 of the clean completion
 ``make replay-rtl-corrupt``,       Stops at the min-sum completion's status
 status
