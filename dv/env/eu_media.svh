@@ -20,6 +20,12 @@ class eu_media;
     return {28'd0, die[5:0], block[15:0], page[11:0], cw[1:0]};
   endfunction
 
+  // Copy codewords a beat at a time, because Verilator expands a whole-array
+  // assignment into one statement for every 32-bit word of the codeword.
+  static function void copy(ref eu_cw_t to, const ref eu_cw_t from);
+    foreach (to[b]) to[b] = from[b];
+  endfunction
+
   // ---------------------------------------------------------------------------
   // Pages
   // ---------------------------------------------------------------------------
@@ -41,9 +47,9 @@ class eu_media;
                              const ref eu_cw_t data, input bit gaussian = 0);
     longint k = key(die, block, page, cw);
     stored[k]       = new();
-    stored[k].data  = data;
     ptype_of[k]     = ptype;
     on_die_model[k] = gaussian;
+    copy(stored[k].data, data);
     if (gaussian) die_model.program_page(die, block, page, cw, ptype, data);
   endfunction
 
@@ -119,7 +125,7 @@ class eu_media;
   static function eu_plan data_plan(const ref eu_cw_t data);
     eu_plan plan = new();
     plan.replace = 1'b1;
-    plan.data    = data;
+    copy(plan.data, data);
     return plan;
   endfunction
 
@@ -140,6 +146,9 @@ class eu_media;
     bit     gaussian = stored.exists(k) && on_die_model[k];
     eu_plan plan;
     eu_cw_t base;
+    eu_cw_t hard;
+    eu_cw_t high;
+    eu_cw_t low;
 
     if (script.exists(k) && script[k].size() > 0) begin
       int pick = read.index < script[k].size() ? read.index : script[k].size() - 1;
@@ -150,9 +159,9 @@ class eu_media;
     read.plan = plan;
 
     if (plan.replace) begin
-      base = plan.data;
+      copy(base, plan.data);
     end else if (stored.exists(k)) begin
-      base = stored[k].data;
+      copy(base, stored[k].data);
     end else begin
       foreach (base[b]) base[b] = '1;
     end
@@ -161,18 +170,22 @@ class eu_media;
     // Sensings of a die-model page come from the model, others from the plan
     if (gaussian && !plan.replace && read.sensings) begin
       die_model.read_soft(read.die, read.block, read.page, read.cw, ptype, read.offset,
-                          read.soft_delta, read.hard, read.high, read.low);
+                          read.soft_delta, hard, high, low);
+      copy(read.hard, hard);
+      copy(read.high, high);
+      copy(read.low, low);
     end else if (gaussian && !plan.replace) begin
-      die_model.read(read.die, read.block, read.page, read.cw, ptype, read.offset, read.hard);
+      die_model.read(read.die, read.block, read.page, read.cw, ptype, read.offset, hard);
+      copy(read.hard, hard);
     end else begin
-      read.hard = base;
+      copy(read.hard, base);
     end
     if (plan.has_flips) begin
       foreach (read.hard[b]) read.hard[b] ^= plan.flips[b];
     end
     if (!(gaussian && !plan.replace && read.sensings)) begin
-      read.high = read.hard;
-      read.low  = read.hard;
+      copy(read.high, read.hard);
+      copy(read.low, read.hard);
       if (plan.has_soft) begin
         foreach (base[b]) begin
           read.high[b] = base[b] ^ plan.high_flips[b];

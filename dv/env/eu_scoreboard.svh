@@ -417,7 +417,7 @@ class eu_scoreboard;
             p.complete = 1'b1;
             p.outcome  = eu_pkg::OUTCOME_CLEAN;
             eu_ref_code::host_of(read.hard, p.data);
-            if (job.member) p.source = read.hard;
+            if (job.member) eu_media::copy(p.source, read.hard);
             return p;
           end
           eu_pkg::VERDICT_ERASED: begin
@@ -433,7 +433,7 @@ class eu_scoreboard;
               p.iterations = read.iterations;
               p.corrected  = read.corrected;
               eu_ref_code::host_of(read.decisions, p.data);
-              if (job.member) p.source = read.decisions;
+              if (job.member) eu_media::copy(p.source, read.decisions);
               return p;
             end
             if (read.ms_ran && !read.all_delivered) return p;
@@ -444,7 +444,7 @@ class eu_scoreboard;
               p.iterations = read.ms_iterations;
               p.corrected  = read.ms_corrected;
               eu_ref_code::host_of(read.ms_decisions, p.data);
-              if (job.member) p.source = read.ms_decisions;
+              if (job.member) eu_media::copy(p.source, read.ms_decisions);
               return p;
             end
           end
@@ -503,6 +503,7 @@ class eu_scoreboard;
       if (!q.complete) begin
         open = 1'b1;
       end else if (q.outcome inside {eu_pkg::OUTCOME_CLEAN, eu_pkg::OUTCOME_CORRECTED}) begin
+        /* verilator unroll_disable */
         for (int b = 0; b < eu_pkg::META_BEAT; b++) sum[b] ^= q.source[b];
         sum[eu_pkg::META_BEAT][255:0] ^= q.source[eu_pkg::META_BEAT][255:0];
         count++;
@@ -672,7 +673,6 @@ class eu_scoreboard;
     int                 wrong = 0;
     int                 wrong_page = 0;
     eu_host_t           page;
-    eu_cw_t             written;
 
     eu_check::check(s.path == p.path, $sformatf(
                     "%s path %0d, expected %s", who, s.path, p.path.name()));
@@ -688,8 +688,7 @@ class eu_scoreboard;
     eu_check::check(wrong == 0, $sformatf("%s data equals the model (%0d beats differ)", who, wrong
                     ));
     if (media.programmed(k)) begin
-      written = media.stored[k].data;
-      eu_ref_code::host_of(written, page);
+      eu_ref_code::host_of(media.stored[k].data, page);
       foreach (page[b]) if (c.beats[b] != page[b]) wrong_page++;
       eu_check::check(wrong_page == 0, $sformatf(
                       "%s data equals the page written (%0d beats differ)", who, wrong_page));
