@@ -20,8 +20,8 @@ class eu_media;
     return {28'd0, die[5:0], block[15:0], page[11:0], cw[1:0]};
   endfunction
 
-  // Copy codewords a beat at a time, because Verilator expands a whole-array
-  // assignment into one statement for every 32-bit word of the codeword.
+  // Copy codewords in a loop over the beats, because Verilator expands a
+  // whole-array assignment into a statement for every beat, often for every word.
   static function void copy(ref eu_cw_t to, const ref eu_cw_t from);
     foreach (to[b]) to[b] = from[b];
   endfunction
