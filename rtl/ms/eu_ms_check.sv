@@ -39,15 +39,6 @@ module eu_ms_check
     logic             parity;
   } acc_t;
 
-  typedef struct packed {
-    logic [SUM_W-1:0] all;
-    logic [SUM_W-1:0] rest1;
-    logic [SUM_W-1:0] rest2;
-    logic [POS_W-1:0] first;
-    logic [POS_W-1:0] second;
-    logic             parity;
-  } sums_t;
-
   // Twice the base-2 logarithm of v in half steps, from its leading one and
   // the next FRAC_W bits, taken from LOG_BIAS and less the offset
   function automatic logic [MSG_MAG_W-1:0] log_mag(logic [SUM_W-1:0] value,
@@ -89,7 +80,6 @@ module eu_ms_check
   logic                        negative4;
   logic        [    KEY_W-1:0] key4;
   acc_t                        acc;
-  sums_t                       sums;
 
   // ---------------------------------------------------------------------------
   // Stage 1: old check message
@@ -180,27 +170,20 @@ module eu_ms_check
   end
 
   // ---------------------------------------------------------------------------
-  // Stage 5: sums without the least two terms
+  // Stage 5: magnitudes of the sums
   // ---------------------------------------------------------------------------
+  // The magnitudes are mapped before the register, so the hand-over to the
+  // write engine starts at a flop. The offset is thus sampled a cycle before
+  // the hand-over, which is safe because it changes only between decodes.
   always_ff @(posedge clk) begin
     if (sum_load) begin
-      sums.all    <= acc.total;
-      sums.rest1  <= acc.total - SUM_W'(LOG_TERM[acc.key1[KEY_W-1:COL_W]]);
-      sums.rest2  <= acc.total - SUM_W'(LOG_TERM[acc.key2[KEY_W-1:COL_W]]);
-      sums.first  <= acc.first;
-      sums.second <= acc.second;
-      sums.parity <= acc.parity;
+      hold.parity <= acc.parity;
+      hold.first  <= acc.first;
+      hold.second <= acc.second;
+      hold.mag0   <= log_mag(acc.total, offset);
+      hold.mag1   <= log_mag(acc.total - SUM_W'(LOG_TERM[acc.key1[KEY_W-1:COL_W]]), offset);
+      hold.mag2   <= log_mag(acc.total - SUM_W'(LOG_TERM[acc.key2[KEY_W-1:COL_W]]), offset);
     end
   end
-
-  // ---------------------------------------------------------------------------
-  // Stage 6: magnitudes
-  // ---------------------------------------------------------------------------
-  assign hold.parity = sums.parity;
-  assign hold.first  = sums.first;
-  assign hold.second = sums.second;
-  assign hold.mag0   = log_mag(sums.all, offset);
-  assign hold.mag1   = log_mag(sums.rest1, offset);
-  assign hold.mag2   = log_mag(sums.rest2, offset);
 
 endmodule

@@ -28,6 +28,7 @@ module eu_ms_chk
     input logic      [       ITER_W-1:0]                  res_iterations,
     input path_e                                          res_path,
     input logic      [RES_PAYLOAD_W-1:0]                  res_payload,
+    input logic      [    MSG_MAG_W-1:0]                  offset,
     input logic                                           dec_start,
     input logic                                           dec_abort,
     input logic                                           rd_post_re,
@@ -347,6 +348,12 @@ module eu_ms_chk
   a_hold_free :
   assert property (@(posedge clk) disable iff (!rst_n) token |-> tokens < 2'd2);
 
+  // The lanes map the check sums with the offset one cycle before the
+  // hand-over samples them, so the offset must not move while reads are in
+  // flight.
+  a_offset_held :
+  assert property (@(posedge clk) disable iff (!rst_n) read_busy |=> $stable(offset));
+
   a_iteration_limit :
   assert property (@(posedge clk) disable iff (!rst_n) check_valid |-> iterations < limit);
 
@@ -407,6 +414,7 @@ bind eu_ms eu_ms_chk #(
     .res_iterations(res.iterations),
     .res_path(res.path),
     .res_payload({res.hdr, res.job, res.ok, res.iterations, res.corrected, res.data, res.last}),
+    .offset(offset),
     .dec_start(dec_start),
     .dec_abort(dec_abort),
     .rd_post_re(rd_post_re),
