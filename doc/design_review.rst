@@ -221,7 +221,8 @@ on fresh seeds.
      - ``make synth UNIT=eu_ms`` (+110.8 ps) and ``make timing UNIT=eu_ms``
        (+1,364.3 ps buffered, without wire delay) on the design with the
        log-sum check node in lane modules (``make synth UNIT=eu_ms_check``,
-       +92.7 ps), and ``ms_unit`` with the stalls and forwarded reads of
+       +384.1 ps since the magnitudes are registered in the lane; the
+       ``make synth UNIT=eu_ms`` figure predates that change), and ``ms_unit`` with the stalls and forwarded reads of
        every 1, 5 and 20-iteration decode compared with the generator
    * - R19
      - The read-port grants of ``eu_ingress`` failed their own path group by
@@ -457,7 +458,7 @@ on fresh seeds.
      - ``eu_bf`` at Z = 32, ``eu_ms`` by its engines, from measured counts.
      - ``make synth``: ``eu_bf`` 42,971 cells at Z = 32 and 87,761 at 64,
        ``eu_ms`` 84,188 cells whole at Z = 8, so by engines: ``eu_ms_read``
-       53,790 at Z = 16 (misses by 23.1 ps), ``eu_ms_syn`` and
+       52,295 at Z = 16 (+412.7 ps), ``eu_ms_syn`` and
        ``eu_ms_write`` at Z = 64, and ``eu_ms_unload`` whole at Z = 256
        (15,635 cells). No layout yet
    * - R39

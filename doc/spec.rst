@@ -687,8 +687,9 @@ Cycle Read engine                                  Write engine
 4     extrinsic value and variable message         posterior write
 5     message buffer write, term sum, least two
       keys
-6     sums without the least two terms
-7     magnitudes, check state write, hand-over
+6     sums without the least two terms,
+      magnitudes
+7     check state write, hand-over
 ===== ============================================ ==========================================
 
 The scoreboard holds, for each of the 145 columns, the number of posterior
@@ -1429,11 +1430,10 @@ The following table gives the engine runs.
      - Input-to-output paths
    * - eu_ms_check, one check-node lane
      - ``make synth UNIT=eu_ms_check``
-     - 2,455
-     - +92.7 ps
-     - ``sums`` to ``hold[5]`` (stage 6), 27 cells, and +1,600.4 ps register
-       to register (``var4`` to ``acc``, 24 cells)
-     - ``offset`` to ``hold`` (8 cells)
+     - 2,472
+     - +384.1 ps
+     - ``term_col[1]`` to ``acc[13]`` (stage 4), 17 cells
+     - none
    * - eu_ms_syn
      - ``make synth UNIT=eu_ms_syn``
      - 170,130
@@ -1455,9 +1455,9 @@ The following table gives the engine runs.
      -
 
 Every register-bounded path of the engines that were run meets. The
-``offset`` paths fail their group in an engine run (by up to 1,183.7 ps in
-the last eu_ms_read run, of an earlier design), but ``offset`` is a register
-of eu_ms, so they are register-bounded in context. ``SYNTH_MEMORY_MAX_BITS`` lets the two hold
+``offset`` input reaches only the magnitude registers of the lanes, and
+``offset`` is a register of eu_ms, so these paths are register-bounded in
+context. ``SYNTH_MEMORY_MAX_BITS`` lets the two hold
 registers of eu_ms_write (2 x 4,352 bits) pass the flow's memory check in the
 engine run.
 
@@ -1596,7 +1596,7 @@ eu_out                    64  40,201 10 fakeregfile_128x64 +128.8 ps   ``make sy
 eu_enc                    64  49,556 none                  +411.8 ps   ``make synth UNIT=eu_enc LAYOUT_Z=64``
 eu_bf                     32  42,971 4 fakeregfile_128x64  +640.2 ps   ``make synth UNIT=eu_bf LAYOUT_Z=32``
 eu_llr                    128 39,678 none                  +526.7 ps   ``make synth UNIT=eu_llr LAYOUT_Z=128``
-eu_ms_read with its lanes 16  53,790 none                  -23.1 ps    ``make synth UNIT=eu_ms_read LAYOUT_Z=16``
+eu_ms_read with its lanes 16  52,295 none                  +412.7 ps   ``make synth UNIT=eu_ms_read LAYOUT_Z=16``
 eu_ms_syn                 64  40,045 none                  +404.0 ps   ``make synth UNIT=eu_ms_syn LAYOUT_Z=64``
 eu_ms_write               64  45,812 none                  +154.8 ps   ``SYNTH_MEMORY_MAX_BITS=8704 make synth UNIT=eu_ms_write LAYOUT_Z=64``
 eu_ms_unload              256 15,635 8 fakeregfile_128x64  +467.0 ps   ``make synth UNIT=eu_ms_unload``
@@ -1608,9 +1608,11 @@ eu_ms_unload fits at full size and is laid out whole.
 The next size up of the other units has not been synthesized. The units that
 place or check the codeword fields stop at Z = 64 (section 2.6).
 
-The eu_ms_read run misses by 23.1 ps from the sums of a check-node lane to the
-``token_state`` output. That output is an engine port, which gets the 1500 ps
-boundary budget only in an engine run, and the miss is listed as such.
+Each check-node lane registers its magnitudes, so ``token_state`` and
+``state_wdata`` leave eu_ms_read from registers and the run has no
+input-to-output path. The worst path of the run is from the ``offset`` input
+to the magnitude registers of a lane (10 cells). It gets the 1500 ps boundary
+budget only in an engine run, because ``offset`` is a register of eu_ms.
 
 13.8 Layout
 ~~~~~~~~~~~

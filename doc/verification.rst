@@ -1961,10 +1961,6 @@ today.
        within the 10-bit weight field of that size. No other unit bench has
        been run at a reduced size, and ``tb_lib_crc`` and
        ``tb_model_selftest`` run at Z = 256 only.
-   * - ``eu_ms_read`` at Z = 16
-     - ``make synth UNIT=eu_ms_read LAYOUT_Z=16`` misses by 23.1 ps from the
-       sums of a check-node lane to the ``token_state`` output of the engine,
-       which carries the 1500 ps boundary budget in an engine run.
    * - Assembled-top timing of the large build
      - ``make synth UNIT=eu_top_small`` was timed by the present flow script
        on the final sources apart from the gated host last flag of eu_out

@@ -201,8 +201,6 @@ with the figures (section 5, Known Issues).
 * The timing of the assembled top models no placement or wire, and the large
   build has not been timed again since the min-sum layer order and the eu_seq
   and eu_out changes of the gate-level work.
-* eu_ms_read misses timing at Z = 16 on an engine port, which gets the
-  boundary budget only in an engine run.
 * The decode cycle figures of eu_bf in the specification were read off the
   design, so the bench's cycle check holds eu_bf to its present timing only.
 * A rebuilt codeword failing its CRC guard is checked at unit level only,
