@@ -99,7 +99,7 @@ class eu_bf_search;
         tries++;
       end while (!ok && tries < start_tries);
       if (!ok) continue;
-      eu_media::copy(flips, plan.flips);
+      copy_codeword(flips, plan.flips);
       for (int index = 0; index < N_BITS; index++) if (get(flips, index)) errors.push_back(index);
 
       for (int round = 0; round < rounds && taken < wanted; round++) begin
@@ -113,7 +113,7 @@ class eu_bf_search;
           neighbours(errors[$urandom_range(errors.size() - 1)], near);
           index = near[$urandom_range(near.size() - 1)];
           if (get(flips, index)) continue;
-          eu_media::copy(trial, flips);
+          copy_codeword(trial, flips);
           set(trial, index, 1'b1);
           decode(trial, ok, seen);
           if (ok && seen <= wanted && seen >= taken && seen > level) begin

@@ -20,12 +20,6 @@ class eu_media;
     return {28'd0, die[5:0], block[15:0], page[11:0], cw[1:0]};
   endfunction
 
-  // Copy codewords in a loop over the beats, because Verilator expands a
-  // whole-array assignment into a statement for every beat, often for every word.
-  static function void copy(ref eu_cw_t to, const ref eu_cw_t from);
-    foreach (to[b]) to[b] = from[b];
-  endfunction
-
   // ---------------------------------------------------------------------------
   // Pages
   // ---------------------------------------------------------------------------
@@ -49,7 +43,7 @@ class eu_media;
     stored[k]       = new();
     ptype_of[k]     = ptype;
     on_die_model[k] = gaussian;
-    copy(stored[k].data, data);
+    copy_codeword(stored[k].data, data);
     if (gaussian) die_model.program_page(die, block, page, cw, ptype, data);
   endfunction
 
@@ -125,7 +119,7 @@ class eu_media;
   static function eu_plan data_plan(const ref eu_cw_t data);
     eu_plan plan = new();
     plan.replace = 1'b1;
-    copy(plan.data, data);
+    copy_codeword(plan.data, data);
     return plan;
   endfunction
 
@@ -159,9 +153,9 @@ class eu_media;
     read.plan = plan;
 
     if (plan.replace) begin
-      copy(base, plan.data);
+      copy_codeword(base, plan.data);
     end else if (stored.exists(k)) begin
-      copy(base, stored[k].data);
+      copy_codeword(base, stored[k].data);
     end else begin
       foreach (base[b]) base[b] = '1;
     end
@@ -171,21 +165,21 @@ class eu_media;
     if (gaussian && !plan.replace && read.sensings) begin
       die_model.read_soft(read.die, read.block, read.page, read.cw, ptype, read.offset,
                           read.soft_delta, hard, high, low);
-      copy(read.hard, hard);
-      copy(read.high, high);
-      copy(read.low, low);
+      copy_codeword(read.hard, hard);
+      copy_codeword(read.high, high);
+      copy_codeword(read.low, low);
     end else if (gaussian && !plan.replace) begin
       die_model.read(read.die, read.block, read.page, read.cw, ptype, read.offset, hard);
-      copy(read.hard, hard);
+      copy_codeword(read.hard, hard);
     end else begin
-      copy(read.hard, base);
+      copy_codeword(read.hard, base);
     end
     if (plan.has_flips) begin
       foreach (read.hard[b]) read.hard[b] ^= plan.flips[b];
     end
     if (!(gaussian && !plan.replace && read.sensings)) begin
-      copy(read.high, read.hard);
-      copy(read.low, read.hard);
+      copy_codeword(read.high, read.hard);
+      copy_codeword(read.low, read.hard);
       if (plan.has_soft) begin
         foreach (base[b]) begin
           read.high[b] = base[b] ^ plan.high_flips[b];

@@ -417,7 +417,7 @@ class eu_scoreboard;
             p.complete = 1'b1;
             p.outcome  = eu_pkg::OUTCOME_CLEAN;
             eu_ref_code::host_of(read.hard, p.data);
-            if (job.member) eu_media::copy(p.source, read.hard);
+            if (job.member) copy_codeword(p.source, read.hard);
             return p;
           end
           eu_pkg::VERDICT_ERASED: begin
@@ -433,7 +433,7 @@ class eu_scoreboard;
               p.iterations = read.iterations;
               p.corrected  = read.corrected;
               eu_ref_code::host_of(read.decisions, p.data);
-              if (job.member) eu_media::copy(p.source, read.decisions);
+              if (job.member) copy_codeword(p.source, read.decisions);
               return p;
             end
             if (read.ms_ran && !read.all_delivered) return p;
@@ -444,7 +444,7 @@ class eu_scoreboard;
               p.iterations = read.ms_iterations;
               p.corrected  = read.ms_corrected;
               eu_ref_code::host_of(read.ms_decisions, p.data);
-              if (job.member) eu_media::copy(p.source, read.ms_decisions);
+              if (job.member) copy_codeword(p.source, read.ms_decisions);
               return p;
             end
           end

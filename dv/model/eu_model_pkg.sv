@@ -36,6 +36,17 @@ package eu_model_pkg;
   typedef eu_col_t eu_cols_t[COLS];
   typedef bit [Z-1:0] eu_syn_t[ROWS];
 
+  // Copy and compare codewords a beat at a time, because Verilator expands a
+  // whole-array assignment or compare into a statement for every beat, often for every word.
+  function automatic void copy_codeword(ref eu_cw_t to, const ref eu_cw_t from);
+    foreach (to[b]) to[b] = from[b];
+  endfunction
+
+  function automatic bit same_codeword(const ref eu_cw_t a, const ref eu_cw_t b);
+    foreach (a[beat]) if (a[beat] != b[beat]) return 0;
+    return 1;
+  endfunction
+
   `include "eu_ref_crc.svh"
   `include "eu_ref_code.svh"
   `include "eu_ref_bf.svh"
