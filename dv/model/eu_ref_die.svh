@@ -166,8 +166,8 @@ class eu_ref_die;
         line.data[t][CW_BEATS-1][BEAT_W-1:Z] = '0;
       end
     end
-    line.data[ptype]                      = data;
-    line.programmed[ptype]                = 1'b1;
+    copy_codeword(line.data[ptype], data);
+    line.programmed[ptype]                   = 1'b1;
     line.data[ptype][CW_BEATS-1][BEAT_W-1:Z] = '0;
 
     for (int i = 0; i < N_BITS; i++) begin
@@ -188,7 +188,7 @@ class eu_ref_die;
   // What the page type holds: the programmed codeword, or all ones when erased
   function void stored(int die, int block, int page, int cw, int ptype, output eu_cw_t data);
     eu_die_wordline line = wordline(die, block, page, cw);
-    data = line.data[ptype];
+    copy_codeword(data, line.data[ptype]);
   endfunction
 
   // ---------------------------------------------------------------------------

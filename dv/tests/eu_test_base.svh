@@ -105,7 +105,7 @@ virtual class eu_test;
       wanted = !ok;
       env.board.soft_llrs(hard, high, low, table_index, llr);
       cfg.ms.decode(llr, ok, iterations, corrected, decisions);
-      wanted &= ok && decisions == written;
+      wanted &= ok && same_codeword(decisions, written);
       if (wanted && fails_with >= 0) begin
         env.board.soft_llrs(hard, high, low, fails_with, llr);
         cfg.ms.decode(llr, ok, iterations, corrected, decisions);

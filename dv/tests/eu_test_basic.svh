@@ -55,7 +55,7 @@ class eu_test_smoke extends eu_test;
       int block = fresh_block();
       eu_cw_t written;
       if (!env.enc.captured.exists(100 + i)) continue;
-      written = env.enc.captured[100+i].data;
+      copy_codeword(written, env.enc.captured[100+i].data);
       env.media.program_page(die, block, i, i % 4, env.ptype_of_page(i), written, 1'b1);
       jobs.push_back(env.request(die, block, i, i % 4));
     end

@@ -90,8 +90,7 @@ class eu_test_retry extends eu_test;
     job = env.request(die, block, page, 1);
     env.drain();
     foreach (job.reads[i]) begin
-      eu_cw_t hard = job.reads[i].hard;
-      int     errors = env.media.die_model.errors(die, block, page, 1, ptype, hard);
+      int errors = env.media.die_model.errors(die, block, page, 1, ptype, job.reads[i].hard);
       $display("figures: retention read %0d at offset %0d has %0d bit errors", i,
                job.reads[i].offset, errors);
     end

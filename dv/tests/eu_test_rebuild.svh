@@ -675,7 +675,7 @@ class eu_test_rebuild_member_ms extends eu_test_rebuild_base;
     eu_check::check(stripe_rebuilds(1, 6, block, page, cw), "stored stripe of four rebuilds die 6");
 
     // Every hard read of the member fails bit-flipping and its sensings decode
-    written = env.media.stored[env.media.key(soft_die, block, page, cw)].data;
+    copy_codeword(written, env.media.stored[env.media.key(soft_die, block, page, cw)].data);
     decodable = soft_case_on(written, 500, 200, cfg.llr_table(env.ptype_of_page(page), 0));
     for (int i = 0; i <= RETRIES; i++) env.media.add_plan(soft_die, block, page, cw, heavy_plan());
     env.media.add_plan(soft_die, block, page, cw, decodable);

@@ -123,7 +123,7 @@ class eu_test_soft extends eu_test_soft_base;
         die_model.read(die, block, page, 0, ptype, offset, hard);
         void'(eu_ref_code::verdict(hard, cfg.erased_zeros, crc_ok, weight, zeros));
         cfg.bf.decode(hard, ok, iterations, corrected, decisions);
-        hard_ok |= ok && decisions == written;
+        hard_ok |= ok && same_codeword(decisions, written);
         if (lowest < 0 || weight < lowest) begin
           lowest = weight;
           best   = offset;
@@ -133,8 +133,8 @@ class eu_test_soft extends eu_test_soft_base;
       env.board.soft_llrs(hard, high, low, cfg.llr_table(ptype, 0), llr);
       cfg.ms.decode(llr, ok, iterations, corrected, decisions);
       $display("figures: die model page %0d, hard reads decode %0b, min-sum at offset %0d %0b",
-               tried, hard_ok, best, ok && decisions == written);
-      found = !hard_ok && ok && decisions == written;
+               tried, hard_ok, best, ok && same_codeword(decisions, written));
+      found = !hard_ok && ok && same_codeword(decisions, written);
     end
     eu_check::check(found, $sformatf(
                     "die model: sensings decode a page that no hard read decodes (%0d tried)", tried
