@@ -88,7 +88,8 @@ class eu_chan_model;
   // ---------------------------------------------------------------------------
   function void flush();
     foreach (slot_credits[p]) slot_credits[p] = 0;
-    foreach (die_busy[d]) begin
+    /* verilator unroll_disable */
+    for (int d = 0; d < eu_pkg::MAX_DIES; d++) begin
       die_busy[d]    = 0;
       die_free[d]    = 0;
       host_busy[d]   = 0;
@@ -329,7 +330,8 @@ class eu_chan_model;
   // A stray sensing plane waits while its job number has a read with sensings
   // outstanding, where the block would take it as that read's plane
   function bit expects_sensings(int job);
-    foreach (die_queue[d]) begin
+    /* verilator unroll_disable */
+    for (int d = 0; d < eu_pkg::MAX_DIES; d++) begin
       foreach (die_queue[d][i]) if (die_queue[d][i].job == job && die_queue[d][i].sensings) return 1;
     end
     return 0;
