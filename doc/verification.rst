@@ -84,6 +84,16 @@ started. The order therefore begins with the macro-model runs, whose binaries
 are built last, and follows with the longest top-level runs, longest first,
 then the longest unit tests and the unit tests of the mutant table.
 
+Codewords in the testbench, the tests and the reference model are copied and
+compared in a loop over the beats (``copy_codeword`` and ``same_codeword`` of
+the model package), because Verilator expands a whole-array assignment or
+compare of a codeword into 73 beat statements and most of those into 16 word
+statements. Loops over the 64 dies in the channel model carry
+``/* verilator unroll_disable */``, which Verilator takes on a ``for`` loop
+but not on a ``foreach``. With this rule the small top build takes 580 s of
+CPU against 1,021 s before, and every small-build top test gives the same
+log (``make build/top_small/Veu_tb`` with an empty cache).
+
 The wall time of every test, with the build of a unit bench, is written to
 ``build/results/<test>.time``, and that of a top build to ``build.time`` in
 its folder. The ``make test`` summary lists the 15 slowest above its last
