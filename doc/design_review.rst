@@ -450,8 +450,12 @@ on fresh seeds.
      - High
      - Release needs ``make synth`` of both builds with no negative setup
        slack, and a failing full-size path is fixed in the RTL.
-     - Not run on the final sources. The last assembled run met on both
-       builds (functional specification, section 13.6)
+     - ``make synth UNIT=eu_top_large`` (+34.4 ps at the ``req_valid``
+       port, 0 failing endpoints) and ``make synth UNIT=eu_top_small``
+       (+110.8 ps, 0 failing endpoints) meet on the sources before the
+       registered magnitudes of the check-node lane, with the eu_ms netlist
+       of those sources (functional specification, section 13.6). Both
+       builds must be timed again on the release sources
    * - R38
      - At Z = 64 neither ``eu_bf`` nor ``eu_ms`` fits one layout run.
      - Medium

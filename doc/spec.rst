@@ -1278,7 +1278,12 @@ its synthesis has not been run again.
 ~~~~~~~~~~~~~~~~~~~~~
 
 No unit has a path from an input straight to an output, so no path chains
-across units at the top. The stages placed on links for this, or for a late
+across units at the top. The one exception is eu_res_merge, the multiplexer
+that takes the results of the decoders to eu_out with an owner lock. Its
+paths from a source valid to the selected data, and from the ready of eu_out
+to the source readies, are timed whole in the assembled top, where they run
+from the result FIFOs of the decoders and meet with the worst path between
+units (section 13.6). It is not laid out on its own. The stages placed on links for this, or for a late
 input, are given in the following table with the latency each adds.
 
 .. list-table::
@@ -1529,31 +1534,36 @@ paths between units, the worst path of every unit link and one line a top
 port bus. The reset is not timed, so the ``load_open`` register of eu_ms,
 which only the reset drives, is listed as untimed.
 
-The following table gives the figures of two runs. The small build was timed
-by the present flow script with every unit netlist made by the run itself,
-on the sources with the layer order of section 7.4 and the eu_seq die credit
-counts loaded every cycle, before the host last flag of eu_out was gated. The
-timing step took 6 min 42 s at a peak of 7.84 GB, and the eu_ms synthesis
-2,437 s at 4.75 GB. The large build row is of an earlier run by the earlier
-form of the script (``make synth SYNTH_SKIP=eu_ms EU_NETLIST_eu_ms=<file>``,
-29 min for both builds, 13.9 GB peak), on the sources before both changes.
-The large build has not been timed again.
+The following table gives the figures of one run of each build on the same
+sources, which precede the registered magnitudes of the check-node lane
+(section 13.5), so both runs hold the eu_ms netlist from before that change.
+The small build reused all 16 of its unit netlists. The large build
+synthesized the ten units whose parameters differ from those of the small
+build (eu_ingress, eu_bf_array, eu_llr, eu_xor, eu_res_merge, eu_out, eu_seq,
+eu_patrol, eu_rec and eu_regs), each in 209 s or less at 0.40 GB or less, and
+reused the eu_ms, eu_bf, eu_enc, eu_precheck, eu_bulk_share and eu_rec_arb
+netlists, which are the same in both builds. eu_ms takes 2,437 s at 4.75 GB
+to synthesize. The timing step of the large build needs 15.78 GB and ran
+with three OpenSTA threads, and the small build ran with one.
 
 .. list-table::
    :header-rows: 1
-   :widths: 12 20 14 22 10 22
+   :widths: 11 19 14 21 9 12 14
 
    * - Build
      - Worst slack
      - Worst register-to-register
      - Worst between units
      - Failing endpoints
+     - Timing step
      - Measured by
    * - eu_top_large
-     - +28.8 ps, ``req_valid`` port to a job table macro of eu_seq
-     - +110.8 ps, inside eu_ms
-     - +1,230.9 ps, eu_bf_array result FIFO to the result CRC of eu_out
+     - +34.4 ps, ``req_valid`` port to a job table macro of eu_seq
+     - +110.8 ps, inside each eu_ms
+     - +1,275.9 ps, result FIFO of ``g_bf[1]`` in eu_bf_array to the result
+       CRC of eu_out
      - 0
+     - 9 min 10 s, 15.78 GB
      - ``make synth UNIT=eu_top_large``
    * - eu_top_small
      - +110.8 ps, inside eu_ms (``u_read/s4[14]`` to ``acc[22]`` of check
@@ -1561,16 +1571,30 @@ The large build has not been timed again.
      - +110.8 ps, the same path
      - +1,412.0 ps, eu_xor result FIFO to the result CRC of eu_out
      - 0
+     - 7 min 6 s, 7.84 GB
      - ``make synth UNIT=eu_top_small``
 
-Every top port with a timed path meets, the worst being ``req_valid``
-(+28.8 ps in the large build) and ``enc_in_tvalid`` (+134.4 ps), which reach
-a macro enable within the 1000 ps left after the input delay. In the small
-build ``req_deadline`` (+262.5 ps), ``paddr`` (+270.7 ps) and ``req_valid``
-(+279.2 ps) follow ``enc_in_tvalid``, and 53 unit links have timed paths. The AXI burst, length and size
-fields, ``bready``, ``rready``, ``wlast``, ``rlast`` and ``pprot`` have no
-timed path, because those outputs are driven by constants and those inputs
-reach no register.
+The worst path of the large build runs from the ``req_valid`` port to the
+read enable of row 1 of the job table (``u_table/u_jobs``) of eu_seq. The
+glue places no cell on this net, so the path is the one eu_seq has out of
+context, through the host handshake and the event arbiter (``u_arb``). The
+patrol request takes the same route through the arbiter and has +3.6 ps out
+of context (section 13.2). In the assembled top ``patrol.req_valid`` is
+driven by a flop of eu_patrol, so that path is register-bounded and is
+covered by the worst path between units.
+
+Every top port with a timed path meets. In the large build ``req_valid``
+(+34.4 ps) comes first, then ``enc_in_tvalid`` (+134.4 ps), the
+``req_ready`` output (+181.0 ps) and ``paddr`` (+303.3 ps). In the small
+build ``enc_in_tvalid`` (+134.4 ps) comes first, then ``req_deadline``
+(+262.5 ps), ``paddr`` (+270.7 ps) and ``req_valid`` (+279.2 ps).
+``req_valid`` and ``enc_in_tvalid`` reach a macro enable within the 1000 ps
+left after the input delay. The large build has 57 unit links with timed
+paths, and the small build has 52. The AXI burst, length and size fields,
+``bready``, ``rready``, ``wlast``, ``rlast`` and ``pprot`` have no timed
+path, because those outputs are driven by constants and those inputs reach
+no register. The large build lists the ``load_open`` register of each of
+its two eu_ms instances as untimed.
 
 The present script gives the same figures for the small build as the earlier
 one did on its sources. Each failure listed above was shown on a deliberate
