@@ -333,10 +333,12 @@ on fresh seeds.
      - High
      - Every unit is laid out, whole, at a reduced lane count or by its
        engines.
-     - Not complete. ``make pnr`` has passed for ``eu_patrol`` and
-       ``eu_rec_arb`` (README, Place and Route). The reduced sizes of the
-       lane units are chosen from ``make synth UNIT=<unit> LAYOUT_Z=<z>``
-       (R29, R38), and none of them has been laid out yet
+     - Not complete. ``make pnr`` has passed for ``eu_patrol``,
+       ``eu_rec_arb``, ``eu_ms_unload`` (whole at Z = 256) and ``eu_xor``
+       whole, and for ``eu_precheck`` at Z = 64 (README, Place and Route).
+       The reduced sizes of the lane units are chosen from ``make synth
+       UNIT=<unit> LAYOUT_Z=<z>`` (R29, R38). The other units have not been
+       laid out
    * - R28
      - The check-node rule was chosen by screening on the 2,000 codewords of
        sigma 0.476 that ``make accuracy`` then measured, so its ratio of 1.81
@@ -363,7 +365,8 @@ on fresh seeds.
        after synthesis.
      - ``make code-check`` on every table, ``make lint-unit`` at the reduced
        sizes, and the cell counts of ``make synth UNIT=<unit> LAYOUT_Z=<z>``
-       (functional specification, section 13.7). Layout at these sizes is not done
+       (functional specification, section 13.7). Of the reduced sizes only
+       ``make pnr UNIT=eu_precheck LAYOUT_Z=64`` has run, and it passes
    * - R30
      - No synthesized netlist had run a top-level test, and nothing showed
        that the block leaves reset from X with its control outputs known.
@@ -551,8 +554,10 @@ on fresh seeds.
      - Layouts run back to back in one background queue, and no other job
        above a few GB runs while a detailed route is in progress.
      - ``make pnr`` of every unit at its stated size (README, Place and
-       Route). Not done: eu_ms_unload passes, and the detailed route of
-       eu_xor was stopped again at 11.9 GB beside the gate-level runs
+       Route). Not complete. The detailed route of ``eu_xor`` finished at a
+       16.0 GB peak with every other job of the machine held below the
+       memory it left, and ``eu_xor``, ``eu_precheck`` at Z = 64 and
+       ``eu_ms_unload`` pass
    * - R47
      - The README was 467 lines and carried the history of runs (results lost
        to a second make, machine load, stopped runs) beside the figures,
