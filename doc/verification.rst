@@ -1373,13 +1373,13 @@ Bench            Directed sequence after reset                                  
 ``eu_ms_unload`` A failed decode, which sends its header alone, then a success  Routed, 346
                  that sends its header and the 65 systematic beats of the
                  decisions with its corrected count, under result stalls
-``eu_xor``       A rebuild for a failed die outside its group, which ends at    Synthesis, 503
+``eu_xor``       A rebuild for a failed die outside its group, which ends at    Routed, 503
                  once with no member read, then a rebuild aborted by a failed
                  member
 ``eu_regs``      Identity and reset reads, a write read back, an unmapped       Synthesis, 408
                  access, and a firmware record read whose end raises the
                  enabled interrupt
-``eu_precheck``  An erased plane, then two random planes back to back (Z = 64)  Synthesis, 323
+``eu_precheck``  An erased plane, then two random planes back to back (Z = 64)  Routed, 323
 ``eu_llr``       One dispatch, its three planes read and streamed as 73 LLR     Synthesis, 1,534
                  beats, each lane checked against the table (Z = 128)
 ``eu_out``       A status completion, then a clean bypass of 65 beats checked   Synthesis, 872
@@ -1401,7 +1401,11 @@ Bench            Directed sequence after reset                                  
 The benches marked synthesis have run only on the netlist of ``make synth
 UNIT=<unit>`` at their size (``make gate-x`` with ``GATE_NETLIST`` naming that
 netlist), because their units have no routed netlist yet, and ``make gate``
-has not run them. The first run of the eu_seq bench found the per-die credit
+has not run them. The eu_xor and eu_precheck benches ran on the routed
+netlists of their layouts (``make gate-x UNIT=eu_xor`` and ``make gate-x
+UNIT=eu_precheck LAYOUT_Z=64`` with ``GATE_NETLIST`` naming the routed
+netlist of the layout run) with the same counts as on their synthesis
+netlists. The first run of the eu_seq bench found the per-die credit
 counts unknown after reset, which was fixed in the RTL (functional
 specification, section 13.2). A deliberately faulty copy of the eu_xor
 bench, in which the ``rebuild.ended`` input stays unknown after reset, failed
