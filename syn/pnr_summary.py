@@ -175,8 +175,10 @@ def check_port_delays(ports, results, summary):
         "output": set(re.findall(r"^set_output_delay .*\[get_ports \{(.+?)\}\]", text, re.M)),
     }
     clocks = set(re.findall(r"^create_clock .*\[get_ports \{(.+?)\}\]", text, re.M))
+    # The figures escape the brackets of an interface array port, the SDC does not
     bare = [name for direction, name in ports
-            if name not in clocks and name not in delayed.get(direction, set())]
+            if name.replace("\\", "") not in clocks
+            and name.replace("\\", "") not in delayed.get(direction, set())]
     summary.row("ports without a delay", str(len(bare)))
     if bare:
         summary.miss(f"{len(bare)} ports without a delay, first {bare[0]}")
