@@ -169,15 +169,15 @@ without fill and tap cells. A unit with no figures has not passed layout.
 | eu_rec_arb | 2,125 | 33 % | +530.2 | +96.3 | +790.5 | +47.4 | 0 | 2,285 of 2,285 | pass | `make pnr UNIT=eu_rec_arb` |
 | eu_patrol | 11,800 | 42.8 % | +215.4 | +100.3 | +658.9 | +49.8 | 0 | 13,274 of 13,274 | pass | `make pnr UNIT=eu_patrol` |
 | eu_xor | 41,241 (20 macros) | 42.5 % | +54.1 | +42.0 | +441.8 | +14.0 | 0 | 44,537 of 44,537 | pass | `make pnr UNIT=eu_xor` |
-| eu_rec | | | | | | | | | not run | `make pnr UNIT=eu_rec` |
+| eu_rec | | | | | | | | | not complete: at global route the status outputs miss setup by up to 302.7 ps at WC, and the detailed route was not run | `make pnr UNIT=eu_rec` |
 | eu_regs | | | | | | | | | not complete: pin placement failed at a 40 % core (6,089 pins); with the 28 % core of `syn/pnr.mk` it reached global route (setup +1.28 ps at WC), and the detailed route was not run | `make pnr UNIT=eu_regs` |
 | eu_seq (64 jobs) | | | | | | | | | not run | `make pnr UNIT=eu_seq` |
-| eu_ingress | | | | | | | | | not run | `make pnr UNIT=eu_ingress LAYOUT_Z=64` |
+| eu_ingress | | | | | | | | | fail: detailed placement cannot place 24 of 55,751 cells at Z = 64 (first attempt) | `make pnr UNIT=eu_ingress LAYOUT_Z=64` |
 | eu_precheck (Z = 64) | 33,900 | 39.3 % | +628.8 | +68.7 | +799.6 | +36.3 | 0 | 33,970 of 33,970 | pass | `make pnr UNIT=eu_precheck LAYOUT_Z=64` |
 | eu_out | | | | | | | | | not run | `make pnr UNIT=eu_out LAYOUT_Z=64` |
 | eu_enc | | | | | | | | | not run | `make pnr UNIT=eu_enc LAYOUT_Z=64` |
 | eu_bf | | | | | | | | | not run | `make pnr UNIT=eu_bf LAYOUT_Z=32` |
-| eu_llr | | | | | | | | | not run | `make pnr UNIT=eu_llr LAYOUT_Z=128` |
+| eu_llr (Z = 128) | 41,894 | 25.6 % | +403.5 | +96.5 | +697.5 | +44.2 | 0 | 44,553 of 44,553 | pass | `make pnr UNIT=eu_llr LAYOUT_Z=128` |
 | eu_ms_read | | | | | | | | | not run | `make pnr UNIT=eu_ms_read LAYOUT_Z=16` |
 | eu_ms_syn | | | | | | | | | not run | `make pnr UNIT=eu_ms_syn LAYOUT_Z=64` |
 | eu_ms_write | | | | | | | | | not run | `SYNTH_MEMORY_MAX_BITS=8704 make pnr UNIT=eu_ms_write LAYOUT_Z=64` |
@@ -191,23 +191,29 @@ with the figures (section 5, Known Issues).
 
 * Min-sum accuracy misses the target at sigma 0.478 (ratio 2.21), mostly
   because of the iteration limit of 20.
-* Only eu_patrol, eu_rec_arb and eu_ms_unload have passed `make pnr`. The
-  detailed route of a larger unit takes most of the machine's memory (eu_xor
-  passed 11.9 GB 30 % into its first pass), so it could not share the
-  machine with the gate-level and CI runs.
-* The gate-level top test runs the small build's synthesis netlist without
-  delays and without the bound checkers, and the large build has not run at
-  gate level.
-* The timing of the assembled top models no placement or wire, and the large
-  build has not been timed again since the min-sum layer order and the eu_seq
-  and eu_out changes of the gate-level work.
+* Only eu_patrol, eu_rec_arb, eu_ms_unload, eu_xor, eu_precheck (Z = 64)
+  and eu_llr (Z = 128) have passed `make pnr`. The other units have not been
+  laid out, and eu_ingress at Z = 64 stops in detailed placement with 24
+  cells it cannot place.
+* The status outputs of eu_rec (busy and MSHRs used) are formed from the free
+  counts of the waiters and MSHRs in the same cycle, and miss setup by up to
+  302.7 ps at global route. They are to be driven from registers.
+* The gate-level top test ran on the small build's synthesis netlists
+  without delays and without the bound checkers, with the eu_ms netlist from
+  before the registered magnitudes of the check-node lane and the replay
+  bench from before its start after reset was fixed, so it has to run again
+  on the release netlists. The large build has not run at gate level.
+* Both builds meet timing as assembled from unit netlists (large build
+  +34.4 ps at the `req_valid` port), without placement or wire and with the
+  eu_ms netlist from before the registered lane magnitudes.
+* The cycle from a returned slot read beat to the LLR link of eu_llr is not
+  specified, so `llr_smoke` passes a one-cycle delay at the eu_llr input.
 * The decode cycle figures of eu_bf in the specification were read off the
   design, so the bench's cycle check holds eu_bf to its present timing only.
 * A rebuilt codeword failing its CRC guard is checked at unit level only,
   because no stimulus at the ports reaches that event.
 * The fresh-clone CI run here took 36 min 22 s against 30 minutes, beside a
   layout route. Its 9,463 s of CPU time are under 20 minutes of the 8 cores,
-  so the figure on an idle machine is expected below the limit but was not
-  measured.
+  so the limit is not shown to be met on an idle machine.
 * Mutant m12 is waived, and m04 is proved equivalent only for a well-formed
   result stream.
