@@ -30,3 +30,10 @@ endif
 ifeq ($(UNIT),eu_llr)
   export CORE_UTILIZATION = 24
 endif
+# eu_ingress at Z = 64 packs its 104 fakeram7_128x64 into blocks with 4 um
+# channels, and the resizer puts long-wire buffers on top of them. Detailed
+# placement finds no free site for 24 of these within its default reach of
+# 500 sites and 100 rows, so the reach is doubled.
+ifeq ($(UNIT),eu_ingress)
+  export DETAIL_PLACEMENT_ARGS = -max_displacement {1000 200}
+endif
