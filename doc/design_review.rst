@@ -335,7 +335,8 @@ on fresh seeds.
        engines.
      - Not complete. ``make pnr`` has passed for ``eu_patrol``,
        ``eu_rec_arb``, ``eu_ms_unload`` (whole at Z = 256) and ``eu_xor``
-       whole, and for ``eu_precheck`` at Z = 64 (README, Place and Route).
+       whole, for ``eu_precheck`` at Z = 64 and for ``eu_llr`` at Z = 128
+       (README, Place and Route).
        The reduced sizes of the lane units are chosen from ``make synth
        UNIT=<unit> LAYOUT_Z=<z>`` (R29, R38). The other units have not been
        laid out
@@ -365,8 +366,10 @@ on fresh seeds.
        after synthesis.
      - ``make code-check`` on every table, ``make lint-unit`` at the reduced
        sizes, and the cell counts of ``make synth UNIT=<unit> LAYOUT_Z=<z>``
-       (functional specification, section 13.7). Of the reduced sizes only
-       ``make pnr UNIT=eu_precheck LAYOUT_Z=64`` has run, and it passes
+       (functional specification, section 13.7). Of the reduced sizes
+       ``make pnr UNIT=eu_precheck LAYOUT_Z=64`` and ``make pnr UNIT=eu_llr
+       LAYOUT_Z=128`` pass, and eu_ingress at Z = 64 stops in detailed
+       placement
    * - R30
      - No synthesized netlist had run a top-level test, and nothing showed
        that the block leaves reset from X with its control outputs known.
@@ -556,8 +559,8 @@ on fresh seeds.
      - ``make pnr`` of every unit at its stated size (README, Place and
        Route). Not complete. The detailed route of ``eu_xor`` finished at a
        16.0 GB peak with every other job of the machine held below the
-       memory it left, and ``eu_xor``, ``eu_precheck`` at Z = 64 and
-       ``eu_ms_unload`` pass
+       memory it left, and ``eu_xor``, ``eu_precheck`` at Z = 64,
+       ``eu_llr`` at Z = 128 and ``eu_ms_unload`` pass
    * - R47
      - The README was 467 lines and carried the history of runs (results lost
        to a second make, machine load, stopped runs) beside the figures,

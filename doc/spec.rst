@@ -1675,3 +1675,31 @@ UNIT=eu_rec_arb``, at +631.3 ps in ``make pnr UNIT=eu_patrol`` and at
 each of these routed netlists in Icarus from unknown state through reset and
 a short stimulus, with every control output checked for X or Z every cycle
 after reset (2,366 checks for eu_rec_arb and 346 for eu_ms_unload).
+
+eu_xor is laid out whole with its 20 fakeregfile_128x64 macros. Its detailed
+route is the largest of the block, 70 min at a peak of 16.0 GB in ``make pnr
+UNIT=eu_xor``, so it needs the build machine nearly to itself. The repair
+after global routing inserts 995 hold buffers, and the routed design meets
+hold by +14.0 ps at BC. eu_llr at Z = 128 is routed on the 24 % core that its
+pins need, and its detailed route reaches 15.5 GB. The reset paths meet at
++722.5 ps setup at WC in ``make pnr UNIT=eu_xor``, at +880.8 ps in ``make pnr
+UNIT=eu_precheck LAYOUT_Z=64`` and at +902.7 ps in ``make pnr UNIT=eu_llr
+LAYOUT_Z=128``, and the runs from unknown state pass on the routed netlists
+with 503 checks for eu_xor, 323 for eu_precheck and 1,534 for eu_llr.
+
+The summary takes a port name of the routed design with the escapes of an
+interface array (``llr\[0\].beat[0]``) and matches it to the plain name of
+the written SDC. The eu_llr run first failed its summary on 2,598 such ports,
+each of which has its delay in the SDC, and its summary was made again from
+the same reports once the names were matched.
+
+The resizer of eu_ingress at Z = 64 places long-wire buffers on top of its
+104 fakeram7_128x64 macros, which stand in blocks with 4 um channels, and
+detailed placement found no free site for 24 of them within its default
+reach of 500 sites and 100 rows. ``syn/pnr.mk`` therefore doubles that
+reach for eu_ingress, and the run with it has not been made.
+
+The status outputs of eu_rec (``stat``, busy and MSHRs used) are formed in
+the same cycle from the free counts of the waiters and the MSHRs, and miss
+setup at WC by up to 302.7 ps at global route in ``make pnr UNIT=eu_rec``.
+They are to be driven from registers, and eu_rec is not routed until then.

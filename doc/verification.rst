@@ -1949,18 +1949,17 @@ today.
      - The whole top is timed only as assembled from unit netlists and is
        not laid out. Units are laid out one at a time (``make pnr
        UNIT=...``), whole up to about 60,000 cells after synthesis and the
-       lane units at a reduced circulant size. eu_patrol, eu_rec_arb and
-       eu_ms_unload (whole, at full size) pass their summaries. eu_xor met
-       setup after global routing (+0.31 ps at WC), and its detailed route
-       was stopped 30 % into its first pass at 11.9 GB, because it could not
-       share the machine with the whole-netlist Icarus compiles. eu_precheck
-       at Z = 64 met setup after global routing (+605.6 ps at WC) and was not
-       routed. The pin placement of eu_regs failed at a 40 % core, and with
-       its 28 % core it reached global route (+1.28 ps at WC) and was not
-       routed. No other unit has been
-       started. The README gives the figures (Place and Route), and section
-       13.8 of the functional specification the size at which each unit is
-       laid out.
+       lane units at a reduced circulant size. eu_patrol, eu_rec_arb,
+       eu_ms_unload (whole, at full size), eu_xor (whole), eu_precheck at
+       Z = 64 and eu_llr at Z = 128 pass their summaries. eu_ingress at
+       Z = 64 stops in detailed placement, which cannot place 24 of its
+       55,751 cells. eu_rec reached global route with its status outputs
+       (``stat``, busy and MSHRs used) failing setup by up to 302.7 ps at WC,
+       because they are formed from the free counts of the waiters and MSHRs
+       in the same cycle, and the fix is to drive them from registers. The
+       other units reached global route or have not been started. The
+       README gives the figures (Place and Route), and section 13.8 of the
+       functional specification the size at which each unit is laid out.
    * - Gate-level top test
      - ``make gate UNIT=eu_top_small`` passes both runs on the whole small
        build netlist (section 3.6.1), with the register setup, a clean
