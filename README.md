@@ -170,7 +170,7 @@ without fill and tap cells. A unit with no figures has not passed layout.
 | eu_patrol | 11,800 | 42.8 % | +215.4 | +100.3 | +658.9 | +49.8 | 0 | 13,274 of 13,274 | pass | `make pnr UNIT=eu_patrol` |
 | eu_xor | 41,241 (20 macros) | 42.5 % | +54.1 | +42.0 | +441.8 | +14.0 | 0 | 44,537 of 44,537 | pass | `make pnr UNIT=eu_xor` |
 | eu_rec | | | | | | | | | not complete: at global route the status outputs miss setup by up to 302.7 ps at WC, and the detailed route was not run | `make pnr UNIT=eu_rec` |
-| eu_regs | | | | | | | | | not complete: pin placement failed at a 40 % core (6,089 pins); with the 28 % core of `syn/pnr.mk` it reached global route (setup +1.28 ps at WC), and the detailed route was not run | `make pnr UNIT=eu_regs` |
+| eu_regs | | | | | | | | | not complete: pin placement failed at a 40 % core (6,089 pins); with the 28 % core of `syn/pnr.mk` it reached global route (setup +1.28 ps at WC), and no detailed route of it has finished | `make pnr UNIT=eu_regs` |
 | eu_seq (64 jobs) | | | | | | | | | not run | `make pnr UNIT=eu_seq` |
 | eu_ingress | | | | | | | | | fail: detailed placement cannot place 24 of 55,751 cells at Z = 64 (first attempt) | `make pnr UNIT=eu_ingress LAYOUT_Z=64` |
 | eu_precheck (Z = 64) | 33,900 | 39.3 % | +628.8 | +68.7 | +799.6 | +36.3 | 0 | 33,970 of 33,970 | pass | `make pnr UNIT=eu_precheck LAYOUT_Z=64` |
