@@ -37,3 +37,8 @@ endif
 ifeq ($(UNIT),eu_ingress)
   export DETAIL_PLACEMENT_ARGS = -max_displacement {1000 200}
 endif
+# eu_seq with the large build's 256 jobs is past the reach of one run, so it
+# is laid out with the parameters of its instance in the small build.
+ifeq ($(UNIT),eu_seq)
+  export EU_PARAMS = NUM_ACC 1 NUM_DIES 32 NUM_JOBS 64
+endif
