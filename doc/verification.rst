@@ -65,7 +65,7 @@ Target            What it runs
 ``make mutants`` beside ``make test``, the last two at a lower priority. The
 mutants take each test's baseline from its ``make test`` result. ``make
 coverage`` runs once ``make test`` has finished, and the run fails when any of
-the five targets fails. The mutant runner gives each free job slot to the
+the six targets fails. The mutant runner gives each free job slot to the
 waiting mutant whose test took longest in ``make test``. It runs half of
 ``nproc`` mutants at a time beside ``make test`` and ``nproc`` once ``make
 test`` has finished.
@@ -121,7 +121,9 @@ with the layout code table of that size (functional specification, section
 2.6), outside CI. Without ``LAYOUT_Z`` it checks the unit at Z = 256. A unit
 top takes interface ports that nothing drives or loads in the design, so the
 Verilator run waives the undriven, unused and hidden-signal warnings of the
-interface files and the one unused loop that eu_ms then reports. The same
+interface files and the one unused loop of eu_ms_read that an eu_ms top then
+reports. It also waives the reserved-word warning on the ``abort`` port of an
+eu_ms_read top, which Verilator takes for a C library name. The same
 variable builds a unit bench, ``make synth`` and ``make pnr`` at that size. A
 bench at a layout size should be given its own build folder (for example
 ``BUILD=build/z32``), and ``make accuracy`` refuses a layout size.
@@ -172,7 +174,7 @@ Excluded                     Reason
 The unit tests are listed in the following table. The two decoders have
 testbenches written against the reference model. The other unit benches check
 against independent computations written in the bench, and all but the record
-cache bench are smoke benches of their designers.
+cache bench are smoke benches.
 
 =================== =================================================================
 Test                Checks
@@ -1244,9 +1246,10 @@ by the ``eu_out`` checker in simulation, which asserts that every dropped claim
 raises exactly one ``dup_claim`` event. The environment rule of ``rec_wait``
 holds in ``eu_rec`` because a fill and a lookup are both operations of the
 same pipeline stage, and the ``eu_rec_wait`` checker asserts it. The checker
-assertions of these five proofs are compiled into the unit tests of their
-modules (``out_smoke``, ``out_smoke_small``, ``llr_smoke``, ``xor_unit``,
-``rec_unit``, ``rec_unit_small``, ``seq_kinds``) and into every top-level
+assertions of the ``out_gate``, ``bulk_share``, ``rec_wait``, ``seq_sweep`` and
+``res_merge`` proofs are compiled into the unit tests of their modules
+(``out_smoke``, ``out_smoke_small``, ``llr_smoke``, ``xor_unit``, ``rec_unit``,
+``rec_unit_small``, ``seq_kinds``) and into every top-level
 test of both builds, and they held in every one of them in the fresh-clone CI
 run of commit 2fbc1de.
 
@@ -1293,7 +1296,7 @@ filled first from the control units and then from the datapath units by
 their control candidates. The shares are ``eu_ingress`` 3, ``eu_out`` 3,
 ``eu_enc`` 1, ``eu_bf`` 3, ``eu_seq`` 4, ``eu_rec`` 3, ``eu_regs`` 3,
 ``eu_llr`` 1, ``eu_ms`` 3, ``eu_xor`` 2, ``eu_patrol`` 1 and the library 3.
-``eu_precheck`` has 68 of the 3,924 candidates, which gives it a share of
+``eu_precheck`` has 68 of the 3,827 candidates, which gives it a share of
 none, so no unit's share is still to come.
 
 The fault on a drawn line is the first of the following rules that applies,
@@ -1312,7 +1315,8 @@ the same statement.
 
 When a drawn line is rewritten or moved, its row of the mutant table follows
 the new line with the same fault. m03 now ties the bank taken from the head
-of the bulk request slice, m12 and m13 name ``eu_seq_arb``, to which the
+of the bulk request slice, m09 ties the ok field at the header input of the
+shared result stage of eu_bf, m12 and m13 name ``eu_seq_arb``, to which the
 sweep and verdict logic moved, and m28 names ``eu_bulk_core``, to which the
 bulk request mux moved.
 
@@ -1380,7 +1384,7 @@ Bench            Directed sequence after reset                                  
                  access, and a firmware record read whose end raises the
                  enabled interrupt
 ``eu_precheck``  An erased plane, then two random planes back to back (Z = 64)  Routed, 323
-``eu_llr``       One dispatch, its three planes read and streamed as 73 LLR     Synthesis, 1,534
+``eu_llr``       One dispatch, its three planes read and streamed as 73 LLR     Routed, 1,534
                  beats, each lane checked against the table (Z = 128)
 ``eu_out``       A status completion, then a clean bypass of 65 beats checked   Synthesis, 872
                  against the slot (Z = 64)
@@ -1401,13 +1405,13 @@ Bench            Directed sequence after reset                                  
 The benches marked synthesis have run only on the netlist of ``make synth
 UNIT=<unit>`` at their size (``make gate-x`` with ``GATE_NETLIST`` naming that
 netlist), because their units have no routed netlist yet, and ``make gate``
-has not run them. The eu_xor and eu_precheck benches ran on the routed
-netlists of their layouts (``make gate-x UNIT=eu_xor`` and ``make gate-x
-UNIT=eu_precheck LAYOUT_Z=64`` with ``GATE_NETLIST`` naming the routed
-netlist of the layout run) with the same counts as on their synthesis
-netlists. The first run of the eu_seq bench found the per-die credit
-counts unknown after reset, which was fixed in the RTL (functional
-specification, section 13.2). A deliberately faulty copy of the eu_xor
+has not run them. The eu_xor, eu_precheck and eu_llr benches ran on the
+routed netlists of their layouts (``make gate-x UNIT=eu_xor``, ``make gate-x
+UNIT=eu_precheck LAYOUT_Z=64`` and ``make gate-x UNIT=eu_llr LAYOUT_Z=128``
+with ``GATE_NETLIST`` naming the routed netlist of the layout run) with the
+same counts as on their synthesis netlists. The first run of the eu_seq
+bench found the per-die credit counts unknown after reset, which was fixed in
+the RTL (functional specification, section 13.2). A deliberately faulty copy of the eu_xor
 bench, in which the ``rebuild.ended`` input stays unknown after reset, failed
 2,090 checks, so the known-value check can fail.
 
@@ -1497,11 +1501,15 @@ reach inside a netlist, so the whole-netlist runs have none of them. The
 scoreboard's expectations reach the replay through the case file.
 
 The runs of the following table were made on the shared 8-core build machine
-with other jobs beside them. The X run used the netlists of the final
-sources, and the data run those of the sources before the host last flag of
-eu_out was gated with its valid, a change that leaves every beat and
-completion as it was. Wall time and peak memory are those of ``/usr/bin/time
--v``.
+with other jobs beside them. The X run used the netlists of the sources
+after the host last flag of eu_out was gated with its valid, and the data run
+those of the sources before it, a change that leaves every beat and
+completion as it was. Both runs hold the eu_ms netlist from before the
+registered magnitudes of the check-node lane (functional specification,
+section 13.5). The build figures are those of ``make gate-top-x-build`` and
+``make gate-top-data-build``, and the simulation figures those of ``make
+gate-top-x`` and ``make gate-top-data``. Wall time and peak memory are those
+of ``/usr/bin/time -v``.
 
 ============================== ============== ============== ===============================
 Run                            Build          Simulation     Result
@@ -1666,9 +1674,8 @@ status
 The cover points of the test plan are listed in the following table with the
 test that reaches each and the SVA cover properties of the bound checkers
 that count it. ``dv/coverage/cover_points.txt`` lists the labels that ``make
-coverage`` requires. A cover point without a property is listed there under a
-label that no checker holds yet, so the summary reports it as missing and
-fails.
+coverage`` requires, each with its cover property. The points whose row names
+no property are checked by their tests only and are not in that list.
 
 .. list-table::
    :header-rows: 1
@@ -1692,6 +1699,9 @@ fails.
    * - Decode stopped by the iteration limit and by the stall rule
      - bf_array
      - ``c_decode_limit``, ``c_decode_stall``
+   * - Decode failing
+     - bf_array
+     - ``c_decode_fail``
    * - Guard failure after decoder success
      - zero_syndrome
      - ``c_guard_fail``
@@ -1786,7 +1796,8 @@ today.
      - The decode of an ended job stops after the iteration in progress
        (section 7.3 of the functional specification), so ``eu_ms`` holds its
        entry for one more iteration at most. The ``eu_ms`` checker asserts the
-       stop within 604 cycles (the first iteration and the zero test), and
+       stop within 606 cycles (``MS_CYCLES_1`` of ``eu_code_pkg`` for the first
+       iteration and 16 for the zero test), and
        ``ms_unit`` saw the failure header 293 cycles after an end placed in
        the middle of an iteration. ``eu_llr`` does not
        read the ended flags, and a codeword whose job ended while it waited
@@ -1967,7 +1978,11 @@ today.
        correction. The runs use synthesis netlists without delays and carry
        no bound checker, the X run covers the register setup and the clean
        codeword only, the data run used the eu_out netlist before the host
-       last flag was gated, and the large build has not run at gate level.
+       last flag was gated, both runs hold the eu_ms netlist from before the
+       registered magnitudes of the check-node lane, and both were made with
+       the replay bench from before its neighbours were started at the rising
+       edge after reset (section 3.6.1). Both runs must be repeated on the
+       release netlists. The large build has not run at gate level.
    * - Unit benches at a reduced size
      - ``bf_array`` passes at ``LAYOUT_Z=32`` (``make test-bf_array
        LAYOUT_Z=32``, 19,318 checks), with its syndrome-weight bounds held
