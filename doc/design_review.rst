@@ -10,15 +10,7 @@ through it: operations that meet on the same state, full queues, errors and
 resets in mid-operation, and a recomputation of the budgets. Each finding below
 was shown with a failing case or with arithmetic, and the architecture was
 changed to fix it. The last column names the test or run that covers the fix,
-or says that none exists yet. R1 to R9 came from the first reading of the
-plan, R10 to R14 from a second reading against the requirements, R15 and
-R16 from a review of the landed control logic, R17 to R22 from a review of
-the soft path, rebuild, patrol and the unit timing runs, R23 to R27 from
-a review of the closure plan that answers them, R28 to R36 from a review of
-the closure landings, R37 to R41 from a review of the layout and release
-plan, and R42 to R47 from a review of the landing that made Z a parameter,
-shared the bulk read core, added the cover properties and measured accuracy
-on fresh seeds.
+or says that none exists yet.
 
 .. list-table::
    :header-rows: 1
@@ -470,7 +462,8 @@ on fresh seeds.
        ``eu_ms`` 84,188 cells whole at Z = 8, so by engines: ``eu_ms_read``
        52,295 at Z = 16 (+412.7 ps), ``eu_ms_syn`` and
        ``eu_ms_write`` at Z = 64, and ``eu_ms_unload`` whole at Z = 256
-       (15,635 cells). No layout yet
+       (15,635 cells). ``make pnr UNIT=eu_ms_unload`` passes (README, Place
+       and Route), and the other engines have not been laid out
    * - R39
      - Units synthesized once for the large build give a small-build top of
        mismatched ports or a hybrid.
@@ -547,8 +540,8 @@ on fresh seeds.
      - ``make lint-unit UNIT=eu_bf LAYOUT_Z=32``, ``make lint-unit
        UNIT=eu_precheck LAYOUT_Z=64`` and ``make synth UNIT=eu_precheck
        LAYOUT_Z=64`` pass from a clean clone, and ``make code-check``
-       generates and checks every layout size. ``make pnr`` at a reduced Z
-       has not run
+       generates and checks every layout size. ``make pnr UNIT=eu_precheck
+       LAYOUT_Z=64`` and ``make pnr UNIT=eu_llr LAYOUT_Z=128`` pass (R29)
    * - R46
      - The detailed route of ``eu_xor`` was stopped out of memory at 15.6 GB
        while top-level bench builds shared the machine, so no unit beyond
@@ -570,12 +563,13 @@ on fresh seeds.
        with their make targets, use and known issues. The implementation
        figures go to a numbered section of the functional specification,
        which states what was run and its result.
-     - The README was cut to 214 lines with the block diagram, features,
+     - The README is 219 lines and holds the block diagram, features,
        builds, use, measured results, the layout table and the known issues,
-       and the implementation figures moved to section 13 of the functional
+       and the implementation figures are in section 13 of the functional
        specification. The reading at release has not been done
 
-A further point from the budget review is kept as a requirement rather than a
-fault. Reads of blocks over the threshold carry three planes, so their rate is
-bounded by the read input at about 1.8 million codewords a second, and the
-throughput target is measured on blocks below the threshold.
+A further point from the recomputation of the budgets is kept as a
+requirement rather than a fault. Reads of blocks over the threshold carry
+three planes, so their rate is bounded by the read input at about 1.8 million
+codewords a second, and the throughput target is measured on blocks below the
+threshold.
