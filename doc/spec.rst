@@ -1646,20 +1646,20 @@ the configuration and constraints of ``make synth``, through floorplan,
 placement, clock tree synthesis, global and detailed routing and the final
 report. The layout settings are in ``syn/pnr.mk``, each with its reason.
 ``LAYOUT_Z=<z>`` lays a lane unit out at a reduced size. The run leaves the
-routed design and ``summary.txt`` in ``build/pnr/<unit>``, and
-``EU_PNR_RESUME=1`` takes a stopped run up at its first unfinished step.
-Timing is read from the RCX parasitics of the routed design at the slow (WC)
-and fast (BC) corners. The summary fails when a figure cannot be read from
-the reports or when a net is unrouted, the router reports a DRC violation,
-any setup or hold slack is negative, a port has no delay or the clock is not
-the 2500 ps of the constraints.
+routed design and ``summary.txt`` in ``build/pnr/<unit>`` (``<unit>_z<z>`` at
+a reduced size), and ``EU_PNR_RESUME=1`` takes a stopped run up at its first
+unfinished step. Timing is read from the RCX parasitics of the routed design
+at the slow (WC) and fast (BC) corners. The summary fails when a figure cannot
+be read from the reports or when a net is unrouted, the router reports a DRC
+violation, any setup or hold slack is negative, a port has no delay or the
+clock is not the 2500 ps of the constraints.
 
-The block is far past 40,000 cells, so it is laid out unit by unit. eu_rec,
-eu_regs, eu_xor, eu_patrol and eu_rec_arb fit one run and are laid out whole
-at the large build's size. eu_seq is past the reach with 256 jobs (section
-13.2) and is laid out at the small build's 64 jobs. The lane units are laid
-out at the sizes of section 13.7, and eu_ms by its engines. The results are
-given in the Place and Route table of the README.
+The block is far past the reach of one run (section 13.7), so it is laid out
+unit by unit. eu_rec, eu_regs, eu_xor, eu_patrol and eu_rec_arb fit one run
+and are laid out whole at the large build's size. eu_seq is past the reach
+with 256 jobs (section 13.2) and is laid out at the small build's 64 jobs. The
+lane units are laid out at the sizes of section 13.7, and eu_ms by its
+engines. The results are given in the Place and Route table of the README.
 
 eu_rec_arb takes its client requests into slices and registers the request to
 the server and the responses, so it has no input-to-output path. Its core is
