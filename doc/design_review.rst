@@ -236,8 +236,8 @@ or says that none exists yet.
        (+201.5 ps), ``eu_rec_arb`` (+708.1 ps) and ``eu_seq`` (+3.6 ps) with
        no input-to-output pair, the ``bulk_share``, ``slice_pair`` and
        ``rec_arb`` proofs, and ``rec_unit`` with the order of every take
-       from a slice checked. ``make synth UNIT=eu_top_large`` (+28.8 ps,
-       worst path between units +1,230.9 ps) and ``make synth
+       from a slice checked. ``make synth UNIT=eu_top_large`` (+34.4 ps,
+       worst path between units +1,275.9 ps) and ``make synth
        UNIT=eu_top_small`` (+110.8 ps, +1,412.0 ps) with no failing
        endpoint (functional specification, section 13.6)
    * - R20
@@ -441,7 +441,8 @@ or says that none exists yet.
        +110.8 ps worst slack, +1,412.0 ps worst between units and no failing
        endpoint, the same figures as the earlier script gave (functional specification,
        section 13.6). Each failure check was shown on a deliberate case. The
-       large build has not been timed on the cut script
+       large build was timed on the cut script at +34.4 ps with no failing
+       endpoint
    * - R37
      - Release did not ask for the full-size design to meet timing, so a
        path that closes only at a reduced Z could ship listed as a miss.

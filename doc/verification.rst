@@ -1860,13 +1860,12 @@ today.
        ``make test`` of the fresh-clone CI run of commit 2fbc1de.
    * - Timing of the assembled top
      - ``make synth UNIT=eu_top_large`` and ``UNIT=eu_top_small`` time each
-       build from out-of-context unit netlists and meet 2500 ps (+28.8 ps
+       build from out-of-context unit netlists and meet 2500 ps (+34.4 ps
        and +110.8 ps, no failing endpoint). The run models no placement and
        no wire, no optimization crosses a unit boundary, and the reset is not
-       timed. The small-build run made every unit netlist itself, eu_ms
-       included. The large-build run is older and imported the eu_ms netlist
-       of ``make synth UNIT=eu_ms`` (see the last item of this list). The
-       figures are in section 13.6 of the functional specification.
+       timed. Both builds were timed on the same sources, with the eu_ms
+       netlist from before the registered magnitudes of the check-node lane.
+       The figures are in section 13.6 of the functional specification.
    * - Record port slice order
      - The two record port slices of ``eu_rec`` keep the handshake order of
        both ports. A head that has two older operations of the other port
@@ -1989,9 +1988,8 @@ today.
        within the 10-bit weight field of that size. No other unit bench has
        been run at a reduced size, and ``tb_lib_crc`` and
        ``tb_model_selftest`` run at Z = 256 only.
-   * - Assembled-top timing of the large build
-     - ``make synth UNIT=eu_top_small`` was timed by the present flow script
-       on the final sources apart from the gated host last flag of eu_out
-       (functional specification, section 13.6). The large build was last
-       timed by the earlier script, before the min-sum layer order and the
-       eu_seq and eu_out changes, and has not been timed again.
+   * - Assembled-top timing on the release sources
+     - Both builds were last timed with the eu_ms netlist from before the
+       registered magnitudes of the check-node lane (functional
+       specification, section 13.6), so both must be timed again on the
+       release sources.
