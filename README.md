@@ -82,7 +82,7 @@ sets are tabled in the functional specification, section 1.
 | `doc/`     | Functional specification, interface description, registers, records, design review, verification plan |
 | `model/`   | Murphi models of the record cache |
 | `syn/`     | Synthesis, layout and timing scripts |
-| `scripts/` | Code-table generator |
+| `scripts/` | Code-table generators and the accuracy script |
 | `include/` | Register header |
 
 ## Use
@@ -113,8 +113,8 @@ slowest tests. The benches compile through ccache with the cache in
 | `make accuracy-screen` | Screening of the min-sum rule in the NumPy port on the screening seed (outside CI) |
 
 The tools are the ones of the machine image: Verilator 5.052, slang, Yosys
-with `read_slang`, SymbiYosys, eqy, OpenSTA and the OpenROAD flow scripts with
-ASAP7. The accuracy scripts use NumPy (Debian package `python3-numpy`), and
+with `read_slang`, SymbiYosys, eqy, OpenSTA, Icarus Verilog 13 (gate-level
+runs) and the OpenROAD flow scripts with ASAP7. The accuracy scripts use NumPy (Debian package `python3-numpy`), and
 the benches ccache (Debian package `ccache`), both installed by `.ci/run`.
 
 ## Measured Results
@@ -142,8 +142,8 @@ machine. Each names the make target that measured it.
 | `bash .ci/run` in a fresh clone with an empty HOME and CI=true, beside a layout route of 5 threads on the same 8-core machine | 36 min 22 s wall, 9,463 s of CPU time (19 min 43 s of the 8 cores) | 30 min | `bash .ci/run` |
 | Tests of `make test` in that run | 146 passed, 0 failed | all pass | `make test` |
 | Formal runs and mutants in that run | 32 formal runs passed, 28 mutants killed, 1 proved equivalent, 1 waived | no survivor, at most 2 waived | `make formal`, `make mutants` |
-| Small build netlist (2,318,518 cells) from X with the PDK flops, register setup and a clean codeword, every control output known every cycle after reset (Icarus compile 4 min 26 s at 8.80 GB, run 4 min 56 s at 2.65 GB) | pass, 2,733 checks, 390 cycles | pass | `make gate-top-x UNIT=eu_top_small` |
-| Small build netlist, `gate_ladder` replay from seeded flop and macro values, every host beat and completion against the model (Icarus compile 3 min 9 s at 8.40 GB) | pass, 17,735 checks, 3,927 cycles, run 68 min 40 s at 3.64 GB | pass | `make gate-top-data UNIT=eu_top_small` |
+| Small build netlist (2,318,518 cells) from X with the PDK flops, register setup and a clean codeword, every control output known every cycle after reset (Icarus compile 4 min 26 s at 8.80 GB, run 4 min 56 s at 2.65 GB) | pass, 2,733 checks, 390 cycles | pass | `make gate-top-x-build UNIT=eu_top_small`, `make gate-top-x UNIT=eu_top_small` |
+| Small build netlist, `gate_ladder` replay from seeded flop and macro values, every host beat and completion against the model (Icarus compile 3 min 9 s at 8.40 GB) | pass, 17,735 checks, 3,927 cycles, run 68 min 40 s at 3.64 GB | pass | `make gate-top-data-build UNIT=eu_top_small`, `make gate-top-data UNIT=eu_top_small` |
 
 Synthesis of every unit, the timing of both builds assembled from unit
 netlists (met at 2500 ps at the slow corner) and the reduced sizes used for
@@ -151,7 +151,8 @@ layout are given in the functional specification, section 13.
 
 ## Place and Route
 
-The block is past 40,000 cells, so `make pnr` lays it out unit by unit from
+The block is far past the reach of one layout run (about 60,000 cells after
+synthesis), so `make pnr` lays it out unit by unit from
 one configuration (`syn/config.mk` with `syn/pnr.mk`) and one SDC
 (`syn/constraint.sdc`). eu_rec, eu_regs, eu_xor, eu_patrol and eu_rec_arb are
 laid out whole at the large build's size, eu_seq at the small build's 64
@@ -217,3 +218,22 @@ with the figures (section 5, Known Issues).
   so the limit is not shown to be met on an idle machine.
 * Mutant m12 is waived, and m04 is proved equivalent only for a well-formed
   result stream.
+* An ended job's eu_ms decode runs up to one more iteration and eu_llr still
+  streams an ended codeword, so the idle check allows 750 cycles after the
+  last completion.
+* The patrol model cannot see at the ports that eu_seq refuses a patrol
+  request for a busy die.
+* Record cache cases 3 to 5 are swept at the top level, which cannot show the
+  exact cycle pair of the model counterexample.
+* The flip plans of `upfront_soft` are fixed, not chosen by the model.
+* Only smoke, random, rebuild_odd and soft run on the macro-model builds from
+  random initial state.
+* A record port head can wait for a whole flush walk although its own set is
+  free (527 cycles against a 530-cycle walk).
+* Rebuild and patrol tests run on seed 1, with only rebuild_odd and
+  patrol_preempt repeated on seed 2, and five of them run on the small build
+  only.
+* `reset_every_rung` infers the decodes at the reset from delivery times.
+* `make formal` proves at reduced sizes only, seq_sweep cuts the other
+  job-table sources free, and dropped claims are checked in simulation only.
+* Only `bf_array` has run at a reduced size (`LAYOUT_Z=32`).
