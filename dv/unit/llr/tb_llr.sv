@@ -98,8 +98,20 @@ module tb_llr #(
   // ---------------------------------------------------------------------------
   // Slot store model
   // ---------------------------------------------------------------------------
+  // Each read taken is tagged with its plane when eu_llr reads it, or -1 for
+  // a plane load, so the LLR beat cycles follow from the store returns alone.
+  // The ring holds more tags than the store keeps reads open.
+  localparam int READ_TAGS = 8;
+
+  int store_reader[READ_TAGS];
+  int reads_taken;
+
   // verilator lint_off BLKSEQ
-  `EU_UNIT_STORE(clk, rst_n, store, gnt_pct, planes[store.slot][store.plane][store.beat])
+  `EU_UNIT_STORE(clk, rst_n, store, gnt_pct, planes[store.slot][store.plane][store.beat], begin
+                 store_reader[reads_taken%READ_TAGS] = (int'(store.slot) >= SOFT_FIRST) ?
+                     int'(store.plane) : -1;
+                 reads_taken++;
+                 end)
   // verilator lint_on BLKSEQ
 
   // ---------------------------------------------------------------------------
@@ -327,6 +339,72 @@ module tb_llr #(
     end
   end
 
+  // ---------------------------------------------------------------------------
+  // LLR beat cycles
+  // ---------------------------------------------------------------------------
+  // A store return reaches eu_llr through the register of the share. The
+  // offered state of this model is compared with the link valids in every
+  // cycle where either shows a beat.
+  localparam longint SHARE_LAG = 1;
+  localparam longint LINK_LAG = 2;
+
+  logic   [NUM_MS-1:0] link_valid;
+  logic   [NUM_MS-1:0] link_take;
+  longint              beat_due_at  [$];
+  bit                  beat_offered;
+  longint              beat_offered_at;
+  longint              beat_taken_at;
+  int                  beats_timed;
+  int                  reads_returned;
+
+  for (genvar m = 0; m < NUM_MS; m++) begin : g_take
+    assign link_valid[m] = link[m].valid;
+    assign link_take[m]  = link[m].valid && link[m].ready;
+  end
+
+  always @(posedge clk) begin
+    int reader;
+    if (!rst_n) begin
+      beat_due_at.delete();
+      beat_offered   = 1'b0;
+      beat_taken_at  = 0;
+      beats_timed    = 0;
+      reads_returned = 0;
+    end else begin
+      if (!beat_offered && beat_due_at.size() > 0 && cycle >= beat_due_at[0] &&
+          cycle > beat_taken_at) begin
+        beat_offered    = 1'b1;
+        beat_offered_at = cycle;
+        void'(beat_due_at.pop_front());
+      end
+
+      if (beat_offered || link_valid != '0) begin
+        check($onehot0(link_valid) && ((link_valid != '0) == beat_offered),
+              beat_offered ? $sformatf(
+              "LLR beat %0d on the link from its due cycle %0d until taken",
+              beats_timed % CW_BEATS,
+              beat_offered_at
+              ) : $sformatf(
+              "LLR beat on the link at cycle %0d before one is due", cycle));
+      end
+
+      if (beat_offered && link_take != '0) begin
+        beat_offered  = 1'b0;
+        beat_taken_at = cycle;
+        beats_timed++;
+      end
+
+      if (store.rvalid) begin
+        check(reads_returned < reads_taken, "store return follows a read taken");
+        reader = store_reader[reads_returned%READ_TAGS];
+        reads_returned++;
+        if (reader == PLANES - 1) begin
+          beat_due_at.push_back(cycle + SHARE_LAG + LINK_LAG);
+        end
+      end
+    end
+  end
+
   // verilator lint_on BLKSEQ
 
   // ---------------------------------------------------------------------------
@@ -392,6 +470,7 @@ module tb_llr #(
     last_end         = 0;
     table_written    = 1'b0;
     loads_done       = LOADS;
+    reads_taken      = 0;
     loading          = 1'b0;
     llr_reading      = 1'b0;
     gnt_pct          = 100;
@@ -453,6 +532,9 @@ module tb_llr #(
     check(releases == CODEWORDS, $sformatf("%0d of %0d slots released", releases, CODEWORDS));
     check(table_written, "a table was written during a stream");
     check(sent.size() == 0, "no dispatch left over");
+    check(beats_timed == CODEWORDS * CW_BEATS && beat_due_at.size() == 0 && !beat_offered,
+          $sformatf("%0d of %0d LLR beats offered at their cycle", beats_timed,
+                    CODEWORDS * CW_BEATS));
 
     `EU_UNIT_SUMMARY("tb_llr", passed, failed)
   end
