@@ -421,7 +421,8 @@ on fresh seeds.
      - ``xor_unit``, ``xor_unit_small``, ``bf_array_single`` and
        ``bf_array``. A one-cycle delay of the returned valid and data at the
        input of either unit fails both tests of its bench. The same delay at
-       the input of ``eu_llr`` passes ``llr_smoke``, which is listed
+       the input of ``eu_llr`` fails the LLR beat cycle check of
+       ``llr_smoke``
    * - R34
      - The ``rec_arb`` proof had lost its property on the count of answers
        owed, which was undecided past ten minutes.

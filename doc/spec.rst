@@ -545,6 +545,14 @@ used as -15. ``eu_llr`` copies the selected table when it starts the LLR
 stream of a codeword, so a table write reaches the codewords whose stream
 starts after the write. Lanes 256 to 511 of beat 72 carry LLR zero.
 
+``eu_llr`` reads beat b of planes 0, 1 and 2 in turn and forms LLR beat b when
+plane 2 returns, since data returns in request order. LLR beat b is offered on
+the LLR link two cycles after plane 2 of beat b returns at ``bulk_rd``, or in
+the cycle after LLR beat b - 1 is taken if that is later, and it is held until
+the decoder takes it. While the link is not ready, at most three beats can
+have plane 2 read and their LLR beat not yet taken, and the read of plane 2
+of a further beat waits.
+
 7.2 Decoding
 ~~~~~~~~~~~~
 
@@ -1342,7 +1350,7 @@ input, are given in the following table with the latency each adds.
    * - eu_llr
      - ``dispatch.ready`` is raised only while the code FIFO has room
      - No input-to-output path
-     - None
+     - None. An LLR beat leaves at the cycle of section 7.1
    * - eu_ingress
      - The read stream, before the job lookup. The slot frees, before the
        pools

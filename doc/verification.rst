@@ -213,7 +213,8 @@ llr_smoke           eu_llr and eu_bulk_share against a slot store model: every L
                     bits, table writes during a stream, one slot release a codeword,
                     a stream of 73 beats within three cycles a beat at full rate,
                     then random grant gaps, backpressure and plane loads of another
-                    client on the shared port
+                    client on the shared port. Every LLR beat is on its link from
+                    the cycle of the functional specification, 7.1, until taken
 ingress_smoke       Slot store, credits, failed and drained planes, precheck verdicts,
                     and soft planes read back last beat first while bulk reads of
                     another soft slot hold their last beat in its bank queue
@@ -288,9 +289,10 @@ It answers a read SLOT_RD_LAT + 1 cycles after taking it, or up to two cycles
 later at a grant rate below 100 %, holds at most SLOT_RD_LAT + 2 reads open,
 and keeps its last beat on rdata between answers.
 
-One-cycle delays were planted in the read return paths of ``eu_xor`` and
-``eu_bf_array`` in a copy of the tree, with the results of the following
-table. Every row is a deliberate test bug, applied to a copy of the tree only.
+One-cycle delays were planted in the read return paths of ``eu_xor``,
+``eu_bf_array`` and ``eu_llr`` in a copy of the tree, with the results of the
+following table. Every row is a deliberate test bug, applied to a copy of the
+tree only.
 
 .. list-table::
    :header-rows: 1
@@ -342,21 +344,31 @@ table. Every row is a deliberate test bug, applied to a copy of the tree only.
      - Fails on ``FAIL cycle 24: beat returned at the array port reached no
        instance a cycle later`` (34,463 failures in ``bf_array_single``,
        20,434 in ``bf_array``)
+   * - ``eu_llr``: the returned read valid and data pass one more register
+       at the input of ``eu_llr_read``
+     - ``llr_smoke``
+     - Fails on ``FAIL cycle 16: LLR beat 0 on the link from its due cycle
+       16 until taken`` (4,297 failures). The bench before the cycle check
+       passed with the delay (33,918 checks)
 
-A delay at the return register of either unit is caught by its bound
-checker, and a beat taken late by the bench data checks. A delay at the
-input of either unit changes no value that these checks see, so each bench
-also checks the cycle of the return at the ports. The eu_bf_array bench
-requires every beat returned at the array port to reach exactly one eu_bf
-instance in the next cycle with the same data (functional specification,
-section 4.1). The eu_xor bench requires every fall of ``member_beat.ready``
-to follow a cycle in which a slot beat returned at the eu_xor port while a
-member beat was taken (section 13.3), and every beat of the store to reach
-one client of ``eu_bulk_share`` a cycle later. A delay inside ``eu_bf``
-moves no port value, only the timing of the results. It is caught by the
-decode cycle check of the eu_bf bench (``tb_bf_timing``, bound to the ports
-of every eu_bf instance), which compares the cycle of every result header
-with the figures of section 6.7 of the functional specification.
+A delay at the return register of ``eu_xor`` or ``eu_bf_array`` is caught by
+its bound checker, and a beat taken late by the bench data checks. A delay at
+the input of any of the three units changes no value that these checks see,
+so each bench also checks the cycle of the return at the ports. The
+eu_bf_array bench requires every beat returned at the array port to reach
+exactly one eu_bf instance in the next cycle with the same data (functional
+specification, section 4.1). The eu_xor bench requires every fall of
+``member_beat.ready`` to follow a cycle in which a slot beat returned at the
+eu_xor port while a member beat was taken (section 13.3), and every beat of
+the store to reach one client of ``eu_bulk_share`` a cycle later. The eu_llr
+bench tags every store read with the plane that eu_llr reads. It requires
+each LLR beat on the link from the cycle that section 7.1 gives, counted from
+the store return of its plane 2 and the registered cycle of
+``eu_bulk_share``, until the beat is taken. A delay inside ``eu_bf`` moves no
+port value, only the timing of the results. It is caught by the decode cycle
+check of the eu_bf bench (``tb_bf_timing``, bound to the ports of every eu_bf
+instance), which compares the cycle of every result header with the figures
+of section 6.7 of the functional specification.
 
 A model that drives the inverse of its last beat outside the rvalid cycle was
 tried. ``xor_unit``, ``bf_array``, ``llr_smoke`` and ``out_smoke`` passed with
@@ -1797,12 +1809,6 @@ today.
        2fbc1de, ``top_small_backpressure`` found the job table empty 654
        cycles after the last completion and ``top_small_deadline_bound`` 5
        cycles, both with seed 1.
-   * - Read return cycle of ``eu_llr``
-     - A one-cycle delay of the returned read valid and data at the input of
-       ``eu_llr``, planted on a copy of the tree, passes ``llr_smoke``,
-       because the bench checks only the span of a stream. The functional
-       specification gives no cycle from a returned beat to the LLR link, so
-       the bench has no figure to check it against.
    * - Patrol checks at the ports
      - ``eu_seq`` refuses a patrol request for a busy die at the handshake,
        which the ports do not show. The patrol model therefore only requires an idle cycle of the die at
