@@ -207,8 +207,6 @@ with the figures (section 5, Known Issues).
 * Both builds meet timing as assembled from unit netlists (large build
   +34.4 ps at the `req_valid` port), without placement or wire and with the
   eu_ms netlist from before the registered lane magnitudes.
-* The cycle from a returned slot read beat to the LLR link of eu_llr is not
-  specified, so `llr_smoke` passes a one-cycle delay at the eu_llr input.
 * The decode cycle figures of eu_bf in the specification were read off the
   design, so the bench's cycle check holds eu_bf to its present timing only.
 * A rebuilt codeword failing its CRC guard is checked at unit level only,
