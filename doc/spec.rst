@@ -1348,7 +1348,7 @@ input, are given in the following table with the latency each adds.
        ``member.req_ready`` and ``stripes`` to ``evt``
      - Events one cycle later
    * - eu_llr
-     - ``dispatch.ready`` is raised only while the code FIFO has room
+     - ``dispatch.ready`` is raised only while the dispatch FIFO has room
      - No input-to-output path
      - None. An LLR beat leaves at the cycle of section 7.1
    * - eu_ingress
