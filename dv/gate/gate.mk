@@ -47,7 +47,7 @@ gate-x:
 	@test -f $(GATE_X_BENCH) || { echo "no gate bench $(GATE_X_BENCH)" >&2; exit 1; }
 	@test -f $(GATE_NETLIST) || { echo "no routed netlist $(GATE_NETLIST), run make pnr" >&2; exit 1; }
 	mkdir -p $(GATE_DIR)
-	$(IVERILOG) -g2012 -o $(GATE_DIR)/x.vvp -s tb_gate_$(UNIT:eu_%=%) $(GATE_X_SIZE) rtl/pkg/eu_pkg.sv \
+	$(IVERILOG) -g2012 -o $(GATE_DIR)/x.vvp -s tb_gate_$(UNIT:eu_%=%) $(GATE_X_SIZE) -I dv/gate rtl/pkg/eu_pkg.sv \
 	  $(GATE_X_MODELS) $(GATE_MACROS) $(GATE_NETLIST) $(GATE_X_BENCH)
 	$(VVP) -n $(GATE_DIR)/x.vvp | tee $(GATE_DIR)/x.log
 	@grep -q "^[1-9][0-9]* passed, 0 failed$$" $(GATE_DIR)/x.log
