@@ -1396,20 +1396,39 @@ Bench            Directed sequence after reset                                  
 ``eu_seq``       One host read of the small build (64 jobs) from its request    Synthesis, 646
                  through the lookup, the descriptor with its context and the
                  clean verdict to the bypass notice of eu_out
+``eu_ms_syn``    The zero codeword, which passes its zero test, a stream of     Synthesis, 403
+                 posterior updates over several rows, the same stream again,
+                 which cancels it, and a codeword with one bit set, which
+                 fails (Z = 64)
+``eu_ms_write``  A decode of two iterations and one of one iteration, each      Synthesis, 23,227
+                 ended by an abort, with layers handed over as the read engine
+                 does. Every message sign is written once an iteration, and no
+                 write of the next iteration starts before its release (Z = 64)
+``eu_ms_read``   A decode to its limit of two iterations against a write        Synthesis, 9,573
+                 engine model with tagged writes, in which every schedule entry
+                 is read once an iteration, then a decode stopped after its
+                 first iteration, after which every enable stays low (Z = 16)
 ================ ============================================================== ==========================
 
 The benches marked synthesis have run only on the netlist of ``make synth
 UNIT=<unit>`` at their size (``make gate-x`` with ``GATE_NETLIST`` naming that
 netlist), because their units have no routed netlist yet, and ``make gate``
-has not run them. The eu_xor and eu_precheck benches ran on the routed
-netlists of their layouts (``make gate-x UNIT=eu_xor`` and ``make gate-x
-UNIT=eu_precheck LAYOUT_Z=64`` with ``GATE_NETLIST`` naming the routed
-netlist of the layout run) with the same counts as on their synthesis
-netlists. The first run of the eu_seq bench found the per-die credit
-counts unknown after reset, which was fixed in the RTL (functional
-specification, section 13.2). A deliberately faulty copy of the eu_xor
-bench, in which the ``rebuild.ended`` input stays unknown after reset, failed
-2,090 checks, so the known-value check can fail.
+has not run them. The eu_ms_write netlist was made with
+``SYNTH_MEMORY_MAX_BITS=8704`` (functional specification, section 13.5). The
+eu_seq netlist was made with ``EU_PARAMS='NUM_ACC 1 NUM_DIES 32 NUM_JOBS 64'``,
+the parameters of its layout. Its port widths come from the package and not
+from these parameters, so the same bench takes the netlist of either build.
+The eu_xor and eu_precheck benches ran on the routed netlists of their
+layouts (``make gate-x UNIT=eu_xor`` and ``make gate-x UNIT=eu_precheck
+LAYOUT_Z=64`` with ``GATE_NETLIST`` naming the routed netlist of the layout
+run) with the same counts as on their synthesis netlists. The first run of
+the eu_seq bench found the per-die credit counts unknown after reset, which
+was fixed in the RTL (functional specification, section 13.2). A deliberately
+faulty copy of the eu_xor bench, in which the ``rebuild.ended`` input stays
+unknown after reset, failed 2,090 checks. Copies of the eu_ms_syn,
+eu_ms_write and eu_ms_read synthesis netlists in which the ``check_valid``,
+``msg_re`` or ``token`` output was made unknown failed 393, 24,254 and
+12,092 checks, so the known-value check can fail.
 
 For eu_patrol ``make gate`` also runs the unit bench ``tb_patrol`` (large
 parameters, seed 1) against the routed netlist in Verilator. A shell with the
