@@ -1630,7 +1630,7 @@ eu_bf                     32  42,971 4 fakeregfile_128x64  +640.2 ps   ``make sy
 eu_llr                    128 39,678 none                  +526.7 ps   ``make synth UNIT=eu_llr LAYOUT_Z=128``
 eu_ms_read with its lanes 16  52,295 none                  +412.7 ps   ``make synth UNIT=eu_ms_read LAYOUT_Z=16``
 eu_ms_syn                 64  40,045 none                  +404.0 ps   ``make synth UNIT=eu_ms_syn LAYOUT_Z=64``
-eu_ms_write               64  45,812 none                  +154.8 ps   ``SYNTH_MEMORY_MAX_BITS=8704 make synth UNIT=eu_ms_write LAYOUT_Z=64``
+eu_ms_write               64  45,868 none                  +172.1 ps   ``SYNTH_MEMORY_MAX_BITS=8704 make synth UNIT=eu_ms_write LAYOUT_Z=64``
 eu_ms_unload              256 15,635 8 fakeregfile_128x64  +467.0 ps   ``make synth UNIT=eu_ms_unload``
 ========================= === ====== ===================== =========== ======================================================================
 
