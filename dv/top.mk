@@ -71,9 +71,10 @@ TOP_CASES += reset_every_rung
 # every core busy: patrol_preempt 155 s and 143 s, patrol_count 164 s, patrol_skip 53 s
 # and 26 s, patrol_threshold 40 s and 23 s, deadline_bound 148 s on the large build
 TOP_CASES += patrol_preempt patrol_count patrol_skip patrol_threshold deadline_bound
-# Guard events of decoded and rebuilt codewords, wall time on the large and small
-# builds with most cores busy: rebuild_guard 34 s and 25 s
-TOP_CASES += rebuild_guard
+# Guard events of decoded and rebuilt codewords and a rebuild from a stale stripe,
+# wall time on the large and small builds with most cores busy: rebuild_guard 34 s
+# and 25 s, rebuild_stale_parity 36 s and 31 s
+TOP_CASES += rebuild_guard rebuild_stale_parity
 # Bimodal throughput, wall time on the large and small builds: 24 s and 13 s
 TOP_CASES += throughput_bimodal
 

@@ -206,6 +206,10 @@ class eu_job;
   eu_job              members     [$];
   int                 late_member_reads;
 
+  // A member was written again after the stripe's parity, so a rebuild
+  // returns data other than the page written
+  bit                 stale_stripe;
+
   // Member job of a rebuild
   bit                 member;
   eu_job              parent;

@@ -690,8 +690,12 @@ class eu_scoreboard;
     if (media.programmed(k)) begin
       eu_ref_code::host_of(media.stored[k].data, page);
       foreach (page[b]) if (c.beats[b] != page[b]) wrong_page++;
-      eu_check::check(wrong_page == 0, $sformatf(
-                      "%s data equals the page written (%0d beats differ)", who, wrong_page));
+      if (job.stale_stripe && p.path == eu_pkg::PATH_REBUILD)
+        eu_check::check(wrong_page > 0, $sformatf(
+                        "%s rebuilt from a stale stripe differs from the page written", who));
+      else
+        eu_check::check(wrong_page == 0, $sformatf(
+                        "%s data equals the page written (%0d beats differ)", who, wrong_page));
     end
 
     if (p.outcome == eu_pkg::OUTCOME_CORRECTED && p.path == eu_pkg::PATH_BF) begin

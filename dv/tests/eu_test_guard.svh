@@ -67,8 +67,8 @@ class eu_test_rebuild_guard extends eu_test_rebuild_base;
 
   eu_event_marks events;
 
-  function new(eu_env env);
-    super.new("rebuild_guard", env);
+  function new(eu_env env, string name = "rebuild_guard");
+    super.new(name, env);
     watchdog = 600_000;
     events   = new(env);
   endfunction
@@ -219,6 +219,129 @@ class eu_test_rebuild_guard extends eu_test_rebuild_base;
     env.regs.write(eu_regs_agent::IRQ_ENABLE, GUARD_BITS);
     events.clear_irq(GUARD_BITS);
     events.check_pin("after the clear");
+    env.regs.write(eu_regs_agent::IRQ_ENABLE, 32'd0);
+
+    finish_rebuild();
+  endtask
+endclass
+
+// -----------------------------------------------------------------------------
+// Rebuilds from a stripe whose parity is stale
+// -----------------------------------------------------------------------------
+// A data member written again after its stripe's parity is still a valid
+// codeword, so the rebuilt codeword passes the guard with K applied as usual
+// and the wrong data are released as corrected.
+class eu_test_rebuild_stale_parity extends eu_test_rebuild_guard;
+  function new(eu_env env);
+    super.new(env, "rebuild_stale_parity");
+  endfunction
+
+  // The model's rebuild of a stale stripe against the stored pages
+  function void check_prediction(eu_job parent, string stripe);
+    eu_prediction p = env.board.predict(parent);
+    eu_cw_t       sum;
+    eu_host_t     rebuilt;
+    eu_host_t     written;
+    longint       k = env.media.key(parent.die, parent.block, parent.page, parent.cw);
+    stripe_sum(parent.stripe_group, parent.die, parent.block, parent.page, parent.cw, sum);
+    eu_ref_code::host_of(sum, rebuilt);
+    eu_ref_code::host_of(env.media.stored[k].data, written);
+    eu_check::check(p.complete && p.rebuilt && p.outcome == eu_pkg::OUTCOME_CORRECTED, $sformatf(
+                    "model: the stale stripe of %s rebuilds and passes the guard", stripe));
+    eu_check::check(eu_ref_crc::fields_ok(sum), $sformatf(
+                    "stored pages of the stale stripe of %s pass both CRCs", stripe));
+    eu_check::check(p.data == rebuilt && rebuilt != written, $sformatf(
+                    "model: the stale stripe of %s gives the XOR of its pages, not the page written",
+                    stripe));
+  endfunction
+
+  task body();
+    int           five                        [$];
+    int           four                        [$];
+    int           block = fresh_block();
+    int           rebuilt = 0;
+    int           rebuild_failures = 0;
+    int           decoded_failures = 0;
+    int           uncorrectable = 0;
+    eu_prediction p;
+    eu_job        odd_parent;
+    eu_job        even_parent;
+    eu_job        parents                     [$];
+
+    setup();
+    events.clear_irq(GUARD_BITS);
+    env.regs.write(eu_regs_agent::IRQ_ENABLE, GUARD_BITS);
+    events.mark();
+
+    // Stripes of five (K in both fields) and four (no K)
+    five = '{2, 5, 9, 12, 17};
+    four = '{3, 6, 10, 14};
+    set_group(3, five, 17);
+    set_group(1, four, 3);
+    write_stripe(five, 17, block, 24, 1);
+    write_stripe(four, 3, block, 25, 2);
+    make_failing(5, block);
+    make_failing(10, block);
+    eu_check::check(soft_rung_fails(5, block, 24, 1), "die model: the soft rung of die 5 fails");
+    eu_check::check(soft_rung_fails(10, block, 25, 2), "die model: the soft rung of die 10 fails");
+    eu_check::check(stripe_rebuilds(3, 5, block, 24, 1), "stored stripe of five rebuilds die 5");
+    eu_check::check(stripe_rebuilds(1, 10, block, 25, 2), "stored stripe of four rebuilds die 10");
+
+    // One data member of each written again after the parity
+    env.program_random(9, block, 24, 1, 1'b1);
+    env.program_random(14, block, 25, 2, 1'b1);
+    eu_check::check(!stripe_rebuilds(3, 5, block, 24, 1),
+                    "stripe of five no longer rebuilds die 5");
+    eu_check::check(!stripe_rebuilds(1, 10, block, 25, 2),
+                    "stripe of four no longer rebuilds die 10");
+
+    // The rewritten member of five is decoded, the one of four reads clean
+    env.media.add_plan(9, block, 24, 1, eu_media::flip_plan(20));
+
+    odd_parent               = stripe_request(3, 5, block, 24, 1);
+    odd_parent.stale_stripe  = 1'b1;
+    even_parent              = stripe_request(1, 10, block, 25, 2);
+    even_parent.stale_stripe = 1'b1;
+    env.drain(800000);
+
+    expect_rebuild(odd_parent, eu_pkg::OUTCOME_CORRECTED, 4);
+    expect_rebuild(even_parent, eu_pkg::OUTCOME_CORRECTED, 3);
+    begin
+      eu_job decoded = env.board.member_on(odd_parent, 9);
+      eu_job clean = env.board.member_on(even_parent, 14);
+      eu_check::check(decoded != null && decoded.reads.size() == 1 && decoded.reads[0].bf_ran
+                      && decoded.reads[0].guard_ok,
+                      "rewritten member on die 9 released by bit-flipping");
+      eu_check::check(clean != null && clean.reads.size() == 1
+                      && clean.reads[0].verdict == eu_pkg::VERDICT_CLEAN,
+                      "rewritten member on die 14 clean at its Hard read");
+    end
+    check_prediction(odd_parent, "five");
+    check_prediction(even_parent, "four");
+    print_members(odd_parent);
+    print_members(even_parent);
+
+    // Expected counts from the model
+    parents = '{odd_parent, even_parent};
+    foreach (parents[i]) begin
+      p = env.board.predict(parents[i]);
+      if (p.rebuilt) rebuilt++;
+      if (p.rebuilt && p.outcome != eu_pkg::OUTCOME_CORRECTED) rebuild_failures++;
+      if (p.complete && p.outcome == eu_pkg::OUTCOME_UNCORRECTABLE) uncorrectable++;
+      decoded_failures += decoded_guard_failures(parents[i]);
+    end
+    $display(
+        "figures: model %0d rebuilt codewords, %0d rebuild guard failures, %0d decoded guard failures",
+        rebuilt, rebuild_failures, decoded_failures);
+    check_counters(2, rebuilt, 0, 7);
+    events.check_count(eu_regs_agent::STAT_REBUILD_GUARD, "STAT_REBUILD_GUARD", rebuild_failures);
+    events.check_count(eu_regs_agent::STAT_MISCORRECTION, "STAT_MISCORRECTION", decoded_failures);
+    events.check_count(eu_regs_agent::STAT_UNCORRECTABLE, "STAT_UNCORRECTABLE", uncorrectable);
+
+    // Status bits and the pin
+    events.check_irq(eu_regs_agent::IRQ_REBUILD_GUARD, "REBUILD_GUARD", rebuild_failures > 0);
+    events.check_irq(eu_regs_agent::IRQ_MISCORRECTION, "MISCORRECTION", decoded_failures > 0);
+    events.check_pin("after the stale rebuilds");
     env.regs.write(eu_regs_agent::IRQ_ENABLE, 32'd0);
 
     finish_rebuild();

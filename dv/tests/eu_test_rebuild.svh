@@ -83,13 +83,10 @@ virtual class eu_test_rebuild_base extends eu_test;
     return 1;
   endfunction
 
-  // The stored pages of the other members give the parent's user data,
-  // metadata and both CRC fields, with K for an even number of members
-  function bit stripe_rebuilds(int group, int die, int block, int page, int cw);
-    int       others[$];
-    eu_cw_t   sum;
-    eu_host_t expected;
-    eu_host_t rebuilt;
+  // XOR of the stored pages of the other members, with K in both CRC fields
+  // for an even number of members
+  function void stripe_sum(int group, int die, int block, int page, int cw, ref eu_cw_t sum);
+    int others[$];
     foreach (sum[b]) sum[b] = '0;
     env.board.stripes.others(group, die, others);
     foreach (others[i]) begin
@@ -100,6 +97,15 @@ virtual class eu_test_rebuild_base extends eu_test;
       sum[eu_pkg::META_BEAT][eu_pkg::CRC_A_LSB+:16] ^= K;
       sum[eu_pkg::META_BEAT][eu_pkg::CRC_B_LSB+:16] ^= K;
     end
+  endfunction
+
+  // The stored pages of the other members give the parent's user data,
+  // metadata and both CRC fields
+  function bit stripe_rebuilds(int group, int die, int block, int page, int cw);
+    eu_cw_t   sum;
+    eu_host_t expected;
+    eu_host_t rebuilt;
+    stripe_sum(group, die, block, page, cw, sum);
     eu_ref_code::host_of(sum, rebuilt);
     eu_ref_code::host_of(env.media.stored[env.media.key(die, block, page, cw)].data, expected);
     return rebuilt == expected && sum[eu_pkg::META_BEAT][255:224]

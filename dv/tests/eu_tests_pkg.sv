@@ -84,6 +84,7 @@ package eu_tests_pkg;
 
     // Guard events and late results
     eu_test_rebuild_guard    rebuild_guard;
+    eu_test_rebuild_stale_parity rebuild_stale_parity;
     eu_test_note_lost        note_lost;
 
     // Short ladder for netlist runs
@@ -308,6 +309,10 @@ package eu_tests_pkg;
       "rebuild_guard": begin
         rebuild_guard = new(env);
         return rebuild_guard;
+      end
+      "rebuild_stale_parity": begin
+        rebuild_stale_parity = new(env);
+        return rebuild_stale_parity;
       end
       "note_lost": begin
         note_lost = new(env);
