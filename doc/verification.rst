@@ -604,6 +604,13 @@ rebuild_guard          Two members whose Hard reads fail the guard after a decod
                        model predicts, with the irq pin and the clear of both bits.
                        STAT_REBUILD_GUARD (0x08B0) is the last mapped counter and
                        0x08B4 gets PSLVERR
+rebuild_stale_parity   A data member written again after the parity of its stripe, in
+                       stripes of five (member decoded by bit-flipping) and four
+                       (member clean), is rebuilt as the model predicts. Both
+                       parents complete as corrected by rebuild with the XOR of the
+                       stored pages, which passes both CRCs and differs from the page
+                       written, and STAT_REBUILT counts both while
+                       STAT_REBUILD_GUARD and REBUILD_GUARD stay clear
 ====================== ==============================================================
 
 The following rebuild tests run on the small build only.
@@ -636,12 +643,13 @@ from the rebuild pool, and the parent's data as the XOR of the members'
 systematic beats with K in both CRC fields for an even number of members,
 followed by the guard. It fails a member requested while four earlier members
 are in flight (those not yet read count as in flight) and a member first
-offered more than 2,000 cycles after an earlier member was erased. A member
-of a parent that ended by its deadline may still issue reads for up to 20,000
-cycles, and such reads are counted rather than predicted. The iteration and
-corrected-bit fields of an uncorrectable rebuild that had no rebuilt codeword
-are not checked, because section 10.2 of the functional specification does
-not give them.
+offered more than 2,000 cycles after an earlier member was erased. A parent
+whose stripe a test has made stale must return data that differ from the page
+written. A member of a parent that ended by its deadline may still issue reads
+for up to 20,000 cycles, and such reads are counted rather than predicted. The
+iteration and corrected-bit fields of an uncorrectable rebuild that had no
+rebuilt codeword are not checked, because section 10.2 of the functional
+specification does not give them.
 
 3.2.2 Patrol tests
 ''''''''''''''''''
@@ -1880,13 +1888,22 @@ today.
      - No top-level test makes a rebuilt codeword fail the guard. Every
        member has passed a CRC check (its clean verdict or the guard) before
        it enters the accumulator, and the XOR of such members with the K
-       rule passes both CRCs (section 2.3.1 of the functional
-       specification), so no stimulus at the ports reaches the event.
-       ``out_smoke`` and the register benches check the REBUILD_GUARD bit
-       and STAT_REBUILD_GUARD of a failing rebuilt codeword at unit level.
-       ``rebuild_guard`` checks at the top level only that the model
-       predicts no such failure, that both stay clear, and that the decoded
-       guard failures of members raise MISCORRECTION alone.
+       rule passes both CRCs whatever the members hold (section 2.3.1 of the
+       functional specification), so no stimulus at the ports reaches the
+       event. ``out_smoke`` and the register benches check the REBUILD_GUARD
+       bit and STAT_REBUILD_GUARD of a failing rebuilt codeword at unit
+       level. ``rebuild_guard`` checks at the top level that both stay clear
+       and that the decoded guard failures of members raise MISCORRECTION
+       alone.
+   * - Stale stripe parity
+     - The guard cannot detect a stripe whose members no longer match its
+       parity, because every member is still a valid codeword. In
+       ``rebuild_stale_parity`` a data member written again after the
+       parity of its stripe gives a rebuilt codeword that passes both CRCs,
+       and the wrong data are released as corrected by rebuild on both
+       builds, as the model predicts from section 10.2 of the functional
+       specification. The functional specification gives no rule that
+       covers this case.
    * - CI time
      - The last run of ``bash .ci/run`` in a fresh clone with an empty HOME
        and CI=true took 2,514 s (41 min 54 s) on the 8-core build machine,
