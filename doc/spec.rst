@@ -1062,6 +1062,13 @@ CRCs.
   as uncorrectable with the rebuild path, and the entry of an ended parent is
   freed.
 
+These rules cannot catch a stripe whose parity no longer matches its members,
+such as a member page written again after its stripe parity. The XOR of
+codewords that each pass both CRCs, with K added for an even count, passes
+both CRCs too, so the guard passes and the rebuilt data is wrong. Firmware
+must therefore write the parity page again whenever a member of its stripe
+is written.
+
 11 Deadlines and Errors
 -----------------------
 

@@ -211,6 +211,9 @@ with the figures (section 5, Known Issues).
   design, so the bench's cycle check holds eu_bf to its present timing only.
 * A rebuilt codeword failing its CRC guard is checked at unit level only,
   because no stimulus at the ports reaches that event.
+* A stripe whose parity is stale passes the rebuild guard, and its wrong data
+  is released as corrected (`rebuild_stale_parity`). Firmware must keep the
+  parity of a stripe current.
 * The fresh-clone CI run here took 36 min 22 s against 30 minutes, beside a
   layout route. Its 9,463 s of CPU time are under 20 minutes of the 8 cores,
   so the limit is not shown to be met on an idle machine.
