@@ -575,11 +575,28 @@ module eu_rec
     end
   end
 
-  always_comb begin
-    stat = '0;
-    stat.busy       = init_busy || ports_busy || p1_valid || p2_valid || p3_valid || (|mshr_busy) || wait_any || walk_busy;
-    stat.mshrs_used = MSHRS_USED_MAX - mshr_free_count;
-    stat.flush_busy = walk_busy;
+  // Status is registered, because the MSHR count and the OR of the valids
+  // would otherwise reach the output through a deep cone. A port handshake
+  // and a flush start set their bits on the edge that makes the work visible,
+  // so busy and flush_busy never read clear while work is pending. Both clear
+  // a cycle after the work ends, and mshrs_used lags the MSHRs by a cycle.
+  logic work_pending;
+  logic port_take;
+
+  assign work_pending = init_busy || ports_busy || p1_valid || p2_valid || p3_valid ||
+      (|mshr_busy) || wait_any || walk_busy;
+  assign port_take = (seq_port.req_valid && accept_ready[0]) ||
+      (fw_port.req_valid && accept_ready[1]);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      stat      <= '0;
+      stat.busy <= 1'b1;
+    end else begin
+      stat.busy       <= work_pending || port_take;
+      stat.mshrs_used <= MSHRS_USED_MAX - mshr_free_count;
+      stat.flush_busy <= walk_busy || flush_accept;
+    end
   end
 
 endmodule
