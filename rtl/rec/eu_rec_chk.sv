@@ -21,7 +21,11 @@ module eu_rec_chk
     input logic                            fill_done,
     input logic                            fill_cached,
     input logic                            wait_alloc,
-    input logic    [$clog2(WAITERS+1)-1:0] wait_free_count
+    input logic    [$clog2(WAITERS+1)-1:0] wait_free_count,
+    input logic                            work_pending,
+    input logic                            walk_busy,
+    input logic                            stat_busy,
+    input logic                            stat_flush_busy
 );
 
   logic [1:0][8:0] lookups_open;
@@ -77,6 +81,23 @@ module eu_rec_chk
   a_waiter_room :
   assert property (@(posedge clk) disable iff (!rst_n) wait_alloc |-> wait_free_count != '0);
 
+  // ---------------------------------------------------------------------------
+  // Registered status
+  // ---------------------------------------------------------------------------
+  a_busy_covers_work :
+  assert property (@(posedge clk) disable iff (!rst_n) work_pending |-> stat_busy);
+
+  a_busy_clears :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !work_pending && !$past(work_pending) |-> !stat_busy);
+
+  a_flush_busy_covers_walk :
+  assert property (@(posedge clk) disable iff (!rst_n) walk_busy |-> stat_flush_busy);
+
+  a_flush_busy_clears :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !walk_busy && !$past(walk_busy) |-> !stat_flush_busy);
+
   // Cover points
   c_rec_hit :
   cover property (@(posedge clk) disable iff (!rst_n) client_hit);
@@ -109,5 +130,9 @@ bind eu_rec eu_rec_chk #(
                                    || (p3_look.tags[2].valid && p3_look.tags[2].row == p3.row)
                                    || (p3_look.tags[3].valid && p3_look.tags[3].row == p3.row))),
     .wait_alloc(wait_alloc),
-    .wait_free_count(wait_free_count)
+    .wait_free_count(wait_free_count),
+    .work_pending(work_pending),
+    .walk_busy(walk_busy),
+    .stat_busy(stat.busy),
+    .stat_flush_busy(stat.flush_busy)
 );
