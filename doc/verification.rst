@@ -382,6 +382,8 @@ section 9 of the functional specification leaves a choice.
   answered as a waiter of the fetch, with ``rsp_err``, or as a hit, without it.
 * ``stat.busy`` is high while an AXI transaction has been open for two cycles
   or more, and ``stat.mshrs_used`` counts at least those transactions.
+  ``stat.busy`` is also high while an operation handed over in an earlier
+  cycle is still in its slice and while a response is owed.
   ``stat.flush_busy`` is low from the fourth cycle without an open flush, and
   the whole of ``stat`` is zero when nothing is open.
 * The record and error flag of a flush response are not checked.

@@ -1075,6 +1075,7 @@ module tb_rec #(
   // ---------------------------------------------------------------------------
   function automatic void event_step();
     int open_ids = 0;
+    int held = 0;
     check(!(evt.hit && evt.miss), "hit and miss in one cycle");
     hits_seen += longint'(evt.hit);
     misses_seen += longint'(evt.miss);
@@ -1123,6 +1124,12 @@ module tb_rec #(
     check(int'(stat.mshrs_used) >= open_ids, $sformatf(
           "stat.mshrs_used %0d with %0d AXI ids open", stat.mshrs_used, open_ids));
     check(open_ids == 0 || stat.busy, $sformatf("stat.busy low with %0d AXI ids open", open_ids));
+    held = open[SEQ].num() + open[FW].num();
+    for (int port = 0; port < 2; port++) begin
+      foreach (pend[port][i]) if (pend[port][i].cycle < cycle) held++;
+    end
+    check(held == 0 || stat.busy, $sformatf(
+          "stat.busy low with %0d operations in a slice or unanswered", held));
     if (stat.flush_busy) begin
       foreach (open[FW][id]) if (open[FW][id].op == REC_FLUSH) open[FW][id].busy_seen = 1;
     end
