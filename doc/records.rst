@@ -63,6 +63,15 @@ alone. A flush walks every set, writes back each dirty way and invalidates
 it, and answers once every write-back outstanding at its start or issued
 during the walk has its B response.
 
+The status outputs (``stat``) are driven from registers. The busy register is
+loaded from the port handshakes of the cycle as well as from the work held in
+the cache, so ``busy`` is set from the cycle after a port takes an operation
+and clears one cycle after the slices, the pipeline, the MSHRs, the waiters
+and the flush walker are all empty. ``flush_busy`` is set from the first cycle
+of a walk to the cycle in which its answer is given, and ``mshrs_used`` is the
+number of MSHRs in use in the previous cycle. REC_STATE.BUSY therefore never
+reads clear while an operation that the cache has taken is unfinished.
+
 9.2 Models
 ~~~~~~~~~~
 

@@ -1699,7 +1699,9 @@ detailed placement found no free site for 24 of them within its default
 reach of 500 sites and 100 rows. ``syn/pnr.mk`` therefore doubles that
 reach for eu_ingress, and the run with it has not been made.
 
-The status outputs of eu_rec (``stat``, busy and MSHRs used) are formed in
-the same cycle from the free counts of the waiters and the MSHRs, and miss
+The status outputs of eu_rec (``stat``, busy and MSHRs used) were formed in
+the same cycle from the free counts of the waiters and the MSHRs, and missed
 setup at WC by up to 302.7 ps at global route in ``make pnr UNIT=eu_rec``.
-They are to be driven from registers, and eu_rec is not routed until then.
+They are now driven from registers (section 9.1). Every other output of
+eu_rec is a register, a fixed AXI field or a port ready, which is the
+inverted skid flag of its slice. eu_rec has not been laid out again since.
