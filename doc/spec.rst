@@ -1211,10 +1211,10 @@ unknown through the reset in a gate-level run from X.
      - none
      - ``make synth UNIT=eu_out``
    * - eu_rec
-     - 51,389
+     - 51,717
      - 16 fakeregfile_128x64
-     - +201.5 ps
-     - ``u_mshr/state[5]`` to the ``stat`` output (MSHRs in use), 17 cells
+     - +420.3 ps
+     - ``m_axi_rid[0]`` to the ``evt.error_die[1]`` register, 17 cells
      - none
      - ``make synth UNIT=eu_rec``
    * - eu_seq
@@ -1704,4 +1704,7 @@ the same cycle from the free counts of the waiters and the MSHRs, and missed
 setup at WC by up to 302.7 ps at global route in ``make pnr UNIT=eu_rec``.
 They are now driven from registers (section 9.1). Every other output of
 eu_rec is a register, a fixed AXI field or a port ready, which is the
-inverted skid flag of its slice. eu_rec has not been laid out again since.
+inverted skid flag of its slice. The worst path to an output in ``make synth
+UNIT=eu_rec`` runs from that flag to ``fw_port.req_ready`` through 3 cells,
+with +766.1 ps of slack before placement. eu_rec has not been laid out again
+since.
