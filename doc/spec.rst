@@ -1703,3 +1703,10 @@ The status outputs of eu_rec (``stat``, busy and MSHRs used) are formed in
 the same cycle from the free counts of the waiters and the MSHRs, and miss
 setup at WC by up to 302.7 ps at global route in ``make pnr UNIT=eu_rec``.
 They are to be driven from registers, and eu_rec is not routed until then.
+
+Every output of eu_enc leaves a flop. ``enc_in_tready`` is loaded with the
+ready of the next cycle, formed from the next state of the source, the
+staging FIFO, the output beat and the output slice, because the ready of the
+present state ran from the output beat counter through its compares and
+would leave too little of the output budget behind the clock tree. The ready
+is the same in every cycle.

@@ -70,9 +70,10 @@ module eu_enc
   logic                  src_bad;
   logic                  short_end;
   logic                  long_end;
+  logic                  padding_next;
+  logic                  dropping_next;
   logic                  stage_in_ready;
 
-  assign enc_in_tready = dropping || (!padding && stage_in_ready);
   assign in_fire       = enc_in_tvalid && enc_in_tready;
   assign in_take       = in_fire && !dropping;
   assign src_fire      = in_take || (padding && stage_in_ready);
@@ -89,6 +90,21 @@ module eu_enc
     end
   end
 
+  always_comb begin
+    padding_next  = padding;
+    dropping_next = dropping;
+    if (src_fire && src_meta) begin
+      padding_next = 1'b0;
+    end else if (short_end) begin
+      padding_next = 1'b1;
+    end
+    if (long_end) begin
+      dropping_next = 1'b1;
+    end else if (in_fire && dropping && enc_in_tlast) begin
+      dropping_next = 1'b0;
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       src_beat <= '0;
@@ -97,6 +113,8 @@ module eu_enc
       cw_bad   <= 1'b0;
       cw_tid   <= '0;
     end else begin
+      padding  <= padding_next;
+      dropping <= dropping_next;
       if (src_fire) begin
         src_beat <= src_meta ? '0 : src_beat + 1'b1;
         if (src_beat == '0) begin
@@ -104,16 +122,9 @@ module eu_enc
         end
       end
       if (src_fire && src_meta) begin
-        padding <= 1'b0;
-        cw_bad  <= 1'b0;
+        cw_bad <= 1'b0;
       end else if (short_end) begin
-        padding <= 1'b1;
-        cw_bad  <= 1'b1;
-      end
-      if (long_end) begin
-        dropping <= 1'b1;
-      end else if (in_fire && dropping && enc_in_tlast) begin
-        dropping <= 1'b0;
+        cw_bad <= 1'b1;
       end
     end
   end
@@ -191,7 +202,10 @@ module eu_enc
   logic [BASE_ROWS-1:0][Z-1:0] parity_q;
   logic [  2*CRC_W-1:0]        crc_q;
   logic                        parity_ready;
+  logic                        parity_ready_next;
   logic                        parity_taken;
+
+  assign parity_ready_next = lambda_done || (parity_ready && !parity_taken);
 
   always_ff @(posedge clk) begin
     if (lambda_done) begin
@@ -205,10 +219,8 @@ module eu_enc
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       parity_ready <= 1'b0;
-    end else if (lambda_done) begin
-      parity_ready <= 1'b1;
-    end else if (parity_taken) begin
-      parity_ready <= 1'b0;
+    end else begin
+      parity_ready <= parity_ready_next;
     end
   end
 
@@ -253,6 +265,7 @@ module eu_enc
   // Output sequencing, 73 beats a codeword
   // ---------------------------------------------------------------------------
   logic [  BEAT_IDX_W-1:0]             out_beat;
+  logic [  BEAT_IDX_W-1:0]             out_beat_next;
   logic                                out_bad;
   logic [      WTAG_W-1:0]             out_tid;
   logic                                out_can;
@@ -301,9 +314,10 @@ module eu_enc
     end
   end
 
-  assign out_fire     = out_can && out_in_ready;
-  assign stage_pop    = out_fire && (out_beat <= META_IDX);
-  assign parity_taken = out_fire && out_next.last;
+  assign out_fire      = out_can && out_in_ready;
+  assign out_beat_next = !out_fire ? out_beat : (out_next.last ? '0 : out_beat + 1'b1);
+  assign stage_pop     = out_fire && (out_beat <= META_IDX);
+  assign parity_taken  = out_fire && out_next.last;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -311,11 +325,40 @@ module eu_enc
       out_bad  <= 1'b0;
       out_tid  <= '0;
     end else if (out_fire) begin
-      out_beat <= out_next.last ? '0 : out_beat + 1'b1;
+      out_beat <= out_beat_next;
       if (head_meta) begin
         out_bad <= stage_head.bad;
         out_tid <= stage_head.tid;
       end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Input ready, one cycle ahead
+  // ---------------------------------------------------------------------------
+  // enc_in_tready is a flop loaded with the next cycle's value of
+  // dropping || (!padding && stage_in_ready). The stage ready needs the pop
+  // only when the stage is full, and a full stage always has its parity lead,
+  // so the pop then depends on the output beat, the parity flag and the room
+  // in u_out_skid alone. The skid room follows the eu_skid rule: free after a
+  // load, otherwise taken by a push.
+  logic [STAGE_CNT_W-1:0] stage_count_next;
+  logic                   out_room_next;
+  logic                   full_pop_next;
+  logic                   in_ready_next;
+
+  assign stage_count_next = stage_count + STAGE_CNT_W'(src_fire) - STAGE_CNT_W'(stage_pop);
+  assign out_room_next    = enc_out_tready || !enc_out_tvalid || (out_in_ready && !out_can);
+  assign full_pop_next    = out_room_next &&
+      ((out_beat_next < META_IDX) || ((out_beat_next == META_IDX) && parity_ready_next));
+  assign in_ready_next    = dropping_next || (!padding_next &&
+      ((int'(stage_count_next) != STAGE_DEPTH) || full_pop_next));
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      enc_in_tready <= 1'b1;
+    end else begin
+      enc_in_tready <= in_ready_next;
     end
   end
 

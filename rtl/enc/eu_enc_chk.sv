@@ -19,7 +19,8 @@ module eu_enc_chk
     input logic              enc_out_tuser,
     input logic              enc_out_tlast,
     input logic              lambda_done,
-    input logic              parity_ready
+    input logic              parity_ready,
+    input logic              ready_now
 );
 
   localparam int HALF = BEAT_W / 2;
@@ -91,6 +92,10 @@ module eu_enc_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       out_fire && enc_out_tlast |-> out_done < in_started);
 
+  // The registered ready equals the ready formed from the present state
+  a_ready_ahead :
+  assert property (@(posedge clk) disable iff (!rst_n) enc_in_tready == ready_now);
+
   // One parity set in flight
   a_parity_free :
   assert property (@(posedge clk) disable iff (!rst_n) lambda_done |-> !parity_ready);
@@ -112,5 +117,6 @@ bind eu_enc eu_enc_chk u_eu_enc_chk (
     .enc_out_tuser (enc_out_tuser),
     .enc_out_tlast (enc_out_tlast),
     .lambda_done   (lambda_done),
-    .parity_ready  (parity_ready)
+    .parity_ready  (parity_ready),
+    .ready_now     (dropping || (!padding && stage_in_ready))
 );
