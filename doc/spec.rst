@@ -1710,3 +1710,12 @@ staging FIFO, the output beat and the output slice, because the ready of the
 present state ran from the output beat counter through its compares and
 would leave too little of the output budget behind the clock tree. The ready
 is the same in every cycle.
+
+Every output of eu_regs leaves a flop. PRDATA and PSLVERR are loaded in the
+setup phase from the read data and the address decode of the register groups,
+which give their read data without a register of their own. The interrupt
+line is loaded from the next status and enable, the patrol page count is held
+with a zero already given as one, and the record request valid and operation
+are flags loaded with the command. These ports were formed behind their flops
+by ORs, compares and lookups, which would add to the long wires of a core
+with 6,089 pins. Every port keeps its cycle.

@@ -92,8 +92,6 @@ module eu_regs
   logic         [APB_DATA_W-1:0] patrol_rdata;
 
   logic         [  NUM_IRQS-1:0] irq_events;
-  logic         [  NUM_IRQS-1:0] irq_status;
-  logic         [  NUM_IRQS-1:0] irq_enable;
   logic         [NUM_COUNTS-1:0] count_events;
   logic                          fw_done;
 
@@ -138,8 +136,6 @@ module eu_regs
       .NUM_DIES     (NUM_DIES),
       .NUM_SECTIONS (NUM_SECTIONS)
   ) u_info (
-      .clk         (clk),
-      .rst_n       (rst_n),
       .bus         (bus),
       .hit         (info_hit),
       .rdata       (info_rdata),
@@ -173,11 +169,8 @@ module eu_regs
       .hit   (irq_hit),
       .rdata (irq_rdata),
       .events(irq_events),
-      .status(irq_status),
-      .enable(irq_enable)
+      .irq   (irq)
   );
-
-  assign irq = |(irq_status & irq_enable);
 
   // ---------------------------------------------------------------------------
   // Configuration and time

@@ -32,15 +32,13 @@ module eu_regs_apb
   logic setup;
   logic access;
   logic mapped_q;
-  logic access_q;
-  logic read_q;
 
   assign setup      = psel && !penable;
   assign access     = psel && penable;
 
-  // Groups latch their read data at the end of the setup phase and decode
-  // writes in the access phase, which APB guarantees has the same address.
-  assign bus.rd     = setup && !pwrite;
+  // Read data is taken from the groups at the end of the setup phase, and
+  // writes are decoded in the access phase, which APB guarantees has the same
+  // address.
   assign bus.wr     = access && pwrite && mapped_q;
   assign bus.offset = {paddr[APB_ADDR_W-1:2], 2'b00};
   assign bus.wdata  = pwdata;
@@ -56,19 +54,18 @@ module eu_regs_apb
 
   // Access phase response
   // The response comes from flops loaded in the setup phase, which APB always
-  // follows with the access phase, so no APB input reaches it combinationally.
+  // follows with the access phase, so no APB input reaches it combinationally
+  // and every response bit leaves a flop.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      access_q <= 1'b0;
-      read_q   <= 1'b0;
+      pready  <= 1'b0;
+      pslverr <= 1'b0;
+      prdata  <= '0;
     end else begin
-      access_q <= setup;
-      read_q   <= setup && !pwrite;
+      pready  <= setup;
+      pslverr <= setup && !mapped;
+      prdata  <= (setup && !pwrite) ? rdata : '0;
     end
   end
-
-  assign pready  = access_q;
-  assign pslverr = access_q && !mapped_q;
-  assign prdata  = read_q ? rdata : '0;
 
 endmodule

@@ -167,13 +167,7 @@ module eu_regs_cfg
   // ---------------------------------------------------------------------------
   // Read data and configuration outputs
   // ---------------------------------------------------------------------------
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      rdata <= '0;
-    end else if (bus.rd) begin
-      rdata <= image;
-    end
-  end
+  assign rdata = image;
 
   assign bf_cfg.max_iter          = max_iter;
   assign bf_cfg.stall_limit       = stall_limit;

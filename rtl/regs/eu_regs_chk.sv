@@ -32,7 +32,8 @@ module eu_regs_chk
     input logic                        patrol_start,
     input logic                        patrol_stop,
     input logic       [  LIST_IDX_W:0] patrol_length,
-    input logic       [      PAGE_W:0] patrol_pages
+    input logic       [      PAGE_W:0] patrol_pages,
+    input logic       [      PAGE_W:0] pages_written
 );
 
   logic    pending;
@@ -88,6 +89,10 @@ module eu_regs_chk
   a_pages_range :
   assert property (@(posedge clk) disable iff (!rst_n)
       patrol_pages != '0 && patrol_pages <= (PAGE_W + 1)'(1 << PAGE_W));
+
+  a_pages_zero_as_one :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      patrol_pages == ((pages_written == '0) ? (PAGE_W + 1)'(1) : pages_written));
 
   // Interrupt level
   a_irq_level :
@@ -145,8 +150,8 @@ bind eu_regs eu_regs_chk u_eu_regs_chk (
     .pslverr      (pslverr),
     .prdata       (prdata),
     .irq          (irq),
-    .irq_status   (irq_status),
-    .irq_enable   (irq_enable),
+    .irq_status   (u_irq.status),
+    .irq_enable   (u_irq.enable),
     .time_us      (time_us),
     .req_valid    (fw_rec.req_valid),
     .req_ready    (fw_rec.req_ready),
@@ -160,5 +165,6 @@ bind eu_regs eu_regs_chk u_eu_regs_chk (
     .patrol_start (patrol_cfg.start),
     .patrol_stop  (patrol_cfg.stop),
     .patrol_length(patrol_cfg.length),
-    .patrol_pages (patrol_cfg.pages)
+    .patrol_pages (patrol_cfg.pages),
+    .pages_written(u_patrol.pages)
 );

@@ -17,8 +17,6 @@ module eu_regs_info
     parameter int NUM_DIES      = 64,
     parameter int NUM_SECTIONS  = 4
 ) (
-    input  logic                              clk,
-    input  logic                              rst_n,
     // A read-only group ignores the write fields of the bus.
     // verilator lint_off UNUSEDSIGNAL
     input  eu_regs_bus_t                      bus,
@@ -78,12 +76,6 @@ module eu_regs_info
     endcase
   end
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      rdata <= '0;
-    end else if (bus.rd) begin
-      rdata <= value;
-    end
-  end
+  assign rdata = value;
 
 endmodule

@@ -12,16 +12,19 @@ module eu_regs_irq
     output logic                          hit,
     output logic         [APB_DATA_W-1:0] rdata,
     input  logic         [  NUM_IRQS-1:0] events,
-    output logic         [  NUM_IRQS-1:0] status,
-    output logic         [  NUM_IRQS-1:0] enable
+    output logic                          irq
 );
 
+  logic [  NUM_IRQS-1:0] status;
+  logic [  NUM_IRQS-1:0] enable;
   logic                  status_sel;
   logic                  enable_sel;
   logic [APB_DATA_W-1:0] status_word;
   logic [APB_DATA_W-1:0] enable_word;
   logic [  NUM_IRQS-1:0] enable_next;
   logic [  NUM_IRQS-1:0] clear;
+  logic [  NUM_IRQS-1:0] status_d;
+  logic [  NUM_IRQS-1:0] enable_d;
 
   assign status_sel  = (bus.offset == IRQ_STATUS_OFFSET);
   assign enable_sel  = (bus.offset == IRQ_ENABLE_OFFSET);
@@ -40,25 +43,23 @@ module eu_regs_irq
   end
 
   // An event in the cycle of its clear keeps the bit set, so none is lost
+  assign status_d = (status & ~clear) | events;
+  assign enable_d = (bus.wr && enable_sel) ? enable_next : enable;
+
+  // The line is formed from the next status and enable, so it leaves a flop
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       status <= '0;
       enable <= '0;
+      irq    <= 1'b0;
     end else begin
-      status <= (status & ~clear) | events;
-      if (bus.wr && enable_sel) begin
-        enable <= enable_next;
-      end
+      status <= status_d;
+      enable <= enable_d;
+      irq    <= |(status_d & enable_d);
     end
   end
 
   // Read data
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      rdata <= '0;
-    end else if (bus.rd) begin
-      rdata <= status_sel ? status_word : (enable_sel ? enable_word : '0);
-    end
-  end
+  assign rdata = status_sel ? status_word : (enable_sel ? enable_word : '0);
 
 endmodule

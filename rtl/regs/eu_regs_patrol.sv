@@ -29,6 +29,7 @@ module eu_regs_patrol
   logic                               stop;
   logic             [   LENGTH_W-1:0] length;
   logic             [    PAGES_W-1:0] pages;
+  logic             [    PAGES_W-1:0] pages_used;
   eu_patrol_entry_t [PATROL_LIST-1:0] list;
 
   logic                               ctrl_sel;
@@ -81,17 +82,20 @@ module eu_regs_patrol
   // ---------------------------------------------------------------------------
   // Writes
   // ---------------------------------------------------------------------------
+  // A page count of zero is given to eu_patrol as one, from a flop of its own
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      length <= '0;
-      pages  <= PATROL_PAGES_RESET;
-      list   <= '0;
+      length     <= '0;
+      pages      <= PATROL_PAGES_RESET;
+      pages_used <= (PATROL_PAGES_RESET == '0) ? PAGES_W'(1) : PATROL_PAGES_RESET;
+      list       <= '0;
     end else if (bus.wr) begin
       if (ctrl_sel) begin
         length <= length_next;
       end
       if (pages_sel) begin
-        pages <= pages_next;
+        pages      <= pages_next;
+        pages_used <= (pages_next == '0) ? PAGES_W'(1) : pages_next;
       end
       if (list_sel) begin
         list[entry].block <= next[BLOCK_W-1:0];
@@ -114,19 +118,12 @@ module eu_regs_patrol
   // ---------------------------------------------------------------------------
   // Read data and configuration outputs
   // ---------------------------------------------------------------------------
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      rdata <= '0;
-    end else if (bus.rd) begin
-      rdata <= image;
-    end
-  end
+  assign rdata = image;
 
-  // A page count of zero is given to eu_patrol as one
   assign patrol_cfg.start  = start;
   assign patrol_cfg.stop   = stop;
   assign patrol_cfg.length = length;
-  assign patrol_cfg.pages  = (pages == '0) ? PAGES_W'(1) : pages;
+  assign patrol_cfg.pages  = pages_used;
   assign patrol_cfg.list   = list;
 
 endmodule

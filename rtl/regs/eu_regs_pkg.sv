@@ -9,7 +9,6 @@ package eu_regs_pkg;
   // Register bus from the APB slave to the register groups
   // ---------------------------------------------------------------------------
   typedef struct packed {
-    logic                  rd;
     logic                  wr;
     logic [APB_ADDR_W-1:0] offset;
     logic [APB_DATA_W-1:0] wdata;

@@ -25,12 +25,6 @@ module eu_regs_rec
   // Record operation of each command code
   localparam rec_op_e REQUEST_OP[4] = '{REC_FW_READ, REC_FW_WRITE, REC_RESET, REC_FLUSH};
 
-  typedef enum logic [1:0] {
-    FW_IDLE    = 2'd0,
-    FW_REQUEST = 2'd1,
-    FW_WAIT    = 2'd2
-  } fw_state_e;
-
   // ---------------------------------------------------------------------------
   // Register state
   // ---------------------------------------------------------------------------
@@ -47,7 +41,8 @@ module eu_regs_rec
   logic                        error_write;
   logic       [     DIE_W-1:0] error_die;
   logic       [   BLOCK_W-1:0] error_block;
-  fw_state_e                   state;
+  logic                        requesting;
+  logic                        waiting;
 
   logic                        busy;
   logic                        start;
@@ -59,7 +54,7 @@ module eu_regs_rec
   logic                        cmd_sel;
   rec_op_e                     request_op;
 
-  assign busy    = (state != FW_IDLE);
+  assign busy    = requesting || waiting;
   assign cmd_sel = (bus.offset == REC_CMD_OFFSET);
 
   // ---------------------------------------------------------------------------
@@ -106,6 +101,7 @@ module eu_regs_rec
       base_hi        <= '0;
       block_bits     <= BLOCK_BITS_RESET;
       cmd_op         <= FW_OP_READ;
+      request_op     <= REQUEST_OP[FW_OP_READ];
       cmd_die        <= '0;
       cmd_block      <= '0;
       write_record   <= '0;
@@ -122,6 +118,7 @@ module eu_regs_rec
       end
       if (start) begin
         cmd_op         <= fw_op_e'(next[1:0]);
+        request_op     <= REQUEST_OP[next[1:0]];
         cmd_die        <= next[REC_CMD_DIE_LSB+:DIE_W];
         cmd_block      <= next[REC_CMD_BLK_LSB+:BLOCK_W];
         request_record <= write_record;
@@ -132,46 +129,39 @@ module eu_regs_rec
   // ---------------------------------------------------------------------------
   // Command sequence
   // ---------------------------------------------------------------------------
-  assign request_op       = REQUEST_OP[cmd_op];
-
+  // The request and wait phases are flags of their own, so req_valid and the
+  // request code leave flops
   assign expects_response = (cmd_op == FW_OP_READ) || (cmd_op == FW_OP_FLUSH);
-  assign accepted         = (state == FW_REQUEST) && fw_rec.req_ready;
-  assign answered         = (state == FW_WAIT) && fw_rec.rsp_valid && (fw_rec.rsp_op == request_op);
+  assign accepted         = requesting && fw_rec.req_ready;
+  assign answered         = waiting && fw_rec.rsp_valid && (fw_rec.rsp_op == request_op);
   assign done             = (accepted && !expects_response) || answered;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      state           <= FW_IDLE;
+      requesting      <= 1'b0;
+      waiting         <= 1'b0;
       response_record <= '0;
       response_error  <= 1'b0;
     end else begin
-      case (state)
-        FW_IDLE: begin
-          if (start) begin
-            state <= FW_REQUEST;
-          end
+      if (start) begin
+        requesting <= 1'b1;
+      end else if (accepted) begin
+        requesting <= 1'b0;
+      end
+      if (accepted && expects_response) begin
+        waiting <= 1'b1;
+      end else if (answered) begin
+        waiting <= 1'b0;
+      end
+      if (accepted && !expects_response) begin
+        response_error <= 1'b0;
+      end
+      if (answered) begin
+        response_error <= fw_rec.rsp_err;
+        if (cmd_op == FW_OP_READ) begin
+          response_record <= fw_rec.rsp_record;
         end
-        FW_REQUEST: begin
-          if (accepted) begin
-            if (expects_response) begin
-              state <= FW_WAIT;
-            end else begin
-              state          <= FW_IDLE;
-              response_error <= 1'b0;
-            end
-          end
-        end
-        FW_WAIT: begin
-          if (answered) begin
-            state          <= FW_IDLE;
-            response_error <= fw_rec.rsp_err;
-            if (cmd_op == FW_OP_READ) begin
-              response_record <= fw_rec.rsp_record;
-            end
-          end
-        end
-        default: state <= FW_IDLE;
-      endcase
+      end
     end
   end
 
@@ -193,20 +183,14 @@ module eu_regs_rec
   // ---------------------------------------------------------------------------
   // Record port, read data and configuration
   // ---------------------------------------------------------------------------
-  assign fw_rec.req_valid  = (state == FW_REQUEST);
+  assign fw_rec.req_valid  = requesting;
   assign fw_rec.req_op     = request_op;
   assign fw_rec.req_id     = '0;
   assign fw_rec.req_die    = cmd_die;
   assign fw_rec.req_block  = cmd_block;
   assign fw_rec.req_record = request_record;
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      rdata <= '0;
-    end else if (bus.rd) begin
-      rdata <= image;
-    end
-  end
+  assign rdata = image;
 
   assign rec_cfg.table_base = {base_hi, base_lo};
   assign rec_cfg.block_bits = block_bits;

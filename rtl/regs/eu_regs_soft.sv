@@ -83,13 +83,7 @@ module eu_regs_soft
   // ---------------------------------------------------------------------------
   // Read data and configuration outputs
   // ---------------------------------------------------------------------------
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      rdata <= '0;
-    end else if (bus.rd) begin
-      rdata <= image;
-    end
-  end
+  assign rdata = image;
 
   assign ms_cfg.max_iter = max_iter;
   assign ms_cfg.offset   = offset;

@@ -57,12 +57,6 @@ module eu_regs_stat
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      rdata <= '0;
-    end else if (bus.rd) begin
-      rdata <= value;
-    end
-  end
+  assign rdata = value;
 
 endmodule

@@ -80,13 +80,7 @@ module eu_regs_stripe
   // ---------------------------------------------------------------------------
   // Read data and configuration outputs
   // ---------------------------------------------------------------------------
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      rdata <= '0;
-    end else if (bus.rd) begin
-      rdata <= image;
-    end
-  end
+  assign rdata = image;
 
   assign stripe_cfg = groups;
 
