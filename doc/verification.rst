@@ -180,7 +180,8 @@ Test                Checks
 code-check          Structure, girth, encoder solvability and regeneration of the
                     code table
 lib_fifo            FIFO and skid buffer against a queue, with backpressure, in the
-                    flop form and in the RAM-backed form used over 4,096 bits
+                    flop form, the registered-head form with its next head, and
+                    the RAM-backed form used over 4,096 bits
 lib_fifo_asap7      The same with the ASAP7 macro tiling and the macro models
 lib_arb             Round-robin arbiter against a pointer model
 lib_crc             CRC steps against a bit-serial loop, and the check values

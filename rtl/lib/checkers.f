@@ -7,6 +7,7 @@ rtl/lib/eu_order_chk.sv
 rtl/lib/eu_ram_1rw_chk.sv
 rtl/lib/eu_ram_1r1w_chk.sv
 rtl/lib/eu_fifo_chk.sv
+rtl/lib/eu_fifo_head_chk.sv
 rtl/lib/eu_fifo_ram_chk.sv
 rtl/lib/eu_skid_chk.sv
 rtl/lib/eu_slice_pair_chk.sv

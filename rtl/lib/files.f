@@ -7,6 +7,7 @@ rtl/lib/eu_ram_1rw.sv
 rtl/lib/eu_ram_1r1w.sv
 rtl/lib/eu_fifo_ram.sv
 rtl/lib/eu_fifo.sv
+rtl/lib/eu_fifo_head.sv
 rtl/lib/eu_skid.sv
 rtl/lib/eu_slice_pair.sv
 rtl/lib/eu_rr_arb.sv

@@ -1,5 +1,5 @@
 // =============================================================================
-// tb_lib_fifo.sv : eu_fifo and eu_skid against a queue model
+// tb_lib_fifo.sv : eu_fifo, eu_fifo_head and eu_skid against a queue model
 // =============================================================================
 
 `include "dv/unit/lib/eu_unit_common.svh"
@@ -11,6 +11,7 @@ module tb_lib_fifo_case #(
     parameter int          DEPTH  = 4,
     parameter int          WIDTH  = 16,
     parameter bit          SKID   = 1'b0,
+    parameter bit          HEAD   = 1'b0,
     parameter int unsigned SEED   = 1,
     parameter int          CYCLES = 4000
 ) (
@@ -31,6 +32,8 @@ module tb_lib_fifo_case #(
   logic                    out_ready;
   logic        [WIDTH-1:0] out_data;
   logic        [CNT_W-1:0] count;
+  logic                    next_valid;
+  logic        [WIDTH-1:0] next_data;
 
   logic        [WIDTH-1:0] model     [$];
   int unsigned             rng;
@@ -51,7 +54,26 @@ module tb_lib_fifo_case #(
         .out_ready(out_ready),
         .out_data (out_data)
     );
-    assign count = '0;
+    assign count      = '0;
+    assign next_valid = 1'b0;
+    assign next_data  = '0;
+  end else if (HEAD) begin : g_head
+    eu_fifo_head #(
+        .WIDTH(WIDTH),
+        .DEPTH(DEPTH)
+    ) u_dut (
+        .clk       (clk),
+        .rst_n     (rst_n),
+        .in_valid  (in_valid),
+        .in_ready  (in_ready),
+        .in_data   (in_data),
+        .out_valid (out_valid),
+        .out_ready (out_ready),
+        .out_data  (out_data),
+        .count     (count),
+        .next_valid(next_valid),
+        .next_data (next_data)
+    );
   end else begin : g_fifo
     eu_fifo #(
         .WIDTH(WIDTH),
@@ -67,6 +89,8 @@ module tb_lib_fifo_case #(
         .out_data (out_data),
         .count    (count)
     );
+    assign next_valid = 1'b0;
+    assign next_data  = '0;
   end
 
   function automatic int unsigned next_rand();
@@ -79,7 +103,8 @@ module tb_lib_fifo_case #(
       passed++;
     end else begin
       failed++;
-      $display("FAIL depth %0d width %0d skid %0d t=%0t: %s", DEPTH, WIDTH, SKID, $time, what);
+      $display("FAIL depth %0d width %0d skid %0d head %0d t=%0t: %s", DEPTH, WIDTH, SKID, HEAD,
+               $time, what);
     end
   endtask
 
@@ -137,6 +162,14 @@ module tb_lib_fifo_case #(
       if (in_valid && in_ready) begin
         model.push_back(in_data);
       end
+
+      // The next head of the registered form is the model head after the edge
+      if (HEAD) begin
+        check(next_valid == (model.size() > 0), "next_valid against model occupancy");
+        if (next_valid && model.size() > 0) begin
+          check(next_data == model[0], $sformatf("next_data %h expected %h", next_data, model[0]));
+        end
+      end
     end
 
     // Steady traffic must move one word a cycle
@@ -151,7 +184,7 @@ endmodule
 // -----------------------------------------------------------------------------
 module tb_lib_fifo;
 
-  localparam int CASES = 9;
+  localparam int CASES = 12;
   localparam int WATCHDOG_PS = 200_000;
 
   logic             clk;
@@ -258,6 +291,43 @@ module tb_lib_fifo;
       .finished(finished[5]),
       .passed  (passed[5]),
       .failed  (failed[5])
+  );
+
+  // Registered head forms
+  tb_lib_fifo_case #(
+      .DEPTH(1),
+      .HEAD (1'b1),
+      .SEED (111)
+  ) u_head_1 (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .finished(finished[9]),
+      .passed  (passed[9]),
+      .failed  (failed[9])
+  );
+  tb_lib_fifo_case #(
+      .DEPTH(4),
+      .WIDTH(150),
+      .HEAD (1'b1),
+      .SEED (122)
+  ) u_head_4 (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .finished(finished[10]),
+      .passed  (passed[10]),
+      .failed  (failed[10])
+  );
+  tb_lib_fifo_case #(
+      .DEPTH(32),
+      .WIDTH(9),
+      .HEAD (1'b1),
+      .SEED (133)
+  ) u_head_32 (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .finished(finished[11]),
+      .passed  (passed[11]),
+      .failed  (failed[11])
   );
 
   `EU_UNIT_CLOCK(clk)
