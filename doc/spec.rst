@@ -1719,3 +1719,13 @@ with a zero already given as one, and the record request valid and operation
 are flags loaded with the command. These ports were formed behind their flops
 by ORs, compares and lookups, which would add to the long wires of a core
 with 6,089 pins. Every port keeps its cycle.
+
+The member beat buffer and the two notice queues of eu_out hold their heads
+in registers (``eu_fifo_head``). The member port therefore leaves flops, and
+the notice port is loaded with the choice between the next heads of the clean
+and the other notice queue. The clean reader loads its read request with the
+next credit and its last and release flags with the next beat. The notice
+room and the status queue room are flops loaded from the next counts, which
+leaves ``dec.ready`` and ``status_req.ready`` two gates from their flops.
+These ports were formed from queue heads selected by a read pointer or by the
+other queue's valid, or from sums of counts. Every port keeps its cycle.

@@ -1,1 +1,2 @@
 rtl/out/eu_out_chk.sv
+rtl/out/eu_out_clean_chk.sv

@@ -157,7 +157,11 @@ module eu_out
   // Decoder results and the result buffer
   // ---------------------------------------------------------------------------
   logic                          note_room;
+  // The present reservation count is for the checker
+  // verilator lint_off UNUSEDSIGNAL
   logic         [           1:0] dec_note_reserved;
+  // verilator lint_on UNUSEDSIGNAL
+  logic         [           1:0] dec_reserved_next;
   logic                          dec_ctx_valid;
   logic         [     JOB_W-1:0] dec_ctx_job;
   logic                          dec_note_valid;
@@ -196,6 +200,7 @@ module eu_out
       .dec                (dec),
       .note_room          (note_room),
       .note_reserved      (dec_note_reserved),
+      .reserved_next      (dec_reserved_next),
       .ctx_rd_valid       (dec_ctx_valid),
       .ctx_rd_job         (dec_ctx_job),
       .ctx_tag            (ctx_rd_tag[1]),
@@ -247,6 +252,7 @@ module eu_out
   // Status requests, claimed one cycle after the context read
   // ---------------------------------------------------------------------------
   logic                          status_pending;
+  logic                          status_pending_next;
   logic                          status_fresh;
   logic       [       JOB_W-1:0] status_job;
   outcome_e                      status_outcome;
@@ -260,18 +266,31 @@ module eu_out
   logic                          status_accept;
   logic                          status_won;
   eu_status_t                    status_word;
-  logic       [STATUS_CNT_W-1:0] status_count;
+  logic       [STATUS_CNT_W-1:0] status_count_next;
   logic       [  NOTE_CNT_W-1:0] note_count;
-
-  assign note_room = (int'(note_count) + int'(dec_note_reserved) + int'(status_pending)) <
-      NOTE_DEPTH;
+  logic       [  NOTE_CNT_W-1:0] note_count_next;
+  logic                          status_room;
 
   // A decode notice takes the notice queue first, and a held decoder header
   // takes the notice room and the shared context port first.
   assign status_claim = status_pending && !dec_note_valid;
-  assign status_req.ready = (!status_pending || status_claim) && note_room &&
-      ((int'(status_count) + int'(status_pending)) < STATUS_DEPTH) && !dec_hdr_held;
+  assign status_req.ready = (!status_pending || status_claim) && note_room && status_room &&
+      !dec_hdr_held;
   assign status_accept = status_req.valid && status_req.ready;
+  assign status_pending_next = status_accept || (status_pending && !status_claim);
+
+  // The notice room and the status room are flops loaded from the next
+  // counts, so that dec.ready and status_req.ready leave a short cone of flops
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      note_room   <= 1'b1;
+      status_room <= 1'b1;
+    end else begin
+      note_room <= (int'(note_count_next) + int'(dec_reserved_next) + int'(status_pending_next)) <
+          NOTE_DEPTH;
+      status_room <= (int'(status_count_next) + int'(status_pending_next)) < STATUS_DEPTH;
+    end
+  end
 
   assign ctx_rd_valid[1] = dec_ctx_valid || status_accept;
   assign ctx_rd_job[1] = dec_ctx_valid ? dec_ctx_job : status_req.job;
@@ -284,7 +303,7 @@ module eu_out
       status_pending <= 1'b0;
       status_fresh   <= 1'b0;
     end else begin
-      status_pending <= status_accept || (status_pending && !status_claim);
+      status_pending <= status_pending_next;
       status_fresh   <= status_accept;
     end
   end
@@ -328,28 +347,28 @@ module eu_out
       .NUM_SECTIONS(NUM_SECTIONS),
       .STATUS_DEPTH(STATUS_DEPTH)
   ) u_fill (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .section_valid (release_valid && !release_member),
-      .section_id    (release_section),
-      .section_tag   (release_tag),
-      .section_status(release_status),
-      .status_valid  (status_won),
-      .status_tag    (status_tag),
-      .status_status (status_word),
-      .status_count  (status_count),
-      .buf_req       (host_buf_req),
-      .buf_gnt       (host_buf_gnt),
-      .buf_raddr     (host_buf_raddr),
-      .buf_rdata     (buf_rdata),
-      .free_valid    (host_free_valid),
-      .free_section  (host_free_section),
-      .beat_valid    (fill_beat_valid),
-      .beat_ready    (fill_beat_ready),
-      .beat_data     (fill_beat_data),
-      .beat_tag      (fill_beat_tag),
-      .beat_status   (fill_beat_status),
-      .beat_last     (fill_beat_last)
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .section_valid    (release_valid && !release_member),
+      .section_id       (release_section),
+      .section_tag      (release_tag),
+      .section_status   (release_status),
+      .status_valid     (status_won),
+      .status_tag       (status_tag),
+      .status_status    (status_word),
+      .status_count_next(status_count_next),
+      .buf_req          (host_buf_req),
+      .buf_gnt          (host_buf_gnt),
+      .buf_raddr        (host_buf_raddr),
+      .buf_rdata        (buf_rdata),
+      .free_valid       (host_free_valid),
+      .free_section     (host_free_section),
+      .beat_valid       (fill_beat_valid),
+      .beat_ready       (fill_beat_ready),
+      .beat_data        (fill_beat_data),
+      .beat_tag         (fill_beat_tag),
+      .beat_status      (fill_beat_status),
+      .beat_last        (fill_beat_last)
   );
 
   // ---------------------------------------------------------------------------
@@ -379,35 +398,44 @@ module eu_out
   // Notices, clean ones first
   // ---------------------------------------------------------------------------
   clean_note_t clean_note_in;
-  clean_note_t clean_note_head;
+  clean_note_t clean_note_next;
+  logic        clean_note_next_valid;
   logic        clean_note_head_valid;
   logic        clean_note_pop;
   logic        clean_note_in_ready;
   note_t       note_in;
-  note_t       note_head;
+  note_t       note_next;
+  logic        note_next_valid;
   logic        note_head_valid;
   logic        note_push;
   logic        note_pop;
   logic        note_in_ready;
+  // The queue heads are for the checker
+  // verilator lint_off UNUSEDSIGNAL
+  clean_note_t clean_note_head;
+  note_t       note_head;
+  // verilator lint_on UNUSEDSIGNAL
 
   assign clean_note_in = '{job: clean_note_job, lost: clean_note_lost};
 
-  eu_fifo #(
+  eu_fifo_head #(
       .WIDTH($bits(clean_note_t)),
       .DEPTH(CLEAN_NOTE_DEPTH)
   ) u_clean_notes (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (clean_note_valid && clean_note_in_ready),
-      .in_ready (clean_note_in_ready),
-      .in_data  (clean_note_in),
-      .out_valid(clean_note_head_valid),
-      .out_ready(clean_note_pop),
-      .out_data (clean_note_head),
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .in_valid  (clean_note_valid && clean_note_in_ready),
+      .in_ready  (clean_note_in_ready),
+      .in_data   (clean_note_in),
+      .out_valid (clean_note_head_valid),
+      .out_ready (clean_note_pop),
+      .out_data  (clean_note_head),
       // The arbiter needs no fill level
       // verilator lint_off PINCONNECTEMPTY
-      .count    ()
+      .count     (),
       // verilator lint_on PINCONNECTEMPTY
+      .next_valid(clean_note_next_valid),
+      .next_data (clean_note_next)
   );
 
   assign note_push = dec_note_valid || status_claim;
@@ -430,36 +458,48 @@ module eu_out
     end
   end
 
-  eu_fifo #(
+  eu_fifo_head #(
       .WIDTH($bits(note_t)),
       .DEPTH(NOTE_DEPTH)
   ) u_notes (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (note_push && note_in_ready),
-      .in_ready (note_in_ready),
-      .in_data  (note_in),
-      .out_valid(note_head_valid),
-      .out_ready(note_pop),
-      .out_data (note_head),
-      .count    (note_count)
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .in_valid  (note_push && note_in_ready),
+      .in_ready  (note_in_ready),
+      .in_data   (note_in),
+      .out_valid (note_head_valid),
+      .out_ready (note_pop),
+      .out_data  (note_head),
+      .count     (note_count),
+      .next_valid(note_next_valid),
+      .next_data (note_next)
   );
 
-  assign note.valid     = clean_note_head_valid || note_head_valid;
-  assign clean_note_pop = clean_note_head_valid && note.ready;
-  assign note_pop       = !clean_note_head_valid && note_head_valid && note.ready;
+  assign clean_note_pop  = clean_note_head_valid && note.ready;
+  assign note_pop        = !clean_note_head_valid && note_head_valid && note.ready;
+  assign note_count_next = note_count + NOTE_CNT_W'(note_push && note_in_ready) -
+      NOTE_CNT_W'(note_pop);
 
-  always_comb begin
-    if (clean_note_head_valid) begin
-      note.job        = clean_note_head.job;
-      note.source     = NOTE_BYPASS;
-      note.result     = clean_note_head.lost ? NOTE_LOST : NOTE_DONE;
-      note.iterations = '0;
+  // The port is loaded with the choice between the next heads of both queues
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      note.valid <= 1'b0;
     end else begin
-      note.job        = note_head.job;
-      note.source     = note_head.src;
-      note.result     = note_head.result;
-      note.iterations = note_head.iterations;
+      note.valid <= clean_note_next_valid || note_next_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (clean_note_next_valid) begin
+      note.job        <= clean_note_next.job;
+      note.source     <= NOTE_BYPASS;
+      note.result     <= clean_note_next.lost ? NOTE_LOST : NOTE_DONE;
+      note.iterations <= '0;
+    end else begin
+      note.job        <= note_next.job;
+      note.source     <= note_next.src;
+      note.result     <= note_next.result;
+      note.iterations <= note_next.iterations;
     end
   end
 

@@ -31,6 +31,20 @@ module eu_out_chk
     input logic                                             dec_note_valid,
     input logic                                             status_accept,
     input logic                                             status_claim,
+    input logic                                             note_valid,
+    input logic       [               JOB_W-1:0]            note_job,
+    input note_src_e                                        note_source,
+    input note_result_e                                     note_result,
+    input logic       [              ITER_W-1:0]            note_iterations,
+    input logic                                             head_valid,
+    input logic       [               JOB_W-1:0]            head_job,
+    input note_src_e                                        head_source,
+    input note_result_e                                     head_result,
+    input logic       [              ITER_W-1:0]            head_iterations,
+    input logic                                             note_room,
+    input logic                                             note_room_now,
+    input logic                                             status_room,
+    input logic                                             status_room_now,
     // Decoder intake
     input logic                                             dec_valid,
     input logic                                             dec_ready,
@@ -321,6 +335,22 @@ module eu_out_chk
   a_note_room :
   assert property (@(posedge clk) disable iff (!rst_n) note_push |-> note_in_ready);
 
+  // The notice port and the room flags, loaded a cycle ahead, equal the
+  // values formed from the present queue heads and counts
+  a_note_ahead :
+  assert property (@(posedge clk) disable iff (!rst_n) note_valid == head_valid);
+
+  a_note_word_ahead :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      note_valid |-> note_job == head_job && note_source == head_source &&
+      note_result == head_result && note_iterations == head_iterations);
+
+  a_note_room_ahead :
+  assert property (@(posedge clk) disable iff (!rst_n) note_room == note_room_now);
+
+  a_status_room_ahead :
+  assert property (@(posedge clk) disable iff (!rst_n) status_room == status_room_now);
+
   a_dup_backlog :
   assert property (@(posedge clk) disable iff (!rst_n) dup_backlog < 3'd6);
 
@@ -534,6 +564,22 @@ bind eu_out eu_out_chk #(
     .dec_note_valid     (dec_note_valid),
     .status_accept      (status_accept),
     .status_claim       (status_claim),
+    .note_valid         (note.valid),
+    .note_job           (note.job),
+    .note_source        (note.source),
+    .note_result        (note.result),
+    .note_iterations    (note.iterations),
+    .head_valid         (clean_note_head_valid || note_head_valid),
+    .head_job           (clean_note_head_valid ? clean_note_head.job : note_head.job),
+    .head_source        (clean_note_head_valid ? NOTE_BYPASS : note_head.src),
+    .head_result        (clean_note_head_valid ? (clean_note_head.lost ? NOTE_LOST : NOTE_DONE) :
+                             note_head.result),
+    .head_iterations    (clean_note_head_valid ? '0 : note_head.iterations),
+    .note_room          (note_room),
+    .note_room_now      ((int'(note_count) + int'(dec_note_reserved) + int'(status_pending)) <
+                             NOTE_DEPTH),
+    .status_room        (status_room),
+    .status_room_now    ((int'(u_fill.status_count) + int'(status_pending)) < STATUS_DEPTH),
     .dec_valid          (dec.valid),
     .dec_ready          (dec.ready),
     .dec_hdr            (dec.hdr),

@@ -137,55 +137,72 @@ module eu_out_clean
   // Reader, one beat a cycle while the beat buffer has room
   // ---------------------------------------------------------------------------
   logic                     read_active;
+  logic                     read_active_next;
   read_t                    read_cur;
   logic    [BEAT_IDX_W-1:0] read_beat;
-  logic                     read_credit;
+  logic                     read_meta;
+  logic                     read_req;
   logic                     read_fire;
   logic                     read_done;
   logic                     read_next;
+  int                       held_next;
   flight_t                  flight_in;
   flight_t                  flight_head;
   logic    [ BUF_CNT_W-1:0] flight_count;
   logic    [ BUF_CNT_W-1:0] buf_count;
-  logic                     buf_in_ready;
   // The credit keeps the reads in flight within the buffer depth, so the
-  // context queue never refuses a read and its flags are left to the checker
+  // context queue and the beat buffer never refuse a beat and their flags are
+  // left to the checker
   // verilator lint_off UNUSEDSIGNAL
+  logic                     buf_in_ready;
   logic                     flight_in_ready;
   logic                     flight_valid;
   // verilator lint_on UNUSEDSIGNAL
 
-  assign read_credit    = ((int'(flight_count) + int'(buf_count)) < BUF_DEPTH) && buf_in_ready;
-  assign clean_rd.req   = read_active && read_credit;
+  assign clean_rd.req   = read_req;
   assign clean_rd.slot  = read_cur.slot;
   assign clean_rd.plane = PLANE_HARD;
   assign clean_rd.beat  = read_beat;
-  assign clean_rd.last  = (read_beat == META_IDX);
-  assign clean_rd.rel   = (read_beat == META_IDX);
+  assign clean_rd.last  = read_meta;
+  assign clean_rd.rel   = read_meta;
 
-  assign read_fire  = clean_rd.req && clean_rd.gnt;
-  assign read_done  = read_fire && (read_beat == META_IDX);
+  assign read_fire  = read_req && clean_rd.gnt;
+  assign read_done  = read_fire && read_meta;
   assign read_next  = !read_active || read_done;
   assign queue_pop  = read_next && queue_valid;
   assign queue_push = host_won && !(read_next && !queue_valid);
 
+  // The request and the beat 64 flag are loaded one cycle ahead, so the slot
+  // store sees them from flops. A returned beat moves from the flight count to
+  // the buffer count and leaves their sum unchanged.
+  assign read_active_next = read_next ? (queue_valid || host_won) : read_active;
+  assign held_next = int'(flight_count) + int'(buf_count) + int'(read_fire) -
+      int'(beat_valid && beat_ready);
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       read_active <= 1'b0;
+      read_req    <= 1'b0;
       read_beat   <= '0;
+      read_meta   <= 1'b0;
       read_cur    <= '0;
-    end else if (read_next) begin
-      read_active <= queue_valid || host_won;
-      read_beat   <= '0;
-      read_cur    <= queue_valid ? queue_head : won_read;
-    end else if (read_fire) begin
-      read_beat <= read_beat + 1'b1;
+    end else begin
+      read_active <= read_active_next;
+      read_req    <= read_active_next && (held_next < BUF_DEPTH);
+      if (read_next) begin
+        read_beat <= '0;
+        read_meta <= 1'b0;
+        read_cur  <= queue_valid ? queue_head : won_read;
+      end else if (read_fire) begin
+        read_beat <= read_beat + 1'b1;
+        read_meta <= (read_beat == META_IDX - 1'b1);
+      end
     end
   end
 
   // Beat context waits here for its data, which returns in request order
   assign flight_in = '{
-          last: (read_beat == META_IDX),
+          last: read_meta,
           tag: read_cur.tag,
           retries: read_cur.retries
       };

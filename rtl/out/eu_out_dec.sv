@@ -13,6 +13,7 @@ module eu_out_dec
     // Room in the notice queue for one more result
     input logic note_room,
     output logic [1:0] note_reserved,
+    output logic [1:0] reserved_next,
     // Context of the result's job, one cycle after the read
     output logic ctx_rd_valid,
     output logic [JOB_W-1:0] ctx_rd_job,
@@ -303,6 +304,8 @@ module eu_out_dec
 
   logic [2:0] free_count;
 
+  assign reserved_next = note_reserved + 2'(resolve) - 2'(settle);
+
   always_comb begin
     free_count = '0;
     for (int sec = 0; sec < NUM_SECTIONS; sec++) begin
@@ -317,7 +320,7 @@ module eu_out_dec
       sections_free <= 3'(NUM_SECTIONS);
     end else begin
       free_mask     <= (free_mask & ~(alloc ? alloc_mask : '0)) | release_mask | return_mask;
-      note_reserved <= note_reserved + 2'(resolve) - 2'(settle);
+      note_reserved <= reserved_next;
       sections_free <= free_count;
     end
   end

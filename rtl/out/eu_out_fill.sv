@@ -20,7 +20,7 @@ module eu_out_fill
     input  logic                                             status_valid,
     input  logic       [                          TAG_W-1:0] status_tag,
     input  eu_status_t                                       status_status,
-    output logic       [         $clog2(STATUS_DEPTH+1)-1:0] status_count,
+    output logic       [         $clog2(STATUS_DEPTH+1)-1:0] status_count_next,
     // Result buffer read port, shared with the member reader
     output logic                                             buf_req,
     input  logic                                             buf_gnt,
@@ -42,6 +42,7 @@ module eu_out_fill
   localparam int ADDR_W = $clog2(NUM_SECTIONS * HOST_BEATS);
   localparam logic [ADDR_W-1:0] SECTION_BEATS = ADDR_W'(HOST_BEATS);
   localparam int BUF_CNT_W = $clog2(BUF_DEPTH + 1);
+  localparam int STATUS_CNT_W = $clog2(STATUS_DEPTH + 1);
   localparam logic [BEAT_IDX_W-1:0] META_IDX = BEAT_IDX_W'(META_BEAT);
 
   typedef struct packed {
@@ -84,6 +85,7 @@ module eu_out_fill
   logic     status_head_valid;
   logic     status_pop;
   logic     status_in_ready;
+  logic     [STATUS_CNT_W-1:0] status_count;
 
   assign section_in = '{section: section_id, tag: section_tag, status: section_status};
   assign status_in  = '{tag: status_tag, status: status_status};
@@ -144,6 +146,8 @@ module eu_out_fill
       !(section_head_valid && !prefer_status);
   assign section_pop = section_load;
   assign status_pop = status_issue;
+  assign status_count_next = status_count + STATUS_CNT_W'(status_valid && status_in_ready) -
+      STATUS_CNT_W'(status_pop);
 
   assign buf_raddr = ADDR_W'(read_cur.section) * SECTION_BEATS + ADDR_W'(read_beat);
   assign free_valid = read_issue && (read_beat == META_IDX);

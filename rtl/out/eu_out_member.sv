@@ -159,6 +159,7 @@ module eu_out_member
   // ---------------------------------------------------------------------------
   // Beat buffer, column 129 removed from beat 64
   // ---------------------------------------------------------------------------
+  // The buffer head is a register, so every member output leaves a flop
   beat_t arrived;
   beat_t buf_head;
   // The credit keeps the buffer from filling, so in_ready is left to the
@@ -176,19 +177,23 @@ module eu_out_member
     end
   end
 
-  eu_fifo #(
+  eu_fifo_head #(
       .WIDTH($bits(beat_t)),
       .DEPTH(BUF_DEPTH)
   ) u_buf (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (issued_valid),
-      .in_ready (buf_in_ready),
-      .in_data  (arrived),
-      .out_valid(member.valid),
-      .out_ready(member.ready),
-      .out_data (buf_head),
-      .count    (buf_count)
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .in_valid  (issued_valid),
+      .in_ready  (buf_in_ready),
+      .in_data   (arrived),
+      .out_valid (member.valid),
+      .out_ready (member.ready),
+      .out_data  (buf_head),
+      .count     (buf_count),
+      // verilator lint_off PINCONNECTEMPTY
+      .next_valid(),
+      .next_data ()
+      // verilator lint_on PINCONNECTEMPTY
   );
 
   assign member.job    = buf_head.owner.job;
