@@ -1107,6 +1107,11 @@ reach the server port.
      - ``eu_fifo_ram``, WIDTH 4, DEPTH 5
      - The same as ``fifo_flop``
      - None
+   * - ``fifo_head``
+     - ``eu_fifo_head``, WIDTH 4, DEPTH 3
+     - The same as ``fifo_flop``, and ``next_valid`` and ``next_data`` equal
+       the valid and the head of the following cycle
+     - None
    * - ``skid``
      - ``eu_skid``, WIDTH 4
      - The same as ``fifo_flop``, with ``in_ready`` set exactly when fewer
@@ -1252,7 +1257,9 @@ test of both builds, and they held in every one of them in the fresh-clone CI
 run of commit 2fbc1de.
 
 All 32 runs (sixteen proofs, sixteen cover tasks) passed in ``make formal``
-of that CI run. The longest proofs, ``res_merge``, ``rec_wait`` and
+of that CI run. The ``fifo_head`` proof and its cover task were added later
+and passed in ``make formal-fifo_head_prove`` and ``make
+formal-fifo_head_cover``, 1 s each. The longest proofs, ``res_merge``, ``rec_wait`` and
 ``rec_arb``, took 59 s, 49 s and 48 s beside ``make test``, within the limit
 of 180 s a run, and ``rec_arb_owed`` took 5 s. The harnesses take their reset
 and stall blocks from ``dv/formal/eu_formal_common.svh``.

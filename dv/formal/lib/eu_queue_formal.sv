@@ -1,5 +1,5 @@
 // =============================================================================
-// eu_queue_formal.sv : eu_fifo, eu_fifo_ram and eu_skid harness
+// eu_queue_formal.sv : eu_fifo, eu_fifo_ram, eu_fifo_head and eu_skid harness
 // =============================================================================
 
 `include "eu_formal_common.svh"
@@ -20,6 +20,7 @@ module eu_queue_formal #(
   localparam int KIND_FLOP = 0;
   localparam int KIND_RAM = 1;
   localparam int KIND_SKID = 2;
+  localparam int KIND_HEAD = 3;
   localparam int CAPACITY = (KIND == KIND_SKID) ? 2 : DEPTH;
   localparam int CNT_W = $clog2(DEPTH + 1);
   localparam int HELD_W = $clog2(CAPACITY + 2);
@@ -36,6 +37,8 @@ module eu_queue_formal #(
   logic              match;
   logic              stalled;
   logic [ WIDTH-1:0] stalled_data;
+  logic              next_valid;
+  logic [ WIDTH-1:0] next_data;
 
   `EU_FORMAL_RESET
 
@@ -57,6 +60,8 @@ module eu_queue_formal #(
         .out_data (out_data),
         .count    (count)
     );
+    assign next_valid = 1'b0;
+    assign next_data  = '0;
   end else if (KIND == KIND_SKID) begin : g_skid
     eu_skid #(
         .WIDTH(WIDTH)
@@ -70,7 +75,26 @@ module eu_queue_formal #(
         .out_ready(out_ready),
         .out_data (out_data)
     );
-    assign count = '0;
+    assign count      = '0;
+    assign next_valid = 1'b0;
+    assign next_data  = '0;
+  end else if (KIND == KIND_HEAD) begin : g_head
+    eu_fifo_head #(
+        .WIDTH(WIDTH),
+        .DEPTH(DEPTH)
+    ) u_dut (
+        .clk       (clk),
+        .rst_n     (rst_n),
+        .in_valid  (in_valid),
+        .in_ready  (in_ready),
+        .in_data   (in_data),
+        .out_valid (out_valid),
+        .out_ready (out_ready),
+        .out_data  (out_data),
+        .count     (count),
+        .next_valid(next_valid),
+        .next_data (next_data)
+    );
   end else begin : g_flop
     eu_fifo #(
         .WIDTH(WIDTH),
@@ -86,6 +110,8 @@ module eu_queue_formal #(
         .out_data (out_data),
         .count    (count)
     );
+    assign next_valid = 1'b0;
+    assign next_data  = '0;
   end
 
   assign push = in_valid && in_ready;
@@ -138,6 +164,26 @@ module eu_queue_formal #(
       if (started && rst_n) begin
         a_count_model : assert (int'(count) == int'(held));
         c_full_pass : cover (push && pop && int'(held) == CAPACITY);
+      end
+    end
+  end
+
+  // The next head of the registered form is the head of the following cycle
+  if (KIND == KIND_HEAD) begin : g_next
+    logic             ran;
+    logic             ahead_valid;
+    logic [WIDTH-1:0] ahead_data;
+
+    always_ff @(posedge clk) begin
+      ran         <= started && rst_n;
+      ahead_valid <= next_valid;
+      ahead_data  <= next_data;
+    end
+
+    always_comb begin
+      if (started && rst_n && ran) begin
+        a_next_valid : assert (out_valid == ahead_valid);
+        a_next_data : assert (!out_valid || out_data == ahead_data);
       end
     end
   end
