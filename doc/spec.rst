@@ -1723,3 +1723,29 @@ inverted skid flag of its slice. The worst path to an output in ``make synth
 UNIT=eu_rec`` runs from that flag to ``fw_port.req_ready`` through 3 cells,
 with +766.1 ps of slack before placement. eu_rec has not been laid out again
 since.
+
+Every output of eu_enc leaves a flop. ``enc_in_tready`` is loaded with the
+ready of the next cycle, formed from the next state of the source, the
+staging FIFO, the output beat and the output slice, because the ready of the
+present state ran from the output beat counter through its compares and
+would leave too little of the output budget behind the clock tree. The ready
+is the same in every cycle.
+
+Every output of eu_regs leaves a flop. PRDATA and PSLVERR are loaded in the
+setup phase from the read data and the address decode of the register groups,
+which give their read data without a register of their own. The interrupt
+line is loaded from the next status and enable, the patrol page count is held
+with a zero already given as one, and the record request valid and operation
+are flags loaded with the command. These ports were formed behind their flops
+by ORs, compares and lookups, which would add to the long wires of a core
+with 6,089 pins. Every port keeps its cycle.
+
+The member beat buffer and the two notice queues of eu_out hold their heads
+in registers (``eu_fifo_head``). The member port therefore leaves flops, and
+the notice port is loaded with the choice between the next heads of the clean
+and the other notice queue. The clean reader loads its read request with the
+next credit and its last and release flags with the next beat. The notice
+room and the status queue room are flops loaded from the next counts, which
+leaves ``dec.ready`` and ``status_req.ready`` two gates from their flops.
+These ports were formed from queue heads selected by a read pointer or by the
+other queue's valid, or from sums of counts. Every port keeps its cycle.
