@@ -3,8 +3,9 @@
 // =============================================================================
 
 module eu_fifo #(
-    parameter int WIDTH = 8,
-    parameter int DEPTH = 2
+    parameter int WIDTH        = 8,
+    parameter int DEPTH        = 2,
+    parameter bit ALWAYS_MACRO = 1'b0
 ) (
     input  logic                       clk,
     input  logic                       rst_n,
@@ -20,11 +21,13 @@ module eu_fifo #(
   localparam int FLOP_LIMIT = 4096;
 
   // Arrays over 4,096 bits are held in a RAM, because synthesis refuses a
-  // flop memory of that size
-  if (DEPTH * WIDTH > FLOP_LIMIT) begin : g_ram
+  // flop memory of that size. ALWAYS_MACRO takes the RAM form at any size,
+  // with the RAM in macros where the build has them.
+  if (ALWAYS_MACRO || DEPTH * WIDTH > FLOP_LIMIT) begin : g_ram
     eu_fifo_ram #(
-        .WIDTH(WIDTH),
-        .DEPTH(DEPTH)
+        .WIDTH       (WIDTH),
+        .DEPTH       (DEPTH),
+        .ALWAYS_MACRO(ALWAYS_MACRO)
     ) u_ram (
         .clk      (clk),
         .rst_n    (rst_n),

@@ -3,8 +3,9 @@
 // =============================================================================
 
 module eu_fifo_ram #(
-    parameter int WIDTH = 8,
-    parameter int DEPTH = 16
+    parameter int WIDTH        = 8,
+    parameter int DEPTH        = 16,
+    parameter bit ALWAYS_MACRO = 1'b0
 ) (
     input  logic                       clk,
     input  logic                       rst_n,
@@ -113,8 +114,9 @@ module eu_fifo_ram #(
   // The RAM ports are held off during reset, because before the first reset
   // edge the control state is unknown and could present any address.
   eu_ram_1r1w #(
-      .DEPTH(DEPTH),
-      .WIDTH(WIDTH)
+      .DEPTH       (DEPTH),
+      .WIDTH       (WIDTH),
+      .ALWAYS_MACRO(ALWAYS_MACRO)
   ) u_ram (
       .clk  (clk),
       .re   (rst_n && ram_re),

@@ -3,8 +3,9 @@
 // =============================================================================
 
 module eu_ram_1r1w #(
-    parameter int DEPTH = 64,
-    parameter int WIDTH = 32
+    parameter int DEPTH        = 64,
+    parameter int WIDTH        = 32,
+    parameter bit ALWAYS_MACRO = 1'b0
 ) (
     input  logic                     clk,
     input  logic                     re,
@@ -23,7 +24,8 @@ module eu_ram_1r1w #(
 
   localparam int FLOP_LIMIT = 4096;
 
-  if (MACROS && DEPTH * WIDTH > FLOP_LIMIT) begin : g_macro
+  // ALWAYS_MACRO places an array below the limit in macros as well
+  if (MACROS && (ALWAYS_MACRO || DEPTH * WIDTH > FLOP_LIMIT)) begin : g_macro
     eu_ram_1r1w_macro #(
         .DEPTH(DEPTH),
         .WIDTH(WIDTH)

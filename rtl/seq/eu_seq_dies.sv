@@ -138,9 +138,12 @@ module eu_seq_dies
       .wdata(link_job)
   );
 
+  // Macros at 64 jobs as well, which keeps the small build's eu_seq within
+  // one layout run
   eu_ram_1r1w #(
-      .DEPTH(NUM_JOBS),
-      .WIDTH($bits(job_static_t))
+      .DEPTH       (NUM_JOBS),
+      .WIDTH       ($bits(job_static_t)),
+      .ALWAYS_MACRO(1'b1)
   ) u_static (
       .clk  (clk),
       .re   (pop),

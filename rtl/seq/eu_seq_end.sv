@@ -157,9 +157,12 @@ module eu_seq_end
     end
   end
 
+  // RAM form at 64 jobs as well, which keeps the small build's eu_seq
+  // within one layout run
   eu_fifo #(
-      .WIDTH($bits(status_entry_t)),
-      .DEPTH(NUM_JOBS)
+      .WIDTH       ($bits(status_entry_t)),
+      .DEPTH       (NUM_JOBS),
+      .ALWAYS_MACRO(1'b1)
   ) u_status_q (
       .clk      (clk),
       .rst_n    (rst_n),

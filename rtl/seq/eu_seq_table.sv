@@ -94,9 +94,12 @@ module eu_seq_table
       .wdata(c_state)
   );
 
+  // Macros at 64 jobs as well, which keeps the small build's eu_seq within
+  // one layout run
   eu_ram_1r1w #(
-      .DEPTH(NUM_JOBS),
-      .WIDTH($bits(sweep_info_t))
+      .DEPTH       (NUM_JOBS),
+      .WIDTH       ($bits(sweep_info_t)),
+      .ALWAYS_MACRO(1'b1)
   ) u_sweep_info (
       .clk  (clk),
       .re   (take_sweep),
