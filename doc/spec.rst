@@ -1408,6 +1408,12 @@ register (``eu_fifo_ram``), with the handshake, count and first-word
 fall-through of the flop form. This applies to ``u_stage`` of eu_enc
 (8 x 529 bits) and ``u_status_q`` of eu_seq (256 x 19 bits).
 
+An instance can set ``ALWAYS_MACRO`` on ``eu_ram_1r1w`` or ``eu_fifo`` to be
+held in macros below 4,096 bits as well. A FIFO with it set takes the
+``eu_fifo_ram`` form at any size, also in simulation without the macros. Only
+three instances of eu_seq set it (section 13.7), and every other instance
+elaborates as before.
+
 13.5 Min-sum decoder
 ~~~~~~~~~~~~~~~~~~~~
 
@@ -1545,6 +1551,7 @@ which only the reset drives, is listed as untimed.
 The following table gives the figures of one run of each build on the same
 sources, which precede the registered magnitudes of the check-node lane
 (section 13.5), so both runs hold the eu_ms netlist from before that change.
+The small build's run also holds eu_seq with the flop arrays of section 13.7.
 The small build reused all 16 of its unit netlists. The large build
 synthesized the ten units whose parameters differ from those of the small
 build (eu_ingress, eu_bf_array, eu_llr, eu_xor, eu_res_merge, eu_out, eu_seq,
@@ -1646,6 +1653,32 @@ input-to-output path. The worst path of the run is from the ``offset`` input
 to the magnitude registers of a lane (10 cells). It gets the 1500 ps boundary
 budget only in an engine run, because ``offset`` is a register of eu_ms.
 
+eu_seq is laid out with the parameters of its instance in the small build
+(32 dies, 64 jobs, one accumulator). At 64 jobs its request fields
+(``u_dies/u_static``, 64 x 54 bits), sweep fields (``u_table/u_sweep_info``,
+64 x 40 bits) and status queue (``u_end/u_status_q``, 64 x 19 bits) fall
+below 4,096 bits, and in flops they took 39,543 of its 84,924 cells. These
+three arrays are in macros at 256 jobs, so their instances set
+``ALWAYS_MACRO`` and take one fakeregfile_64x64 each at 64 jobs too. The
+macro wrapper registers the read in the same cycle as the flop array and holds
+the word until the next read, and the status queue keeps the handshake and
+count of the flop form, so eu_seq is cycle for cycle unchanged. The large
+build's eu_seq netlist is the same as before apart from source-line
+attributes. The following table gives eu_seq at 64 jobs from one run on the
+sources before the change and one after it.
+
+=============== ====== =================== =========== ========================================================================
+Three arrays    Cells  Macros              Worst slack Measured by
+=============== ====== =================== =========== ========================================================================
+In flops        84,924 4 fakeregfile_64x64 +262.5 ps   ``EU_PARAMS='NUM_ACC 1 NUM_DIES 32 NUM_JOBS 64' make synth UNIT=eu_seq``
+In macros       46,192 7 fakeregfile_64x64 +245.7 ps   ``EU_PARAMS='NUM_ACC 1 NUM_DIES 32 NUM_JOBS 64' make synth UNIT=eu_seq``
+=============== ====== =================== =========== ========================================================================
+
+Neither run has an input-to-output path. With the arrays in macros the worst
+path runs from ``req_valid`` through the event arbiter (``u_arb``) to the read
+enable of the job table macro (``u_table/u_jobs``), 15 cells. At 256 jobs the
+worst path takes the same route from ``patrol.req_valid`` (section 13.2).
+
 13.8 Layout
 ~~~~~~~~~~~
 
@@ -1665,9 +1698,10 @@ clock is not the 2500 ps of the constraints.
 The block is far past the reach of one run (section 13.7), so it is laid out
 unit by unit. eu_rec, eu_regs, eu_xor, eu_patrol and eu_rec_arb fit one run
 and are laid out whole at the large build's size. eu_seq is past the reach
-with 256 jobs (section 13.2) and is laid out at the small build's 64 jobs. The
-lane units are laid out at the sizes of section 13.7, and eu_ms by its
-engines. The results are given in the Place and Route table of the README.
+with 256 jobs (section 13.2) and is laid out at the small build's 64 jobs
+(section 13.7). The lane units are laid out at the sizes of section 13.7, and
+eu_ms by its engines. The results are given in the Place and Route table of
+the README.
 
 eu_rec_arb takes its client requests into slices and registers the request to
 the server and the responses, so it has no input-to-output path. Its core is
