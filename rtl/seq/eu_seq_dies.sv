@@ -138,8 +138,7 @@ module eu_seq_dies
       .wdata(link_job)
   );
 
-  // Macros at 64 jobs as well, which keeps the small build's eu_seq within
-  // one layout run
+  // Macros at 64 jobs as well, for area
   eu_ram_1r1w #(
       .DEPTH       (NUM_JOBS),
       .WIDTH       ($bits(job_static_t)),

@@ -157,8 +157,7 @@ module eu_seq_end
     end
   end
 
-  // RAM form at 64 jobs as well, which keeps the small build's eu_seq
-  // within one layout run
+  // RAM form at 64 jobs as well, for area
   eu_fifo #(
       .WIDTH       ($bits(status_entry_t)),
       .DEPTH       (NUM_JOBS),

@@ -94,8 +94,7 @@ module eu_seq_table
       .wdata(c_state)
   );
 
-  // Macros at 64 jobs as well, which keeps the small build's eu_seq within
-  // one layout run
+  // Macros at 64 jobs as well, for area
   eu_ram_1r1w #(
       .DEPTH       (NUM_JOBS),
       .WIDTH       ($bits(sweep_info_t)),
