@@ -330,8 +330,13 @@ or says that none exists yet.
        whole, for ``eu_precheck`` at Z = 64 and for ``eu_llr`` at Z = 128
        (README, Place and Route).
        The reduced sizes of the lane units are chosen from ``make synth
-       UNIT=<unit> LAYOUT_Z=<z>`` (R29, R38). The other units have not been
-       laid out
+       UNIT=<unit> LAYOUT_Z=<z>`` (R29, R38). ``eu_bf`` at Z = 32 and
+       ``eu_ms_syn`` at Z = 64 meet at global route without a finished
+       detailed route, ``eu_ms_write`` fails at global route on its paths
+       from input to output, and ``eu_seq`` at 64 jobs was brought within the
+       reach of one run (46,192 cells) by placing three arrays in macros
+       (functional specification, sections 13.7 and 13.8). The other units
+       have not been laid out
    * - R28
      - The check-node rule was chosen by screening on the 2,000 codewords of
        sigma 0.476 that ``make accuracy`` then measured, so its ratio of 1.81

@@ -1783,3 +1783,23 @@ room and the status queue room are flops loaded from the next counts, which
 leaves ``dec.ready`` and ``status_req.ready`` two gates from their flops.
 These ports were formed from queue heads selected by a read pointer or by the
 other queue's valid, or from sums of counts. Every port keeps its cycle.
+
+The following table gives the runs of ``make pnr`` that stopped at or after
+global routing (``EU_PNR_UNTIL=grt`` stops a run there), with the worst setup
+slack at WC after global routing. None of them is a layout result.
+
+=========================== ====== =========== ===============================================================
+Run                         Cells  Setup (GRT) State
+=========================== ====== =========== ===============================================================
+eu_bf at Z = 32             42,971 +97.3 ps    Detailed route stopped in its third iteration (989 violations left after the second)
+eu_ms_syn at Z = 64         40,045 +266.5 ps   Detailed route not run
+eu_ms_write at Z = 64       45,868 -728.5 ps   Detailed route not run, see below
+=========================== ====== =========== ===============================================================
+
+The cells are those after synthesis. The negative slack of eu_ms_write lies
+on its four paths from input to output (``token`` and ``release_iter`` to
+``layer_done`` and ``msg_re``), which pass through the engine and get both
+1500 ps boundary budgets in an engine run. Inside eu_ms these signals run
+between engines in one cycle, so eu_ms_write cannot pass an engine layout
+until these paths are registered in the engine or timed with the budget they
+have in eu_ms.

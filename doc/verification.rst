@@ -2017,12 +2017,16 @@ today.
        Z = 64 and eu_llr at Z = 128 pass their summaries. eu_ingress at
        Z = 64 stops in detailed placement, which cannot place 24 of its
        55,751 cells. eu_rec reached global route with its status outputs
-       (``stat``, busy and MSHRs used) failing setup by up to 302.7 ps at WC,
-       because they are formed from the free counts of the waiters and MSHRs
-       in the same cycle, and the fix is to drive them from registers. The
-       other units reached global route or have not been started. The
-       README gives the figures (Place and Route), and section 13.8 of the
-       functional specification the size at which each unit is laid out.
+       failing setup by up to 302.7 ps at WC, and they now leave registers,
+       which has not been laid out. eu_ms_write at Z = 64 fails at global
+       route on its four input-to-output paths (-728.5 ps at WC). eu_bf at
+       Z = 32 and eu_ms_syn at Z = 64 meet at global route and have no
+       finished detailed route. eu_seq at 64 jobs was past the reach with its
+       arrays in flops (84,924 cells) and is 46,192 cells with them in
+       macros. The other units have not been started on their present
+       design. The README gives the figures (Place and Route), and section
+       13.8 of the functional specification the runs and the size at which
+       each unit is laid out.
    * - Gate-level top test
      - ``make gate UNIT=eu_top_small`` passes both runs on the whole small
        build netlist (section 3.6.1), with the register setup, a clean

@@ -170,18 +170,18 @@ without fill and tap cells. A unit with no figures has not passed layout.
 | eu_rec_arb | 2,125 | 33 % | +530.2 | +96.3 | +790.5 | +47.4 | 0 | 2,285 of 2,285 | pass | `make pnr UNIT=eu_rec_arb` |
 | eu_patrol | 11,800 | 42.8 % | +215.4 | +100.3 | +658.9 | +49.8 | 0 | 13,274 of 13,274 | pass | `make pnr UNIT=eu_patrol` |
 | eu_xor | 41,241 (20 macros) | 42.5 % | +54.1 | +42.0 | +441.8 | +14.0 | 0 | 44,537 of 44,537 | pass | `make pnr UNIT=eu_xor` |
-| eu_rec | | | | | | | | | not complete: at global route the status outputs miss setup by up to 302.7 ps at WC, and the detailed route was not run | `make pnr UNIT=eu_rec` |
-| eu_regs | | | | | | | | | not complete: pin placement failed at a 40 % core (6,089 pins); with the 28 % core of `syn/pnr.mk` it reached global route (setup +1.28 ps at WC), and no detailed route of it has finished | `make pnr UNIT=eu_regs` |
-| eu_seq (64 jobs) | | | | | | | | | not run | `make pnr UNIT=eu_seq` |
+| eu_rec | | | | | | | | | not complete: the status outputs, which missed setup by up to 302.7 ps at WC at global route, now leave registers, and the new design has not been routed in detail | `make pnr UNIT=eu_rec` |
+| eu_regs | | | | | | | | | not complete: the 28 % core of `syn/pnr.mk` reached global route (setup +1.28 ps at WC) and no detailed route has finished; every output now leaves a flop, and that design has not been laid out | `make pnr UNIT=eu_regs` |
+| eu_seq (64 jobs) | | | | | | | | | not run: 84,924 cells after synthesis with its arrays in flops, past the reach of one run; with the three arrays in macros it is 46,192 cells, and that design has not been laid out | `make pnr UNIT=eu_seq` |
 | eu_ingress | | | | | | | | | fail: detailed placement cannot place 24 of 55,751 cells at Z = 64 (first attempt) | `make pnr UNIT=eu_ingress LAYOUT_Z=64` |
 | eu_precheck (Z = 64) | 33,900 | 39.3 % | +628.8 | +68.7 | +799.6 | +36.3 | 0 | 33,970 of 33,970 | pass | `make pnr UNIT=eu_precheck LAYOUT_Z=64` |
-| eu_out | | | | | | | | | not run | `make pnr UNIT=eu_out LAYOUT_Z=64` |
-| eu_enc | | | | | | | | | not run | `make pnr UNIT=eu_enc LAYOUT_Z=64` |
-| eu_bf | | | | | | | | | not run | `make pnr UNIT=eu_bf LAYOUT_Z=32` |
+| eu_out | | | | | | | | | not run; the ports now leave flops | `make pnr UNIT=eu_out LAYOUT_Z=64` |
+| eu_enc | | | | | | | | | not run; `enc_in_tready` now leaves a flop | `make pnr UNIT=eu_enc LAYOUT_Z=64` |
+| eu_bf | | | | | | | | | not complete: +97.3 ps setup at WC at global route, and the detailed route was stopped in its third iteration | `make pnr UNIT=eu_bf LAYOUT_Z=32` |
 | eu_llr (Z = 128) | 41,894 | 25.6 % | +403.5 | +96.5 | +697.5 | +44.2 | 0 | 44,553 of 44,553 | pass | `make pnr UNIT=eu_llr LAYOUT_Z=128` |
 | eu_ms_read | | | | | | | | | not run | `make pnr UNIT=eu_ms_read LAYOUT_Z=16` |
-| eu_ms_syn | | | | | | | | | not run | `make pnr UNIT=eu_ms_syn LAYOUT_Z=64` |
-| eu_ms_write | | | | | | | | | not run | `SYNTH_MEMORY_MAX_BITS=8704 make pnr UNIT=eu_ms_write LAYOUT_Z=64` |
+| eu_ms_syn | | | | | | | | | not complete: +266.5 ps setup at WC at global route, and the detailed route was not run | `make pnr UNIT=eu_ms_syn LAYOUT_Z=64` |
+| eu_ms_write | | | | | | | | | fail at global route: -728.5 ps at WC on its four input-to-output paths, which get both boundary budgets in an engine run | `SYNTH_MEMORY_MAX_BITS=8704 make pnr UNIT=eu_ms_write LAYOUT_Z=64` |
 | eu_ms_unload (whole, Z = 256) | 17,429 | 41.8 % | +77.3 | +74.1 | +477.7 | +6.5 | 0 | 18,865 of 18,865 | pass | `make pnr UNIT=eu_ms_unload` |
 
 ## Known Issues
@@ -196,9 +196,8 @@ with the figures (section 5, Known Issues).
   and eu_llr (Z = 128) have passed `make pnr`. The other units have not been
   laid out, and eu_ingress at Z = 64 stops in detailed placement with 24
   cells it cannot place.
-* The status outputs of eu_rec (busy and MSHRs used) are formed from the free
-  counts of the waiters and MSHRs in the same cycle, and miss setup by up to
-  302.7 ps at global route. They are to be driven from registers.
+* eu_ms_write cannot pass an engine layout while its four input-to-output
+  paths get both 1500 ps boundary budgets (-728.5 ps at global route).
 * The gate-level top test ran on the small build's synthesis netlists
   without delays and without the bound checkers, with the eu_ms netlist from
   before the registered magnitudes of the check-node lane and the replay
