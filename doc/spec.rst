@@ -1755,8 +1755,8 @@ They are now driven from registers (section 9.1). Every other output of
 eu_rec is a register, a fixed AXI field or a port ready, which is the
 inverted skid flag of its slice. The worst path to an output in ``make synth
 UNIT=eu_rec`` runs from that flag to ``fw_port.req_ready`` through 3 cells,
-with +766.1 ps of slack before placement. eu_rec has not been laid out again
-since.
+with +766.1 ps of slack before placement. With these outputs the run meets
+at global route (+309.3 ps at WC), and its detailed route has not been run.
 
 Every output of eu_enc leaves a flop. ``enc_in_tready`` is loaded with the
 ready of the next cycle, formed from the next state of the source, the
@@ -1794,6 +1794,7 @@ Run                         Cells  Setup (GRT) State
 eu_bf at Z = 32             42,971 +97.3 ps    Detailed route stopped in its third iteration (989 violations left after the second)
 eu_ms_syn at Z = 64         40,045 +266.5 ps   Detailed route not run
 eu_ms_write at Z = 64       45,868 -728.5 ps   Detailed route not run, see below
+eu_rec whole                51,717 +309.3 ps   Detailed route not run
 =========================== ====== =========== ===============================================================
 
 The cells are those after synthesis. The negative slack of eu_ms_write lies

@@ -2017,8 +2017,9 @@ today.
        Z = 64 and eu_llr at Z = 128 pass their summaries. eu_ingress at
        Z = 64 stops in detailed placement, which cannot place 24 of its
        55,751 cells. eu_rec reached global route with its status outputs
-       failing setup by up to 302.7 ps at WC, and they now leave registers,
-       which has not been laid out. eu_ms_write at Z = 64 fails at global
+       failing setup by up to 302.7 ps at WC. They now leave registers, and
+       the run meets at global route (+309.3 ps at WC) with no detailed
+       route yet. eu_ms_write at Z = 64 fails at global
        route on its four input-to-output paths (-728.5 ps at WC). eu_bf at
        Z = 32 and eu_ms_syn at Z = 64 meet at global route and have no
        finished detailed route. eu_seq at 64 jobs was past the reach with its

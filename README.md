@@ -170,7 +170,7 @@ without fill and tap cells. A unit with no figures has not passed layout.
 | eu_rec_arb | 2,125 | 33 % | +530.2 | +96.3 | +790.5 | +47.4 | 0 | 2,285 of 2,285 | pass | `make pnr UNIT=eu_rec_arb` |
 | eu_patrol | 11,800 | 42.8 % | +215.4 | +100.3 | +658.9 | +49.8 | 0 | 13,274 of 13,274 | pass | `make pnr UNIT=eu_patrol` |
 | eu_xor | 41,241 (20 macros) | 42.5 % | +54.1 | +42.0 | +441.8 | +14.0 | 0 | 44,537 of 44,537 | pass | `make pnr UNIT=eu_xor` |
-| eu_rec | | | | | | | | | not complete: the status outputs, which missed setup by up to 302.7 ps at WC at global route, now leave registers, and the new design has not been routed in detail | `make pnr UNIT=eu_rec` |
+| eu_rec | | | | | | | | | not complete: with the status outputs from registers the run meets at global route (+309.3 ps setup at WC, was -302.7 ps), and the detailed route was not run | `make pnr UNIT=eu_rec` |
 | eu_regs | | | | | | | | | not complete: the 28 % core of `syn/pnr.mk` reached global route (setup +1.28 ps at WC) and no detailed route has finished; every output now leaves a flop, and that design has not been laid out | `make pnr UNIT=eu_regs` |
 | eu_seq (64 jobs) | | | | | | | | | not run: 84,924 cells after synthesis with its arrays in flops, past the reach of one run; with the three arrays in macros it is 46,192 cells, and that design has not been laid out | `make pnr UNIT=eu_seq` |
 | eu_ingress | | | | | | | | | fail: detailed placement cannot place 24 of 55,751 cells at Z = 64 (first attempt) | `make pnr UNIT=eu_ingress LAYOUT_Z=64` |
