@@ -1281,10 +1281,9 @@ assertions of the ``out_gate``, ``bulk_share``, ``rec_wait``, ``seq_sweep`` and
 test of both builds, and they held in every one of them in the fresh-clone CI
 run of commit 2fbc1de.
 
-All 32 runs (sixteen proofs, sixteen cover tasks) passed in ``make formal``
-of that CI run. The ``fifo_head`` proof and its cover task were added later
-and passed in ``make formal-fifo_head_prove`` and ``make
-formal-fifo_head_cover``, 1 s each. The longest proofs, ``res_merge``, ``rec_wait`` and
+All 34 runs (seventeen proofs, seventeen cover tasks) passed in ``make
+formal`` of the fresh-clone CI run of commit 629b576, the ``fifo_head`` proof
+and its cover task among them. The longest proofs, ``res_merge``, ``rec_wait`` and
 ``rec_arb``, took 59 s, 49 s and 48 s beside ``make test``, within the limit
 of 180 s a run, and ``rec_arb_owed`` took 5 s. The harnesses take their reset
 and stall blocks from ``dv/formal/eu_formal_common.svh``.
@@ -1951,15 +1950,16 @@ today.
        specification. The functional specification gives no rule that
        covers this case.
    * - CI time
-     - The last run of ``bash .ci/run`` in a fresh clone with an empty HOME
-       and CI=true took 2,514 s (41 min 54 s) on the 8-core build machine,
-       against an aim of 30 minutes, while two whole-netlist Icarus runs and
-       a layout shared the machine (61 % of the cores went to the run). Its
-       parts took: lint 96 s, elaboration 674 s, formal 103 s, ``make test``
-       2,506 s and the mutants 2,514 s. The run used 12,277 s of CPU time,
-       which is about 26 minutes of 8 cores fully packed, so the aim is not
-       shown to be met on a machine of its own. The four top-level builds
-       took 826 s to 1,092 s each. A machine with two cores will take far
+     - The last run of ``bash .ci/run`` in a fresh clone of commit 629b576
+       with an empty HOME and CI=true took 2,551 s (42 min 31 s) on the
+       8-core build machine, against an aim of 30 minutes, with at most two
+       top builds verilating at once (``TOP_AT_ONCE=2``) and beside a
+       synthesis of eu_ms. Its parts took: lint 102 s, elaboration 820 s,
+       formal 93 s, ``make test`` 2,540 s and the mutants 2,550 s. The four
+       top-level builds took 998 s to 1,315 s each. The run used 16,082 s of
+       CPU time, against 12,277 s in the run of commit 2fbc1de, and the
+       cause of the rise has not been found, so the aim is not shown to be
+       met on a machine of its own. A machine with two cores will take far
        longer, and the 120-minute limit of CI has not been tried there.
    * - Decode cycle figures of ``eu_bf``
      - The four intervals of section 6.7 of the functional specification

@@ -138,10 +138,10 @@ machine. Each names the make target that measured it.
 | Deadline bound, random traffic through every rung with patrol running and the host at 90 % acceptance, DEADLINE_GUARD 20 us, worst margin before the deadline (large, small) | 18.45 us, 30.07 us | 0 or more | `make test-top_large_deadline_bound`, `make test-top_small_deadline_bound` |
 | Deadline bound, worst wait of a host read behind patrol sensings (large and small) | 1 sensing | at most 1 | `make test-top_large_deadline_bound`, `make test-top_small_deadline_bound` |
 | Min-sum frame error rate against floating sum-product, sigma 0.476 and 0.478, 2,000 codewords each on seeds 103 and 104 that no screening saw, log-sum check node, layers in the most-shared order (reference model, bit-exact to eu_ms in `make test-ms_unit`), table 15/4, offset 0 | 0.0455 against 0.0240, 0.1205 against 0.0545 (ratios 1.90 and 2.21) | at most 2 x | `make accuracy` |
-| RTL line and branch coverage merged over every `make test` run of both builds, after the listed exclusions | 94.9 % of lines (2,103 of 2,215), 97.9 % of branches (1,323 of 1,352) | 90 % each | `make coverage` |
-| `bash .ci/run` in a fresh clone with an empty HOME and CI=true, beside a layout route of 5 threads on the same 8-core machine | 36 min 22 s wall, 9,463 s of CPU time (19 min 43 s of the 8 cores) | 30 min | `bash .ci/run` |
-| Tests of `make test` in that run | 146 passed, 0 failed | all pass | `make test` |
-| Formal runs and mutants in that run | 32 formal runs passed, 28 mutants killed, 1 proved equivalent, 1 waived | no survivor, at most 2 waived | `make formal`, `make mutants` |
+| RTL line and branch coverage merged over every `make test` run of both builds, after the listed exclusions | 95.0 % of lines (2,087 of 2,196), 97.8 % of branches (1,328 of 1,358) | 90 % each | `make coverage` |
+| `bash .ci/run` in a fresh clone with an empty HOME and CI=true, at most two top builds verilating at once (`TOP_AT_ONCE=2`), beside a synthesis of eu_ms on the same 8-core machine | 42 min 31 s wall, 16,082 s of CPU time | 30 min | `bash .ci/run` |
+| Tests of `make test` in that run | 148 passed, 0 failed | all pass | `make test` |
+| Formal runs and mutants in that run | 34 formal runs passed, 28 mutants killed, 1 proved equivalent, 1 waived | no survivor, at most 2 waived | `make formal`, `make mutants` |
 | Small build netlist (2,318,518 cells) from X with the PDK flops, register setup and a clean codeword, every control output known every cycle after reset (Icarus compile 4 min 26 s at 8.80 GB, run 4 min 56 s at 2.65 GB) | pass, 2,733 checks, 390 cycles | pass | `make gate-top-x-build UNIT=eu_top_small`, `make gate-top-x UNIT=eu_top_small` |
 | Small build netlist, `gate_ladder` replay from seeded flop and macro values, every host beat and completion against the model (Icarus compile 3 min 9 s at 8.40 GB) | pass, 17,735 checks, 3,927 cycles, run 68 min 40 s at 3.64 GB | pass | `make gate-top-data-build UNIT=eu_top_small`, `make gate-top-data UNIT=eu_top_small` |
 
@@ -213,9 +213,11 @@ with the figures (section 5, Known Issues).
 * A stripe whose parity is stale passes the rebuild guard, and its wrong data
   is released as corrected (`rebuild_stale_parity`). Firmware must keep the
   parity of a stripe current.
-* The fresh-clone CI run here took 36 min 22 s against 30 minutes, beside a
-  layout route. Its 9,463 s of CPU time are under 20 minutes of the 8 cores,
-  so the limit is not shown to be met on an idle machine.
+* The fresh-clone CI run here took 42 min 31 s against 30 minutes, with at
+  most two top builds at once and beside a synthesis of eu_ms, so the limit
+  is not shown on this machine. Its 16,082 s of CPU time are 34 minutes of
+  the 8 cores fully packed, against 9,463 s in the run before this one, and
+  the cause of the rise has not been found.
 * Mutant m12 is waived, and m04 is proved equivalent only for a well-formed
   result stream.
 * An ended job's eu_ms decode runs up to one more iteration and eu_llr still
