@@ -1596,6 +1596,17 @@ with three OpenSTA threads, and the small build ran with one.
      - 7 min 6 s, 7.84 GB
      - ``make synth UNIT=eu_top_small``
 
+A run of ``make synth UNIT=eu_top_small`` on the present sources, with the
+registered magnitudes of the check-node lane, fails: worst slack -2,200.2 ps
+with 7,173 failing endpoints. Every failing path runs inside eu_ms from one
+stage-5 register of eu_ms_read (``u_read/s5[31]``) to the ``hold`` registers
+of all 256 lanes, a net that reaches every lane and is not buffered across
+the kept lane boundaries in synthesis. eu_ms took 2,655 s at 4.74 GB to
+synthesize and the timing step 472 s. The engine run of eu_ms_read at Z = 16
+(section 13.7) has 16 lanes and meets. The fix is to be made in eu_ms_read
+(a copy of that register for each group of lanes), and the large build has
+not been timed on these sources.
+
 The worst path of the large build runs from the ``req_valid`` port to the
 read enable of row 1 of the job table (``u_table/u_jobs``) of eu_seq. The
 glue places no cell on this net, so the path is the one eu_seq has out of

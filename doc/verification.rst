@@ -2047,7 +2047,9 @@ today.
        been run at a reduced size, and ``tb_lib_crc`` and
        ``tb_model_selftest`` run at Z = 256 only.
    * - Assembled-top timing on the release sources
-     - Both builds were last timed with the eu_ms netlist from before the
-       registered magnitudes of the check-node lane (functional
-       specification, section 13.6), so both must be timed again on the
-       release sources.
+     - ``make synth UNIT=eu_top_small`` on the present sources fails at
+       -2,200.2 ps with 7,173 failing endpoints, all from one stage-5
+       register of eu_ms_read to the hold registers of the 256 check-node
+       lanes (functional specification, section 13.6). The large build has
+       not been timed on these sources. Both met with the eu_ms netlist from
+       before the registered lane magnitudes.

@@ -203,9 +203,11 @@ with the figures (section 5, Known Issues).
   before the registered magnitudes of the check-node lane and the replay
   bench from before its start after reset was fixed, so it has to run again
   on the release netlists. The large build has not run at gate level.
-* Both builds meet timing as assembled from unit netlists (large build
-  +34.4 ps at the `req_valid` port), without placement or wire and with the
-  eu_ms netlist from before the registered lane magnitudes.
+* `make synth UNIT=eu_top_small` fails on the present sources at -2,200.2 ps
+  (7,173 endpoints), all on one stage-5 register of eu_ms_read that drives the
+  hold registers of all 256 check-node lanes. It met at +110.8 ps with the
+  eu_ms netlist from before the registered lane magnitudes. The large build
+  has not been timed on the present sources.
 * The decode cycle figures of eu_bf in the specification were read off the
   design, so the bench's cycle check holds eu_bf to its present timing only.
 * A rebuilt codeword failing its CRC guard is checked at unit level only,
