@@ -146,8 +146,9 @@ machine. Each names the make target that measured it.
 | Small build netlist, `gate_ladder` replay from seeded flop and macro values, every host beat and completion against the model (Icarus compile 3 min 9 s at 8.40 GB) | pass, 17,735 checks, 3,927 cycles, run 68 min 40 s at 3.64 GB | pass | `make gate-top-data-build UNIT=eu_top_small`, `make gate-top-data UNIT=eu_top_small` |
 
 Synthesis of every unit, the timing of both builds assembled from unit
-netlists (met at 2500 ps at the slow corner) and the reduced sizes used for
-layout are given in the functional specification, section 13.
+netlists (the small build fails on the present sources, see Known Issues)
+and the reduced sizes used for layout are given in the functional
+specification, section 13.
 
 ## Place and Route
 
