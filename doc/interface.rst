@@ -76,6 +76,18 @@ req_stripe_group  in  4     Stripe group
 req_deadline      in  32    Absolute deadline in microseconds, 0 for the default
 ================= === ===== ====================================================
 
+A request with ``req_stripe_en`` set may be rebuilt from the other members of
+its stripe group (functional specification, section 10.2). Its precondition
+is a current stripe parity: the parity member of the stripe must hold the
+encoding of the XOR of the user data and metadata that the data members hold
+at the time of the request, so firmware writes the parity page again whenever
+a member page of the stripe is written. The block cannot detect a parity that
+is not current, because the XOR of CRC-valid codewords (with K added for an
+even count) is itself CRC-valid. When the precondition is not met and the
+request reaches the Rebuild rung, the rebuilt codeword passes the CRC guard
+and is released as corrected with the rebuild path, and its data are the XOR
+of the stored members, not the data last written to the failed member.
+
 2.4 Read descriptors and credits
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 

@@ -1067,7 +1067,9 @@ such as a member page written again after its stripe parity. The XOR of
 codewords that each pass both CRCs, with K added for an even count, passes
 both CRCs too, so the guard passes and the rebuilt data is wrong. Firmware
 must therefore write the parity page again whenever a member of its stripe
-is written.
+is written. The interface description (section 2.3) states a current stripe
+parity as the precondition of a rebuild request, with its outcome when the
+precondition is not met.
 
 11 Deadlines and Errors
 -----------------------

@@ -213,9 +213,6 @@ with the figures (section 5, Known Issues).
   design, so the bench's cycle check holds eu_bf to its present timing only.
 * A rebuilt codeword failing its CRC guard is checked at unit level only,
   because no stimulus at the ports reaches that event.
-* A stripe whose parity is stale passes the rebuild guard, and its wrong data
-  is released as corrected (`rebuild_stale_parity`). Firmware must keep the
-  parity of a stripe current.
 * The fresh-clone CI run here took 42 min 31 s against 30 minutes, with at
   most two top builds at once and beside a synthesis of eu_ms, so the limit
   is not shown on this machine. Its 16,082 s of CPU time are 34 minutes of
