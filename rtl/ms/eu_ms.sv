@@ -38,7 +38,7 @@ module eu_ms
   logic       [       JOB_W-1:0]                  dec_job;
   logic                                           job_ended;
   logic       [  ITER_CNT_W-1:0]                  limit;
-  logic       [   MSG_MAG_W-1:0]                  offset;
+  logic       [ LANE_GROUPS-1:0][  MSG_MAG_W-1:0] offset;
   logic       [      ITER_W-1:0]                  cfg_iter;
   logic       [  ITER_CNT_W-1:0]                  iterations;
   logic                                           ok;
@@ -135,7 +135,6 @@ module eu_ms
       job          <= '0;
       dec_job      <= '0;
       limit        <= '0;
-      offset       <= '0;
       iterations   <= '0;
       ok           <= 1'b0;
       job_ended    <= 1'b0;
@@ -168,7 +167,6 @@ module eu_ms
         ST_BEGIN, ST_SKIP: begin
           dec_job    <= job;
           limit      <= ITER_CNT_W'(cfg_iter);
-          offset     <= cfg.offset;
           iterations <= '0;
           ok         <= 1'b0;
           state      <= dec_start ? ST_DECODE : ST_WAIT_OUT;
@@ -201,6 +199,18 @@ module eu_ms
         end else begin
           drain_beat <= drain_beat + 1'b1;
         end
+      end
+    end
+  end
+
+  // Offset, one copy a lane group
+  for (genvar g = 0; g < LANE_GROUPS; g++) begin : g_offset
+    (* keep *)
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        offset[g] <= '0;
+      end else if (state == ST_BEGIN || state == ST_SKIP) begin
+        offset[g] <= cfg.offset;
       end
     end
   end

@@ -29,6 +29,13 @@ module eu_ms_chk
     input path_e                                          res_path,
     input logic      [RES_PAYLOAD_W-1:0]                  res_payload,
     input logic      [    MSG_MAG_W-1:0]                  offset,
+    input logic      [  LANE_GROUPS-1:0][    MSG_MAG_W-1:0] lane_offset,
+    input lane_read_t                                     read_fields,
+    input lane_read_t [  LANE_GROUPS-1:0]                  lane_read,
+    input lane_term_t                                     term_fields,
+    input lane_term_t [  LANE_GROUPS-1:0]                  lane_term,
+    input logic                                           sum_load,
+    input logic      [  LANE_GROUPS-1:0]                  lane_sum_load,
     input logic                                           dec_start,
     input logic                                           dec_abort,
     input logic                                           rd_post_re,
@@ -354,6 +361,23 @@ module eu_ms_chk
   a_offset_held :
   assert property (@(posedge clk) disable iff (!rst_n) read_busy |=> $stable(offset));
 
+  // ---------------------------------------------------------------------------
+  // Lane group copies
+  // ---------------------------------------------------------------------------
+  for (genvar g = 0; g < LANE_GROUPS; g++) begin : g_lane_copy
+    a_lane_read :
+    assert property (@(posedge clk) disable iff (!rst_n) lane_read[g] == read_fields);
+
+    a_lane_term :
+    assert property (@(posedge clk) disable iff (!rst_n) lane_term[g] == term_fields);
+
+    a_lane_sum_load :
+    assert property (@(posedge clk) disable iff (!rst_n) lane_sum_load[g] == sum_load);
+
+    a_lane_offset :
+    assert property (@(posedge clk) disable iff (!rst_n) lane_offset[g] == offset);
+  end
+
   a_iteration_limit :
   assert property (@(posedge clk) disable iff (!rst_n) check_valid |-> iterations < limit);
 
@@ -414,7 +438,14 @@ bind eu_ms eu_ms_chk #(
     .res_iterations(res.iterations),
     .res_path(res.path),
     .res_payload({res.hdr, res.job, res.ok, res.iterations, res.corrected, res.data, res.last}),
-    .offset(offset),
+    .offset(offset[0]),
+    .lane_offset(offset),
+    .read_fields({u_read.s1.zero_msg, u_read.s1.pos}),
+    .lane_read(u_read.lane_read),
+    .term_fields({u_read.s4.valid, u_read.s4.first, u_read.s4.col, u_read.s4.pos}),
+    .lane_term(u_read.lane_term),
+    .sum_load(u_read.s5.valid && u_read.s5.last),
+    .lane_sum_load(u_read.lane_sum_load),
     .dec_start(dec_start),
     .dec_abort(dec_abort),
     .rd_post_re(rd_post_re),

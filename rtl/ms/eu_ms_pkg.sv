@@ -102,6 +102,25 @@ package eu_ms_pkg;
   localparam int STATE_GROUPS = (Z * CHECK_STATE_W + STATE_GROUP_BITS - 1) / STATE_GROUP_BITS;
   localparam int GROUP_LANES = (Z + STATE_GROUPS - 1) / STATE_GROUPS;
 
+  // Read pipeline fields that reach every lane are registered once for each
+  // lane group, so that no such net crosses more than BROADCAST_LANES lanes
+  localparam int BROADCAST_LANES = 16;
+  localparam int LANE_GROUPS = (Z + BROADCAST_LANES - 1) / BROADCAST_LANES;
+
+  // Stage 1 fields of the old check message
+  typedef struct packed {
+    logic             zero_msg;
+    logic [POS_W-1:0] pos;
+  } lane_read_t;
+
+  // Stage 4 fields of the term sum
+  typedef struct packed {
+    logic             valid;
+    logic             first;
+    logic [COL_W-1:0] col;
+    logic [POS_W-1:0] pos;
+  } lane_term_t;
+
   // Source of the posterior of a read
   typedef enum logic [1:0] {
     SRC_RAM,

@@ -11,7 +11,7 @@ module eu_ms_read
     input  logic                                       start,
     input  logic                                       abort,
     input  logic       [  ITER_CNT_W-1:0]              limit,
-    input  logic       [   MSG_MAG_W-1:0]              offset,
+    input  logic       [ LANE_GROUPS-1:0][MSG_MAG_W-1:0] offset,
     input  logic                                       layer_done,
     input  write_tag_t [  WRITE_TAGS-1:0]              write_tags,
     input  logic                                       commit,
@@ -113,6 +113,10 @@ module eu_ms_read
   // verilator lint_off UNUSEDSIGNAL
   stage_t                                  s6;
   // verilator lint_on UNUSEDSIGNAL
+
+  lane_read_t [LANE_GROUPS-1:0]            lane_read;
+  lane_term_t [LANE_GROUPS-1:0]            lane_term;
+  logic      [LANE_GROUPS-1:0]             lane_sum_load;
 
   post_vec_t                               landed;
   post_vec_t                               post_in;
@@ -333,6 +337,28 @@ module eu_ms_read
   end
 
   // ---------------------------------------------------------------------------
+  // Lane group copies of the stage fields
+  // ---------------------------------------------------------------------------
+  // Each copy is loaded where its stage register is, so every lane sees the
+  // same value in the same cycle. The copies are kept apart in synthesis,
+  // because the lanes are kept modules and a shared net would reach all of
+  // them unbuffered.
+  for (genvar g = 0; g < LANE_GROUPS; g++) begin : g_lane_copy
+    (* keep *)
+    always_ff @(posedge clk) begin
+      if (!rst_n || abort) begin
+        lane_read[g]     <= '0;
+        lane_term[g]     <= '0;
+        lane_sum_load[g] <= 1'b0;
+      end else begin
+        lane_read[g]     <= '{zero_msg: s0.zero_msg, pos: s0.pos};
+        lane_term[g]     <= '{valid: s3.valid, first: s3.first, col: s3.col, pos: s3.pos};
+        lane_sum_load[g] <= s4.valid && s4.last;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // Stage 1: forwarded posteriors
   // ---------------------------------------------------------------------------
   always_ff @(posedge clk) begin
@@ -369,19 +395,21 @@ module eu_ms_read
   // Each lane is a module of its own to keep every technology mapping run to
   // one lane, because ABC ran out of memory on all 256 lanes in one module.
   for (genvar m = 0; m < Z; m++) begin : g_lane
+    localparam int GROUP = m / BROADCAST_LANES;
+
     eu_ms_check u_check (
         .clk       (clk),
         .state     (state_rdata[m]),
         .sign      (sign_rdata[m]),
-        .read_pos  (s1.pos),
-        .zero_msg  (s1.zero_msg),
+        .read_pos  (lane_read[GROUP].pos),
+        .zero_msg  (lane_read[GROUP].zero_msg),
         .post      (r3_post[m]),
-        .term_valid(s4.valid),
-        .term_first(s4.first),
-        .term_col  (s4.col),
-        .term_pos  (s4.pos),
-        .sum_load  (s5.valid && s5.last),
-        .offset    (offset),
+        .term_valid(lane_term[GROUP].valid),
+        .term_first(lane_term[GROUP].first),
+        .term_col  (lane_term[GROUP].col),
+        .term_pos  (lane_term[GROUP].pos),
+        .sum_load  (lane_sum_load[GROUP]),
+        .offset    (offset[GROUP]),
         .ext       (x4[m]),
         .hard      (hard4[m]),
         .hold      (token_state[m])
