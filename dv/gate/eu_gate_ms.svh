@@ -23,6 +23,7 @@
   localparam int STATE_LANE_W = 2 * POS_W + 3 * MSG_MAG_W;
   localparam int HOLD_W = 1 + STATE_LANE_W;
   localparam int STATE_GROUPS = (Z * STATE_LANE_W + 32 * 46 - 1) / (32 * 46);
+  localparam int LANE_GROUPS = (Z + 15) / 16;
 
   // Write tag: valid, row and column
   localparam int TAG_W = 1 + LAYER_W + COL_W;

@@ -57,6 +57,7 @@ module tb_gate_ms_read;
   logic                              msg_we;
   logic   [          MSG_ADDR_W-1:0] msg_waddr;
   logic   [        Z*(POST_W+1)-1:0] msg_wdata;
+  logic                              token_next;
   logic                              token;
   logic   [            Z*HOLD_W-1:0] token_state;
 
@@ -73,7 +74,7 @@ module tb_gate_ms_read;
       .start      (start),
       .abort      (abort),
       .limit      (limit),
-      .offset     (offset),
+      .offset     ({LANE_GROUPS{offset}}),
       .layer_done (layer_done),
       .write_tags (write_tags),
       .commit     (commit),
@@ -95,9 +96,14 @@ module tb_gate_ms_read;
       .msg_we     (msg_we),
       .msg_waddr  (msg_waddr),
       .msg_wdata  (msg_wdata),
-      .token      (token),
+      .token_next (token_next),
       .token_state(token_state)
   );
+
+  // Hand-over flop of the write engine
+  always @(posedge clk) begin
+    token <= (!rst_n || abort) ? 1'b0 : token_next;
+  end
 
   // ---------------------------------------------------------------------------
   // Helpers

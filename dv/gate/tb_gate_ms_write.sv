@@ -30,9 +30,9 @@ module tb_gate_ms_write;
   logic                                        rst_n;
   logic                                        start;
   logic                                        abort;
-  logic                                        token;
+  logic                                        token_next;
   logic   [                 Z-1:0][HOLD_W-1:0] token_state;
-  logic                                        release_iter;
+  logic                                        release_next;
   logic                                        msg_re;
   logic   [        MSG_ADDR_W-1:0]             msg_raddr;
   logic   [                 Z-1:0]             msg_rdata_hard;
@@ -65,9 +65,9 @@ module tb_gate_ms_write;
       .rst_n          (rst_n),
       .start          (start),
       .abort          (abort),
-      .token          (token),
+      .token_next     (token_next),
       .token_state    (token_state),
-      .release_iter   (release_iter),
+      .release_next   (release_next),
       .msg_re         (msg_re),
       .msg_raddr      (msg_raddr),
       .msg_rdata      ({msg_rdata_hard, msg_rdata_ext}),
@@ -157,8 +157,9 @@ module tb_gate_ms_write;
   // ---------------------------------------------------------------------------
   // The model hands over a layer whenever fewer than two wait in the engine,
   // as the read engine does, and the message buffer returns a new known word
-  // every cycle. The engine has input-to-output paths from token and
-  // release_iter, so the outputs are sampled 1 ns after the inputs change.
+  // every cycle. The engine registers the hand-over and the release, which
+  // take effect a cycle after they are driven, and the outputs are sampled
+  // 1 ns after the inputs change.
   bit watch;
   bit running;
   int tokens_due;
@@ -180,11 +181,11 @@ module tb_gate_ms_write;
   always begin
     @(negedge clk);
     if (watch) begin
-      token        = 1'b0;
-      release_iter = 1'b0;
+      token_next   = 1'b0;
+      release_next = 1'b0;
       if (running && (tokens_given < tokens_due) && (tokens_given - layers_done < 2) && (
           cycle - last_token >= TOKEN_GAP)) begin
-        token = 1'b1;
+        token_next = 1'b1;
         for (int m = 0; m < Z; m++) begin
           token_state[m] = HOLD_W'(mix({8'(tokens_given), 8'(m), 16'h2C71}));
         end
@@ -192,7 +193,7 @@ module tb_gate_ms_write;
         last_token   = cycle;
       end
       if (waiting && (cycle == release_at)) begin
-        release_iter = 1'b1;
+        release_next = 1'b1;
         waiting      = 1'b0;
         releases     = releases + 1;
       end
@@ -320,17 +321,17 @@ module tb_gate_ms_write;
     rst_n          = 1'b0;
     start          = 1'bx;
     abort          = 1'bx;
-    token          = 1'bx;
+    token_next     = 1'bx;
     token_state    = 'x;
-    release_iter   = 1'bx;
+    release_next   = 1'bx;
     msg_rdata_hard = 'x;
     msg_rdata_ext  = 'x;
     repeat (RESET_CYCLES / 2) @(posedge clk);
     start          <= 1'b0;
     abort          <= 1'b0;
-    token          <= 1'b0;
+    token_next     <= 1'b0;
     token_state    <= '0;
-    release_iter   <= 1'b0;
+    release_next   <= 1'b0;
     msg_rdata_hard <= '0;
     msg_rdata_ext  <= '0;
     repeat (RESET_CYCLES / 2) @(posedge clk);

@@ -13,8 +13,10 @@ lint_off -rule VARHIDDEN -file "*rtl/if/*.sv"
 
 // With the interfaces unconnected, the scoreboard counts of the read engine
 // have no load at the eu_ms top. The same loop is used in the full build.
-lint_off -rule UNUSEDLOOP -file "*rtl/ms/eu_ms_read.sv" -lines 196
+lint_off -rule UNUSEDLOOP -file "*rtl/ms/eu_ms_read.sv" -lines 195
 
 // A port of the top becomes a C++ member, and Verilator flags the abort port
-// of the read engine as a C library name there. Inside eu_ms it is a signal.
+// of the read and write engines as a C library name there. Inside eu_ms it is
+// a signal.
 lint_off -rule SYMRSVDWORD -file "*rtl/ms/eu_ms_read.sv" -lines 12
+lint_off -rule SYMRSVDWORD -file "*rtl/ms/eu_ms_write.sv" -lines 12

@@ -44,7 +44,8 @@ module eu_ms
   logic                                           ok;
   logic                                           dec_start;
   logic                                           dec_abort;
-  logic                                           release_iter;
+  logic                                           stop;
+  logic                                           release_next;
   logic       [  ITER_CNT_W-1:0]                  iterations_next;
 
   logic       [      BEAT_W-1:0]                  load_hard;
@@ -96,7 +97,7 @@ module eu_ms
   logic                                           rd_msg_we;
   logic       [  MSG_ADDR_W-1:0]                  rd_msg_waddr;
   msg_word_t                                      rd_msg_wdata;
-  logic                                           token;
+  logic                                           token_next;
   hold_vec_t                                      token_state;
 
   logic                                           wr_msg_re;
@@ -126,6 +127,7 @@ module eu_ms
   // ---------------------------------------------------------------------------
   assign cfg_iter        = (cfg.max_iter > ITER_CAP) ? ITER_CAP : cfg.max_iter;
   assign iterations_next = iterations + 1'b1;
+  assign stop            = check_zero || iterations_next == limit || job_ended;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -139,7 +141,6 @@ module eu_ms
       ok           <= 1'b0;
       job_ended    <= 1'b0;
       dec_abort    <= 1'b0;
-      release_iter <= 1'b0;
       drain_active <= 1'b0;
       drain_beat   <= '0;
     end else begin
@@ -148,7 +149,6 @@ module eu_ms
       // of a running decode. The job is taken at the first of 73 beats.
       job_ended    <= ended[job];
       dec_abort    <= 1'b0;
-      release_iter <= 1'b0;
       case (state)
         ST_LOAD: begin
           if (load_accept) begin
@@ -175,12 +175,10 @@ module eu_ms
         ST_DECODE: begin
           if (check_valid) begin
             iterations <= iterations_next;
-            if (check_zero || iterations_next == limit || job_ended) begin
+            if (stop) begin
               ok        <= check_zero;
               dec_abort <= 1'b1;
               state     <= ST_WAIT_OUT;
-            end else begin
-              release_iter <= 1'b1;
             end
           end
         end
@@ -216,6 +214,10 @@ module eu_ms
   end
 
   assign dec_start   = (state == ST_BEGIN) && (cfg_iter != '0);
+
+  // The write engine holds the release flop, so it takes the next value
+  assign release_next = (state == ST_DECODE) && check_valid && !stop;
+
   // The next codeword loads behind the read-out of the last one. Beat b is
   // read out one cycle or more before the load can write it.
   assign llr.ready   = load_open && (state == ST_LOAD) && !(drain_active && drain_beat == '0);
@@ -406,7 +408,7 @@ module eu_ms
       .msg_we     (rd_msg_we),
       .msg_waddr  (rd_msg_waddr),
       .msg_wdata  (rd_msg_wdata),
-      .token      (token),
+      .token_next (token_next),
       .token_state(token_state)
   );
 
@@ -415,9 +417,9 @@ module eu_ms
       .rst_n          (rst_n),
       .start          (dec_start),
       .abort          (dec_abort),
-      .token          (token),
+      .token_next     (token_next),
       .token_state    (token_state),
-      .release_iter   (release_iter),
+      .release_next   (release_next),
       .msg_re         (wr_msg_re),
       .msg_raddr      (wr_msg_raddr),
       .msg_rdata      (wr_msg_rdata),

@@ -470,7 +470,7 @@ bind eu_ms eu_ms_chk #(
     .post_wdata(post_wdata),
     .load_valid(load_valid),
     .drain_active(drain_active),
-    .token(token),
+    .token(u_write.token),
     .tokens(u_write.tokens),
     .check_valid(check_valid),
     .check_zero(check_zero),

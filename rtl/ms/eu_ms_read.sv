@@ -33,7 +33,7 @@ module eu_ms_read
     output logic                                       msg_we,
     output logic       [  MSG_ADDR_W-1:0]              msg_waddr,
     output msg_word_t                                  msg_wdata,
-    output logic                                       token,
+    output logic                                       token_next,
     output hold_vec_t                                  token_state
 );
 
@@ -108,10 +108,9 @@ module eu_ms_read
   stage_t                                  s2;
   stage_t                                  s3;
   stage_t                                  s4;
-  stage_t                                  s5;
-  // Stage 6 uses the end flags only
+  // Stage 5 uses the end flags and the row only
   // verilator lint_off UNUSEDSIGNAL
-  stage_t                                  s6;
+  stage_t                                  s5;
   // verilator lint_on UNUSEDSIGNAL
 
   lane_read_t [LANE_GROUPS-1:0]            lane_read;
@@ -313,7 +312,6 @@ module eu_ms_read
       s3 <= '0;
       s4 <= '0;
       s5 <= '0;
-      s6 <= '0;
     end else begin
       s0 <= '{
           valid: issue,
@@ -332,7 +330,6 @@ module eu_ms_read
       s3 <= s2;
       s4 <= s3;
       s5 <= s4;
-      s6 <= s5;
     end
   end
 
@@ -443,7 +440,8 @@ module eu_ms_read
   // ---------------------------------------------------------------------------
   // Stage 6: check state write and hand-over
   // ---------------------------------------------------------------------------
-  assign token = s6.valid && s6.last;
+  // The write engine registers the hand-over, so it is given a cycle early.
+  assign token_next = s5.valid && s5.last;
 
   for (genvar g = 0; g < STATE_GROUPS; g++) begin : g_state_write
     (* keep *)

@@ -10,9 +10,9 @@ module eu_ms_write
     input  logic                                     rst_n,
     input  logic                                     start,
     input  logic                                     abort,
-    input  logic                                     token,
+    input  logic                                     token_next,
     input  hold_vec_t                                token_state,
-    input  logic                                     release_iter,
+    input  logic                                     release_next,
     output logic                                     msg_re,
     output logic       [MSG_ADDR_W-1:0]              msg_raddr,
     input  msg_word_t                                msg_rdata,
@@ -55,6 +55,8 @@ module eu_ms_write
   hold_vec_t                               hold_even;
   hold_vec_t                               hold_odd;
   hold_vec_t                               hold_sel;
+  logic                                    token;
+  logic                                    release_iter;
   logic                                    hold_wr;
   logic                                    hold_rd;
   logic      [           1:0]              tokens;
@@ -83,6 +85,27 @@ module eu_ms_write
   logic      [OTHER_ROWS-1:0]              other_valid2;
   logic      [OTHER_ROWS-1:0][LAYER_W-1:0] other_row2;
   logic      [OTHER_ROWS-1:0][SHIFT_W-1:0] other_shift2;
+
+  // ---------------------------------------------------------------------------
+  // Hand-over and iteration release
+  // ---------------------------------------------------------------------------
+  // Both arrive a cycle early and are registered here, so no input reaches
+  // layer_done or msg_re in the cycle it changes.
+  always_ff @(posedge clk) begin
+    if (!rst_n || abort) begin
+      token <= 1'b0;
+    end else begin
+      token <= token_next;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      release_iter <= 1'b0;
+    end else begin
+      release_iter <= release_next;
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // Hold registers for the check state of finished layers
