@@ -641,7 +641,10 @@ write order (``WRITE_*``) and forms the new check messages and posteriors. The
 generator may order the circulants differently within a layer for the two
 engines, but never moves one to another layer. At most three layers are open
 at once, because the message buffer holds three layers and the write engine
-holds the check state of two.
+holds the check state of two. The read engine gives the hand-over of a layer
+to the write engine one cycle before it takes effect, and eu_ms does the same
+with the release of the next iteration after a zero test. The write engine
+registers both, so none of its inputs reaches an output in the same cycle.
 
 In this section the next layer, the layer before and the layers two and three
 back are counted in the decode order of ``LAYER_ORDER``, and the first layer of
@@ -1439,6 +1442,30 @@ its own, because eu_ms_read with the 256 lanes written as loops needs about
 10.6 GB in Yosys and as much again in ABC. ``make synth UNIT=eu_ms`` takes
 33 min at a peak of 5.0 GB.
 
+Synthesis does not buffer a net across the kept lane boundaries, so a field
+that the read stages give every lane is registered once for each lane group
+of ``BROADCAST_LANES`` (16) lanes of ``eu_ms_pkg``. The copied fields are the
+position and zero-message flag of stage 1, the valid and first flags, column
+and position of stage 4, the stage-5 load of the hand-over registers and the
+offset, 29 bits a group. The copies are kept registers, so that Yosys does not
+merge them. Each is loaded from the same stage as the register it stands for,
+with the same reset and abort, and the offset copies are loaded in eu_ms at
+the decode start. Every lane thus sees the same value in the same cycle as
+with one register, and no cycle count changes. The bound checker of eu_ms
+asserts in every cycle that each copy equals its field. The following table
+gives the group count, ``LANE_GROUPS`` = ceil(Z / 16), at the sizes in use.
+
+===== =========== ==============
+Z     Lane groups Lanes a group
+===== =========== ==============
+256   16          16
+64    4           16
+16    1           16
+===== =========== ==============
+
+The other inputs of a lane come from its own bits of the rotator and of the
+message sign and check state macros.
+
 The engines are also synthesized on their own. Their RAM and
 engine-to-engine signals are unit ports in these runs and get the 1500 ps
 boundary budget, which is tighter than a register or a macro pin in context.
@@ -1472,7 +1499,8 @@ The following table gives the engine runs.
      - +227.4 ps
      - ``slot[0]`` to ``msg_raddr[5]``, 18 cells
      - 4 engine-to-engine pairs (``release_iter`` and ``token`` to
-       ``layer_done`` and ``msg_re``)
+       ``layer_done`` and ``msg_re``), on the sources before the registered
+       hand-over of section 13.8
    * - eu_ms_read
      - ``make synth UNIT=eu_ms_read``
      - not run
@@ -1603,9 +1631,9 @@ stage-5 register of eu_ms_read (``u_read/s5[31]``) to the ``hold`` registers
 of all 256 lanes, a net that reaches every lane and is not buffered across
 the kept lane boundaries in synthesis. eu_ms took 2,655 s at 4.74 GB to
 synthesize and the timing step 472 s. The engine run of eu_ms_read at Z = 16
-(section 13.7) has 16 lanes and meets. The fix is to be made in eu_ms_read
-(a copy of that register for each group of lanes), and the large build has
-not been timed on these sources.
+(section 13.7) has 16 lanes and meets. The lane group copies of section 13.5
+replace that register and the other fields that reached every lane. Neither
+build has been timed with them.
 
 The worst path of the large build runs from the ``req_valid`` port to the
 read enable of row 1 of the job table (``u_table/u_jobs``) of eu_seq. The
@@ -1653,9 +1681,9 @@ eu_out                    64  40,201 10 fakeregfile_128x64 +128.8 ps   ``make sy
 eu_enc                    64  49,556 none                  +411.8 ps   ``make synth UNIT=eu_enc LAYOUT_Z=64``
 eu_bf                     32  42,971 4 fakeregfile_128x64  +640.2 ps   ``make synth UNIT=eu_bf LAYOUT_Z=32``
 eu_llr                    128 39,678 none                  +526.7 ps   ``make synth UNIT=eu_llr LAYOUT_Z=128``
-eu_ms_read with its lanes 16  52,295 none                  +412.7 ps   ``make synth UNIT=eu_ms_read LAYOUT_Z=16``
+eu_ms_read with its lanes 16  52,269 none                  +409.8 ps   ``make synth UNIT=eu_ms_read LAYOUT_Z=16``
 eu_ms_syn                 64  40,045 none                  +404.0 ps   ``make synth UNIT=eu_ms_syn LAYOUT_Z=64``
-eu_ms_write               64  45,868 none                  +172.1 ps   ``SYNTH_MEMORY_MAX_BITS=8704 make synth UNIT=eu_ms_write LAYOUT_Z=64``
+eu_ms_write               64  46,032 none                  +130.9 ps   ``SYNTH_MEMORY_MAX_BITS=8704 make synth UNIT=eu_ms_write LAYOUT_Z=64``
 eu_ms_unload              256 15,635 8 fakeregfile_128x64  +467.0 ps   ``make synth UNIT=eu_ms_unload``
 ========================= === ====== ===================== =========== ======================================================================
 
@@ -1669,7 +1697,15 @@ Each check-node lane registers its magnitudes, so ``token_state`` and
 ``state_wdata`` leave eu_ms_read from registers and the run has no
 input-to-output path. The worst path of the run is from the ``offset`` input
 to the magnitude registers of a lane (10 cells). It gets the 1500 ps boundary
-budget only in an engine run, because ``offset`` is a register of eu_ms.
+budget only in an engine run, because ``offset`` is a register of eu_ms. At
+Z = 16 the read engine has one lane group (section 13.5), so this run holds
+one copy of each broadcast field.
+
+The eu_ms_read and eu_ms_write rows were measured on the sources with the
+lane group copies and the registered hand-over. Neither run has an
+input-to-output path, and every path meets. The worst path of eu_ms_write
+runs from ``slot[0]`` to ``msg_raddr[4]`` (19 cells) within its 1500 ps
+output budget.
 
 eu_seq is laid out with the parameters of its instance in the small build
 (32 dies, 64 jobs, one accumulator). At 64 jobs its request fields
@@ -1804,14 +1840,21 @@ Run                         Cells  Setup (GRT) State
 =========================== ====== =========== ===============================================================
 eu_bf at Z = 32             42,971 +97.3 ps    Detailed route stopped in its third iteration (989 violations left after the second)
 eu_ms_syn at Z = 64         40,045 +266.5 ps   Detailed route not run
-eu_ms_write at Z = 64       45,868 -728.5 ps   Detailed route not run, see below
+eu_ms_write at Z = 64       45,868 -728.5 ps   Earlier sources, not repeated, see below
 eu_rec whole                51,717 +309.3 ps   Detailed route not run
 =========================== ====== =========== ===============================================================
 
-The cells are those after synthesis. The negative slack of eu_ms_write lies
+The cells are those after synthesis. The negative slack of eu_ms_write lay
 on its four paths from input to output (``token`` and ``release_iter`` to
-``layer_done`` and ``msg_re``), which pass through the engine and get both
-1500 ps boundary budgets in an engine run. Inside eu_ms these signals run
-between engines in one cycle, so eu_ms_write cannot pass an engine layout
-until these paths are registered in the engine or timed with the budget they
-have in eu_ms.
+``layer_done`` and ``msg_re``), which passed through the engine and got both
+1500 ps boundary budgets in an engine run. The hand-over and release flops
+have since moved into eu_ms_write. The read engine gives ``token_next``, which
+marks the last read of a layer at stage 5, and eu_ms gives ``release_next``,
+which is set by a zero test that lets the decode go on. The engine registers
+``token_next`` with the abort and reset of the stage register it replaces and
+``release_next`` with the reset, so both flags keep their cycle and the
+engine has no path from an input to an output. The engine runs of eu_ms_read
+and eu_ms_syn list none either (sections 13.5 and 13.7). Every output of
+eu_ms_unload is driven from its registers or from the head of its output
+FIFO, which is a register array read at a registered pointer. The layout run
+above was made on the earlier sources and has not been repeated.
