@@ -38,13 +38,14 @@ module eu_ms
   logic       [       JOB_W-1:0]                  dec_job;
   logic                                           job_ended;
   logic       [  ITER_CNT_W-1:0]                  limit;
-  logic       [   MSG_MAG_W-1:0]                  offset;
+  logic       [ LANE_GROUPS-1:0][  MSG_MAG_W-1:0] offset;
   logic       [      ITER_W-1:0]                  cfg_iter;
   logic       [  ITER_CNT_W-1:0]                  iterations;
   logic                                           ok;
   logic                                           dec_start;
   logic                                           dec_abort;
-  logic                                           release_iter;
+  logic                                           stop;
+  logic                                           release_next;
   logic       [  ITER_CNT_W-1:0]                  iterations_next;
 
   logic       [      BEAT_W-1:0]                  load_hard;
@@ -96,7 +97,7 @@ module eu_ms
   logic                                           rd_msg_we;
   logic       [  MSG_ADDR_W-1:0]                  rd_msg_waddr;
   msg_word_t                                      rd_msg_wdata;
-  logic                                           token;
+  logic                                           token_next;
   hold_vec_t                                      token_state;
 
   logic                                           wr_msg_re;
@@ -126,6 +127,7 @@ module eu_ms
   // ---------------------------------------------------------------------------
   assign cfg_iter        = (cfg.max_iter > ITER_CAP) ? ITER_CAP : cfg.max_iter;
   assign iterations_next = iterations + 1'b1;
+  assign stop            = check_zero || iterations_next == limit || job_ended;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -135,12 +137,10 @@ module eu_ms
       job          <= '0;
       dec_job      <= '0;
       limit        <= '0;
-      offset       <= '0;
       iterations   <= '0;
       ok           <= 1'b0;
       job_ended    <= 1'b0;
       dec_abort    <= 1'b0;
-      release_iter <= 1'b0;
       drain_active <= 1'b0;
       drain_beat   <= '0;
     end else begin
@@ -149,7 +149,6 @@ module eu_ms
       // of a running decode. The job is taken at the first of 73 beats.
       job_ended    <= ended[job];
       dec_abort    <= 1'b0;
-      release_iter <= 1'b0;
       case (state)
         ST_LOAD: begin
           if (load_accept) begin
@@ -168,7 +167,6 @@ module eu_ms
         ST_BEGIN, ST_SKIP: begin
           dec_job    <= job;
           limit      <= ITER_CNT_W'(cfg_iter);
-          offset     <= cfg.offset;
           iterations <= '0;
           ok         <= 1'b0;
           state      <= dec_start ? ST_DECODE : ST_WAIT_OUT;
@@ -177,12 +175,10 @@ module eu_ms
         ST_DECODE: begin
           if (check_valid) begin
             iterations <= iterations_next;
-            if (check_zero || iterations_next == limit || job_ended) begin
+            if (stop) begin
               ok        <= check_zero;
               dec_abort <= 1'b1;
               state     <= ST_WAIT_OUT;
-            end else begin
-              release_iter <= 1'b1;
             end
           end
         end
@@ -205,7 +201,23 @@ module eu_ms
     end
   end
 
+  // Offset, one copy a lane group
+  for (genvar g = 0; g < LANE_GROUPS; g++) begin : g_offset
+    (* keep *)
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        offset[g] <= '0;
+      end else if (state == ST_BEGIN || state == ST_SKIP) begin
+        offset[g] <= cfg.offset;
+      end
+    end
+  end
+
   assign dec_start   = (state == ST_BEGIN) && (cfg_iter != '0);
+
+  // The write engine holds the release flop, so it takes the next value
+  assign release_next = (state == ST_DECODE) && check_valid && !stop;
+
   // The next codeword loads behind the read-out of the last one. Beat b is
   // read out one cycle or more before the load can write it.
   assign llr.ready   = load_open && (state == ST_LOAD) && !(drain_active && drain_beat == '0);
@@ -396,7 +408,7 @@ module eu_ms
       .msg_we     (rd_msg_we),
       .msg_waddr  (rd_msg_waddr),
       .msg_wdata  (rd_msg_wdata),
-      .token      (token),
+      .token_next (token_next),
       .token_state(token_state)
   );
 
@@ -405,9 +417,9 @@ module eu_ms
       .rst_n          (rst_n),
       .start          (dec_start),
       .abort          (dec_abort),
-      .token          (token),
+      .token_next     (token_next),
       .token_state    (token_state),
-      .release_iter   (release_iter),
+      .release_next   (release_next),
       .msg_re         (wr_msg_re),
       .msg_raddr      (wr_msg_raddr),
       .msg_rdata      (wr_msg_rdata),
