@@ -7,12 +7,13 @@
 module tb_gate_bf;
   import eu_pkg::*;
 
-  localparam int RESET_CYCLES = 8;
   localparam int IDLE_CYCLES = 20;
   localparam int READ_LATENCY = 5;
   localparam int RESULT_WAIT = 4_000;
   localparam int WATCHDOG = 12_000;
   localparam int MAX_OPEN = 16;
+
+  `include "eu_gate_unit.svh"
 
   // Job 1 reads the zero codeword from slot 3, job 2 the same with one bit
   // of column 0 flipped from slot 4
@@ -25,8 +26,6 @@ module tb_gate_bf;
   // ---------------------------------------------------------------------------
   // Bench signals
   // ---------------------------------------------------------------------------
-  logic                       clk;
-  logic                       rst_n;
   eu_bf_cfg_t                 cfg;
 
   logic                       job_valid;
@@ -54,10 +53,6 @@ module tb_gate_bf;
   logic      [    CORR_W-1:0] res_corrected;
   logic      [    BEAT_W-1:0] res_data;
   logic                       res_last;
-
-  integer                     cycle;
-  integer                     passed;
-  integer                     failed;
 
   // ---------------------------------------------------------------------------
   // Routed netlist
@@ -94,34 +89,18 @@ module tb_gate_bf;
   // ---------------------------------------------------------------------------
   // Helpers
   // ---------------------------------------------------------------------------
-  initial begin
-    clk = 1'b0;
-    forever #5 clk = !clk;
-  end
-
-  task automatic check(input bit ok, input string what);
-    if (ok) begin
-      passed = passed + 1;
-    end else begin
-      failed = failed + 1;
-      if (failed <= 20) begin
-        $display("FAIL cycle %0d: %s", cycle, what);
-      end
-    end
-  endtask
-
   task automatic check_known(input string phase);
-    check(!$isunknown(job_ready) && !$isunknown(rd_req) && !$isunknown(res_valid), $sformatf(
+    check_x(!$isunknown(job_ready) && !$isunknown(rd_req) && !$isunknown(res_valid), $sformatf(
           "%s: job_ready %b, rd_req %b, res_valid %b", phase, job_ready, rd_req, res_valid));
     if (rd_req === 1'b1) begin
-      check(!$isunknown(rd_slot) && !$isunknown(rd_plane) && !$isunknown(rd_beat) && !$isunknown(
+      check_x(!$isunknown(rd_slot) && !$isunknown(rd_plane) && !$isunknown(rd_beat) && !$isunknown(
             rd_last) && !$isunknown(rd_rel), {phase, ": bulk read fields unknown"});
     end
     if (res_valid === 1'b1) begin
-      check(!$isunknown(res_hdr) && !$isunknown(res_last), $sformatf(
+      check_x(!$isunknown(res_hdr) && !$isunknown(res_last), $sformatf(
             "%s: res_hdr %b, res_last %b", phase, res_hdr, res_last));
       if (res_hdr === 1'b1) begin
-        check(!$isunknown(res_job) && !$isunknown(res_ok) && !$isunknown(res_iterations
+        check_x(!$isunknown(res_job) && !$isunknown(res_ok) && !$isunknown(res_iterations
               ) && !$isunknown(res_corrected), {phase, ": result header fields unknown"});
       end
     end
@@ -144,7 +123,6 @@ module tb_gate_bf;
   // Grants every read and returns it READ_LATENCY cycles later, in order. The
   // model drives at the falling edge, so a take seen there happens at the next
   // rising edge.
-  bit                watch;
   int                reads;
   int                releases;
   int                open_count;
@@ -153,7 +131,6 @@ module tb_gate_bf;
 
   always @(negedge clk) begin
     if (watch) begin
-      check_known("run");
       rd_rvalid = 1'b0;
       if ((open_count != 0) && (cycle >= due[0])) begin
         rd_rvalid = 1'b1;
@@ -210,14 +187,6 @@ module tb_gate_bf;
     end
   end
 
-  always @(posedge clk) begin
-    cycle <= cycle + 1;
-    if (cycle > WATCHDOG) begin
-      $display("%0d passed, %0d failed", passed, failed + 1);
-      $fatal(1, "tb_gate_bf watchdog at cycle %0d", cycle);
-    end
-  end
-
   task automatic send_job(input int id, input int slot);
     @(negedge clk);
     job_valid = 1'b1;
@@ -242,28 +211,9 @@ module tb_gate_bf;
   endtask
 
   // ---------------------------------------------------------------------------
-  // Sequence
+  // Reset values and idle outputs
   // ---------------------------------------------------------------------------
-  initial begin
-    cycle       = 0;
-    passed      = 0;
-    failed      = 0;
-    watch       = 1'b0;
-    reads       = 0;
-    releases    = 0;
-    open_count  = 0;
-    headers     = 0;
-    data_errors = 0;
-    current     = '0;
-    for (int j = 0; j < MAX_JOBS; j++) begin
-      beats[j] = 0;
-      lasts[j] = 0;
-      ok_of[j] = 1'bx;
-    end
-
-    // Reset with unknown inputs for the first half, as at power-up. The
-    // configuration is that of the register reset values.
-    rst_n     = 1'b0;
+  task automatic drive_unknown();
     cfg       = 'x;
     job_valid = 1'bx;
     job_id    = 'x;
@@ -273,7 +223,10 @@ module tb_gate_bf;
     rd_rvalid = 1'bx;
     rd_rdata  = 'x;
     res_ready = 1'bx;
-    repeat (RESET_CYCLES / 2) @(posedge clk);
+  endtask
+
+  // The configuration of the register reset values
+  task automatic drive_reset();
     cfg.max_iter        <= ITER_W'(40);
     cfg.stall_limit     <= ITER_W'(4);
     cfg.weight_bound[0] <= WEIGHT_W'(32);
@@ -291,15 +244,30 @@ module tb_gate_bf;
     rd_rvalid           <= 1'b0;
     rd_rdata            <= '0;
     res_ready           <= 1'b0;
-    repeat (RESET_CYCLES / 2) @(posedge clk);
-    rst_n <= 1'b1;
+  endtask
 
-    // Idle after reset
-    repeat (IDLE_CYCLES) begin
-      @(posedge clk);
-      check_known("after reset");
-      check((rd_req === 1'b0) && (res_valid === 1'b0), "activity after reset");
+  task automatic check_idle();
+    check((rd_req === 1'b0) && (res_valid === 1'b0), "activity after reset");
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Sequence
+  // ---------------------------------------------------------------------------
+  initial begin
+    reads       = 0;
+    releases    = 0;
+    open_count  = 0;
+    headers     = 0;
+    data_errors = 0;
+    current     = '0;
+    for (int j = 0; j < MAX_JOBS; j++) begin
+      beats[j] = 0;
+      lasts[j] = 0;
+      ok_of[j] = 1'bx;
     end
+
+    reset();
+    idle_after_reset();
 
     watch = 1'b1;
     @(negedge clk);
@@ -334,11 +302,7 @@ module tb_gate_bf;
     check(open_count == 0, $sformatf("%0d reads not returned", open_count));
 
     $display("%0d reads, %0d releasing a slot, %0d headers", reads, releases, headers);
-    $display("%0d passed, %0d failed", passed, failed);
-    if (failed != 0) begin
-      $fatal(1, "tb_gate_bf failed");
-    end
-    $finish;
+    finish_bench();
   end
 
 endmodule

@@ -7,12 +7,13 @@
 module tb_gate_enc;
   import eu_pkg::*;
 
-  localparam int RESET_CYCLES = 8;
   localparam int IDLE_CYCLES = 20;
   localparam int OUTPUT_WAIT = 2_000;
   localparam int WATCHDOG = 8_000;
   localparam int SHORT_BEATS = 10;
   localparam int STALL_EVERY = 7;
+
+  `include "eu_gate_unit.svh"
 
   localparam logic [WTAG_W-1:0] FULL_TAG = 16'hC0DE;
   localparam logic [WTAG_W-1:0] SHORT_TAG = 16'h0BAD;
@@ -20,8 +21,6 @@ module tb_gate_enc;
   // ---------------------------------------------------------------------------
   // Bench signals
   // ---------------------------------------------------------------------------
-  logic                    clk;
-  logic                    rst_n;
 
   logic                    in_tvalid;
   logic                    in_tready;
@@ -35,10 +34,6 @@ module tb_gate_enc;
   logic                    out_tuser;
   logic                    out_tlast;
   eu_enc_evt_t             evt;
-
-  integer                  cycle;
-  integer                  passed;
-  integer                  failed;
 
   // ---------------------------------------------------------------------------
   // Routed netlist
@@ -63,27 +58,11 @@ module tb_gate_enc;
   // ---------------------------------------------------------------------------
   // Helpers
   // ---------------------------------------------------------------------------
-  initial begin
-    clk = 1'b0;
-    forever #5 clk = !clk;
-  end
-
-  task automatic check(input bit ok, input string what);
-    if (ok) begin
-      passed = passed + 1;
-    end else begin
-      failed = failed + 1;
-      if (failed <= 20) begin
-        $display("FAIL cycle %0d: %s", cycle, what);
-      end
-    end
-  endtask
-
   task automatic check_known(input string phase);
-    check(!$isunknown(in_tready) && !$isunknown(out_tvalid) && !$isunknown(evt), $sformatf(
+    check_x(!$isunknown(in_tready) && !$isunknown(out_tvalid) && !$isunknown(evt), $sformatf(
           "%s: in_tready %b, out_tvalid %b, evt %b", phase, in_tready, out_tvalid, evt));
     if (out_tvalid === 1'b1) begin
-      check(!$isunknown(out_tlast) && !$isunknown(out_tuser) && !$isunknown(out_tid), $sformatf(
+      check_x(!$isunknown(out_tlast) && !$isunknown(out_tuser) && !$isunknown(out_tid), $sformatf(
             "%s: out tlast %b tuser %b tid %h", phase, out_tlast, out_tuser, out_tid));
     end
   endtask
@@ -109,7 +88,6 @@ module tb_gate_enc;
   // ---------------------------------------------------------------------------
   // The output is stalled every STALL_EVERY-th cycle. The bench drives at the
   // falling edge, so a take seen there happens at the next rising edge.
-  bit               watch;
   int               out_beats;
   int               codewords;
   int               data_errors;
@@ -121,7 +99,6 @@ module tb_gate_enc;
 
   always @(negedge clk) begin
     if (watch) begin
-      check_known("run");
       if ((out_tvalid === 1'b1) && (out_tready === 1'b1)) begin
         if ((out_tid === FULL_TAG) && (out_beats < META_BEAT)) begin
           data_errors = data_errors + int'(out_tdata !== input_beat(FULL_TAG, out_beats));
@@ -143,14 +120,6 @@ module tb_gate_enc;
       length_errors = length_errors + int'(evt.length_error === 1'b1);
       done_events   = done_events + int'(evt.done === 1'b1);
       out_tready    = (cycle % STALL_EVERY) != 0;
-    end
-  end
-
-  always @(posedge clk) begin
-    cycle <= cycle + 1;
-    if (cycle > WATCHDOG) begin
-      $display("%0d passed, %0d failed", passed, failed + 1);
-      $fatal(1, "tb_gate_enc watchdog at cycle %0d", cycle);
     end
   end
 
@@ -182,13 +151,33 @@ module tb_gate_enc;
   endtask
 
   // ---------------------------------------------------------------------------
+  // Reset values and idle outputs
+  // ---------------------------------------------------------------------------
+  task automatic drive_unknown();
+    in_tvalid  = 1'bx;
+    in_tdata   = 'x;
+    in_tid     = 'x;
+    in_tlast   = 1'bx;
+    out_tready = 1'bx;
+  endtask
+
+  task automatic drive_reset();
+    in_tvalid  <= 1'b0;
+    in_tdata   <= '0;
+    in_tid     <= '0;
+    in_tlast   <= 1'b0;
+    out_tready <= 1'b0;
+  endtask
+
+  task automatic check_idle();
+    check(out_tvalid === 1'b0, "output after reset");
+    check(evt === '0, $sformatf("event %b after reset", evt));
+  endtask
+
+  // ---------------------------------------------------------------------------
   // Sequence
   // ---------------------------------------------------------------------------
   initial begin
-    cycle         = 0;
-    passed        = 0;
-    failed        = 0;
-    watch         = 1'b0;
     out_beats     = 0;
     codewords     = 0;
     data_errors   = 0;
@@ -196,29 +185,8 @@ module tb_gate_enc;
     done_events   = 0;
     meta_beat     = input_beat(FULL_TAG, META_BEAT);
 
-    // Reset with unknown inputs for the first half, as at power-up
-    rst_n      = 1'b0;
-    in_tvalid  = 1'bx;
-    in_tdata   = 'x;
-    in_tid     = 'x;
-    in_tlast   = 1'bx;
-    out_tready = 1'bx;
-    repeat (RESET_CYCLES / 2) @(posedge clk);
-    in_tvalid  <= 1'b0;
-    in_tdata   <= '0;
-    in_tid     <= '0;
-    in_tlast   <= 1'b0;
-    out_tready <= 1'b0;
-    repeat (RESET_CYCLES / 2) @(posedge clk);
-    rst_n <= 1'b1;
-
-    // Idle after reset
-    repeat (IDLE_CYCLES) begin
-      @(posedge clk);
-      check_known("after reset");
-      check(out_tvalid === 1'b0, "output after reset");
-      check(evt === '0, $sformatf("event %b after reset", evt));
-    end
+    reset();
+    idle_after_reset();
 
     // A codeword of the host format, then one that ends early
     watch = 1'b1;
@@ -238,11 +206,7 @@ module tb_gate_enc;
     check(length_errors == 1, $sformatf("%0d length error events", length_errors));
     check(done_events == 2, $sformatf("%0d done events", done_events));
 
-    $display("%0d passed, %0d failed", passed, failed);
-    if (failed != 0) begin
-      $fatal(1, "tb_gate_enc failed");
-    end
-    $finish;
+    finish_bench();
   end
 
 endmodule

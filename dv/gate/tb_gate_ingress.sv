@@ -10,11 +10,12 @@ module tb_gate_ingress;
   localparam int NORMAL_SLOTS = 48;
   localparam int SOFT_SLOTS = 8;
   localparam int REBUILD_SLOTS = 8;
-  localparam int RESET_CYCLES = 8;
   localparam int IDLE_CYCLES = 20;
   localparam int CREDIT_WAIT = 200;
   localparam int READ_WAIT = 400;
   localparam int WATCHDOG = 8_000;
+
+  `include "eu_gate_unit.svh"
 
   localparam int GOOD_JOB = 5;
   localparam int FAILED_JOB = 6;
@@ -22,8 +23,6 @@ module tb_gate_ingress;
   // ---------------------------------------------------------------------------
   // Bench signals
   // ---------------------------------------------------------------------------
-  logic                                 clk;
-  logic                                 rst_n;
 
   logic                                 rd_tvalid;
   logic                                 rd_tready;
@@ -66,10 +65,6 @@ module tb_gate_ingress;
   logic             [       SLOT_W-1:0] out_rel_slot;
   eu_ingress_evt_t                      evt;
   eu_ingress_stat_t                     stat;
-
-  integer                               cycle;
-  integer                               passed;
-  integer                               failed;
 
   // ---------------------------------------------------------------------------
   // Routed netlist
@@ -126,25 +121,9 @@ module tb_gate_ingress;
   // ---------------------------------------------------------------------------
   // Helpers
   // ---------------------------------------------------------------------------
-  initial begin
-    clk = 1'b0;
-    forever #5 clk = !clk;
-  end
-
-  task automatic check(input bit ok, input string what);
-    if (ok) begin
-      passed = passed + 1;
-    end else begin
-      failed = failed + 1;
-      if (failed <= 20) begin
-        $display("FAIL cycle %0d: %s", cycle, what);
-      end
-    end
-  endtask
-
   // Every control output, and the payload of each port while it is valid
   task automatic check_known(input string phase);
-    check(!$isunknown(rd_tready) && !$isunknown(slot_credit) && !$isunknown(beat_valid
+    check_x(!$isunknown(rd_tready) && !$isunknown(slot_credit) && !$isunknown(beat_valid
           ) && !$isunknown(arr_valid), $sformatf(
           "%s: rd_tready %b, slot_credit %b, beat.valid %b, arrival.valid %b",
           phase,
@@ -153,15 +132,16 @@ module tb_gate_ingress;
           beat_valid,
           arr_valid
           ));
-    check(!$isunknown(st_gnt) && !$isunknown(st_rvalid), $sformatf(
+    check_x(!$isunknown(st_gnt) && !$isunknown(st_rvalid), $sformatf(
           "%s: store gnt %b, rvalid %b", phase, st_gnt, st_rvalid));
-    check(!$isunknown(evt) && !$isunknown(stat), $sformatf("%s: evt %b, stat %h", phase, evt, stat));
+    check_x(!$isunknown(evt) && !$isunknown(stat), $sformatf("%s: evt %b, stat %h", phase, evt,
+                                                             stat));
     if (beat_valid === 1'b1) begin
-      check(!$isunknown(beat_job) && !$isunknown(beat_slot) && !$isunknown(beat_index
+      check_x(!$isunknown(beat_job) && !$isunknown(beat_slot) && !$isunknown(beat_index
             ) && !$isunknown(beat_last) && !$isunknown(beat_err), {phase, ": beat fields unknown"});
     end
     if (arr_valid === 1'b1) begin
-      check(!$isunknown(arr_job) && !$isunknown(arr_kind), {phase, ": arrival fields unknown"});
+      check_x(!$isunknown(arr_job) && !$isunknown(arr_kind), {phase, ": arrival fields unknown"});
     end
   endtask
 
@@ -179,7 +159,6 @@ module tb_gate_ingress;
   // ---------------------------------------------------------------------------
   // Output watch
   // ---------------------------------------------------------------------------
-  bit                watch;
   int                credits      [NUM_POOLS];
   int                beats_out;
   int                beat_errors;
@@ -192,7 +171,6 @@ module tb_gate_ingress;
 
   always @(negedge clk) begin
     if (watch) begin
-      check_known("run");
       for (int p = 0; p < NUM_POOLS; p++) begin
         credits[p] = credits[p] + int'(slot_credit[p] === 1'b1);
       end
@@ -223,14 +201,6 @@ module tb_gate_ingress;
         reads_back  = reads_back + 1;
       end
       check(st_rvalid[1] !== 1'b1, "bulk read data without a bulk read");
-    end
-  end
-
-  always @(posedge clk) begin
-    cycle <= cycle + 1;
-    if (cycle > WATCHDOG) begin
-      $display("%0d passed, %0d failed", passed, failed + 1);
-      $fatal(1, "tb_gate_ingress watchdog at cycle %0d", cycle);
     end
   end
 
@@ -296,30 +266,9 @@ module tb_gate_ingress;
   endtask
 
   // ---------------------------------------------------------------------------
-  // Sequence
+  // Reset values and idle outputs
   // ---------------------------------------------------------------------------
-  initial begin
-    int waited;
-    int normal_before;
-
-    cycle         = 0;
-    passed        = 0;
-    failed        = 0;
-    watch         = 1'b0;
-    beats_out     = 0;
-    beat_errors   = 0;
-    arrivals      = 0;
-    fail_arrivals = 0;
-    reads_back    = 0;
-    read_errors   = 0;
-    expect_beat   = 0;
-    good_slot     = '0;
-    for (int p = 0; p < NUM_POOLS; p++) begin
-      credits[p] = 0;
-    end
-
-    // Reset with unknown inputs for the first half, as at power-up
-    rst_n         = 1'b0;
+  task automatic drive_unknown();
     rd_tvalid     = 1'bx;
     rd_tdata      = 'x;
     rd_tuser      = 'x;
@@ -340,7 +289,9 @@ module tb_gate_ingress;
     seq_rel_slot  = 'x;
     out_rel_valid = 1'bx;
     out_rel_slot  = 'x;
-    repeat (RESET_CYCLES / 2) @(posedge clk);
+  endtask
+
+  task automatic drive_reset();
     rd_tvalid     <= 1'b0;
     rd_tdata      <= '0;
     rd_tuser      <= '0;
@@ -361,8 +312,34 @@ module tb_gate_ingress;
     seq_rel_slot  <= '0;
     out_rel_valid <= 1'b0;
     out_rel_slot  <= '0;
-    repeat (RESET_CYCLES / 2) @(posedge clk);
-    rst_n <= 1'b1;
+  endtask
+
+  // Slot credits come in the first cycles after reset, so the idle check
+  // follows them
+  task automatic check_idle();
+    check((beat_valid === 1'b0) && (arr_valid === 1'b0), "beat or arrival with no plane sent");
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Sequence
+  // ---------------------------------------------------------------------------
+  initial begin
+    int waited;
+    int normal_before;
+
+    beats_out     = 0;
+    beat_errors   = 0;
+    arrivals      = 0;
+    fail_arrivals = 0;
+    reads_back    = 0;
+    read_errors   = 0;
+    expect_beat   = 0;
+    good_slot     = '0;
+    for (int p = 0; p < NUM_POOLS; p++) begin
+      credits[p] = 0;
+    end
+
+    reset();
     @(posedge clk);
 
     // Credits of every slot after reset, one of each pool a cycle
@@ -373,7 +350,7 @@ module tb_gate_ingress;
       @(posedge clk);
       waited = waited + 1;
     end
-    repeat (IDLE_CYCLES) @(posedge clk);
+    idle_after_reset();
     check((credits[POOL_NORMAL] == NORMAL_SLOTS) && (credits[POOL_SOFT] == SOFT_SLOTS) && (
           credits[POOL_REBUILD] == REBUILD_SLOTS), $sformatf(
           "credits after reset %0d, %0d, %0d",
@@ -410,11 +387,7 @@ module tb_gate_ingress;
 
     $display("%0d beats to the precheck, %0d clean beats read, %0d arrivals", beats_out,
              reads_back, arrivals);
-    $display("%0d passed, %0d failed", passed, failed);
-    if (failed != 0) begin
-      $fatal(1, "tb_gate_ingress failed");
-    end
-    $finish;
+    finish_bench();
   end
 
 endmodule

@@ -8,12 +8,13 @@ module tb_gate_llr;
   import eu_pkg::*;
 
   localparam int NUM_MS = 2;
-  localparam int RESET_CYCLES = 8;
   localparam int IDLE_CYCLES = 20;
   localparam int READ_LATENCY = 5;
   localparam int STREAM_WAIT = 2_000;
   localparam int WATCHDOG = 6_000;
   localparam int MAX_OPEN = 16;
+
+  `include "eu_gate_unit.svh"
 
   localparam int JOB = 21;
   localparam int SLOT = 13;
@@ -22,8 +23,6 @@ module tb_gate_llr;
   // ---------------------------------------------------------------------------
   // Bench signals
   // ---------------------------------------------------------------------------
-  logic                                       clk;
-  logic                                       rst_n;
   eu_llr_tables_t                             tables;
 
   logic                                       dsp_valid;
@@ -49,10 +48,6 @@ module tb_gate_llr;
   logic           [              NUM_MS-1:0] llr_last;
   logic           [BEAT_W-1:0][LLR_W-1:0] llr_data     [NUM_MS];
   logic           [              NUM_MS-1:0] llr_idle;
-
-  integer                                     cycle;
-  integer                                     passed;
-  integer                                     failed;
 
   // ---------------------------------------------------------------------------
   // Routed netlist
@@ -94,24 +89,8 @@ module tb_gate_llr;
   // ---------------------------------------------------------------------------
   // Helpers
   // ---------------------------------------------------------------------------
-  initial begin
-    clk = 1'b0;
-    forever #5 clk = !clk;
-  end
-
-  task automatic check(input bit ok, input string what);
-    if (ok) begin
-      passed = passed + 1;
-    end else begin
-      failed = failed + 1;
-      if (failed <= 20) begin
-        $display("FAIL cycle %0d: %s", cycle, what);
-      end
-    end
-  endtask
-
   task automatic check_known(input string phase);
-    check(!$isunknown(dsp_ready) && !$isunknown(rd_req) && !$isunknown(llr_valid), $sformatf(
+    check_x(!$isunknown(dsp_ready) && !$isunknown(rd_req) && !$isunknown(llr_valid), $sformatf(
           "%s: dispatch ready %b, bulk_rd.req %b, llr valids %b",
           phase,
           dsp_ready,
@@ -119,12 +98,12 @@ module tb_gate_llr;
           llr_valid
           ));
     if (rd_req === 1'b1) begin
-      check(!$isunknown(rd_slot) && !$isunknown(rd_plane) && !$isunknown(rd_beat) && !$isunknown(
+      check_x(!$isunknown(rd_slot) && !$isunknown(rd_plane) && !$isunknown(rd_beat) && !$isunknown(
             rd_last) && !$isunknown(rd_rel), {phase, ": bulk read fields unknown"});
     end
     for (int m = 0; m < NUM_MS; m++) begin
       if (llr_valid[m] === 1'b1) begin
-        check(!$isunknown(llr_job[m]) && !$isunknown(llr_beat[m]) && !$isunknown(llr_last[m]),
+        check_x(!$isunknown(llr_job[m]) && !$isunknown(llr_beat[m]) && !$isunknown(llr_last[m]),
               $sformatf("%s: LLR beat fields of port %0d unknown", phase, m));
       end
     end
@@ -164,7 +143,6 @@ module tb_gate_llr;
   // Grants every read and returns it READ_LATENCY cycles later, in order. The
   // model drives at the falling edge, so a take seen there happens at the next
   // rising edge.
-  bit                    watch;
   int                    reads;
   int                    releases;
   int                    open_count;
@@ -174,7 +152,6 @@ module tb_gate_llr;
 
   always @(negedge clk) begin
     if (watch) begin
-      check_known("run");
       rd_rvalid = 1'b0;
       if ((open_count != 0) && (cycle >= due[0])) begin
         rd_rvalid = 1'b1;
@@ -253,13 +230,38 @@ module tb_gate_llr;
     end
   end
 
-  always @(posedge clk) begin
-    cycle <= cycle + 1;
-    if (cycle > WATCHDOG) begin
-      $display("%0d passed, %0d failed", passed, failed + 1);
-      $fatal(1, "tb_gate_llr watchdog at cycle %0d", cycle);
-    end
-  end
+  // ---------------------------------------------------------------------------
+  // Reset values and idle outputs
+  // ---------------------------------------------------------------------------
+  task automatic drive_unknown();
+    tables      = 'x;
+    dsp_valid   = 1'bx;
+    dsp_job     = 'x;
+    dsp_slot    = 'x;
+    dsp_llr_sel = 'x;
+    rd_gnt      = 1'bx;
+    rd_rvalid   = 1'bx;
+    rd_rdata    = 'x;
+    llr_ready   = 'x;
+    llr_idle    = 'x;
+  endtask
+
+  task automatic drive_reset();
+    tables      <= all_tables();
+    dsp_valid   <= 1'b0;
+    dsp_job     <= '0;
+    dsp_slot    <= '0;
+    dsp_llr_sel <= '0;
+    rd_gnt      <= 1'b0;
+    rd_rvalid   <= 1'b0;
+    rd_rdata    <= '0;
+    llr_ready   <= '0;
+    llr_idle    <= '1;
+  endtask
+
+  task automatic check_idle();
+    check((rd_req === 1'b0) && (llr_valid === '0), "activity after reset");
+  endtask
 
   // ---------------------------------------------------------------------------
   // Sequence
@@ -267,10 +269,6 @@ module tb_gate_llr;
   initial begin
     int waited;
 
-    cycle       = 0;
-    passed      = 0;
-    failed      = 0;
-    watch       = 1'b0;
     reads       = 0;
     releases    = 0;
     open_count  = 0;
@@ -282,38 +280,8 @@ module tb_gate_llr;
       plane_reads[p] = 0;
     end
 
-    // Reset with unknown inputs for the first half, as at power-up
-    rst_n       = 1'b0;
-    tables      = 'x;
-    dsp_valid   = 1'bx;
-    dsp_job     = 'x;
-    dsp_slot    = 'x;
-    dsp_llr_sel = 'x;
-    rd_gnt      = 1'bx;
-    rd_rvalid   = 1'bx;
-    rd_rdata    = 'x;
-    llr_ready   = 'x;
-    llr_idle    = 'x;
-    repeat (RESET_CYCLES / 2) @(posedge clk);
-    tables      <= all_tables();
-    dsp_valid   <= 1'b0;
-    dsp_job     <= '0;
-    dsp_slot    <= '0;
-    dsp_llr_sel <= '0;
-    rd_gnt      <= 1'b0;
-    rd_rvalid   <= 1'b0;
-    rd_rdata    <= '0;
-    llr_ready   <= '0;
-    llr_idle    <= '1;
-    repeat (RESET_CYCLES / 2) @(posedge clk);
-    rst_n <= 1'b1;
-
-    // Idle after reset
-    repeat (IDLE_CYCLES) begin
-      @(posedge clk);
-      check_known("after reset");
-      check((rd_req === 1'b0) && (llr_valid === '0), "activity after reset");
-    end
+    reset();
+    idle_after_reset();
 
     // One dispatch, its three planes read and streamed as LLRs
     watch = 1'b1;
@@ -347,11 +315,7 @@ module tb_gate_llr;
 
     $display("%0d bulk reads, %0d of them releasing the slot, %0d LLR beats", reads, releases,
              beats_seen);
-    $display("%0d passed, %0d failed", passed, failed);
-    if (failed != 0) begin
-      $fatal(1, "tb_gate_llr failed");
-    end
-    $finish;
+    finish_bench();
   end
 
 endmodule

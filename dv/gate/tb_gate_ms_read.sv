@@ -7,13 +7,14 @@
 module tb_gate_ms_read;
   import eu_pkg::*;
 
-  localparam int RESET_CYCLES = 8;
   localparam int IDLE_CYCLES = 20;
   localparam int LAYER_DELAY = 2;
   localparam int ZERO_TEST_WAIT = 8;
   localparam int ABORT_DELAY = 8;
   localparam int DECODE_WAIT = 6_000;
   localparam int WATCHDOG = 16_000;
+
+  `include "eu_gate_unit.svh"
 
   `include "eu_gate_ms.svh"
 
@@ -30,8 +31,6 @@ module tb_gate_ms_read;
   // ---------------------------------------------------------------------------
   // Lane and group vectors are flat, because Icarus mishandles a variable
   // index into a multi-dimensional packed array
-  logic                              clk;
-  logic                              rst_n;
   logic                              start;
   logic                              abort;
   logic   [          ITER_CNT_W-1:0] limit;
@@ -59,10 +58,6 @@ module tb_gate_ms_read;
   logic   [        Z*(POST_W+1)-1:0] msg_wdata;
   logic                              token;
   logic   [            Z*HOLD_W-1:0] token_state;
-
-  integer                            cycle;
-  integer                            passed;
-  integer                            failed;
 
   // ---------------------------------------------------------------------------
   // Synthesis netlist
@@ -102,24 +97,8 @@ module tb_gate_ms_read;
   // ---------------------------------------------------------------------------
   // Helpers
   // ---------------------------------------------------------------------------
-  initial begin
-    clk = 1'b0;
-    forever #5 clk = !clk;
-  end
-
-  task automatic check(input bit ok, input string what);
-    if (ok) begin
-      passed = passed + 1;
-    end else begin
-      failed = failed + 1;
-      if (failed <= 20) begin
-        $display("FAIL cycle %0d: %s", cycle, what);
-      end
-    end
-  endtask
-
   task automatic check_known(input string phase);
-    check(!$isunknown(post_re) && !$isunknown(post_fetch) && !$isunknown(sign_re) && !$isunknown(
+    check_x(!$isunknown(post_re) && !$isunknown(post_fetch) && !$isunknown(sign_re) && !$isunknown(
           msg_we) && !$isunknown(token), $sformatf(
           "%s: post_re %b, post_fetch %b, sign_re %b, msg_we %b, token %b",
           phase,
@@ -129,16 +108,16 @@ module tb_gate_ms_read;
           msg_we,
           token
           ));
-    check(!$isunknown(state_re) && !$isunknown(state_we), $sformatf(
+    check_x(!$isunknown(state_re) && !$isunknown(state_we), $sformatf(
           "%s: state_re %b, state_we %b", phase, state_re, state_we));
     if (post_re === 1'b1) begin
-      check(!$isunknown(post_col), $sformatf("%s: post_col %h", phase, post_col));
+      check_x(!$isunknown(post_col), $sformatf("%s: post_col %h", phase, post_col));
     end
     if (sign_re === 1'b1) begin
-      check(!$isunknown(sign_raddr), $sformatf("%s: sign_raddr %h", phase, sign_raddr));
+      check_x(!$isunknown(sign_raddr), $sformatf("%s: sign_raddr %h", phase, sign_raddr));
     end
     if (msg_we === 1'b1) begin
-      check(!$isunknown(msg_waddr), $sformatf("%s: msg_waddr %h", phase, msg_waddr));
+      check_x(!$isunknown(msg_waddr), $sformatf("%s: msg_waddr %h", phase, msg_waddr));
     end
     for (int g = 0; g < STATE_GROUPS; g++) begin
       logic [LAYER_W-1:0] raddr;
@@ -146,10 +125,10 @@ module tb_gate_ms_read;
       raddr = state_raddr[g*LAYER_W+:LAYER_W];
       waddr = state_waddr[g*LAYER_W+:LAYER_W];
       if (state_re[g] === 1'b1) begin
-        check(!$isunknown(raddr), $sformatf("%s: state_raddr of group %0d %h", phase, g, raddr));
+        check_x(!$isunknown(raddr), $sformatf("%s: state_raddr of group %0d %h", phase, g, raddr));
       end
       if (state_we[g] === 1'b1) begin
-        check(!$isunknown(waddr), $sformatf("%s: state_waddr of group %0d %h", phase, g, waddr));
+        check_x(!$isunknown(waddr), $sformatf("%s: state_waddr of group %0d %h", phase, g, waddr));
       end
     end
   endtask
@@ -163,7 +142,6 @@ module tb_gate_ms_read;
   // memories return known patterns. The engine has no input-to-output path,
   // so the model samples and then drives at the falling edge, and a take seen
   // there happens at the next rising edge.
-  bit watch;
   int layers_allowed;
   int reads;
   int fetches;
@@ -207,7 +185,6 @@ module tb_gate_ms_read;
 
   always @(negedge clk) begin
     if (watch) begin
-      check_known("run");
 
       // The first read of a layer is marked by its state read a cycle later
       if (state_re[0] === 1'b1) begin
@@ -304,14 +281,6 @@ module tb_gate_ms_read;
     end
   end
 
-  always @(posedge clk) begin
-    cycle <= cycle + 1;
-    if (cycle > WATCHDOG) begin
-      $display("%0d passed, %0d failed", passed, failed + 1);
-      $fatal(1, "tb_gate_ms_read watchdog at cycle %0d", cycle);
-    end
-  end
-
   // ---------------------------------------------------------------------------
   // Stimulus
   // ---------------------------------------------------------------------------
@@ -346,6 +315,46 @@ module tb_gate_ms_read;
   endtask
 
   // ---------------------------------------------------------------------------
+  // Reset values and idle outputs
+  // ---------------------------------------------------------------------------
+  task automatic drive_unknown();
+    start       = 1'bx;
+    abort       = 1'bx;
+    limit       = 'x;
+    offset      = 'x;
+    layer_done  = 1'bx;
+    write_tags  = 'x;
+    commit      = 1'bx;
+    commit_col  = 'x;
+    commit_post = 'x;
+    post_rdata  = 'x;
+    sign_rdata  = 'x;
+    state_rdata = 'x;
+  endtask
+
+  task automatic drive_reset();
+    start       <= 1'b0;
+    abort       <= 1'b0;
+    limit       <= '0;
+    offset      <= '0;
+    layer_done  <= 1'b0;
+    write_tags  <= '0;
+    commit      <= 1'b0;
+    commit_col  <= '0;
+    commit_post <= '0;
+    post_rdata  <= '0;
+    sign_rdata  <= '0;
+    state_rdata <= '0;
+  endtask
+
+  task automatic check_idle();
+    check(
+        (post_re === 1'b0) && (sign_re === 1'b0) && (msg_we === 1'b0) && (token === 1'b0) && (
+          state_re === '0) && (state_we === '0),
+        "activity after reset");
+  endtask
+
+  // ---------------------------------------------------------------------------
   // Sequence
   // ---------------------------------------------------------------------------
   initial begin
@@ -353,10 +362,6 @@ module tb_gate_ms_read;
     int full_fetches;
     int quiet;
 
-    cycle          = 0;
-    passed         = 0;
-    failed         = 0;
-    watch          = 1'b0;
     layers_allowed = 0;
     fetches        = 0;
     sign_reads     = 0;
@@ -370,45 +375,8 @@ module tb_gate_ms_read;
       sign_read_of[s] = 0;
     end
 
-    // Reset with unknown inputs for the first half, as at power-up
-    rst_n       = 1'b0;
-    start       = 1'bx;
-    abort       = 1'bx;
-    limit       = 'x;
-    offset      = 'x;
-    layer_done  = 1'bx;
-    write_tags  = 'x;
-    commit      = 1'bx;
-    commit_col  = 'x;
-    commit_post = 'x;
-    post_rdata  = 'x;
-    sign_rdata  = 'x;
-    state_rdata = 'x;
-    repeat (RESET_CYCLES / 2) @(posedge clk);
-    start       <= 1'b0;
-    abort       <= 1'b0;
-    limit       <= '0;
-    offset      <= '0;
-    layer_done  <= 1'b0;
-    write_tags  <= '0;
-    commit      <= 1'b0;
-    commit_col  <= '0;
-    commit_post <= '0;
-    post_rdata  <= '0;
-    sign_rdata  <= '0;
-    state_rdata <= '0;
-    repeat (RESET_CYCLES / 2) @(posedge clk);
-    rst_n <= 1'b1;
-
-    // Idle after reset
-    repeat (IDLE_CYCLES) begin
-      @(posedge clk);
-      check_known("after reset");
-      check(
-          (post_re === 1'b0) && (sign_re === 1'b0) && (msg_we === 1'b0) && (token === 1'b0) && (
-            state_re === '0) && (state_we === '0),
-          "activity after reset");
-    end
+    reset();
+    idle_after_reset();
 
     // A decode to its limit reads every circulant once an iteration
     watch          = 1'b1;
@@ -454,11 +422,7 @@ module tb_gate_ms_read;
 
     $display("%0d reads in %0d iterations, %0d of them forwarded", full_reads, FULL_LIMIT,
              full_reads - full_fetches);
-    $display("%0d passed, %0d failed", passed, failed);
-    if (failed != 0) begin
-      $fatal(1, "tb_gate_ms_read failed");
-    end
-    $finish;
+    finish_bench();
   end
 
 endmodule

@@ -7,10 +7,11 @@
 module tb_gate_ms_syn;
   import eu_pkg::*;
 
-  localparam int RESET_CYCLES = 8;
   localparam int IDLE_CYCLES = 20;
   localparam int SETTLE_CYCLES = 12;
   localparam int WATCHDOG = 4_000;
+
+  `include "eu_gate_unit.svh"
 
   `include "eu_gate_ms.svh"
 
@@ -26,8 +27,6 @@ module tb_gate_ms_syn;
   // ---------------------------------------------------------------------------
   // The other rows are flat, because Icarus mishandles a variable index into
   // a multi-dimensional packed array
-  logic                            clk;
-  logic                            rst_n;
   logic                            load_valid;
   logic                            load_first;
   logic   [        BEAT_IDX_W-1:0] load_beat;
@@ -41,10 +40,6 @@ module tb_gate_ms_syn;
   logic                            upd_check;
   logic                            check_valid;
   logic                            check_zero;
-
-  integer                          cycle;
-  integer                          passed;
-  integer                          failed;
 
   // ---------------------------------------------------------------------------
   // Synthesis netlist
@@ -70,26 +65,10 @@ module tb_gate_ms_syn;
   // ---------------------------------------------------------------------------
   // Helpers
   // ---------------------------------------------------------------------------
-  initial begin
-    clk = 1'b0;
-    forever #5 clk = !clk;
-  end
-
-  task automatic check(input bit ok, input string what);
-    if (ok) begin
-      passed = passed + 1;
-    end else begin
-      failed = failed + 1;
-      if (failed <= 20) begin
-        $display("FAIL cycle %0d: %s", cycle, what);
-      end
-    end
-  endtask
-
   task automatic check_known(input string phase);
-    check(!$isunknown(check_valid), $sformatf("%s: check_valid %b", phase, check_valid));
+    check_x(!$isunknown(check_valid), $sformatf("%s: check_valid %b", phase, check_valid));
     if (check_valid === 1'b1) begin
-      check(!$isunknown(check_zero), $sformatf("%s: check_zero %b", phase, check_zero));
+      check_x(!$isunknown(check_zero), $sformatf("%s: check_zero %b", phase, check_zero));
     end
   endtask
 
@@ -107,27 +86,17 @@ module tb_gate_ms_syn;
   // ---------------------------------------------------------------------------
   localparam int MAX_RESULTS = 16;
 
-  bit   watch;
   int   results;
   logic zero_of [MAX_RESULTS];
 
   always @(negedge clk) begin
     if (watch) begin
-      check_known("run");
       if (check_valid === 1'b1) begin
         if (results < MAX_RESULTS) begin
           zero_of[results] = check_zero;
         end
         results = results + 1;
       end
-    end
-  end
-
-  always @(posedge clk) begin
-    cycle <= cycle + 1;
-    if (cycle > WATCHDOG) begin
-      $display("%0d passed, %0d failed", passed, failed + 1);
-      $fatal(1, "tb_gate_ms_syn watchdog at cycle %0d", cycle);
     end
   end
 
@@ -199,17 +168,9 @@ module tb_gate_ms_syn;
   endtask
 
   // ---------------------------------------------------------------------------
-  // Sequence
+  // Reset values and idle outputs
   // ---------------------------------------------------------------------------
-  initial begin
-    cycle           = 0;
-    passed          = 0;
-    failed          = 0;
-    watch           = 1'b0;
-    results         = 0;
-
-    // Reset with unknown inputs for the first half, as at power-up
-    rst_n           = 1'b0;
+  task automatic drive_unknown();
     load_valid      = 1'bx;
     load_first      = 1'bx;
     load_beat       = 'x;
@@ -221,7 +182,9 @@ module tb_gate_ms_syn;
     upd_other_shift = 'x;
     upd_delta       = 'x;
     upd_check       = 1'bx;
-    repeat (RESET_CYCLES / 2) @(posedge clk);
+  endtask
+
+  task automatic drive_reset();
     load_valid      <= 1'b0;
     load_first      <= 1'b0;
     load_beat       <= '0;
@@ -233,15 +196,20 @@ module tb_gate_ms_syn;
     upd_other_shift <= '0;
     upd_delta       <= '0;
     upd_check       <= 1'b0;
-    repeat (RESET_CYCLES / 2) @(posedge clk);
-    rst_n <= 1'b1;
+  endtask
 
-    // Idle after reset
-    repeat (IDLE_CYCLES) begin
-      @(posedge clk);
-      check_known("after reset");
-      check(check_valid === 1'b0, "zero test after reset");
-    end
+  task automatic check_idle();
+    check(check_valid === 1'b0, "zero test after reset");
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Sequence
+  // ---------------------------------------------------------------------------
+  initial begin
+    results         = 0;
+
+    reset();
+    idle_after_reset();
 
     // The zero codeword satisfies every check
     watch = 1'b1;
@@ -268,11 +236,7 @@ module tb_gate_ms_syn;
       check(zero_of[4] === 1'b1, "load did not clear the syndrome");
     end
 
-    $display("%0d passed, %0d failed", passed, failed);
-    if (failed != 0) begin
-      $fatal(1, "tb_gate_ms_syn failed");
-    end
-    $finish;
+    finish_bench();
   end
 
 endmodule

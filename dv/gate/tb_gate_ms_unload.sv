@@ -7,11 +7,12 @@
 module tb_gate_ms_unload;
   import eu_pkg::*;
 
-  localparam int RESET_CYCLES = 8;
   localparam int IDLE_CYCLES = 20;
   localparam int RESULT_WAIT = 600;
   localparam int WATCHDOG = 4_000;
   localparam int STALL_EVERY = 5;
+
+  `include "eu_gate_unit.svh"
 
   localparam int FAIL_JOB = 9;
   localparam int PASS_JOB = 12;
@@ -42,8 +43,6 @@ module tb_gate_ms_unload;
   // ---------------------------------------------------------------------------
   // Bench signals
   // ---------------------------------------------------------------------------
-  logic                  clk;
-  logic                  rst_n;
   logic                  drain_valid;
   logic [BEAT_IDX_W-1:0] drain_beat;
   logic [    BEAT_W-1:0] drain_hard;
@@ -62,10 +61,6 @@ module tb_gate_ms_unload;
   logic [    CORR_W-1:0] res_corrected;
   logic [    BEAT_W-1:0] res_data;
   logic                  res_last;
-
-  integer                cycle;
-  integer                passed;
-  integer                failed;
 
   // ---------------------------------------------------------------------------
   // Routed netlist
@@ -96,30 +91,14 @@ module tb_gate_ms_unload;
   // ---------------------------------------------------------------------------
   // Helpers
   // ---------------------------------------------------------------------------
-  initial begin
-    clk = 1'b0;
-    forever #5 clk = !clk;
-  end
-
-  task automatic check(input bit ok, input string what);
-    if (ok) begin
-      passed = passed + 1;
-    end else begin
-      failed = failed + 1;
-      if (failed <= 20) begin
-        $display("FAIL cycle %0d: %s", cycle, what);
-      end
-    end
-  endtask
-
   task automatic check_known(input string phase);
-    check(!$isunknown(free) && !$isunknown(res_valid), $sformatf(
+    check_x(!$isunknown(free) && !$isunknown(res_valid), $sformatf(
           "%s: free %b, res_valid %b", phase, free, res_valid));
     if (res_valid === 1'b1) begin
-      check(!$isunknown(res_hdr) && !$isunknown(res_last), $sformatf(
+      check_x(!$isunknown(res_hdr) && !$isunknown(res_last), $sformatf(
             "%s: res_hdr %b, res_last %b", phase, res_hdr, res_last));
       if (res_hdr === 1'b1) begin
-        check(!$isunknown(res_job) && !$isunknown(res_ok) && !$isunknown(res_iterations
+        check_x(!$isunknown(res_job) && !$isunknown(res_ok) && !$isunknown(res_iterations
               ) && !$isunknown(res_corrected), {phase, ": result header fields unknown"});
       end
     end
@@ -158,7 +137,6 @@ module tb_gate_ms_unload;
   // ---------------------------------------------------------------------------
   // The result link is stalled every STALL_EVERY-th cycle. The bench drives at
   // the falling edge, so a take seen there happens at the next rising edge.
-  bit                watch;
   int                headers;
   int                beats       [MAX_JOBS];
   int                lasts       [MAX_JOBS];
@@ -170,7 +148,6 @@ module tb_gate_ms_unload;
 
   always @(negedge clk) begin
     if (watch) begin
-      check_known("run");
       if ((res_valid === 1'b1) && (res_ready === 1'b1)) begin
         if (res_hdr === 1'b1) begin
           headers          = headers + 1;
@@ -192,14 +169,6 @@ module tb_gate_ms_unload;
         end
       end
       res_ready = (cycle % STALL_EVERY) != 0;
-    end
-  end
-
-  always @(posedge clk) begin
-    cycle <= cycle + 1;
-    if (cycle > WATCHDOG) begin
-      $display("%0d passed, %0d failed", passed, failed + 1);
-      $fatal(1, "tb_gate_ms_unload watchdog at cycle %0d", cycle);
     end
   end
 
@@ -245,24 +214,9 @@ module tb_gate_ms_unload;
   endtask
 
   // ---------------------------------------------------------------------------
-  // Sequence
+  // Reset values and idle outputs
   // ---------------------------------------------------------------------------
-  initial begin
-    cycle       = 0;
-    passed      = 0;
-    failed      = 0;
-    watch       = 1'b0;
-    headers     = 0;
-    data_errors = 0;
-    current     = '0;
-    for (int j = 0; j < MAX_JOBS; j++) begin
-      beats[j] = 0;
-      lasts[j] = 0;
-      ok_of[j] = 1'bx;
-    end
-
-    // Reset with unknown inputs for the first half, as at power-up
-    rst_n          = 1'b0;
+  task automatic drive_unknown();
     drain_valid    = 1'bx;
     drain_beat     = 'x;
     drain_hard     = 'x;
@@ -272,7 +226,9 @@ module tb_gate_ms_unload;
     fin_ok         = 1'bx;
     fin_iterations = 'x;
     res_ready      = 1'bx;
-    repeat (RESET_CYCLES / 2) @(posedge clk);
+  endtask
+
+  task automatic drive_reset();
     drain_valid    <= 1'b0;
     drain_beat     <= '0;
     drain_hard     <= '0;
@@ -282,15 +238,27 @@ module tb_gate_ms_unload;
     fin_ok         <= 1'b0;
     fin_iterations <= '0;
     res_ready      <= 1'b0;
-    repeat (RESET_CYCLES / 2) @(posedge clk);
-    rst_n <= 1'b1;
+  endtask
 
-    // Idle after reset
-    repeat (IDLE_CYCLES) begin
-      @(posedge clk);
-      check_known("after reset");
-      check(res_valid === 1'b0, "result after reset");
+  task automatic check_idle();
+    check(res_valid === 1'b0, "result after reset");
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Sequence
+  // ---------------------------------------------------------------------------
+  initial begin
+    headers     = 0;
+    data_errors = 0;
+    current     = '0;
+    for (int j = 0; j < MAX_JOBS; j++) begin
+      beats[j] = 0;
+      lasts[j] = 0;
+      ok_of[j] = 1'bx;
     end
+
+    reset();
+    idle_after_reset();
     check(free === 1'b1, "not free after reset");
 
     // A failed decode sends its header alone
@@ -324,11 +292,7 @@ module tb_gate_ms_unload;
     check(headers == 2, $sformatf("%0d headers", headers));
     check(free === 1'b1, "not free at the end");
 
-    $display("%0d passed, %0d failed", passed, failed);
-    if (failed != 0) begin
-      $fatal(1, "tb_gate_ms_unload failed");
-    end
-    $finish;
+    finish_bench();
   end
 
 endmodule

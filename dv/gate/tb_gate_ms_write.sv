@@ -7,13 +7,14 @@
 module tb_gate_ms_write;
   import eu_pkg::*;
 
-  localparam int RESET_CYCLES = 8;
   localparam int IDLE_CYCLES = 20;
   localparam int TOKEN_GAP = 4;
   localparam int RELEASE_DELAY = 12;
   localparam int ABORT_DELAY = 8;
   localparam int DECODE_WAIT = 3_000;
   localparam int WATCHDOG = 8_000;
+
+  `include "eu_gate_unit.svh"
 
   `include "eu_gate_ms.svh"
 
@@ -26,8 +27,6 @@ module tb_gate_ms_write;
   // ---------------------------------------------------------------------------
   // Write tags and the other rows are flat, because Icarus mishandles a
   // variable index into a multi-dimensional packed array
-  logic                                        clk;
-  logic                                        rst_n;
   logic                                        start;
   logic                                        abort;
   logic                                        token;
@@ -52,10 +51,6 @@ module tb_gate_ms_write;
   logic   [OTHER_ROWS*SHIFT_W-1:0]             upd_other_shift;
   logic   [                 Z-1:0]             upd_delta;
   logic                                        upd_check;
-
-  integer                                      cycle;
-  integer                                      passed;
-  integer                                      failed;
 
   // ---------------------------------------------------------------------------
   // Synthesis netlist
@@ -91,24 +86,8 @@ module tb_gate_ms_write;
   // ---------------------------------------------------------------------------
   // Helpers
   // ---------------------------------------------------------------------------
-  initial begin
-    clk = 1'b0;
-    forever #5 clk = !clk;
-  end
-
-  task automatic check(input bit ok, input string what);
-    if (ok) begin
-      passed = passed + 1;
-    end else begin
-      failed = failed + 1;
-      if (failed <= 20) begin
-        $display("FAIL cycle %0d: %s", cycle, what);
-      end
-    end
-  endtask
-
   task automatic check_known(input string phase);
-    check(!$isunknown(msg_re) && !$isunknown(sign_we) && !$isunknown(post_we) && !$isunknown(
+    check_x(!$isunknown(msg_re) && !$isunknown(sign_we) && !$isunknown(post_we) && !$isunknown(
           layer_done) && !$isunknown(upd_valid) && !$isunknown(upd_check), $sformatf(
           "%s: msg_re %b, sign_we %b, post_we %b, layer_done %b, upd_valid %b, upd_check %b",
           phase,
@@ -122,22 +101,22 @@ module tb_gate_ms_write;
     for (int w = 0; w < WRITE_TAGS; w++) begin
       logic [TAG_W-1:0] tag;
       tag = write_tags[w*TAG_W+:TAG_W];
-      check(!$isunknown(tag[TAG_W-1]), $sformatf("%s: write tag %0d %b", phase, w, tag));
+      check_x(!$isunknown(tag[TAG_W-1]), $sformatf("%s: write tag %0d %b", phase, w, tag));
       if (tag[TAG_W-1] === 1'b1) begin
-        check(!$isunknown(tag), $sformatf("%s: write tag %0d %b", phase, w, tag));
+        check_x(!$isunknown(tag), $sformatf("%s: write tag %0d %b", phase, w, tag));
       end
     end
     if (msg_re === 1'b1) begin
-      check(!$isunknown(msg_raddr), $sformatf("%s: msg_raddr %h", phase, msg_raddr));
+      check_x(!$isunknown(msg_raddr), $sformatf("%s: msg_raddr %h", phase, msg_raddr));
     end
     if (sign_we === 1'b1) begin
-      check(!$isunknown(sign_waddr), $sformatf("%s: sign_waddr %h", phase, sign_waddr));
+      check_x(!$isunknown(sign_waddr), $sformatf("%s: sign_waddr %h", phase, sign_waddr));
     end
     if (post_we === 1'b1) begin
-      check(!$isunknown(post_col), $sformatf("%s: post_col %h", phase, post_col));
+      check_x(!$isunknown(post_col), $sformatf("%s: post_col %h", phase, post_col));
     end
     if (upd_valid === 1'b1) begin
-      check(!$isunknown(upd_row) && !$isunknown(upd_other_valid), $sformatf(
+      check_x(!$isunknown(upd_row) && !$isunknown(upd_other_valid), $sformatf(
             "%s: upd_row %h, upd_other_valid %b", phase, upd_row, upd_other_valid));
       for (int o = 0; o < OTHER_ROWS; o++) begin
         logic [LAYER_W-1:0] row;
@@ -145,7 +124,7 @@ module tb_gate_ms_write;
         row   = upd_other_row[o*LAYER_W+:LAYER_W];
         shift = upd_other_shift[o*SHIFT_W+:SHIFT_W];
         if (upd_other_valid[o] === 1'b1) begin
-          check(!$isunknown(row) && !$isunknown(shift), $sformatf(
+          check_x(!$isunknown(row) && !$isunknown(shift), $sformatf(
                 "%s: other row %0d %h shift %h", phase, o, row, shift));
         end
       end
@@ -159,7 +138,6 @@ module tb_gate_ms_write;
   // as the read engine does, and the message buffer returns a new known word
   // every cycle. The engine has input-to-output paths from token and
   // release_iter, so the outputs are sampled 1 ns after the inputs change.
-  bit watch;
   bit running;
   int tokens_due;
   int tokens_given;
@@ -202,7 +180,6 @@ module tb_gate_ms_write;
       msg_rdata_hard = {(Z / 8) {8'(mix({16'(cycle), 16'h0B3D}))}};
 
       #1;
-      check_known("run");
       if (msg_re === 1'b1) begin
         msg_reads    = msg_reads + 1;
         early_reads  = early_reads + int'(waiting);
@@ -232,14 +209,6 @@ module tb_gate_ms_write;
           release_at = cycle + RELEASE_DELAY;
         end
       end
-    end
-  end
-
-  always @(posedge clk) begin
-    cycle <= cycle + 1;
-    if (cycle > WATCHDOG) begin
-      $display("%0d passed, %0d failed", passed, failed + 1);
-      $fatal(1, "tb_gate_ms_write watchdog at cycle %0d", cycle);
     end
   end
 
@@ -290,13 +259,39 @@ module tb_gate_ms_write;
   endtask
 
   // ---------------------------------------------------------------------------
+  // Reset values and idle outputs
+  // ---------------------------------------------------------------------------
+  task automatic drive_unknown();
+    start          = 1'bx;
+    abort          = 1'bx;
+    token          = 1'bx;
+    token_state    = 'x;
+    release_iter   = 1'bx;
+    msg_rdata_hard = 'x;
+    msg_rdata_ext  = 'x;
+  endtask
+
+  task automatic drive_reset();
+    start          <= 1'b0;
+    abort          <= 1'b0;
+    token          <= 1'b0;
+    token_state    <= '0;
+    release_iter   <= 1'b0;
+    msg_rdata_hard <= '0;
+    msg_rdata_ext  <= '0;
+  endtask
+
+  task automatic check_idle();
+    check(
+        (msg_re === 1'b0) && (sign_we === 1'b0) && (post_we === 1'b0) && (layer_done === 1'b0
+          ) && (upd_valid === 1'b0),
+        "activity after reset");
+  endtask
+
+  // ---------------------------------------------------------------------------
   // Sequence
   // ---------------------------------------------------------------------------
   initial begin
-    cycle        = 0;
-    passed       = 0;
-    failed       = 0;
-    watch        = 1'b0;
     running      = 1'b0;
     tokens_due   = 0;
     tokens_given = 0;
@@ -316,35 +311,8 @@ module tb_gate_ms_write;
       sign_written[s] = 0;
     end
 
-    // Reset with unknown inputs for the first half, as at power-up
-    rst_n          = 1'b0;
-    start          = 1'bx;
-    abort          = 1'bx;
-    token          = 1'bx;
-    token_state    = 'x;
-    release_iter   = 1'bx;
-    msg_rdata_hard = 'x;
-    msg_rdata_ext  = 'x;
-    repeat (RESET_CYCLES / 2) @(posedge clk);
-    start          <= 1'b0;
-    abort          <= 1'b0;
-    token          <= 1'b0;
-    token_state    <= '0;
-    release_iter   <= 1'b0;
-    msg_rdata_hard <= '0;
-    msg_rdata_ext  <= '0;
-    repeat (RESET_CYCLES / 2) @(posedge clk);
-    rst_n <= 1'b1;
-
-    // Idle after reset
-    repeat (IDLE_CYCLES) begin
-      @(posedge clk);
-      check_known("after reset");
-      check(
-          (msg_re === 1'b0) && (sign_we === 1'b0) && (post_we === 1'b0) && (layer_done === 1'b0
-            ) && (upd_valid === 1'b0),
-          "activity after reset");
-    end
+    reset();
+    idle_after_reset();
 
     watch = 1'b1;
     decode(FIRST_ITERATIONS);
@@ -373,11 +341,7 @@ module tb_gate_ms_write;
     end
 
     $display("%0d message reads, %0d layers, %0d zero tests", msg_reads, layers_done, zero_tests);
-    $display("%0d passed, %0d failed", passed, failed);
-    if (failed != 0) begin
-      $fatal(1, "tb_gate_ms_write failed");
-    end
-    $finish;
+    finish_bench();
   end
 
 endmodule

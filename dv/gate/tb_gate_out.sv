@@ -7,12 +7,13 @@
 module tb_gate_out;
   import eu_pkg::*;
 
-  localparam int RESET_CYCLES = 8;
   localparam int IDLE_CYCLES = 20;
   localparam int READ_LATENCY = SLOT_RD_LAT + 1;
   localparam int COMPLETION_WAIT = 1_000;
   localparam int WATCHDOG = 6_000;
   localparam int MAX_OPEN = 16;
+
+  `include "eu_gate_unit.svh"
 
   // A status completion of job 3, then a clean bypass of job 4 from slot 7
   localparam int STATUS_JOB = 3;
@@ -25,8 +26,6 @@ module tb_gate_out;
   // ---------------------------------------------------------------------------
   // Bench signals
   // ---------------------------------------------------------------------------
-  logic                         clk;
-  logic                         rst_n;
 
   logic                         verdict_valid;
   logic         [  JOB_W-1:0] verdict_job;
@@ -96,10 +95,6 @@ module tb_gate_out;
   logic                         host_tlast;
   eu_out_evt_t                  evt;
   eu_out_stat_t                 stat;
-
-  integer                       cycle;
-  integer                       passed;
-  integer                       failed;
 
   // ---------------------------------------------------------------------------
   // Routed netlist
@@ -171,25 +166,9 @@ module tb_gate_out;
   // ---------------------------------------------------------------------------
   // Helpers
   // ---------------------------------------------------------------------------
-  initial begin
-    clk = 1'b0;
-    forever #5 clk = !clk;
-  end
-
-  task automatic check(input bit ok, input string what);
-    if (ok) begin
-      passed = passed + 1;
-    end else begin
-      failed = failed + 1;
-      if (failed <= 20) begin
-        $display("FAIL cycle %0d: %s", cycle, what);
-      end
-    end
-  endtask
-
   // Every control output, and the payload of each port while it is valid
   task automatic check_known(input string phase);
-    check(!$isunknown(rd_req) && !$isunknown(rel_valid) && !$isunknown(dec_ready) && !$isunknown(
+    check_x(!$isunknown(rd_req) && !$isunknown(rel_valid) && !$isunknown(dec_ready) && !$isunknown(
           st_ready), $sformatf(
           "%s: clean_rd.req %b, rel.valid %b, dec.ready %b, status_req.ready %b",
           phase,
@@ -198,32 +177,34 @@ module tb_gate_out;
           dec_ready,
           st_ready
           ));
-    check(!$isunknown(note_valid) && !$isunknown(mb_valid) && !$isunknown(host_tvalid), $sformatf(
+    check_x(!$isunknown(note_valid) && !$isunknown(mb_valid) && !$isunknown(host_tvalid), $sformatf(
           "%s: note.valid %b, member.valid %b, host_tvalid %b",
           phase,
           note_valid,
           mb_valid,
           host_tvalid
           ));
-    check(!$isunknown(evt) && !$isunknown(stat), $sformatf("%s: evt %b, stat %b", phase, evt, stat));
+    check_x(!$isunknown(evt) && !$isunknown(stat), $sformatf("%s: evt %b, stat %b", phase, evt,
+                                                             stat));
     if (rd_req === 1'b1) begin
-      check(!$isunknown(rd_slot) && !$isunknown(rd_plane) && !$isunknown(rd_beat) && !$isunknown(
+      check_x(!$isunknown(rd_slot) && !$isunknown(rd_plane) && !$isunknown(rd_beat) && !$isunknown(
             rd_last) && !$isunknown(rd_rel), {phase, ": clean read fields unknown"});
     end
     if (rel_valid === 1'b1) begin
-      check(!$isunknown(rel_slot), {phase, ": rel.slot unknown"});
+      check_x(!$isunknown(rel_slot), {phase, ": rel.slot unknown"});
     end
     if (note_valid === 1'b1) begin
-      check(!$isunknown(note_job) && !$isunknown(note_source) && !$isunknown(note_result
+      check_x(!$isunknown(note_job) && !$isunknown(note_source) && !$isunknown(note_result
             ) && !$isunknown(note_iterations), {phase, ": note fields unknown"});
     end
     if (mb_valid === 1'b1) begin
-      check(!$isunknown(mb_last) && !$isunknown(mb_parent) && !$isunknown(mb_acc), {
+      check_x(!$isunknown(mb_last) && !$isunknown(mb_parent) && !$isunknown(mb_acc), {
             phase, ": member beat flags unknown"});
     end
     if (host_tvalid === 1'b1) begin
-      check(!$isunknown(host_tlast) && !$isunknown(host_tid) && !$isunknown(host_tuser), $sformatf(
-            "%s: host tlast %b tid %h tuser %h", phase, host_tlast, host_tid, host_tuser));
+      check_x(!$isunknown(host_tlast) && !$isunknown(host_tid) && !$isunknown(host_tuser),
+              $sformatf("%s: host tlast %b tid %h tuser %h", phase, host_tlast, host_tid,
+                        host_tuser));
     end
   endtask
 
@@ -245,7 +226,6 @@ module tb_gate_out;
   // Grants every read and returns it READ_LATENCY cycles later, in order. The
   // model drives at the falling edge, so a take seen there happens at the next
   // rising edge.
-  bit                watch;
   int                reads;
   int                releases;
   int                open_count;
@@ -254,7 +234,6 @@ module tb_gate_out;
 
   always @(negedge clk) begin
     if (watch) begin
-      check_known("run");
       rd_rvalid = 1'b0;
       if ((open_count != 0) && (cycle >= due[0])) begin
         rd_rvalid = 1'b1;
@@ -323,14 +302,6 @@ module tb_gate_out;
     end
   end
 
-  always @(posedge clk) begin
-    cycle <= cycle + 1;
-    if (cycle > WATCHDOG) begin
-      $display("%0d passed, %0d failed", passed, failed + 1);
-      $fatal(1, "tb_gate_out watchdog at cycle %0d", cycle);
-    end
-  end
-
   // ---------------------------------------------------------------------------
   // Stimulus
   // ---------------------------------------------------------------------------
@@ -361,26 +332,9 @@ module tb_gate_out;
   endtask
 
   // ---------------------------------------------------------------------------
-  // Sequence
+  // Reset values and idle outputs
   // ---------------------------------------------------------------------------
-  initial begin
-    cycle        = 0;
-    passed       = 0;
-    failed       = 0;
-    watch        = 1'b0;
-    reads        = 0;
-    releases     = 0;
-    open_count   = 0;
-    status_beats = 0;
-    clean_beats  = 0;
-    clean_lasts  = 0;
-    data_errors  = 0;
-    for (int j = 0; j < MAX_JOBS; j++) begin
-      notes[j] = 0;
-    end
-
-    // Reset with unknown inputs for the first half, as at power-up
-    rst_n          = 1'b0;
+  task automatic drive_unknown();
     verdict_valid  = 1'bx;
     verdict_job    = 'x;
     verdict_slot   = 'x;
@@ -412,7 +366,9 @@ module tb_gate_out;
     note_ready     = 1'bx;
     mb_ready       = 1'bx;
     host_tready    = 1'bx;
-    repeat (RESET_CYCLES / 2) @(posedge clk);
+  endtask
+
+  task automatic drive_reset();
     verdict_valid  <= 1'b0;
     verdict_job    <= '0;
     verdict_slot   <= '0;
@@ -444,17 +400,31 @@ module tb_gate_out;
     note_ready     <= 1'b0;
     mb_ready       <= 1'b0;
     host_tready    <= 1'b0;
-    repeat (RESET_CYCLES / 2) @(posedge clk);
-    rst_n <= 1'b1;
+  endtask
 
-    // Idle after reset
-    repeat (IDLE_CYCLES) begin
-      @(posedge clk);
-      check_known("after reset");
-      check((rd_req === 1'b0) && (rel_valid === 1'b0) && (note_valid === 1'b0) && (
-            mb_valid === 1'b0) && (host_tvalid === 1'b0), "activity after reset");
-      check(evt === '0, $sformatf("event %b after reset", evt));
+  task automatic check_idle();
+    check((rd_req === 1'b0) && (rel_valid === 1'b0) && (note_valid === 1'b0) && (
+          mb_valid === 1'b0) && (host_tvalid === 1'b0), "activity after reset");
+    check(evt === '0, $sformatf("event %b after reset", evt));
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Sequence
+  // ---------------------------------------------------------------------------
+  initial begin
+    reads        = 0;
+    releases     = 0;
+    open_count   = 0;
+    status_beats = 0;
+    clean_beats  = 0;
+    clean_lasts  = 0;
+    data_errors  = 0;
+    for (int j = 0; j < MAX_JOBS; j++) begin
+      notes[j] = 0;
     end
+
+    reset();
+    idle_after_reset();
 
     watch = 1'b1;
     @(negedge clk);
@@ -503,11 +473,7 @@ module tb_gate_out;
     check(open_count == 0, $sformatf("%0d reads not returned", open_count));
 
     $display("%0d clean reads, %0d releases", reads, releases);
-    $display("%0d passed, %0d failed", passed, failed);
-    if (failed != 0) begin
-      $fatal(1, "tb_gate_out failed");
-    end
-    $finish;
+    finish_bench();
   end
 
 endmodule

@@ -7,7 +7,6 @@
 module tb_gate_patrol;
   import eu_pkg::*;
 
-  localparam int RESET_CYCLES = 8;
   localparam int IDLE_CYCLES = 20;
   localparam int PASS_CYCLES = 10;
   localparam int RESULT_DELAY = 6;
@@ -16,6 +15,8 @@ module tb_gate_patrol;
   localparam int CW_PER_PAGE = 1 << CWI_W;
   localparam int CW_PER_BLOCK = 2 * CW_PER_PAGE;
   localparam int WATCHDOG = 2_000;
+
+  `include "eu_gate_unit.svh"
 
   // Sized constants, because Icarus drops a cast whose width is an expression
   localparam logic [LIST_IDX_W:0] LIST_LENGTH_C = LIST_LENGTH;
@@ -50,8 +51,6 @@ module tb_gate_patrol;
   // ---------------------------------------------------------------------------
   // Bench signals
   // ---------------------------------------------------------------------------
-  logic                           clk;
-  logic                           rst_n;
   eu_patrol_cfg_t                 cfg;
   eu_patrol_evt_t                 evt;
   eu_patrol_stat_t                stat;
@@ -81,10 +80,6 @@ module tb_gate_patrol;
   rec_op_e                        rec_rsp_op;
   eu_record_t                     rec_rsp_record;
   logic                           rec_rsp_err;
-
-  integer                         cycle;
-  integer                         passed;
-  integer                         failed;
 
   // ---------------------------------------------------------------------------
   // Routed netlist
@@ -124,35 +119,19 @@ module tb_gate_patrol;
   // ---------------------------------------------------------------------------
   // Helpers
   // ---------------------------------------------------------------------------
-  initial begin
-    clk = 1'b0;
-    forever #5 clk = !clk;
-  end
-
-  task automatic check(input bit ok, input string what);
-    if (ok) begin
-      passed = passed + 1;
-    end else begin
-      failed = failed + 1;
-      if (failed <= 20) begin
-        $display("FAIL cycle %0d: %s", cycle, what);
-      end
-    end
-  endtask
-
   // Every control and status output, and the request fields while valid
   task automatic check_known(input string phase);
-    check(!$isunknown(seq_req_valid), {phase, ": seq.req_valid unknown"});
-    check(!$isunknown(rec_req_valid), {phase, ": rec.req_valid unknown"});
-    check(!$isunknown(evt), $sformatf("%s: evt %b", phase, evt));
-    check(!$isunknown(stat), $sformatf("%s: stat %b", phase, stat));
+    check_x(!$isunknown(seq_req_valid), {phase, ": seq.req_valid unknown"});
+    check_x(!$isunknown(rec_req_valid), {phase, ": rec.req_valid unknown"});
+    check_x(!$isunknown(evt), $sformatf("%s: evt %b", phase, evt));
+    check_x(!$isunknown(stat), $sformatf("%s: stat %b", phase, stat));
     if (seq_req_valid === 1'b1) begin
-      check(!$isunknown(seq_req_cursor) && !$isunknown(seq_req_die) && !$isunknown(seq_req_block
+      check_x(!$isunknown(seq_req_cursor) && !$isunknown(seq_req_die) && !$isunknown(seq_req_block
             ) && !$isunknown(seq_req_page) && !$isunknown(seq_req_cw), {
             phase, ": patrol request fields unknown"});
     end
     if (rec_req_valid === 1'b1) begin
-      check(!$isunknown(rec_req_op) && !$isunknown(rec_req_id) && !$isunknown(rec_req_die
+      check_x(!$isunknown(rec_req_op) && !$isunknown(rec_req_id) && !$isunknown(rec_req_die
             ) && !$isunknown(rec_req_block) && !$isunknown(rec_req_record), {
             phase, ": record request fields unknown"});
     end
@@ -161,7 +140,6 @@ module tb_gate_patrol;
   // ---------------------------------------------------------------------------
   // Output watch
   // ---------------------------------------------------------------------------
-  bit watch;
   bit empty_pass;
   int evt_reads;
   int evt_blocks;
@@ -170,7 +148,6 @@ module tb_gate_patrol;
   // Outputs are sampled at the falling edge, clear of the flop updates
   always @(negedge clk) begin
     if (watch) begin
-      check_known("pass");
       if (empty_pass) begin
         check((seq_req_valid === 1'b0) && (rec_req_valid === 1'b0), "request in an empty pass");
       end
@@ -253,22 +230,51 @@ module tb_gate_patrol;
     end
   end
 
-  always @(posedge clk) begin
-    cycle <= cycle + 1;
-    if (cycle > WATCHDOG) begin
-      $display("%0d passed, %0d failed", passed, failed + 1);
-      $fatal(1, "tb_gate_patrol watchdog at cycle %0d", cycle);
-    end
-  end
+  // ---------------------------------------------------------------------------
+  // Reset values and idle outputs
+  // ---------------------------------------------------------------------------
+  task automatic drive_unknown();
+    cfg             = 'x;
+    seq_req_ready   = 1'bx;
+    seq_req_refused = 1'bx;
+    seq_rpt_valid   = 1'bx;
+    seq_rpt_cursor  = 'x;
+    seq_rpt_result  = patrol_result_e'('x);
+    seq_die_idle    = 'x;
+    rec_req_ready   = 1'bx;
+    rec_rsp_valid   = 1'bx;
+    rec_rsp_id      = 'x;
+    rec_rsp_op      = rec_op_e'('x);
+    rec_rsp_record  = 'x;
+    rec_rsp_err     = 1'bx;
+  endtask
+
+  task automatic drive_reset();
+    cfg             <= '0;
+    seq_req_ready   <= 1'b0;
+    seq_req_refused <= 1'b0;
+    seq_rpt_valid   <= 1'b0;
+    seq_rpt_cursor  <= '0;
+    seq_rpt_result  <= PATROL_CLEAN;
+    seq_die_idle    <= '0;
+    rec_req_ready   <= 1'b0;
+    rec_rsp_valid   <= 1'b0;
+    rec_rsp_id      <= '0;
+    rec_rsp_op      <= REC_LOOKUP;
+    rec_rsp_record  <= '0;
+    rec_rsp_err     <= 1'b0;
+  endtask
+
+  task automatic check_idle();
+    check((seq_req_valid === 1'b0) && (rec_req_valid === 1'b0), "request after reset");
+    check(evt === '0, $sformatf("event %b after reset", evt));
+    check((stat.busy === 1'b0) && (stat.passes === '0), $sformatf("stat %h after reset", stat));
+  endtask
 
   // ---------------------------------------------------------------------------
   // Sequence
   // ---------------------------------------------------------------------------
   initial begin
-    cycle      = 0;
-    passed     = 0;
-    failed     = 0;
-    watch      = 1'b0;
     evt_reads  = 0;
     evt_blocks = 0;
     evt_passes = 0;
@@ -284,46 +290,8 @@ module tb_gate_patrol;
       record_count[i] = -1;
     end
 
-    // Reset with unknown inputs for the first half, as at power-up
-    rst_n           = 1'b0;
-    cfg             = 'x;
-    seq_req_ready   = 1'bx;
-    seq_req_refused = 1'bx;
-    seq_rpt_valid   = 1'bx;
-    seq_rpt_cursor  = 'x;
-    seq_rpt_result  = patrol_result_e'('x);
-    seq_die_idle    = 'x;
-    rec_req_ready   = 1'bx;
-    rec_rsp_valid   = 1'bx;
-    rec_rsp_id      = 'x;
-    rec_rsp_op      = rec_op_e'('x);
-    rec_rsp_record  = 'x;
-    rec_rsp_err     = 1'bx;
-    repeat (RESET_CYCLES / 2) @(posedge clk);
-    cfg             <= '0;
-    seq_req_ready   <= 1'b0;
-    seq_req_refused <= 1'b0;
-    seq_rpt_valid   <= 1'b0;
-    seq_rpt_cursor  <= '0;
-    seq_rpt_result  <= PATROL_CLEAN;
-    seq_die_idle    <= '0;
-    rec_req_ready   <= 1'b0;
-    rec_rsp_valid   <= 1'b0;
-    rec_rsp_id      <= '0;
-    rec_rsp_op      <= REC_LOOKUP;
-    rec_rsp_record  <= '0;
-    rec_rsp_err     <= 1'b0;
-    repeat (RESET_CYCLES / 2) @(posedge clk);
-    rst_n <= 1'b1;
-
-    // Idle after reset
-    repeat (IDLE_CYCLES) begin
-      @(posedge clk);
-      check_known("after reset");
-      check((seq_req_valid === 1'b0) && (rec_req_valid === 1'b0), "request after reset");
-      check(evt === '0, $sformatf("event %b after reset", evt));
-      check((stat.busy === 1'b0) && (stat.passes === '0), $sformatf("stat %h after reset", stat));
-    end
+    reset();
+    idle_after_reset();
 
     // A pass over an empty list ends at once and counts
     watch = 1'b1;
@@ -376,11 +344,7 @@ module tb_gate_patrol;
             "block %0d error pages %0d", i, record_count[i]));
     end
 
-    $display("%0d passed, %0d failed", passed, failed);
-    if (failed != 0) begin
-      $fatal(1, "tb_gate_patrol failed");
-    end
-    $finish;
+    finish_bench();
   end
 
 endmodule

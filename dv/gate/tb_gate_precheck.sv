@@ -7,18 +7,17 @@
 module tb_gate_precheck;
   import eu_pkg::*;
 
-  localparam int RESET_CYCLES = 8;
   localparam int IDLE_CYCLES = 20;
   localparam int VERDICT_LIMIT = 8;
   localparam int GAP_CYCLES = 12;
   localparam int WATCHDOG = 3_000;
   localparam logic [ZCOUNT_W-1:0] ERASED_ZEROS = ZCOUNT_W'(16'h0200);
 
+  `include "eu_gate_unit.svh"
+
   // ---------------------------------------------------------------------------
   // Bench signals
   // ---------------------------------------------------------------------------
-  logic                       clk;
-  logic                       rst_n;
   eu_pre_cfg_t                cfg;
 
   logic                       beat_valid;
@@ -34,10 +33,6 @@ module tb_gate_precheck;
   logic      [    SLOT_W-1:0] verdict_slot;
   verdict_e                   verdict_kind;
   logic      [  WEIGHT_W-1:0] verdict_weight;
-
-  integer                     cycle;
-  integer                     passed;
-  integer                     failed;
   int unsigned                rng;
 
   // ---------------------------------------------------------------------------
@@ -64,31 +59,15 @@ module tb_gate_precheck;
   // ---------------------------------------------------------------------------
   // Helpers
   // ---------------------------------------------------------------------------
-  initial begin
-    clk = 1'b0;
-    forever #5 clk = !clk;
-  end
-
   function automatic int unsigned next_rand();
     rng = rng * 32'd1664525 + 32'd1013904223;
     return rng;
   endfunction
 
-  task automatic check(input bit ok, input string what);
-    if (ok) begin
-      passed = passed + 1;
-    end else begin
-      failed = failed + 1;
-      if (failed <= 20) begin
-        $display("FAIL cycle %0d: %s", cycle, what);
-      end
-    end
-  endtask
-
   task automatic check_known(input string phase);
-    check(!$isunknown(verdict_valid), $sformatf("%s: verdict.valid %b", phase, verdict_valid));
+    check_x(!$isunknown(verdict_valid), $sformatf("%s: verdict.valid %b", phase, verdict_valid));
     if (verdict_valid === 1'b1) begin
-      check(!$isunknown(verdict_job) && !$isunknown(verdict_slot) && !$isunknown(verdict_kind
+      check_x(!$isunknown(verdict_job) && !$isunknown(verdict_slot) && !$isunknown(verdict_kind
             ) && !$isunknown(verdict_weight), $sformatf(
             "%s: verdict fields job %h slot %h verdict %b weight %h",
             phase,
@@ -104,7 +83,6 @@ module tb_gate_precheck;
   // Verdict watch
   // ---------------------------------------------------------------------------
   // Outputs are sampled at the falling edge, clear of the flop updates
-  bit                watch;
   int                verdicts;
   int                decodes;
   int                last_beat_cycle;
@@ -115,7 +93,6 @@ module tb_gate_precheck;
 
   always @(negedge clk) begin
     if (watch) begin
-      check_known("run");
       if (verdict_valid === 1'b1) begin
         verdicts      = verdicts + 1;
         verdict_cycle = cycle;
@@ -124,14 +101,6 @@ module tb_gate_precheck;
         seen_kind     = verdict_kind;
         decodes       = decodes + int'(verdict_kind === VERDICT_DECODE);
       end
-    end
-  end
-
-  always @(posedge clk) begin
-    cycle <= cycle + 1;
-    if (cycle > WATCHDOG) begin
-      $display("%0d passed, %0d failed", passed, failed + 1);
-      $fatal(1, "tb_gate_precheck watchdog at cycle %0d", cycle);
     end
   end
 
@@ -178,19 +147,9 @@ module tb_gate_precheck;
   endtask
 
   // ---------------------------------------------------------------------------
-  // Sequence
+  // Reset values and idle outputs
   // ---------------------------------------------------------------------------
-  initial begin
-    cycle    = 0;
-    passed   = 0;
-    failed   = 0;
-    watch    = 1'b0;
-    verdicts = 0;
-    decodes  = 0;
-    rng      = 32'd17;
-
-    // Reset with unknown inputs for the first half, as at power-up
-    rst_n      = 1'b0;
+  task automatic drive_unknown();
     cfg        = 'x;
     beat_valid = 1'bx;
     beat_job   = 'x;
@@ -199,7 +158,9 @@ module tb_gate_precheck;
     beat_data  = 'x;
     beat_last  = 1'bx;
     beat_err   = 1'bx;
-    repeat (RESET_CYCLES / 2) @(posedge clk);
+  endtask
+
+  task automatic drive_reset();
     cfg.erased_zeros <= ERASED_ZEROS;
     beat_valid       <= 1'b0;
     beat_job         <= '0;
@@ -208,15 +169,22 @@ module tb_gate_precheck;
     beat_data        <= '0;
     beat_last        <= 1'b0;
     beat_err         <= 1'b0;
-    repeat (RESET_CYCLES / 2) @(posedge clk);
-    rst_n <= 1'b1;
+  endtask
 
-    // Idle after reset
-    repeat (IDLE_CYCLES) begin
-      @(posedge clk);
-      check_known("after reset");
-      check(verdict_valid === 1'b0, "verdict after reset");
-    end
+  task automatic check_idle();
+    check(verdict_valid === 1'b0, "verdict after reset");
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Sequence
+  // ---------------------------------------------------------------------------
+  initial begin
+    verdicts = 0;
+    decodes  = 0;
+    rng      = 32'd17;
+
+    reset();
+    idle_after_reset();
 
     // An erased plane, then two random planes back to back
     watch = 1'b1;
@@ -230,11 +198,7 @@ module tb_gate_precheck;
     check(verdicts == 3, $sformatf("%0d verdicts for three planes", verdicts));
     check(decodes == 2, $sformatf("%0d decode verdicts for two random planes", decodes));
 
-    $display("%0d passed, %0d failed", passed, failed);
-    if (failed != 0) begin
-      $fatal(1, "tb_gate_precheck failed");
-    end
-    $finish;
+    finish_bench();
   end
 
 endmodule

@@ -7,12 +7,13 @@
 module tb_gate_rec;
   import eu_pkg::*;
 
-  localparam int RESET_CYCLES = 8;
   localparam int IDLE_CYCLES = 20;
   localparam int DRAM_LATENCY = 6;
   localparam int RESPONSE_WAIT = 3_000;
   localparam int WATCHDOG = 12_000;
   localparam int MAX_OPEN = 8;
+
+  `include "eu_gate_unit.svh"
 
   localparam logic [AXI_ADDR_W-1:0] TABLE_BASE = 40'h00_1000_0000;
   localparam int BLOCK_BITS = 12;
@@ -24,8 +25,6 @@ module tb_gate_rec;
   // ---------------------------------------------------------------------------
   // Bench signals
   // ---------------------------------------------------------------------------
-  logic                           clk;
-  logic                           rst_n;
   eu_rec_cfg_t                    cfg;
 
   // Record ports, index 0 for seq_port and 1 for fw_port
@@ -74,10 +73,6 @@ module tb_gate_rec;
 
   eu_rec_evt_t                    evt;
   eu_rec_stat_t                   stat;
-
-  integer                         cycle;
-  integer                         passed;
-  integer                         failed;
 
   // ---------------------------------------------------------------------------
   // Routed netlist
@@ -146,27 +141,11 @@ module tb_gate_rec;
   // ---------------------------------------------------------------------------
   // Helpers
   // ---------------------------------------------------------------------------
-  initial begin
-    clk = 1'b0;
-    forever #5 clk = !clk;
-  end
-
-  task automatic check(input bit ok, input string what);
-    if (ok) begin
-      passed = passed + 1;
-    end else begin
-      failed = failed + 1;
-      if (failed <= 20) begin
-        $display("FAIL cycle %0d: %s", cycle, what);
-      end
-    end
-  endtask
-
   // Every control output, and the payload of each channel while it is valid
   task automatic check_known(input string phase);
-    check(!$isunknown(req_ready) && !$isunknown(rsp_valid), $sformatf(
+    check_x(!$isunknown(req_ready) && !$isunknown(rsp_valid), $sformatf(
           "%s: req readies %b, rsp valids %b", phase, req_ready, rsp_valid));
-    check(!$isunknown(awvalid) && !$isunknown(wvalid) && !$isunknown(bready) && !$isunknown(
+    check_x(!$isunknown(awvalid) && !$isunknown(wvalid) && !$isunknown(bready) && !$isunknown(
           arvalid) && !$isunknown(rready), $sformatf(
           "%s: awvalid %b wvalid %b bready %b arvalid %b rready %b",
           phase,
@@ -177,30 +156,30 @@ module tb_gate_rec;
           rready
           ));
     // Members one by one, because Icarus misjudges a concatenation of them
-    check(!$isunknown(evt.hit) && !$isunknown(evt.miss) && !$isunknown(evt.writeback
+    check_x(!$isunknown(evt.hit) && !$isunknown(evt.miss) && !$isunknown(evt.writeback
           ) && !$isunknown(evt.record_error) && !$isunknown(evt.error_write), $sformatf("%s: event pulses hit %b miss %b writeback %b record_error %b error_write %b",
                     phase, evt.hit, evt.miss, evt.writeback, evt.record_error, evt.error_write));
-    check(!$isunknown(stat), $sformatf("%s: stat %b", phase, stat));
+    check_x(!$isunknown(stat), $sformatf("%s: stat %b", phase, stat));
     if ((evt.record_error === 1'b1) || (evt.error_write === 1'b1)) begin
-      check(!$isunknown(evt.error_die) && !$isunknown(evt.error_block), {
+      check_x(!$isunknown(evt.error_die) && !$isunknown(evt.error_block), {
             phase, ": record error fields unknown"});
     end
     for (int p = 0; p < 2; p++) begin
       if (rsp_valid[p] === 1'b1) begin
-        check(!$isunknown(rsp_id[p]) && !$isunknown(rsp_op[p]) && !$isunknown(rsp_record[p]
+        check_x(!$isunknown(rsp_id[p]) && !$isunknown(rsp_op[p]) && !$isunknown(rsp_record[p]
               ) && !$isunknown(rsp_err[p]), $sformatf("%s: response fields of port %0d", phase, p));
       end
     end
     if (arvalid === 1'b1) begin
-      check(!$isunknown(arid) && !$isunknown(araddr) && !$isunknown(arlen), {
+      check_x(!$isunknown(arid) && !$isunknown(araddr) && !$isunknown(arlen), {
             phase, ": read address fields unknown"});
     end
     if (awvalid === 1'b1) begin
-      check(!$isunknown(awid) && !$isunknown(awaddr) && !$isunknown(awlen), {
+      check_x(!$isunknown(awid) && !$isunknown(awaddr) && !$isunknown(awlen), {
             phase, ": write address fields unknown"});
     end
     if (wvalid === 1'b1) begin
-      check(!$isunknown(wlast) && !$isunknown(wstrb), {phase, ": write data flags unknown"});
+      check_x(!$isunknown(wlast) && !$isunknown(wstrb), {phase, ": write data flags unknown"});
     end
   endtask
 
@@ -223,7 +202,6 @@ module tb_gate_rec;
   // The model drives at the falling edge, so a take seen there happens at the
   // next rising edge. The R and B readies are sampled a little after the
   // model's own valids change, because they may follow them.
-  bit                      watch;
   int                      dram_reads;
   int                      dram_writes;
   int                      open_count;
@@ -238,7 +216,6 @@ module tb_gate_rec;
 
   always @(negedge clk) begin
     if (watch) begin
-      check_known("run");
       if (r_taken) begin
         for (int i = 1; i < MAX_OPEN; i++) begin
           due[i-1]       = due[i];
@@ -309,14 +286,6 @@ module tb_gate_rec;
     end
   end
 
-  always @(posedge clk) begin
-    cycle <= cycle + 1;
-    if (cycle > WATCHDOG) begin
-      $display("%0d passed, %0d failed", passed, failed + 1);
-      $fatal(1, "tb_gate_rec watchdog at cycle %0d", cycle);
-    end
-  end
-
   // ---------------------------------------------------------------------------
   // Stimulus
   // ---------------------------------------------------------------------------
@@ -352,26 +321,9 @@ module tb_gate_rec;
   endtask
 
   // ---------------------------------------------------------------------------
-  // Sequence
+  // Reset values and idle outputs
   // ---------------------------------------------------------------------------
-  initial begin
-    int reads_before;
-
-    cycle       = 0;
-    passed      = 0;
-    failed      = 0;
-    watch       = 1'b0;
-    dram_reads  = 0;
-    dram_writes = 0;
-    open_count  = 0;
-    writes_due  = 0;
-    r_taken     = 1'b0;
-    b_taken     = 1'b0;
-    responses[0] = 0;
-    responses[1] = 0;
-
-    // Reset with unknown inputs for the first half, as at power-up
-    rst_n      = 1'b0;
+  task automatic drive_unknown();
     cfg        = 'x;
     req_valid  = 'x;
     for (int p = 0; p < 2; p++) begin
@@ -392,7 +344,9 @@ module tb_gate_rec;
     rresp      = 'x;
     rlast      = 1'bx;
     rvalid     = 1'bx;
-    repeat (RESET_CYCLES / 2) @(posedge clk);
+  endtask
+
+  task automatic drive_reset();
     cfg.table_base <= TABLE_BASE;
     cfg.block_bits <= 5'(BLOCK_BITS);
     req_valid      <= '0;
@@ -414,16 +368,30 @@ module tb_gate_rec;
     rresp          <= '0;
     rlast          <= 1'b0;
     rvalid         <= 1'b0;
-    repeat (RESET_CYCLES / 2) @(posedge clk);
-    rst_n <= 1'b1;
+  endtask
 
-    // Idle after reset
-    repeat (IDLE_CYCLES) begin
-      @(posedge clk);
-      check_known("after reset");
-      check((rsp_valid === 2'b00) && (awvalid === 1'b0) && (wvalid === 1'b0) && (
-            arvalid === 1'b0), "activity after reset");
-    end
+  task automatic check_idle();
+    check((rsp_valid === 2'b00) && (awvalid === 1'b0) && (wvalid === 1'b0) && (
+          arvalid === 1'b0), "activity after reset");
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Sequence
+  // ---------------------------------------------------------------------------
+  initial begin
+    int reads_before;
+
+    dram_reads  = 0;
+    dram_writes = 0;
+    open_count  = 0;
+    writes_due  = 0;
+    r_taken     = 1'b0;
+    b_taken     = 1'b0;
+    responses[0] = 0;
+    responses[1] = 0;
+
+    reset();
+    idle_after_reset();
 
     watch = 1'b1;
     @(negedge clk);
@@ -460,11 +428,7 @@ module tb_gate_rec;
     check(open_count == 0, $sformatf("%0d DRAM reads not answered", open_count));
 
     $display("%0d DRAM reads, %0d DRAM writes", dram_reads, dram_writes);
-    $display("%0d passed, %0d failed", passed, failed);
-    if (failed != 0) begin
-      $fatal(1, "tb_gate_rec failed");
-    end
-    $finish;
+    finish_bench();
   end
 
 endmodule

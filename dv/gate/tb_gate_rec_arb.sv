@@ -7,17 +7,16 @@
 module tb_gate_rec_arb;
   import eu_pkg::*;
 
-  localparam int RESET_CYCLES = 8;
   localparam int IDLE_CYCLES = 10;
   localparam int BUSY_CYCLES = 200;
   localparam int ROUTE_BIT = JOB_W - 1;
+  localparam int WATCHDOG = 2_000;
+
+  `include "eu_gate_unit.svh"
 
   // ---------------------------------------------------------------------------
   // Bench signals
   // ---------------------------------------------------------------------------
-  logic                      clk;
-  logic                      rst_n;
-
   // Client requests and responses, index 0 for first and 1 for second
   logic        [        1:0] req_valid;
   logic        [        1:0] req_ready;
@@ -45,9 +44,6 @@ module tb_gate_rec_arb;
   eu_record_t                srv_rsp_record;
   logic                      srv_rsp_err;
 
-  integer                    cycle;
-  integer                    passed;
-  integer                    failed;
   int unsigned               rng;
 
   // ---------------------------------------------------------------------------
@@ -97,35 +93,15 @@ module tb_gate_rec_arb;
   // ---------------------------------------------------------------------------
   // Helpers
   // ---------------------------------------------------------------------------
-  initial begin
-    clk = 1'b0;
-    forever #5 clk = !clk;
-  end
-
   function automatic int unsigned next_rand();
     rng = rng * 32'd1664525 + 32'd1013904223;
     return rng >> 8;
   endfunction
 
-  task automatic check(input bit ok, input string what);
-    if (ok) begin
-      passed = passed + 1;
-    end else begin
-      failed = failed + 1;
-      if (failed <= 20) begin
-        $display("FAIL cycle %0d: %s", cycle, what);
-      end
-    end
-  endtask
-
   task automatic check_known(input string phase);
-    check(!$isunknown(srv_req_valid) && !$isunknown(req_ready) && !$isunknown(rsp_valid), $sformatf(
-          "%s: server valid %b, client readies %b, response valids %b",
-          phase,
-          srv_req_valid,
-          req_ready,
-          rsp_valid
-          ));
+    check_x(!$isunknown(srv_req_valid) && !$isunknown(req_ready) && !$isunknown(rsp_valid),
+            $sformatf("%s: server valid %b, client readies %b, response valids %b", phase,
+                      srv_req_valid, req_ready, rsp_valid));
   endtask
 
   // Payload of a client request, tagged with its client and a count
@@ -143,7 +119,6 @@ module tb_gate_rec_arb;
   // Client handshakes in order, the first client's ahead in a shared cycle
   localparam int ORDER_DEPTH = 16;
 
-  bit                     watch;
   bit                     shown_before;
   logic       [JOB_W-1:0] shown_id;
   int                     served          [          2];
@@ -161,8 +136,6 @@ module tb_gate_rec_arb;
 
   always @(posedge clk) begin
     if (watch) begin
-      check_known("traffic");
-
       // The server shows the oldest request handed over, whole
       if (srv_req_valid === 1'b1) begin
         int client;
@@ -231,20 +204,38 @@ module tb_gate_rec_arb;
     end
   end
 
-  always @(posedge clk) begin
-    cycle <= cycle + 1;
-  end
+  // ---------------------------------------------------------------------------
+  // Reset values and idle outputs
+  // ---------------------------------------------------------------------------
+  task automatic drive_unknown();
+    req_valid      = 'x;
+    srv_req_ready  = 1'bx;
+    srv_rsp_valid  = 1'bx;
+    srv_rsp_id     = 'x;
+    srv_rsp_op     = rec_op_e'('x);
+    srv_rsp_record = 'x;
+    srv_rsp_err    = 1'bx;
+  endtask
+
+  task automatic drive_reset();
+    req_valid     <= '0;
+    srv_req_ready <= 1'b0;
+    srv_rsp_valid <= 1'b0;
+    for (int c = 0; c < 2; c++) begin
+      drive_request(c, 0);
+    end
+  endtask
+
+  task automatic check_idle();
+    check((srv_req_valid === 1'b0) && (rsp_valid === 2'b00), "valid after reset");
+  endtask
 
   // ---------------------------------------------------------------------------
   // Sequence
   // ---------------------------------------------------------------------------
   initial begin
     int served_start;
-    cycle          = 0;
-    passed         = 0;
-    failed         = 0;
     rng            = 1;
-    watch          = 1'b0;
     shown_before   = 1'b0;
     order_head     = 0;
     order_tail     = 0;
@@ -254,31 +245,8 @@ module tb_gate_rec_arb;
       count[c]  = 0;
     end
 
-    // Reset with unknown inputs for the first half, as at power-up
-    rst_n          = 1'b0;
-    req_valid      = 'x;
-    srv_req_ready  = 1'bx;
-    srv_rsp_valid  = 1'bx;
-    srv_rsp_id     = 'x;
-    srv_rsp_op     = rec_op_e'('x);
-    srv_rsp_record = 'x;
-    srv_rsp_err    = 1'bx;
-    repeat (RESET_CYCLES / 2) @(posedge clk);
-    req_valid     <= '0;
-    srv_req_ready <= 1'b0;
-    srv_rsp_valid <= 1'b0;
-    for (int c = 0; c < 2; c++) begin
-      drive_request(c, 0);
-    end
-    repeat (RESET_CYCLES / 2) @(posedge clk);
-    rst_n <= 1'b1;
-
-    // Idle after reset
-    repeat (IDLE_CYCLES) begin
-      @(posedge clk);
-      check_known("after reset");
-      check((srv_req_valid === 1'b0) && (rsp_valid === 2'b00), "valid after reset");
-    end
+    reset();
+    idle_after_reset();
 
     // Both clients always requesting, then one at a time
     req_valid <= 2'b11;
@@ -298,11 +266,7 @@ module tb_gate_rec_arb;
     end
 
     $display("served %0d and %0d", served[0], served[1]);
-    $display("%0d passed, %0d failed", passed, failed);
-    if (failed != 0) begin
-      $fatal(1, "tb_gate_rec_arb failed");
-    end
-    $finish;
+    finish_bench();
   end
 
 endmodule

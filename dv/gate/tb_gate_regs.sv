@@ -7,11 +7,12 @@
 module tb_gate_regs;
   import eu_pkg::*;
 
-  localparam int RESET_CYCLES = 8;
   localparam int IDLE_CYCLES = 20;
   localparam int RESPONSE_DELAY = 5;
   localparam int COMMAND_WAIT = 200;
   localparam int WATCHDOG = 3_000;
+
+  `include "eu_gate_unit.svh"
 
   // ---------------------------------------------------------------------------
   // Register map
@@ -38,8 +39,6 @@ module tb_gate_regs;
   // ---------------------------------------------------------------------------
   // Bench signals
   // ---------------------------------------------------------------------------
-  logic                                clk;
-  logic                                rst_n;
 
   logic             [  APB_ADDR_W-1:0] paddr;
   logic                                psel;
@@ -89,10 +88,6 @@ module tb_gate_regs;
   eu_rec_stat_t                        rec_stat;
   eu_xor_stat_t                        xor_stat;
   eu_patrol_stat_t                     patrol_stat;
-
-  integer                              cycle;
-  integer                              passed;
-  integer                              failed;
 
   // ---------------------------------------------------------------------------
   // Routed netlist
@@ -150,53 +145,20 @@ module tb_gate_regs;
   // ---------------------------------------------------------------------------
   // Helpers
   // ---------------------------------------------------------------------------
-  initial begin
-    clk = 1'b0;
-    forever #5 clk = !clk;
-  end
-
-  task automatic check(input bit ok, input string what);
-    if (ok) begin
-      passed = passed + 1;
-    end else begin
-      failed = failed + 1;
-      if (failed <= 20) begin
-        $display("FAIL cycle %0d: %s", cycle, what);
-      end
-    end
-  endtask
-
   // Control outputs, and the command fields while a command is offered
   task automatic check_known(input string phase);
-    check(!$isunknown(pready) && !$isunknown(pslverr) && !$isunknown(irq), $sformatf(
+    check_x(!$isunknown(pready) && !$isunknown(pslverr) && !$isunknown(irq), $sformatf(
           "%s: pready %b, pslverr %b, irq %b", phase, pready, pslverr, irq));
-    check(!$isunknown(fw_req_valid), $sformatf("%s: fw_rec.req_valid %b", phase, fw_req_valid));
-    check(!$isunknown(patrol_cfg.start) && !$isunknown(patrol_cfg.stop), $sformatf(
+    check_x(!$isunknown(fw_req_valid), $sformatf("%s: fw_rec.req_valid %b", phase, fw_req_valid));
+    check_x(!$isunknown(patrol_cfg.start) && !$isunknown(patrol_cfg.stop), $sformatf(
           "%s: patrol start %b, stop %b", phase, patrol_cfg.start, patrol_cfg.stop));
-    check(!$isunknown(time_us), $sformatf("%s: time_us %h", phase, time_us));
+    check_x(!$isunknown(time_us), $sformatf("%s: time_us %h", phase, time_us));
     if (fw_req_valid === 1'b1) begin
-      check(!$isunknown(fw_req_op) && !$isunknown(fw_req_id) && !$isunknown(fw_req_die
+      check_x(!$isunknown(fw_req_op) && !$isunknown(fw_req_id) && !$isunknown(fw_req_die
             ) && !$isunknown(fw_req_block) && !$isunknown(fw_req_record), {
             phase, ": firmware command fields unknown"});
     end
   endtask
-
-  // Outputs are sampled at the falling edge, clear of the flop updates
-  bit watch;
-
-  always @(negedge clk) begin
-    if (watch) begin
-      check_known("run");
-    end
-  end
-
-  always @(posedge clk) begin
-    cycle <= cycle + 1;
-    if (cycle > WATCHDOG) begin
-      $display("%0d passed, %0d failed", passed, failed + 1);
-      $fatal(1, "tb_gate_regs watchdog at cycle %0d", cycle);
-    end
-  end
 
   // ---------------------------------------------------------------------------
   // APB master
@@ -283,23 +245,9 @@ module tb_gate_regs;
   end
 
   // ---------------------------------------------------------------------------
-  // Sequence
+  // Reset values and idle outputs
   // ---------------------------------------------------------------------------
-  initial begin
-    logic [APB_DATA_W-1:0] value;
-    logic                  err;
-    int                    waited;
-
-    cycle    = 0;
-    passed   = 0;
-    failed   = 0;
-    watch    = 1'b0;
-    commands = 0;
-    pending  = 1'b0;
-    due      = 0;
-
-    // Reset with unknown inputs for the first half, as at power-up
-    rst_n         = 1'b0;
+  task automatic drive_unknown();
     paddr         = 'x;
     psel          = 1'bx;
     penable       = 1'bx;
@@ -326,7 +274,9 @@ module tb_gate_regs;
     rec_stat      = 'x;
     xor_stat      = 'x;
     patrol_stat   = 'x;
-    repeat (RESET_CYCLES / 2) @(posedge clk);
+  endtask
+
+  task automatic drive_reset();
     paddr         <= '0;
     psel          <= 1'b0;
     penable       <= 1'b0;
@@ -353,18 +303,29 @@ module tb_gate_regs;
     rec_stat      <= '0;
     xor_stat      <= '0;
     patrol_stat   <= '0;
-    repeat (RESET_CYCLES / 2) @(posedge clk);
-    rst_n <= 1'b1;
+  endtask
 
-    // Idle after reset
-    repeat (IDLE_CYCLES) begin
-      @(posedge clk);
-      check_known("after reset");
-      check((pready === 1'b0) && (pslverr === 1'b0) && (irq === 1'b0), $sformatf(
-            "pready %b, pslverr %b, irq %b after reset", pready, pslverr, irq));
-      check(fw_req_valid === 1'b0, "firmware command after reset");
-      check((patrol_cfg.start === 1'b0) && (patrol_cfg.stop === 1'b0), "patrol pulse after reset");
-    end
+  task automatic check_idle();
+    check((pready === 1'b0) && (pslverr === 1'b0) && (irq === 1'b0), $sformatf(
+          "pready %b, pslverr %b, irq %b after reset", pready, pslverr, irq));
+    check(fw_req_valid === 1'b0, "firmware command after reset");
+    check((patrol_cfg.start === 1'b0) && (patrol_cfg.stop === 1'b0), "patrol pulse after reset");
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Sequence
+  // ---------------------------------------------------------------------------
+  initial begin
+    logic [APB_DATA_W-1:0] value;
+    logic                  err;
+    int                    waited;
+
+    commands = 0;
+    pending  = 1'b0;
+    due      = 0;
+
+    reset();
+    idle_after_reset();
 
     // Reads, a write and an unmapped access
     watch = 1'b1;
@@ -395,11 +356,7 @@ module tb_gate_regs;
     check(irq === 1'b0, "irq high after its status was cleared");
     repeat (IDLE_CYCLES) @(posedge clk);
 
-    $display("%0d passed, %0d failed", passed, failed);
-    if (failed != 0) begin
-      $fatal(1, "tb_gate_regs failed");
-    end
-    $finish;
+    finish_bench();
   end
 
 endmodule

@@ -7,12 +7,13 @@
 module tb_gate_seq;
   import eu_pkg::*;
 
-  localparam int RESET_CYCLES = 8;
   localparam int IDLE_CYCLES = 40;
   localparam int LOOKUP_DELAY = 4;
   localparam int CREDIT_DELAY = 10;
   localparam int STEP_WAIT = 600;
   localparam int WATCHDOG = 8_000;
+
+  `include "eu_gate_unit.svh"
   // Sized constants, because Icarus drops a cast whose width is an expression
   localparam logic [JOB_W:0] HOST_LIMIT = 60;
   localparam logic [JOB_W:0] PATROL_CAP = 8;
@@ -27,8 +28,6 @@ module tb_gate_seq;
   // ---------------------------------------------------------------------------
   // Bench signals
   // ---------------------------------------------------------------------------
-  logic                                 clk;
-  logic                                 rst_n;
   eu_seq_cfg_t                          cfg;
   logic           [   DEADLINE_W-1:0] time_us;
 
@@ -150,10 +149,6 @@ module tb_gate_seq;
   eu_seq_evt_t                          evt;
   eu_seq_stat_t                         stat;
 
-  integer                               cycle;
-  integer                               passed;
-  integer                               failed;
-
   // ---------------------------------------------------------------------------
   // Routed netlist
   // ---------------------------------------------------------------------------
@@ -270,25 +265,9 @@ module tb_gate_seq;
   // ---------------------------------------------------------------------------
   // Helpers
   // ---------------------------------------------------------------------------
-  initial begin
-    clk = 1'b0;
-    forever #5 clk = !clk;
-  end
-
-  task automatic check(input bit ok, input string what);
-    if (ok) begin
-      passed = passed + 1;
-    end else begin
-      failed = failed + 1;
-      if (failed <= 20) begin
-        $display("FAIL cycle %0d: %s", cycle, what);
-      end
-    end
-  endtask
-
   // Every control output and status level, and each payload while valid
   task automatic check_known(input string phase);
-    check(!$isunknown(req_ready) && !$isunknown(desc_valid) && !$isunknown(ctx_valid
+    check_x(!$isunknown(req_ready) && !$isunknown(desc_valid) && !$isunknown(ctx_valid
           ) && !$isunknown(rel_valid), $sformatf(
           "%s: req_ready %b, desc_valid %b, ctx.valid %b, rel.valid %b",
           phase,
@@ -297,8 +276,8 @@ module tb_gate_seq;
           ctx_valid,
           rel_valid
           ));
-    check(!$isunknown(bf_valid) && !$isunknown(ms_valid) && !$isunknown(note_ready) && !$isunknown(
-          st_valid) && !$isunknown(clr_valid), $sformatf(
+    check_x(!$isunknown(bf_valid) && !$isunknown(ms_valid) && !$isunknown(note_ready
+            ) && !$isunknown(st_valid) && !$isunknown(clr_valid), $sformatf(
           "%s: bf %b, ms %b, note.ready %b, status %b, gate_clr %b",
           phase,
           bf_valid,
@@ -307,7 +286,7 @@ module tb_gate_seq;
           st_valid,
           clr_valid
           ));
-    check(!$isunknown(rec_req_valid) && !$isunknown(rb_req_valid) && !$isunknown(rb_evt_ready
+    check_x(!$isunknown(rec_req_valid) && !$isunknown(rb_req_valid) && !$isunknown(rb_evt_ready
           ) && !$isunknown(rb_ended), $sformatf(
           "%s: rec.req_valid %b, rebuild.req_valid %b, rebuild.evt_ready %b, ended unknown %b",
           phase,
@@ -316,25 +295,26 @@ module tb_gate_seq;
           rb_evt_ready,
           $isunknown(rb_ended)
           ));
-    check(!$isunknown(mb_req_ready) && !$isunknown(mb_rpt_valid) && !$isunknown(pt_req_ready
+    check_x(!$isunknown(mb_req_ready) && !$isunknown(mb_rpt_valid) && !$isunknown(pt_req_ready
           ) && !$isunknown(pt_req_refused) && !$isunknown(pt_rpt_valid) && !$isunknown(pt_die_idle),
           $sformatf("%s: member ready %b rpt %b, patrol ready %b refused %b rpt %b idle %h", phase,
                     mb_req_ready, mb_rpt_valid, pt_req_ready, pt_req_refused, pt_rpt_valid,
                     pt_die_idle));
-    check(!$isunknown(evt) && !$isunknown(stat), $sformatf("%s: evt %b, stat %h", phase, evt, stat));
+    check_x(!$isunknown(evt) && !$isunknown(stat), $sformatf("%s: evt %b, stat %h", phase, evt,
+                                                             stat));
     if (desc_valid === 1'b1) begin
-      check(!$isunknown(desc), $sformatf("%s: descriptor %h", phase, desc));
+      check_x(!$isunknown(desc), $sformatf("%s: descriptor %h", phase, desc));
     end
     if (ctx_valid === 1'b1) begin
-      check(!$isunknown(ctx_ended) && !$isunknown(ctx_job) && !$isunknown(ctx_info), {
+      check_x(!$isunknown(ctx_ended) && !$isunknown(ctx_job) && !$isunknown(ctx_info), {
             phase, ": context fields unknown"});
     end
     if (rec_req_valid === 1'b1) begin
-      check(!$isunknown(rec_req_op) && !$isunknown(rec_req_id) && !$isunknown(rec_req_die
+      check_x(!$isunknown(rec_req_op) && !$isunknown(rec_req_id) && !$isunknown(rec_req_die
             ) && !$isunknown(rec_req_block), {phase, ": record request fields unknown"});
     end
     if (clr_valid === 1'b1) begin
-      check(!$isunknown(clr_job), {phase, ": gate_clr.job unknown"});
+      check_x(!$isunknown(clr_job), {phase, ": gate_clr.job unknown"});
     end
   endtask
 
@@ -343,7 +323,6 @@ module tb_gate_seq;
   // ---------------------------------------------------------------------------
   // Each answers in its own fixed delay. The models drive at the falling
   // edge, so a take seen there happens at the next rising edge.
-  bit               watch;
   int               lookups;
   int               lookup_due;
   logic [JOB_W-1:0] lookup_id;
@@ -362,7 +341,6 @@ module tb_gate_seq;
 
   always @(negedge clk) begin
     if (watch) begin
-      check_known("run");
       rec_rsp_valid    = 1'b0;
       die_credit_valid = 1'b0;
       if ((rec_req_valid === 1'b1) && (rec_req_ready === 1'b1)) begin
@@ -407,14 +385,6 @@ module tb_gate_seq;
     end
   end
 
-  always @(posedge clk) begin
-    cycle <= cycle + 1;
-    if (cycle > WATCHDOG) begin
-      $display("%0d passed, %0d failed", passed, failed + 1);
-      $fatal(1, "tb_gate_seq watchdog at cycle %0d", cycle);
-    end
-  end
-
   // Waits for one more record lookup (0), descriptor (1) or gate clear (2)
   function automatic int counter(input int which);
     case (which)
@@ -436,23 +406,9 @@ module tb_gate_seq;
   endtask
 
   // ---------------------------------------------------------------------------
-  // Sequence
+  // Reset values and idle outputs
   // ---------------------------------------------------------------------------
-  initial begin
-    cycle          = 0;
-    passed         = 0;
-    failed         = 0;
-    watch          = 1'b0;
-    lookups        = 0;
-    lookup_pending = 1'b0;
-    descs          = 0;
-    contexts       = 0;
-    credit_pending = 1'b0;
-    clears         = 0;
-    accepted       = 0;
-
-    // Reset with unknown inputs for the first half, as at power-up
-    rst_n            = 1'b0;
+  task automatic drive_unknown();
     cfg              = 'x;
     time_us          = 'x;
     req_valid        = 1'bx;
@@ -501,9 +457,10 @@ module tb_gate_seq;
     pt_req_block     = 'x;
     pt_req_page      = 'x;
     pt_req_cw        = 'x;
-    repeat (RESET_CYCLES / 2) @(posedge clk);
+  endtask
 
-    // Register reset values of the small build
+  // Register reset values of the small build
+  task automatic drive_reset();
     cfg.retry_count      <= RETRY_W'(8);
     cfg.retry_offset     <= {NUM_PTYPES{64'hE0E4_E8EC_F0F4_F8FC}};
     cfg.soft_delta       <= OFFSET_W'(4);
@@ -561,16 +518,27 @@ module tb_gate_seq;
     pt_req_block     <= '0;
     pt_req_page      <= '0;
     pt_req_cw        <= '0;
-    repeat (RESET_CYCLES / 2) @(posedge clk);
-    rst_n <= 1'b1;
+  endtask
 
-    // Idle after reset
-    repeat (IDLE_CYCLES) begin
-      @(posedge clk);
-      check_known("after reset");
-      check((desc_valid === 1'b0) && (rec_req_valid === 1'b0) && (bf_valid === 1'b0) && (
-            ms_valid === 1'b0) && (st_valid === 1'b0), "activity after reset");
-    end
+  task automatic check_idle();
+    check((desc_valid === 1'b0) && (rec_req_valid === 1'b0) && (bf_valid === 1'b0) && (
+          ms_valid === 1'b0) && (st_valid === 1'b0), "activity after reset");
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Sequence
+  // ---------------------------------------------------------------------------
+  initial begin
+    lookups        = 0;
+    lookup_pending = 1'b0;
+    descs          = 0;
+    contexts       = 0;
+    credit_pending = 1'b0;
+    clears         = 0;
+    accepted       = 0;
+
+    reset();
+    idle_after_reset();
     check(stat.jobs_used === '0, $sformatf("%0d jobs used after reset", stat.jobs_used));
 
     // One host read: lookup, descriptor with its context, clean verdict and
@@ -639,11 +607,7 @@ module tb_gate_seq;
     check((bf_valid === 1'b0) && (ms_valid === 1'b0) && (st_valid === 1'b0),
           "decode or status after a clean read");
 
-    $display("%0d passed, %0d failed", passed, failed);
-    if (failed != 0) begin
-      $fatal(1, "tb_gate_seq failed");
-    end
-    $finish;
+    finish_bench();
   end
 
 endmodule

@@ -7,11 +7,12 @@
 module tb_gate_xor;
   import eu_pkg::*;
 
-  localparam int RESET_CYCLES = 8;
   localparam int IDLE_CYCLES = 20;
   localparam int REPORT_DELAY = 12;
   localparam int EVENT_WAIT = 400;
   localparam int WATCHDOG = 3_000;
+
+  `include "eu_gate_unit.svh"
 
   // Stripe group 2 holds dies 3, 5 and 7, and die 9 is in no group
   localparam int GROUP = 2;
@@ -23,8 +24,6 @@ module tb_gate_xor;
   // ---------------------------------------------------------------------------
   // Bench signals
   // ---------------------------------------------------------------------------
-  logic                                    clk;
-  logic                                    rst_n;
   eu_stripe_cfg_t                          stripes;
   eu_xor_evt_t                             evt;
   eu_xor_stat_t                            stat;
@@ -90,10 +89,6 @@ module tb_gate_xor;
   logic           [          CORR_W-1:0] res_corrected;
   logic           [          BEAT_W-1:0] res_data;
   logic                                    res_last;
-
-  integer                                  cycle;
-  integer                                  passed;
-  integer                                  failed;
 
   // ---------------------------------------------------------------------------
   // Routed netlist
@@ -166,47 +161,32 @@ module tb_gate_xor;
   // ---------------------------------------------------------------------------
   // Helpers
   // ---------------------------------------------------------------------------
-  initial begin
-    clk = 1'b0;
-    forever #5 clk = !clk;
-  end
-
-  task automatic check(input bit ok, input string what);
-    if (ok) begin
-      passed = passed + 1;
-    end else begin
-      failed = failed + 1;
-      if (failed <= 20) begin
-        $display("FAIL cycle %0d: %s", cycle, what);
-      end
-    end
-  endtask
-
   // Every control output, and the payload of each port while it is valid
   task automatic check_known(input string phase);
-    check(!$isunknown(rb_req_ready) && !$isunknown(rb_evt_valid), $sformatf(
+    check_x(!$isunknown(rb_req_ready) && !$isunknown(rb_evt_valid), $sformatf(
           "%s: rebuild ready %b, event valid %b", phase, rb_req_ready, rb_evt_valid));
-    check(!$isunknown(mb_req_valid) && !$isunknown(beat_ready), $sformatf(
+    check_x(!$isunknown(mb_req_valid) && !$isunknown(beat_ready), $sformatf(
           "%s: member valid %b, beat ready %b", phase, mb_req_valid, beat_ready));
-    check(!$isunknown(rd_req), $sformatf("%s: bulk_rd.req %b", phase, rd_req));
-    check(!$isunknown(res_valid), $sformatf("%s: res.valid %b", phase, res_valid));
-    check(!$isunknown(evt), $sformatf("%s: evt %b", phase, evt));
-    check(!$isunknown(stat), $sformatf("%s: stat %b", phase, stat));
+    check_x(!$isunknown(rd_req), $sformatf("%s: bulk_rd.req %b", phase, rd_req));
+    check_x(!$isunknown(res_valid), $sformatf("%s: res.valid %b", phase, res_valid));
+    check_x(!$isunknown(evt), $sformatf("%s: evt %b", phase, evt));
+    check_x(!$isunknown(stat), $sformatf("%s: stat %b", phase, stat));
     if (rb_evt_valid === 1'b1) begin
-      check(!$isunknown(rb_evt_job) && !$isunknown(rb_evt_kind), {phase, ": event fields unknown"});
+      check_x(!$isunknown(rb_evt_job) && !$isunknown(rb_evt_kind), {
+              phase, ": event fields unknown"});
     end
     if (mb_req_valid === 1'b1) begin
-      check(!$isunknown(mb_req_parent) && !$isunknown(mb_req_acc) && !$isunknown(mb_req_die
+      check_x(!$isunknown(mb_req_parent) && !$isunknown(mb_req_acc) && !$isunknown(mb_req_die
             ) && !$isunknown(mb_req_block) && !$isunknown(mb_req_page) && !$isunknown(mb_req_cw
             ) && !$isunknown(mb_req_ptype) && !$isunknown(mb_req_deadline), {
             phase, ": member request fields unknown"});
     end
     if (rd_req === 1'b1) begin
-      check(!$isunknown(rd_slot) && !$isunknown(rd_plane) && !$isunknown(rd_beat) && !$isunknown(
+      check_x(!$isunknown(rd_slot) && !$isunknown(rd_plane) && !$isunknown(rd_beat) && !$isunknown(
             rd_last) && !$isunknown(rd_rel), {phase, ": bulk read fields unknown"});
     end
     if (res_valid === 1'b1) begin
-      check(!$isunknown(res_hdr) && !$isunknown(res_last), {phase, ": result flags unknown"});
+      check_x(!$isunknown(res_hdr) && !$isunknown(res_last), {phase, ": result flags unknown"});
     end
   endtask
 
@@ -214,13 +194,11 @@ module tb_gate_xor;
   // Output watch
   // ---------------------------------------------------------------------------
   // Outputs are sampled at the falling edge, clear of the flop updates
-  bit watch;
   int events;
   int job_events[MAX_JOBS];
 
   always @(negedge clk) begin
     if (watch) begin
-      check_known("run");
       if ((rb_evt_valid === 1'b1) && (rb_evt_ready === 1'b1)) begin
         events                 = events + 1;
         job_events[rb_evt_job] = job_events[rb_evt_job] + 1;
@@ -278,14 +256,6 @@ module tb_gate_xor;
     end
   end
 
-  always @(posedge clk) begin
-    cycle <= cycle + 1;
-    if (cycle > WATCHDOG) begin
-      $display("%0d passed, %0d failed", passed, failed + 1);
-      $fatal(1, "tb_gate_xor watchdog at cycle %0d", cycle);
-    end
-  end
-
   // One rebuild request, held until taken
   task automatic request(input int job, input int die);
     @(negedge clk);
@@ -319,24 +289,9 @@ module tb_gate_xor;
   endtask
 
   // ---------------------------------------------------------------------------
-  // Sequence
+  // Reset values and idle outputs
   // ---------------------------------------------------------------------------
-  initial begin
-    cycle     = 0;
-    passed    = 0;
-    failed    = 0;
-    watch     = 1'b0;
-    events    = 0;
-    members   = 0;
-    reports   = 0;
-    pending   = 0;
-    dies_read = '0;
-    for (int i = 0; i < MAX_JOBS; i++) begin
-      job_events[i] = 0;
-    end
-
-    // Reset with unknown inputs for the first half, as at power-up
-    rst_n           = 1'b0;
+  task automatic drive_unknown();
     stripes         = 'x;
     rb_req_valid    = 1'bx;
     rb_req_job      = 'x;
@@ -366,7 +321,9 @@ module tb_gate_xor;
     rd_rvalid       = 1'bx;
     rd_rdata        = 'x;
     res_ready       = 1'bx;
-    repeat (RESET_CYCLES / 2) @(posedge clk);
+  endtask
+
+  task automatic drive_reset();
     stripes         <= '0;
     rb_req_valid    <= 1'b0;
     rb_req_job      <= '0;
@@ -396,18 +353,30 @@ module tb_gate_xor;
     rd_rvalid       <= 1'b0;
     rd_rdata        <= '0;
     res_ready       <= 1'b0;
-    repeat (RESET_CYCLES / 2) @(posedge clk);
-    rst_n <= 1'b1;
+  endtask
 
-    // Idle after reset
-    repeat (IDLE_CYCLES) begin
-      @(posedge clk);
-      check_known("after reset");
-      check((mb_req_valid === 1'b0) && (rb_evt_valid === 1'b0) && (rd_req === 1'b0) && (
-            res_valid === 1'b0), "activity after reset");
-      check(evt === '0, $sformatf("event %b after reset", evt));
-      check(stat === '0, $sformatf("stat %b after reset", stat));
+  task automatic check_idle();
+    check((mb_req_valid === 1'b0) && (rb_evt_valid === 1'b0) && (rd_req === 1'b0) && (
+          res_valid === 1'b0), "activity after reset");
+    check(evt === '0, $sformatf("event %b after reset", evt));
+    check(stat === '0, $sformatf("stat %b after reset", stat));
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Sequence
+  // ---------------------------------------------------------------------------
+  initial begin
+    events    = 0;
+    members   = 0;
+    reports   = 0;
+    pending   = 0;
+    dies_read = '0;
+    for (int i = 0; i < MAX_JOBS; i++) begin
+      job_events[i] = 0;
     end
+
+    reset();
+    idle_after_reset();
 
     watch = 1'b1;
     stripes[GROUP].members <= MEMBERS;
@@ -433,11 +402,7 @@ module tb_gate_xor;
           "%0d events, %0d of them for the two jobs", events, job_events[11] + job_events[12]));
 
     $display("%0d member reads, %0d rebuild events", members, events);
-    $display("%0d passed, %0d failed", passed, failed);
-    if (failed != 0) begin
-      $fatal(1, "tb_gate_xor failed");
-    end
-    $finish;
+    finish_bench();
   end
 
 endmodule
