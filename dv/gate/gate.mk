@@ -13,6 +13,9 @@ GATE_NETLIST = $(BUILD)/pnr/$(UNIT_OUT)/results/asap7/$(UNIT)/base/6_final.v
 GATE_TOPS    = eu_top_small eu_top_large
 GATE_UNITS  ?= all
 
+# The large build has no case file, so its X run takes the idle steps
+GATE_IDLE   ?= $(if $(filter eu_top_large,$(UNIT)),1)
+
 # -----------------------------------------------------------------------------
 # Icarus from unknown state, with the PDK models (UDP flops start unknown)
 # -----------------------------------------------------------------------------
@@ -39,7 +42,8 @@ GATE_2S_PARAMS_eu_patrol = -GNUM_CURSORS=8 -GNUM_DIES=64 -GSEED=1
 ifeq ($(filter $(GATE_TOPS),$(UNIT)),)
 gate: gate-x $(if $(GATE_2S_TOP_$(UNIT)),gate-2s)
 else
-gate: $(if $(filter all,$(GATE_UNITS)),gate-top-data-build gate-top-data gate-top-x-build gate-top-x,gate-top-2s)
+gate: $(if $(filter all,$(GATE_UNITS)),$(if $(GATE_IDLE),,gate-top-data-build gate-top-data) \
+        gate-top-x-build gate-top-x,gate-top-2s)
 endif
 
 gate-x:
@@ -81,7 +85,6 @@ GATE_MEMORY        ?= 9000000
 GATE_ICARUS_MEMORY ?= 16000000
 GATE_BUILD_LIMIT   ?= 3h
 GATE_RUN_LIMIT     ?= 3h
-GATE_X_CYCLES      ?= 120
 GATE_SEED          ?= 1
 
 # The C++ of a netlist bench is compiled without optimization, because at
@@ -110,33 +113,24 @@ endef
 # -----------------------------------------------------------------------------
 # Whole netlist in Icarus
 # -----------------------------------------------------------------------------
-# Both runs take the replay bench (GATE_BENCH=replay) and its case file. The
-# data run starts every flop and macro word from a value drawn from GATE_SEED
-# and compares the outputs with the model's. The X run starts the PDK flops
-# unknown and checks the control outputs through the register setup and the
-# clean codeword. GATE_BENCH=top runs dv/gate/tb_gate_top.sv from X instead,
-# which needs no case file and is the only bench that takes the large build.
-# Both benches take their port list from dv/gate/eu_gate_ports.svh.
-# Combinational cells go in as user-defined primitives (dv/gate/top_gate.py),
-# which are checked against the cell models on every input before the
-# netlist is compiled. Each run has a build target
-# (gate-top-data-build, gate-top-x-build) that leaves its image, because the
-# compile needs far more memory than the run.
-GATE_BENCH ?= replay
+# Both runs take the replay bench and its case file. The data run starts
+# every flop and macro word from a value drawn from GATE_SEED and compares the
+# outputs with the model's. The X run starts the PDK flops unknown and checks
+# the control outputs through the register setup and the clean codeword.
+# GATE_IDLE=1 gives the X run the bench's idle steps instead of a case file,
+# which is the only run of the large build. Combinational cells go in as
+# user-defined primitives (dv/gate/top_gate.py), which are checked against the
+# cell models on every input before the netlist is compiled. Each run has a
+# build target (gate-top-data-build, gate-top-x-build) that leaves its image,
+# because the compile needs far more memory than the run. The X image serves
+# both forms of the X run.
+GATE_FLAGS     = -g2012 -s $(REPLAY_TOP) -I dv/gate $(if $(filter small,$(GATE_TOP_BUILD)),-DEU_SMALL)
+GATE_X_ARGS    = $(if $(GATE_IDLE),+IDLE,$(REPLAY_X_PLUSARGS))
+GATE_DATA_DIR  = $(GATE_TOP_DIR)/data
+GATE_X_DIR     = $(GATE_TOP_DIR)/x
+GATE_X_LOG     = $(GATE_X_DIR)/$(if $(GATE_IDLE),idle,run)
 
-GATE_FLAGS_replay  = $(REPLAY_IV_FLAGS)
-GATE_FILES_replay  = $(REPLAY_BENCH)
-GATE_ARGS_replay   = $(REPLAY_PLUSARGS)
-GATE_X_ARGS_replay = $(REPLAY_X_PLUSARGS)
-GATE_FLAGS_top     = -g2012 -s tb_gate_top $(if $(filter small,$(GATE_TOP_BUILD)),-DEU_SMALL) \
-                     -DEU_GATE_CYCLES=$(GATE_X_CYCLES) -I dv/gate
-GATE_FILES_top     = dv/gate/tb_gate_top.sv
-GATE_X_ARGS_top    =
-
-GATE_DATA_DIR = $(GATE_TOP_DIR)/data
-GATE_X_DIR    = $(GATE_TOP_DIR)/x_$(GATE_BENCH)
-
-gate_case_check = @test "$(GATE_BENCH)" != replay -o -f "$(REPLAY_CASE)" || \
+gate_case_check = @test -n "$(GATE_IDLE)" -o -f "$(REPLAY_CASE)" || \
 	{ echo "no case file $(REPLAY_CASE), run make replay-case" >&2; exit 1; }
 
 # $(call gate_primitive_check,dir,models)
@@ -150,39 +144,39 @@ endef
 
 gate-top-data-build:
 	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME is not set" >&2; exit 1; }
-	@test "$(GATE_BENCH)" = replay || { echo "the data run takes the replay bench only" >&2; exit 1; }
+	@test -z "$(GATE_IDLE)" || { echo "the data run replays a case file, GATE_IDLE is for the X run" >&2; exit 1; }
 	$(gate_case_check)
 	mkdir -p $(GATE_DATA_DIR)
 	$(PYTHON) dv/gate/top_gate.py $(GATE_TOP_BUILD) $(GATE_SYN) $(GATE_DATA_DIR) --primitives \
 	  --models $(GATE_2S_MODELS) $(GATE_MACROS) --random-macros $(GATE_MACROS)
 	$(call gate_primitive_check,$(GATE_DATA_DIR),$(GATE_2S_MODELS))
 	$(call gate_step,icarus build,$(GATE_ICARUS_MEMORY),$(GATE_BUILD_LIMIT),$(GATE_DATA_DIR)/build.time,\
-	  $(GATE_DATA_DIR)/build.log,$(IVERILOG) $(GATE_FLAGS_$(GATE_BENCH)) -s eu_gate_seed -DEU_GATE_RANDOM \
+	  $(GATE_DATA_DIR)/build.log,$(IVERILOG) $(GATE_FLAGS) -s eu_gate_seed -DEU_GATE_RANDOM \
 	  -o $(GATE_DATA_DIR)/sim.vvp $(REPLAY_PKG) $(GATE_2S_MODELS) -c $(GATE_DATA_DIR)/macros.f \
-	  -c $(GATE_DATA_DIR)/netlist.f $(GATE_FILES_$(GATE_BENCH)))
+	  -c $(GATE_DATA_DIR)/netlist.f $(REPLAY_BENCH))
 
 gate-top-data:
 	@test -f $(GATE_DATA_DIR)/sim.vvp || { echo "no image $(GATE_DATA_DIR)/sim.vvp, run make gate-top-data-build" >&2; exit 1; }
 	$(call gate_step,icarus run,$(GATE_ICARUS_MEMORY),$(GATE_RUN_LIMIT),$(GATE_DATA_DIR)/run.time,\
-	  $(GATE_DATA_DIR)/run.log,$(VVP) -n $(GATE_DATA_DIR)/sim.vvp $(GATE_ARGS_$(GATE_BENCH)) +EU_SEED=$(GATE_SEED))
+	  $(GATE_DATA_DIR)/run.log,$(VVP) -n $(GATE_DATA_DIR)/sim.vvp $(REPLAY_PLUSARGS) +EU_SEED=$(GATE_SEED))
 	@grep -q "^[1-9][0-9]* passed, 0 failed$$" $(GATE_DATA_DIR)/run.log
 
 gate-top-x-build:
 	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME is not set" >&2; exit 1; }
-	$(gate_case_check)
 	mkdir -p $(GATE_X_DIR)
 	$(PYTHON) dv/gate/top_gate.py $(GATE_TOP_BUILD) $(GATE_SYN) $(GATE_X_DIR) --primitives \
 	  --models $(GATE_X_MODELS) $(GATE_MACROS)
 	$(call gate_primitive_check,$(GATE_X_DIR),$(GATE_X_MODELS))
 	$(call gate_step,icarus build,$(GATE_ICARUS_MEMORY),$(GATE_BUILD_LIMIT),$(GATE_X_DIR)/build.time,\
-	  $(GATE_X_DIR)/build.log,$(IVERILOG) $(GATE_FLAGS_$(GATE_BENCH)) -o $(GATE_X_DIR)/sim.vvp \
-	  rtl/pkg/eu_pkg.sv $(GATE_X_MODELS) $(GATE_MACROS) -c $(GATE_X_DIR)/netlist.f $(GATE_FILES_$(GATE_BENCH)))
+	  $(GATE_X_DIR)/build.log,$(IVERILOG) $(GATE_FLAGS) -o $(GATE_X_DIR)/sim.vvp \
+	  $(REPLAY_PKG) $(GATE_X_MODELS) $(GATE_MACROS) -c $(GATE_X_DIR)/netlist.f $(REPLAY_BENCH))
 
 gate-top-x:
 	@test -f $(GATE_X_DIR)/sim.vvp || { echo "no image $(GATE_X_DIR)/sim.vvp, run make gate-top-x-build" >&2; exit 1; }
-	$(call gate_step,icarus run,$(GATE_ICARUS_MEMORY),$(GATE_RUN_LIMIT),$(GATE_X_DIR)/run.time,\
-	  $(GATE_X_DIR)/run.log,$(VVP) -n $(GATE_X_DIR)/sim.vvp $(GATE_X_ARGS_$(GATE_BENCH)))
-	@grep -q "^[1-9][0-9]* passed, 0 failed$$" $(GATE_X_DIR)/run.log
+	$(gate_case_check)
+	$(call gate_step,icarus run,$(GATE_ICARUS_MEMORY),$(GATE_RUN_LIMIT),$(GATE_X_LOG).time,\
+	  $(GATE_X_LOG).log,$(VVP) -n $(GATE_X_DIR)/sim.vvp $(GATE_X_ARGS))
+	@grep -q "^[1-9][0-9]* passed, 0 failed$$" $(GATE_X_LOG).log
 
 # -----------------------------------------------------------------------------
 # Unit netlists inside the RTL top, class testbench in Verilator

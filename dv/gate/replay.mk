@@ -17,7 +17,8 @@ REPLAY_CASE  ?= $(REPLAY_DIR)/$(REPLAY_TEST).case
 # Bench, for Verilator on the RTL and Icarus on a netlist
 # -----------------------------------------------------------------------------
 # The package goes ahead of the cell models and the netlist, the bench after
-# them. Plusargs: +CASE=<file>, +XCHECK, +JOBS=<n> and +CYCLES=<n>.
+# them. Plusargs: +CASE=<file>, +IDLE (the idle steps, no case file), +XCHECK,
+# +JOBS=<n> and +CYCLES=<n>.
 REPLAY_TOP        = tb_gate_replay
 REPLAY_PKG        = rtl/pkg/eu_pkg.sv
 REPLAY_BENCH      = dv/gate/tb_gate_replay.sv
@@ -39,7 +40,7 @@ REPLAY_DEPS    = $(REPLAY_BENCH) $(REPLAY_PORTS) $(wildcard rtl/*.f rtl/*/*.f rt
 # A log passes only with its final count line and no failure
 replay_passed = grep -q "^[1-9][0-9]* passed, 0 failed$$" $(1)
 
-.PHONY: replay-case replay-rtl replay-rtl-corrupt replay-icarus
+.PHONY: replay-case replay-rtl replay-rtl-corrupt replay-rtl-dropped replay-icarus
 
 # -----------------------------------------------------------------------------
 # Rules
@@ -65,6 +66,8 @@ replay-rtl: $(REPLAY_RTL_BIN) $(REPLAY_CASE)
 	cat $(REPLAY_DIR)/rtl.log; test $$status -eq 0 && $(call replay_passed,$(REPLAY_DIR)/rtl.log)
 	@status=0; $(REPLAY_RTL_BIN) $(REPLAY_X_PLUSARGS) > $(REPLAY_DIR)/rtl_x.log 2>&1 || status=$$?; \
 	cat $(REPLAY_DIR)/rtl_x.log; test $$status -eq 0 && $(call replay_passed,$(REPLAY_DIR)/rtl_x.log)
+	@status=0; $(REPLAY_RTL_BIN) +IDLE > $(REPLAY_DIR)/rtl_idle.log 2>&1 || status=$$?; \
+	cat $(REPLAY_DIR)/rtl_idle.log; test $$status -eq 0 && $(call replay_passed,$(REPLAY_DIR)/rtl_idle.log)
 
 # Deliberate tests of the bench. Each copy of the case file carries one change
 # that the run must stop on: the last hex digit of beat 9 of the first 65-beat
@@ -97,6 +100,26 @@ replay-rtl-corrupt: $(REPLAY_RTL_BIN) $(REPLAY_CASE)
 	$(call replay_corrupt,beat)
 	$(call replay_corrupt,status)
 	$(call replay_corrupt,read)
+
+# Deliberate test of the expectation counts. A copy of the bench leaves out
+# the compare of beat 9 of the first completion, and the run must end on the
+# count of host beats.
+REPLAY_DROP_DIR    = $(REPLAY_DIR)/dropped
+REPLAY_DROP_SED    = s/^    check_expected(KIND_HOST_BEAT, /    if (j != 0 || index != 9) check_expected(KIND_HOST_BEAT, /
+REPLAY_DROP_EXPECT = ^FAIL cycle [0-9]*: host beats: [0-9]* compared of the [0-9]* replayed$$
+
+replay-rtl-dropped: $(REPLAY_CASE) $(REPLAY_DEPS)
+	mkdir -p $(REPLAY_DROP_DIR)
+	sed '$(REPLAY_DROP_SED)' $(REPLAY_BENCH) > $(REPLAY_DROP_DIR)/tb_gate_replay.sv
+	@! cmp -s $(REPLAY_BENCH) $(REPLAY_DROP_DIR)/tb_gate_replay.sv || { echo "dropped: bench unchanged" >&2; exit 1; }
+	$(VERILATOR) $(VFLAGS) $(REPLAY_CFLAGS) --build-jobs $(TOP_BUILD_JOBS) --top-module $(REPLAY_TOP) \
+	  -Mdir $(REPLAY_DROP_DIR)/obj -o V$(REPLAY_TOP) $(REPLAY_VL_DEFINES) -f rtl/eu_small.f \
+	  -f rtl/eu_checkers.f $(REPLAY_DROP_DIR)/tb_gate_replay.sv
+	@status=0; $(REPLAY_DROP_DIR)/obj/V$(REPLAY_TOP) $(REPLAY_PLUSARGS) > $(REPLAY_DROP_DIR)/run.log 2>&1 || \
+	  status=$$?; grep "^FAIL" $(REPLAY_DROP_DIR)/run.log; \
+	test $$status -ne 0 || { echo "dropped: the bench passed with a compare left out" >&2; exit 1; }
+	@grep -q "$(REPLAY_DROP_EXPECT)" $(REPLAY_DROP_DIR)/run.log
+	@grep -q "^[0-9]* passed, 1 failed$$" $(REPLAY_DROP_DIR)/run.log
 
 # The bench alone in Icarus, against a stand-in of the top's ports with every
 # output tied low, to find what Icarus does not take

@@ -36,6 +36,40 @@ module tb_gate_replay;
   localparam int STEP_POLL      = 3;
   localparam int STEP_REQUEST   = 4;
 
+  // Kinds of expectation, each counted as the case file gives it and as it is compared
+  localparam int KIND_HOST_BEAT  = 0;
+  localparam int KIND_STATUS     = 1;
+  localparam int KIND_DESCRIPTOR = 2;
+  localparam int KIND_APB_DATA   = 3;
+  localparam int KIND_APB_ERROR  = 4;
+  localparam int KIND_APB_POLL   = 5;
+  localparam int KIND_CREDITS    = 6;
+  localparam int KINDS           = 7;
+
+  // Register accesses and pool sizes of the idle run, from the register map
+  localparam int                  IDLE_RUN_CYCLES = 120;
+  localparam logic [APB_ADDR_W-1:0] ADDR_ID          = 16'h0000;
+  localparam logic [APB_ADDR_W-1:0] ADDR_BUILD_JOBS  = 16'h0008;
+  localparam logic [APB_ADDR_W-1:0] ADDR_IRQ_ENABLE  = 16'h0104;
+  localparam logic [APB_ADDR_W-1:0] ADDR_RETRY_COUNT = 16'h0200;
+  localparam logic [APB_ADDR_W-1:0] ADDR_JOBS        = 16'h0704;
+  localparam logic [APB_ADDR_W-1:0] ADDR_UNMAPPED    = 16'h0050;
+  localparam logic [APB_DATA_W-1:0] ID_VALUE         = 32'h4555_4C44;
+  localparam logic [APB_DATA_W-1:0] IRQ_ALL          = 32'h0000_0FFF;
+`ifdef EU_SMALL
+  localparam                        BUILD            = "small";
+  localparam logic [APB_DATA_W-1:0] BUILD_JOBS_VALUE = {16'd32, 16'd64};
+  localparam int                    NORMAL_SLOTS     = 10;
+  localparam int                    SOFT_SLOTS       = 2;
+  localparam int                    REBUILD_SLOTS    = 4;
+`else
+  localparam                        BUILD            = "large";
+  localparam logic [APB_DATA_W-1:0] BUILD_JOBS_VALUE = {16'd64, 16'd256};
+  localparam int                    NORMAL_SLOTS     = 48;
+  localparam int                    SOFT_SLOTS       = 8;
+  localparam int                    REBUILD_SLOTS    = 8;
+`endif
+
   `include "eu_gate_ports.svh"
 
   // ---------------------------------------------------------------------------
@@ -47,10 +81,17 @@ module tb_gate_replay;
   bit                      running;
   bit                      driving;
   bit                      xcheck;
+  bit                      idle_run;
   integer                  job_limit;
   integer                  watchdog;
   integer                  unknown_bits;
   string                   case_path;
+
+  // Check counts
+  integer                  given           [KINDS];
+  integer                  replayed        [KINDS];
+  integer                  compared        [KINDS];
+  integer                  cycle_checks;
 
   integer                  pool_size       [NUM_POOLS];
   integer                  die_credits;
@@ -123,7 +164,11 @@ module tb_gate_replay;
   // ---------------------------------------------------------------------------
   // Block under test
   // ---------------------------------------------------------------------------
+`ifdef EU_SMALL
   eu_top_small u_top (.*);
+`else
+  eu_top_large u_top (.*);
+`endif
 
   // ---------------------------------------------------------------------------
   // Clock, checks and end of run
@@ -134,9 +179,43 @@ module tb_gate_replay;
     cycle <= cycle + 1;
   end
 
+  function automatic string kind_name(input int kind);
+    case (kind)
+      KIND_HOST_BEAT:  return "host beats";
+      KIND_STATUS:     return "completion status";
+      KIND_DESCRIPTOR: return "descriptors";
+      KIND_APB_DATA:   return "APB read data";
+      KIND_APB_ERROR:  return "APB PSLVERR";
+      KIND_APB_POLL:   return "APB polls";
+      default:         return "credits home";
+    endcase
+  endfunction
+
+  function automatic string padded(input string text, input int width);
+    string result = text;
+    while (result.len() < width) result = {result, " "};
+    return result;
+  endfunction
+
+  // Every check is either an expectation of a kind, a per-cycle check or a
+  // protocol check (handshakes, the case file and the end of run). The
+  // per-cycle checks grow with the run, the others do not.
+  task automatic show_counts();
+    integer expectations;
+    expectations = 0;
+    $display("%s %8s %9s %9s", padded("expectation", 20), "given", "replayed", "compared");
+    for (int k = 0; k < KINDS; k++) begin
+      $display("%s %8d %9d %9d", padded(kind_name(k), 20), given[k], replayed[k], compared[k]);
+      expectations = expectations + compared[k];
+    end
+    $display("checks: %0d of expectations, %0d of protocol, %0d per cycle", expectations,
+             passed + failed - expectations - cycle_checks, cycle_checks);
+  endtask
+
   task automatic finish_run();
     $display("figures: %0d cycles, %0d jobs issued and %0d completed of %0d, %0d unknown data bits",
              cycle, issued, completed, job_count, unknown_bits);
+    show_counts();
     $display("%0d passed, %0d failed", passed, failed);
     if (failed > 0 || passed == 0) $fatal(1, "replay of %s failed", case_path);
     $finish;
@@ -151,6 +230,16 @@ module tb_gate_replay;
       $display("FAIL cycle %0d: %s", cycle, what);
       finish_run();
     end
+  endtask
+
+  task automatic check_expected(input int kind, input bit ok, input string what);
+    compared[kind] = compared[kind] + 1;
+    check(ok, what);
+  endtask
+
+  task automatic check_cycle(input bit ok, input string what);
+    cycle_checks = cycle_checks + 1;
+    check(ok, what);
   endtask
 
   // Data bits compared with the model. In the X mode an unknown bit is
@@ -172,8 +261,8 @@ module tb_gate_replay;
                    job_beats[j]);
         end
       end
-      check(1'b0, $sformatf("cycle watchdog of %0d cycles, %0d of %0d issued jobs completed",
-                            watchdog, completed, issued));
+      check_cycle(1'b0, $sformatf("cycle watchdog of %0d cycles, %0d of %0d issued jobs completed",
+                                  watchdog, completed, issued));
     end
   end
 
@@ -190,7 +279,7 @@ module tb_gate_replay;
     #1;
     if (running) begin
       if (unknown(control())) show_control();
-      check(!unknown(control()), "control output known");
+      check_cycle(!unknown(control()), "control output known");
     end
   end
 
@@ -251,7 +340,8 @@ module tb_gate_replay;
       end else if (word == "case") begin
         code = $fscanf(fd, "%s %s", name, word);
         expect_fields(code, 2, "case");
-        check(word == "small", $sformatf("case file of the %0s build, this bench is small", word));
+        check(word == BUILD, $sformatf("case file of the %0s build, this bench is %0s", word,
+                                       BUILD));
         $display("case %0s of test %0s", case_path, name);
       end else if (word == "watchdog") begin
         code = $fscanf(fd, "%d", value[0]);
@@ -260,9 +350,11 @@ module tb_gate_replay;
       end else if (word == "pools") begin
         code = $fscanf(fd, "%d %d %d", pool_size[0], pool_size[1], pool_size[2]);
         expect_fields(code, 3, "pools");
+        given[KIND_CREDITS] = given[KIND_CREDITS] + NUM_POOLS;
       end else if (word == "die_credits") begin
         code = $fscanf(fd, "%d", die_credits);
         expect_fields(code, 1, "die_credits");
+        given[KIND_CREDITS] = given[KIND_CREDITS] + 1;
       end else if (word == "mem") begin
         code = $fscanf(fd, "%h %h", address, contents);
         expect_fields(code, 2, "mem");
@@ -288,6 +380,7 @@ module tb_gate_replay;
         read_patrol[read_count]     = value[9];
         read_planes[read_count]     = value[10];
         read_used[read_count]       = 1'b0;
+        given[KIND_DESCRIPTOR]      = given[KIND_DESCRIPTOR] + 1;
         for (int p = 0; p < value[10]; p++) load_plane(fd, 3 * read_count + p);
         read_count = read_count + 1;
       end else if (word == "completion") begin
@@ -307,6 +400,8 @@ module tb_gate_replay;
         job_issued[job_count]     = 1'b0;
         job_done[job_count]       = 1'b0;
         job_received[job_count]   = 0;
+        given[KIND_STATUS]        = given[KIND_STATUS] + 1;
+        given[KIND_HOST_BEAT]     = given[KIND_HOST_BEAT] + value[1];
         for (int b = 0; b < value[1]; b++) begin
           code = $fscanf(fd, "%h", data);
           expect_fields(code, 1, "host beat");
@@ -326,11 +421,18 @@ module tb_gate_replay;
           code = $fscanf(fd, "%h %h %h %h %d", step_addr[step_count], step_data[step_count],
                          step_strb[step_count], step_prot[step_count], step_value[step_count]);
           expect_fields(code, 5, "apb_write");
+          given[KIND_APB_ERROR] = given[KIND_APB_ERROR] + 1;
         end else if (word == "apb_read" || word == "apb_poll") begin
           step_kind[step_count] = word == "apb_read" ? STEP_READ : STEP_POLL;
           code = $fscanf(fd, "%h %h %h %h %d", step_addr[step_count], step_data[step_count],
                          step_mask[step_count], step_prot[step_count], step_value[step_count]);
           expect_fields(code, 5, "apb_read");
+          if (word == "apb_read") begin
+            given[KIND_APB_DATA]  = given[KIND_APB_DATA] + 1;
+            given[KIND_APB_ERROR] = given[KIND_APB_ERROR] + 1;
+          end else begin
+            given[KIND_APB_POLL] = given[KIND_APB_POLL] + 1;
+          end
         end else if (word == "request") begin
           step_kind[step_count] = STEP_REQUEST;
           code = $fscanf(fd, "%h %h %h %h %d %d %d %h %h", step_tag[step_count],
@@ -350,6 +452,101 @@ module tb_gate_replay;
              step_count, read_count, beat_count, job_count, word_count);
   endtask
 
+  // ---------------------------------------------------------------------------
+  // Idle run
+  // ---------------------------------------------------------------------------
+  // A few register accesses with the streams idle, which needs no case file
+  task automatic add_access(input integer kind, input logic [APB_ADDR_W-1:0] addr,
+                            input logic [APB_DATA_W-1:0] data, input bit error);
+    step_kind[step_count]  = kind;
+    step_addr[step_count]  = addr;
+    step_data[step_count]  = data;
+    step_mask[step_count]  = '1;
+    step_strb[step_count]  = 4'hF;
+    step_prot[step_count]  = 3'd0;
+    step_value[step_count] = error;
+    step_count             = step_count + 1;
+    if (kind == STEP_READ) given[KIND_APB_DATA] = given[KIND_APB_DATA] + 1;
+    given[KIND_APB_ERROR] = given[KIND_APB_ERROR] + 1;
+  endtask
+
+  task automatic load_idle();
+    pool_size[POOL_NORMAL]  = NORMAL_SLOTS;
+    pool_size[POOL_SOFT]    = SOFT_SLOTS;
+    pool_size[POOL_REBUILD] = REBUILD_SLOTS;
+    given[KIND_CREDITS]     = NUM_POOLS + 1;
+    add_access(STEP_READ, ADDR_ID, ID_VALUE, 1'b0);
+    add_access(STEP_READ, ADDR_BUILD_JOBS, BUILD_JOBS_VALUE, 1'b0);
+    add_access(STEP_WRITE, ADDR_IRQ_ENABLE, IRQ_ALL, 1'b0);
+    add_access(STEP_READ, ADDR_IRQ_ENABLE, IRQ_ALL, 1'b0);
+    add_access(STEP_WRITE, ADDR_RETRY_COUNT, 32'd3, 1'b0);
+    add_access(STEP_READ, ADDR_RETRY_COUNT, 32'd3, 1'b0);
+    add_access(STEP_READ, ADDR_JOBS, '0, 1'b0);
+    add_access(STEP_WRITE, ADDR_UNMAPPED, '1, 1'b1);
+    add_access(STEP_READ, ADDR_UNMAPPED, '0, 1'b1);
+    $display("idle run of the %0s build, %0d register accesses", BUILD, step_count);
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Expectations replayed
+  // ---------------------------------------------------------------------------
+  // Under a job limit the steps stop before the first request past it, and
+  // a read entry is replayed with the request of its codeword. Member and
+  // patrol reads belong to no request and are replayed only without a limit.
+  task automatic plan_replay();
+    integer requests;
+    bit     stopped;
+    bit     job_taken[CASE_JOBS];
+    bit     found;
+    bit     taken;
+    integer j;
+    for (int k = 0; k < KINDS; k++) replayed[k] = 0;
+    for (int i = 0; i < job_count; i++) job_taken[i] = 1'b0;
+    requests = 0;
+    stopped  = 1'b0;
+    for (int s = 0; s < step_count && !stopped; s++) begin
+      case (step_kind[s])
+        STEP_WRITE: replayed[KIND_APB_ERROR] = replayed[KIND_APB_ERROR] + 1;
+        STEP_READ: begin
+          replayed[KIND_APB_DATA]  = replayed[KIND_APB_DATA] + 1;
+          replayed[KIND_APB_ERROR] = replayed[KIND_APB_ERROR] + 1;
+        end
+        STEP_POLL: replayed[KIND_APB_POLL] = replayed[KIND_APB_POLL] + 1;
+        STEP_REQUEST: begin
+          if (requests < job_limit) begin
+            j = job_of(step_tag[s]);
+            if (j >= 0) job_taken[j] = 1'b1;
+          end else begin
+            stopped = 1'b1;
+          end
+          requests = requests + 1;
+        end
+        default: ;
+      endcase
+    end
+    for (int i = 0; i < job_count; i++) begin
+      if (job_taken[i]) begin
+        replayed[KIND_STATUS]    = replayed[KIND_STATUS] + 1;
+        replayed[KIND_HOST_BEAT] = replayed[KIND_HOST_BEAT] + job_beats[i];
+      end
+    end
+    for (int r = 0; r < read_count; r++) begin
+      found = 1'b0;
+      taken = 1'b0;
+      for (int s = 0; s < step_count; s++) begin
+        if (step_kind[s] == STEP_REQUEST && step_die[s] == read_die[r]
+            && step_block[s] == read_block[r] && step_page[s] == read_page[r]
+            && step_cw[s] == read_cw[r]) begin
+          j     = job_of(step_tag[s]);
+          found = 1'b1;
+          taken = taken || (j >= 0 && job_taken[j]);
+        end
+      end
+      if (taken || (!found && !stopped)) replayed[KIND_DESCRIPTOR] = replayed[KIND_DESCRIPTOR] + 1;
+    end
+    replayed[KIND_CREDITS] = given[KIND_CREDITS];
+  endtask
+
   function automatic integer job_of(input logic [TAG_W-1:0] tag);
     for (int j = 0; j < job_count; j++) begin
       if (job_tag[j] === tag) return j;
@@ -360,9 +557,11 @@ module tb_gate_replay;
   // ---------------------------------------------------------------------------
   // APB
   // ---------------------------------------------------------------------------
+  // The accesses of a poll repeat for as long as it waits, so their checks
+  // are per-cycle checks
   task automatic apb(input logic write, input logic [15:0] addr, input logic [31:0] wdata,
-                     input logic [3:0] strb, input logic [2:0] prot, output logic [31:0] rdata,
-                     output logic error);
+                     input logic [3:0] strb, input logic [2:0] prot, input bit polled,
+                     output logic [31:0] rdata, output logic error);
     @(negedge clk);
     psel    = 1'b1;
     penable = 1'b0;
@@ -374,7 +573,11 @@ module tb_gate_replay;
     @(negedge clk);
     penable = 1'b1;
     #1;
-    check(pready === 1'b1, $sformatf("PREADY %b in the access phase of %h", pready, addr));
+    if (polled) begin
+      check_cycle(pready === 1'b1, $sformatf("PREADY %b in the access phase of %h", pready, addr));
+    end else begin
+      check(pready === 1'b1, $sformatf("PREADY %b in the access phase of %h", pready, addr));
+    end
     rdata = prdata;
     error = pslverr;
     @(negedge clk);
@@ -387,20 +590,20 @@ module tb_gate_replay;
   task automatic step_write(input integer s);
     logic [31:0] rdata;
     logic        error;
-    apb(1'b1, step_addr[s], step_data[s], step_strb[s], step_prot[s], rdata, error);
-    check(error === (step_value[s] != 0), $sformatf("write %h PSLVERR %b, expected %0d", step_addr[s],
-                                               error, step_value[s]));
+    apb(1'b1, step_addr[s], step_data[s], step_strb[s], step_prot[s], 1'b0, rdata, error);
+    check_expected(KIND_APB_ERROR, error === (step_value[s] != 0), $sformatf(
+                   "write %h PSLVERR %b, expected %0d", step_addr[s], error, step_value[s]));
   endtask
 
   task automatic step_read(input integer s);
     logic [31:0] rdata;
     logic        error;
-    apb(1'b0, step_addr[s], '0, 4'h0, step_prot[s], rdata, error);
-    check(error === (step_value[s] != 0), $sformatf("read %h PSLVERR %b, expected %0d", step_addr[s],
-                                               error, step_value[s]));
-    check(same_data(rdata & step_mask[s], step_data[s] & step_mask[s]), $sformatf(
-          "read %h returned %h, expected %h under mask %h", step_addr[s], rdata, step_data[s],
-          step_mask[s]));
+    apb(1'b0, step_addr[s], '0, 4'h0, step_prot[s], 1'b0, rdata, error);
+    check_expected(KIND_APB_ERROR, error === (step_value[s] != 0), $sformatf(
+                   "read %h PSLVERR %b, expected %0d", step_addr[s], error, step_value[s]));
+    check_expected(KIND_APB_DATA, same_data(rdata & step_mask[s], step_data[s] & step_mask[s]),
+                   $sformatf("read %h returned %h, expected %h under mask %h", step_addr[s],
+                             rdata, step_data[s], step_mask[s]));
   endtask
 
   task automatic step_poll(input integer s);
@@ -411,12 +614,13 @@ module tb_gate_replay;
     start   = cycle;
     reached = 1'b0;
     while (!reached && cycle - start <= step_value[s]) begin
-      apb(1'b0, step_addr[s], '0, 4'h0, step_prot[s], rdata, error);
-      check(error === 1'b0, $sformatf("poll %h PSLVERR %b", step_addr[s], error));
+      apb(1'b0, step_addr[s], '0, 4'h0, step_prot[s], 1'b1, rdata, error);
+      check_cycle(error === 1'b0, $sformatf("poll %h PSLVERR %b", step_addr[s], error));
       reached = (rdata & step_mask[s]) === (step_data[s] & step_mask[s]);
     end
-    check(reached, $sformatf("poll %h reads %h, expected %h under mask %h within %0d cycles",
-                             step_addr[s], rdata, step_data[s], step_mask[s], step_value[s]));
+    check_expected(KIND_APB_POLL, reached, $sformatf(
+                   "poll %h reads %h, expected %h under mask %h within %0d cycles", step_addr[s],
+                   rdata, step_data[s], step_mask[s], step_value[s]));
   endtask
 
   // ---------------------------------------------------------------------------
@@ -480,8 +684,8 @@ module tb_gate_replay;
     check(r >= 0 && read_occurrence[r] == count, $sformatf(
           "descriptor die %0d block %0d page %0d cw %0d offset %0d (occurrence %0d) in the case file",
           desc_die, desc_block, desc_page, desc_cw, steps_of(desc_offset), count));
-    check(desc_sensings === read_sensings[r] && desc_pool === read_pool[r]
-          && desc_patrol === read_patrol[r] && (!read_sensings[r]
+    check_expected(KIND_DESCRIPTOR, desc_sensings === read_sensings[r]
+          && desc_pool === read_pool[r] && desc_patrol === read_patrol[r] && (!read_sensings[r]
           || desc_soft_delta === read_delta[r]), $sformatf(
           "descriptor die %0d block %0d sensings %b delta %0d pool %0d patrol %b, expected %b %0d %0d %b",
           desc_die, desc_block, desc_sensings, steps_of(desc_soft_delta), desc_pool, desc_patrol,
@@ -569,8 +773,8 @@ module tb_gate_replay;
       #1;
       for (int p = 0; p < NUM_POOLS; p++) begin
         if (slot_credit[p] === 1'b1) credits[p] = credits[p] + 1;
-        check(credits[p] <= pool_size[p], $sformatf("pool %0d credits %0d within %0d slots", p,
-                                                    credits[p], pool_size[p]));
+        check_cycle(credits[p] <= pool_size[p], $sformatf("pool %0d credits %0d within %0d slots",
+                                                          p, credits[p], pool_size[p]));
       end
       if (desc_valid === 1'b1 && desc_ready === 1'b1) take_descriptor();
       if (presenting && rd_tready === 1'b1) begin
@@ -611,7 +815,7 @@ module tb_gate_replay;
     check(open_count <= 2, $sformatf("%0d host completions open", open_count));
     check(index < job_beats[j], $sformatf("tid %h beat %0d within its %0d beats", host_tid, index,
                                           job_beats[j]));
-    check(same_data(host_tdata, host_beat[job_first[j]+index]), $sformatf(
+    check_expected(KIND_HOST_BEAT, same_data(host_tdata, host_beat[job_first[j]+index]), $sformatf(
           "tid %h beat %0d equals the model\n  seen     %h\n  expected %h", host_tid, index,
           host_tdata, host_beat[job_first[j]+index]));
     check(host_tlast === (index == job_beats[j] - 1), $sformatf(
@@ -623,8 +827,8 @@ module tb_gate_replay;
                                          host_tuser));
     end else begin
       check(!unknown(host_tuser), $sformatf("tid %h status %h known", host_tid, host_tuser));
-      check(host_tuser[2:0] == job_outcome[j] && host_tuser[4:3] == job_path[j]
-            && host_tuser[8:5] == job_retries[j]
+      check_expected(KIND_STATUS, host_tuser[2:0] == job_outcome[j]
+            && host_tuser[4:3] == job_path[j] && host_tuser[8:5] == job_retries[j]
             && (job_known[j] % 2 == 0 || host_tuser[14:9] == job_iterations[j])
             && (job_known[j] / 2 == 0 || host_tuser[30:15] == job_corrected[j]), $sformatf(
             "tid %h outcome %0d path %0d retries %0d iterations %0d corrected %0d, expected %0d %0d %0d %0d %0d",
@@ -644,7 +848,7 @@ module tb_gate_replay;
       host_tready = ready_lfsr[3:2] != 2'b00;
       #1;
       if (host_waiting) begin
-        check(host_tvalid === 1'b1 && host_tdata === held_data && host_tid === held_tid
+        check_cycle(host_tvalid === 1'b1 && host_tdata === held_data && host_tid === held_tid
               && host_tuser === held_user && host_tlast === held_last, $sformatf(
               "host beat of tid %h held until host_tready", held_tid));
       end
@@ -794,6 +998,7 @@ module tb_gate_replay;
     running         = 1'b0;
     driving         = 1'b0;
     unknown_bits    = 0;
+    cycle_checks    = 0;
     watchdog        = 100_000;
     die_credits     = 0;
     step_count      = 0;
@@ -830,6 +1035,11 @@ module tb_gate_replay;
       pool_size[p] = 0;
     end
     for (int d = 0; d < MAX_DIES; d++) die_busy[d] = 0;
+    for (int k = 0; k < KINDS; k++) begin
+      given[k]    = 0;
+      replayed[k] = 0;
+      compared[k] = 0;
+    end
     drive_idle(1'b0);
 
 `ifdef EU_XCHECK
@@ -837,11 +1047,18 @@ module tb_gate_replay;
 `else
     xcheck = $test$plusargs("XCHECK");
 `endif
+    idle_run = $test$plusargs("IDLE");
     if (!$value$plusargs("JOBS=%d", job_limit)) job_limit = CASE_JOBS;
     if (!$value$plusargs("CASE=%s", case_path)) case_path = "gate_ladder.case";
-    load_case();
+    if (idle_run) begin
+      case_path = "idle steps";
+      load_idle();
+    end else begin
+      load_case();
+    end
+    plan_replay();
     if (xcheck) $display("replay of %0s in the X mode, %0d jobs at most", case_path, job_limit);
-    else $display("replay of %0s, %0d jobs at most", case_path, job_limit);
+    else if (!idle_run) $display("replay of %0s, %0d jobs at most", case_path, job_limit);
 
     // Reset with every input known
     rst_n = 1'b0;
@@ -882,6 +1099,7 @@ module tb_gate_replay;
       check(!job_issued[j] || job_done[j], $sformatf("tag %h completed (%0d of %0d beats received)",
                                                      job_tag[j], job_received[j], job_beats[j]));
     end
+    if (idle_run) while (cycle < RESET_CYCLES + IDLE_RUN_CYCLES) @(negedge clk);
     home = 1'b0;
     // Sampled at the rising edge, where no neighbour is writing its state
     for (int c = 0; c < IDLE_CYCLES && !home; c++) begin
@@ -893,13 +1111,22 @@ module tb_gate_replay;
       @(negedge clk);
     end
     for (int p = 0; p < NUM_POOLS; p++) begin
-      check(credits[p] == pool_size[p], $sformatf("idle: pool %0d credits %0d equal its %0d slots",
-                                                  p, credits[p], pool_size[p]));
+      check_expected(KIND_CREDITS, credits[p] == pool_size[p], $sformatf(
+                     "idle: pool %0d credits %0d equal its %0d slots", p, credits[p],
+                     pool_size[p]));
     end
     check(open_count == 0, "idle: no host completion open");
-    check(credit_head == credit_tail && current < 0, "idle: every plane sent, die credits home");
+    check_expected(KIND_CREDITS, credit_head == credit_tail && current < 0,
+                   "idle: every plane sent, die credits home");
     check(ar_head == ar_tail && b_head == b_tail && aw_head == aw_tail && w_head == w_tail,
           "idle: no record memory transaction open");
+    if (idle_run) check(irq === 1'b0, "idle: irq low with every event enabled and none seen");
+
+    // Every expectation of the case file up to the job limit compared
+    for (int k = 0; k < KINDS; k++) begin
+      check(compared[k] == replayed[k], $sformatf("%0s: %0d compared of the %0d replayed",
+                                                  kind_name(k), compared[k], replayed[k]));
+    end
     $display("figures: %0d descriptors, %0d record reads, %0d record writes", accepted,
              dram_reads, dram_writes);
     finish_run();
