@@ -1,5 +1,5 @@
 // =============================================================================
-// eu_gate_ports.svh : ports, control outputs and idle inputs of the top benches
+// eu_gate_ports.svh : ports, control outputs and idle inputs of the top bench
 // =============================================================================
 
   // ---------------------------------------------------------------------------
