@@ -11,11 +11,11 @@
   // ---------------------------------------------------------------------------
   logic   clk;
   logic   rst_n;
-  integer cycle = 0;
-  integer passed = 0;
-  integer failed = 0;
+  integer cycle        = 0;
+  integer passed       = 0;
+  integer failed       = 0;
   integer known_checks = 0;
-  bit     watch = 1'b0;
+  bit     watch        = 1'b0;
 
   initial begin
     clk = 1'b0;
