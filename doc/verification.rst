@@ -1387,9 +1387,22 @@ for the unit. Icarus runs it with the ASAP7 RVT cell models of the flow, whose
 UDP flops start unknown, in the bench ``dv/gate/tb_gate_<unit>.sv``. Reset is
 held for 8 cycles with unknown inputs in the first four. After reset every
 valid, ready, event and status output must be known, with the valids and
-events low, and it must stay known through a short directed sequence. A bench
-of a lane unit is built at the size of its layout (``LAYOUT_Z``). The benches
-are listed in the following table with the netlists they have run on.
+events low, and it must stay known through a short directed sequence.
+
+Every unit bench includes ``dv/gate/eu_gate_unit.svh``, which holds the clock,
+the reset, the cycle watchdog, the known-value check of every cycle and the
+check counts with the final line. The bench itself gives its port list and
+netlist instance, the outputs that must be known (``check_known``), their idle
+values after reset (``check_idle``), its inputs in the two halves of reset
+(``drive_unknown`` and ``drive_reset``) and its directed sequence with its own
+checks. The known-value check runs at each rising edge of the idle cycles after
+reset and 1 ns after each falling edge of the directed sequence, where the
+neighbours have driven their inputs and an engine with an input-to-output path
+(eu_ms_write) has settled. A bench prints its known-value checks apart from its
+other checks, because their number follows the length of the run.
+
+A bench of a lane unit is built at the size of its layout (``LAYOUT_Z``). The
+benches are listed in the following table with the netlists they have run on.
 
 ================ ============================================================== ==========================
 Bench            Directed sequence after reset                                  Netlist run, checks passed
@@ -1464,6 +1477,49 @@ eu_ms_read synthesis netlists in which the ``check_valid``, ``msg_re`` or
 ``token`` output was made unknown failed 393, 24,254 and 12,092 checks, so
 the known-value check can fail.
 
+After the benches took the shared include, every bench was run again on the
+synthesis netlist of its unit, and so was its earlier form on the same
+netlist. Each netlist was made by ``make synth UNIT=<unit>`` at the size and
+with the settings given above, and each bench ran as ``make gate-x`` with
+``GATE_NETLIST`` naming
+``build/syn/<unit>[_z<z>]/results/asap7/<unit>/base/1_2_yosys.v``. The
+following table gives the checks passed, and none failed.
+
+================ ====== ====== ============ ============ ======= ==============
+Bench            Z      Cells  Known-value  Other        Total   Earlier bench
+================ ====== ====== ============ ============ ======= ==============
+``eu_rec_arb``   whole  1,889  414          1,953        2,367   2,366
+``eu_patrol``    whole  10,995 1,088        143          1,231   1,231
+``eu_ms_unload`` 256    15,635 317          29           346     346
+``eu_xor``       whole  34,759 431          72           503     503
+``eu_precheck``  64     34,628 293          30           323     323
+``eu_llr``       128    39,678 560          974          1,534   1,534
+``eu_regs``      whole  43,353 309          99           408     408
+``eu_rec``       whole  51,717 2,309        37           2,346   2,346
+``eu_out``       64     40,536 562          310          872     872
+``eu_enc``       64     49,408 390          193          583     583
+``eu_bf``        32     42,971 649          320          969     969
+``eu_ms_syn``    64     40,045 377          26           403     403
+``eu_ms_write``  64     45,868 23,197       30           23,227  23,227
+``eu_ms_read``   16     52,295 9,544        29           9,573   9,573
+``eu_seq``       whole  46,192 594          52           646     646
+``eu_ingress``   64     51,058 1,245        447          1,692   1,612
+================ ====== ====== ============ ============ ======= ==============
+
+Every total of an earlier bench equals the figure of the first table where it
+gives one, on the routed netlist as on the synthesis one, because the cell
+models run without delays and no check depends on placement or buffering. The present
+eu_rec_arb bench counts one check more, because its known-value check moved
+from the rising edge of its traffic watch to the falling edge of the include,
+and the falling edges with the watch on outnumber its rising edges by one.
+The eu_ingress bench has 80 checks more, because it now checks its outputs in
+the 20 idle cycles after the slot credits (three known-value checks and one
+idle check a cycle), which it waited through unchecked before. The eu_patrol
+routed run of the first table gave no count, and its synthesis netlist has
+10,995 cells against the 11,232 of section 13.2 of the functional
+specification, which were of the design before the patrol request was held
+until taken.
+
 For eu_patrol ``make gate`` also runs the unit bench ``tb_patrol`` (large
 parameters, seed 1) against the routed netlist in Verilator. A shell with the
 unit's own ports (``dv/gate/eu_patrol_shell.sv``) holds the netlist, whose top
@@ -1528,11 +1584,14 @@ Target                Run
 In the Icarus data run each flop of ``asap7_dff.v`` waits on a ``buf`` copy
 of its clock, because Icarus compares every edge event with every other one on
 the same net while it compiles, which took 269 s for 40,000 flops on one clock
-and does not end in useful time for 219,824. ``GATE_BENCH=top`` runs the
-idle bench ``dv/gate/tb_gate_top.sv`` from X instead of the replay. It needs
-no case file and is the only bench that takes the large build. Both benches
-take the ports of the build top, the control output vector and the idle
-inputs from ``dv/gate/eu_gate_ports.svh``.
+and does not end in useful time for 219,824. ``GATE_IDLE=1`` gives the X run
+the idle steps of the replay bench in place of a case file (section 3.6.2).
+This is the default for ``UNIT=eu_top_large``, whose ``make gate`` runs only
+the X build and run, because the class testbench writes no case file of the
+large build. The X image serves both forms, and the idle run writes
+``idle.log`` beside ``run.log``. The bench takes the ports of the build top,
+the control output vector and the idle inputs from
+``dv/gate/eu_gate_ports.svh``.
 
 ``GATE_UNITS=eu_ms,eu_bf`` (a comma list) runs the class testbench ``eu_tb``
 in Verilator on the RTL top with those units at gate level and the rest at
@@ -1570,9 +1629,11 @@ Run                            Build          Simulation     Result
 ============================== ============== ============== ===============================
 
 The data run counted 17,735 checks in 3,927 cycles and the X run 2,733 checks
-in 390 cycles. The replay bench on the RTL in Verilator gives the same two
-figures for the same case file (``make replay-rtl``, section 3.6.2). Only the
-totals of checks and cycles were compared, not a trace of every cycle.
+in 390 cycles. The replay bench on the RTL in Verilator gave the same two
+figures for the same case file. Only the totals of checks and cycles were
+compared, not a trace of every cycle. The present bench prints its checks by
+kind of expectation (section 3.6.2), and the netlist runs have not been made
+with it.
 
 An earlier version of the bench set its run flag on the falling edge that
 releases reset, and the read-data, host and record-memory neighbours woke on
@@ -1695,27 +1756,111 @@ the PDK's flops, which start unknown. In it a host or register data bit that
 is X is counted and reported, and only the known bits are compared.
 ``+JOBS=<n>`` stops the steps before request n + 1, so the X run takes the
 register setup and the clean codeword. Icarus 13 returns 1 from
-``$isunknown`` of a concatenation even when every bit is known, so both
-gate-level top benches find unknown bits by a reduction XOR.
+``$isunknown`` of a concatenation even when every bit is known, so the bench
+finds unknown bits by a reduction XOR.
+
+Every check of the bench belongs to one of three groups. An expectation
+compares an output with a value that the case file gives, and it is counted by
+its kind. A protocol check covers a handshake, a register access, the form of
+the case file or the end of the run, and its number follows from the case file
+and the transfers of the design. A per-cycle check runs in every cycle or every
+cycle of a wait: the control outputs known, the pool credits within their
+slots, a host beat held until TREADY, the cycle watchdog and the repeated
+accesses of a poll. The RTL run and a netlist run of one case file can thus
+differ only in their per-cycle checks. The bench counts the expectations of
+each kind while it reads the case file, and the kinds are given in the
+following table.
+
+================= ================================== ===================================
+Kind              Given by                           Compared
+================= ================================== ===================================
+host beats        A beat line of a ``completion``    Each host beat taken, by TID and
+                                                     position
+completion status ``completion``                     The status fields on TLAST
+descriptors       ``read``                           Sensings, soft delta, pool and
+                                                     patrol of the descriptor that takes
+                                                     the entry
+APB read data     ``apb_read``                       PRDATA under the mask
+APB PSLVERR       ``apb_read`` and ``apb_write``     PSLVERR of the access
+APB polls         ``apb_poll``                       The masked data reached within the
+                                                     cycle limit
+credits home      ``pools`` (one a pool) and         The slot credits of each pool and
+                  ``die_credits``                    the die credits at the end
+================= ================================== ===================================
+
+The ``mem`` lines hold the record table that the DRAM model held at the first
+request, which is stimulus of the record reads, and the case file gives no
+expected memory contents, so the record transfers have protocol checks only.
+Under ``+JOBS`` the steps taken stop before the first request past the limit,
+and a read entry is replayed with the request of its codeword. A member or
+patrol read belongs to no request and is replayed only without a limit. At the
+end the compares of each kind must equal its expectations in the steps taken.
+A kind with fewer or more compares fails the run with the kind named, as in
+``FAIL cycle 3927: host beats: 194 compared of the 195 replayed``, and a
+mismatch of any compare still stops the run at once. Before its final count
+line the bench prints the counts of every kind and group, as in the following
+data run of ``make replay-rtl``.
+
+::
+
+  expectation             given  replayed  compared
+  host beats                195       195       195
+  completion status           3         3         3
+  descriptors                 4         4         4
+  APB read data              31        31        31
+  APB PSLVERR                38        38        38
+  APB polls                   1         1         1
+  credits home                4         4         4
+  checks: 276 of expectations, 1733 of protocol, 15733 per cycle
+  17742 passed, 0 failed
+
+``+IDLE`` replaces the case file with nine register accesses and the pool
+sizes of the build. The accesses read the identity and BUILD_JOBS, write and
+read back IRQ_ENABLE (0xFFF) and RETRY_COUNT (3), read JOBS, and write and read
+an unmapped address, which must answer with PSLVERR. The run lasts at least 120
+cycles after reset, and at the end the interrupt must be low with every event
+enabled. This form takes either build (``EU_SMALL`` selects the small top) and
+needs no case file. It replaces the idle bench that stood beside the replay
+bench, whose accesses and end checks it takes over.
 
 ``make replay-rtl`` builds the bench on the RTL of the small build with the
-bound checkers in Verilator and runs both modes, and ``make
-replay-rtl-corrupt`` runs the deliberate tests of the bench, each a copy of
-the case file with one change that the bench must stop on. The results are
-given in the following table.
+bound checkers in Verilator and runs the data, X and idle forms. ``make
+replay-rtl-corrupt`` runs the deliberate tests of the expectations, each a copy
+of the case file with one change that the bench must stop on. ``make
+replay-rtl-dropped`` builds a copy of the bench in ``build/replay/dropped`` in
+which the compare of beat 9 of the first completion is left out, and the run
+of that copy on the case file must fail on the count of host beats. It
+verilates the whole RTL, as ``make replay-rtl`` does. The results are given in
+the following table.
 
 ================================== ==================================================
 Run                                Result
 ================================== ==================================================
 ``make replay-case``               408 passed, 0 failed. 43 steps, 4 reads with 6
                                    planes, 3 jobs
-``make replay-rtl``, data run      17,735 passed, 0 failed in 3,927 cycles
-``make replay-rtl``, X run         2,733 passed, 0 failed in 390 cycles (1 job)
+``make replay-rtl``, data run      17,742 passed, 0 failed in 3,927 cycles. 276
+                                   expectations, 1,733 protocol and 15,733
+                                   per-cycle checks
+``make replay-rtl``, X run         2,740 passed, 0 failed in 390 cycles (1 job). 126
+                                   expectations, 1,064 protocol and 1,550
+                                   per-cycle checks
+``make replay-rtl``, idle run      519 passed, 0 failed in 129 cycles. 19
+                                   expectations, 19 protocol and 481 per-cycle
+                                   checks
+``make replay-rtl-dropped``        Fails at the end of the run on ``host beats: 194
+                                   compared of the 195 replayed`` (17,734 passed, 1
+                                   failed)
 ``make replay-rtl-corrupt``, beat  Stops at beat 9 of the clean completion
 ``make replay-rtl-corrupt``,       Stops at the min-sum completion's status
 status
 ``make replay-rtl-corrupt``, read  Stops at the soft read's descriptor
 ================================== ==================================================
+
+The data and X totals are seven above the 17,735 and 2,733 of the bench before
+the counts, in the same cycles. The seven are the end checks of the kinds.
+The X run replays the register setup and the first job: 65 host beats, one
+status, one descriptor, 24 register reads with their PSLVERR, 7 writes and the
+4 credit checks.
 
 4 Cover Points
 --------------
@@ -2038,8 +2183,10 @@ today.
        last flag was gated, both runs hold the eu_ms netlist from before the
        registered magnitudes of the check-node lane, and both were made with
        the replay bench from before its neighbours were started at the rising
-       edge after reset (section 3.6.1). Both runs must be repeated on the
-       release netlists. The large build has not run at gate level.
+       edge after reset and before it counted its expectations by kind
+       (sections 3.6.1 and 3.6.2). Both runs must be repeated on the release
+       netlists. The large build has not run at gate level, where it takes
+       the idle steps of the replay bench (``make gate UNIT=eu_top_large``).
    * - Unit benches at a reduced size
      - ``bf_array`` passes at ``LAYOUT_Z=32`` (``make test-bf_array
        LAYOUT_Z=32``, 19,318 checks), with its syndrome-weight bounds held
