@@ -36,13 +36,20 @@ package eu_model_pkg;
   typedef eu_col_t eu_cols_t[COLS];
   typedef bit [Z-1:0] eu_syn_t[ROWS];
 
-  // Copy and compare codewords a beat at a time, because Verilator expands a
-  // whole-array assignment or compare into a statement for every beat, often for every word.
+  // Copy and compare codewords and host data a beat at a time, because Verilator
+  // expands a whole-array assignment into a statement for every beat, often for
+  // every word, and a whole-array compare into one expression over every word,
+  // which takes g++ minutes to compile.
   function automatic void copy_codeword(ref eu_cw_t to, const ref eu_cw_t from);
     foreach (to[b]) to[b] = from[b];
   endfunction
 
   function automatic bit same_codeword(const ref eu_cw_t a, const ref eu_cw_t b);
+    foreach (a[beat]) if (a[beat] != b[beat]) return 0;
+    return 1;
+  endfunction
+
+  function automatic bit same_host(const ref eu_host_t a, const ref eu_host_t b);
     foreach (a[beat]) if (a[beat] != b[beat]) return 0;
     return 1;
   endfunction

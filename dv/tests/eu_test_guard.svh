@@ -250,7 +250,7 @@ class eu_test_rebuild_stale_parity extends eu_test_rebuild_guard;
                     "model: the stale stripe of %s rebuilds and passes the guard", stripe));
     eu_check::check(eu_ref_crc::fields_ok(sum), $sformatf(
                     "stored pages of the stale stripe of %s pass both CRCs", stripe));
-    eu_check::check(p.data == rebuilt && rebuilt != written, $sformatf(
+    eu_check::check(same_host(p.data, rebuilt) && !same_host(rebuilt, written), $sformatf(
                     "model: the stale stripe of %s gives the XOR of its pages, not the page written",
                     stripe));
   endfunction

@@ -108,7 +108,7 @@ virtual class eu_test_rebuild_base extends eu_test;
     stripe_sum(group, die, block, page, cw, sum);
     eu_ref_code::host_of(sum, rebuilt);
     eu_ref_code::host_of(env.media.stored[env.media.key(die, block, page, cw)].data, expected);
-    return rebuilt == expected && sum[eu_pkg::META_BEAT][255:224]
+    return same_host(rebuilt, expected) && sum[eu_pkg::META_BEAT][255:224]
         == env.media.stored[env.media.key(die, block, page, cw)].data[eu_pkg::META_BEAT][255:224];
   endfunction
 
