@@ -9,8 +9,12 @@ PYTHON    ?= python3
 BUILD     ?= build
 JOBS      ?= $(shell nproc)
 
+# Verilator emits the sequential logic of a bench as functions of thousands
+# of lines (up to 35,000 in a top build), which g++ compiles in time out of
+# proportion to their size and which run slower than the same code in small
+# functions, so every bench splits them at 500 statements.
 VFLAGS = --binary --timing --assert -Wall -Wno-fatal -j 2 \
-         -Wno-UNUSEDPARAM -Wno-DECLFILENAME $(LAYOUT_DEFS) $(LAYOUT_INCS)
+         -Wno-UNUSEDPARAM -Wno-DECLFILENAME --output-split-cfuncs 500 $(LAYOUT_DEFS) $(LAYOUT_INCS)
 LINT_FLAGS = --lint-only -Wall -Wno-UNUSEDPARAM
 
 # Wall time of a command, in seconds to a tenth, into a file, and the CPU

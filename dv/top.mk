@@ -17,17 +17,14 @@ TOP_DEFINES_small = +define+EU_SMALL
 # A top build verilates in one process of about 1.1 GB, then compiles its
 # C++ in TOP_OUTPUT_GROUPS parts. Verilator otherwise makes as many parts as
 # build jobs, and the largest of four held 49 MB of C++ that took most of a
-# build on one core. Files larger than a part stay on their own. Verilator
-# also emits the sequential logic as functions of up to 35,000 lines, on
-# which g++ spends time out of proportion to their size, so they are split
-# at TOP_SPLIT_CFUNCS statements. The objects compile longest first
-# (dv/top_order.sh), so that no long compile is left for the end of a build.
+# build on one core. Files larger than a part stay on their own. The objects
+# compile longest first (dv/top_order.sh), so that no long compile is left
+# for the end of a build.
 # In make test the compile goes through the jobserver of make test, so the
 # top builds and the unit tests share its -j. Outside make test it takes TOP_BUILD_JOBS.
 # TOP_AT_ONCE verilations run side by side, as many as the cores and the
 # memory allow once TOP_SPARE_MB is kept for the compiles and runs beside them.
 TOP_OUTPUT_GROUPS ?= 24
-TOP_SPLIT_CFUNCS  ?= 2000
 TOP_VERILATE_MB   ?= 1500
 TOP_SPARE_MB      ?= 8000
 MEM_TOTAL_MB      := $(shell awk '/^MemTotal:/ {print int($$2 / 1024)}' /proc/meminfo)
@@ -38,7 +35,7 @@ TOP_AT_ONCE       := $(shell n=$$(( ($(MEM_TOTAL_MB) - $(TOP_SPARE_MB)) / $(TOP_
 endif
 TOP_BUILD_JOBS    ?= $(shell echo $$(( $$(nproc) > 2 ? $$(nproc) / 2 : 2 )))
 TOP_VFLAGS         = $(filter-out --binary,$(VFLAGS)) --cc --exe --main $(COV_VFLAGS) \
-                     --output-groups $(TOP_OUTPUT_GROUPS) --output-split-cfuncs $(TOP_SPLIT_CFUNCS)
+                     --output-groups $(TOP_OUTPUT_GROUPS)
 TOP_MAKE_JOBS      = $(if $(filter 1,$(TEST_RUN)),,-j$(TOP_BUILD_JOBS))
 
 # -----------------------------------------------------------------------------
