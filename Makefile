@@ -139,21 +139,21 @@ RESULTS     = $(BUILD)/results
 # A binary shared by several tests is a prerequisite of each of their results,
 # so it is built once, and the unit tests run while the top builds compile.
 # make starts a goal only once every ready goal ahead of it has started, so
-# the order puts the macro-model runs first, whose builds are the largest and
-# end last, then the longest top-level runs, longest first. The longest unit
-# tests and then the other unit tests of the mutant table lead the unit
-# tests, because each mutant waits for the result of its test.
+# the order puts the top-level runs of the longest cases first, by the CPU
+# time of the longer of the two builds (macro-model runs among them), so that
+# no long run is left for the end. The longest unit tests and then the other
+# unit tests of the mutant table lead the unit tests, because each mutant
+# waits for the result of its test.
 TEST_BINARIES ?=
-LONG_CASES     = reset_every_rung backpressure soft_rate soft_timing rebuild_deadline_reuse \
-                 patrol_preempt soft bypass_latency die_isolation deadline random_s1 rebuild_even \
-                 rebuild_odd rebuild_reset rebuild_second_fail patrol_count deadline_bound \
-                 upfront_soft sensing_error
+LONG_CASES     = backpressure soft_rate soft_timing rebuild_deadline_reuse bypass_latency \
+                 deadline_bound macro_soft xinit_s1 xinit_s2 soft rebuild_even patrol_preempt \
+                 reset_every_rung macro_rebuild_odd rebuild_second_fail rebuild_reset rebuild_odd \
+                 die_isolation random_s1 random_s2 deadline rebuild_guard patrol_count \
+                 sensing_error upfront_soft
 LONG_TESTS     = $(foreach c,$(LONG_CASES),$(filter top_large_$(c) top_small_$(c),$(TOP_TESTS)))
-XINIT_RUNS     = $(filter $(XINIT_TESTS),$(TOP_TESTS))
-LATE_TESTS     = $(filter %_macro_soft,$(XINIT_RUNS)) $(filter-out %_macro_soft,$(XINIT_RUNS))
-UNIT_LONG      = ms_unit patrol_unit bf_array ingress_smoke regs_large out_smoke
+UNIT_LONG      = ms_unit model_selftest bf_array ingress_smoke out_smoke regs_large
 UNIT_FIRST     = $(foreach t,$(UNIT_LONG),$(filter $(t),$(UNIT_TESTS)))
-TEST_ORDER     = $(LATE_TESTS) $(LONG_TESTS) $(filter-out $(LATE_TESTS) $(LONG_TESTS),$(TOP_TESTS)) \
+TEST_ORDER     = $(LONG_TESTS) $(filter-out $(LONG_TESTS),$(TOP_TESTS)) \
                  $(UNIT_FIRST) $(filter-out $(UNIT_FIRST),$(filter $(MUTANT_TESTS),$(UNIT_TESTS))) \
                  $(filter-out $(UNIT_FIRST) $(MUTANT_TESTS),$(UNIT_TESTS))
 
