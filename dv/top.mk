@@ -19,7 +19,8 @@ TOP_DEFINES_small = +define+EU_SMALL
 # build jobs, and the largest of four held 49 MB of C++ that took most of a
 # build on one core. Files larger than a part stay on their own. The objects
 # compile longest first (dv/top_order.sh), so that no long compile is left
-# for the end of a build.
+# for the end of a build. From an empty cache a build takes 617 s (top_small)
+# to 882 s (macro_large) of CPU, verilation included.
 # In make test the compile goes through the jobserver of make test, so the
 # top builds and the unit tests share its -j. Outside make test it takes TOP_BUILD_JOBS.
 # TOP_AT_ONCE verilations run side by side, as many as the cores and the
@@ -41,53 +42,49 @@ TOP_MAKE_JOBS      = $(if $(filter 1,$(TEST_RUN)),,-j$(TOP_BUILD_JOBS))
 # -----------------------------------------------------------------------------
 # Test list
 # -----------------------------------------------------------------------------
-# Long runs, wall time on the large and small builds: throughput 52 s and 19 s,
-# random_s1 45 s and 16 s, random_s2 29 s and 14 s, deadline 105 s and 29 s,
-# table_full 101 s and 29 s, bypass_latency 75 s and 9 s, backpressure about 2 min
-# and 34 s. Every other test takes under 40 s on the large build.
+# Run times below are CPU seconds of make result-<test> on the large and small
+# builds with most cores busy. Long runs: bypass_latency (32 jobs in recovery)
+# 68 s and 83 s, die_isolation 55 s and 45 s, random_s1 53 s and 33 s,
+# random_s2 50 s and 29 s, deadline 49 s and 19 s, throughput 29 s and 14 s,
+# table_full 19 s and 6 s. Every other test of this list outside the soft-read
+# tests takes under 25 s.
 TOP_CASES = smoke encoder decode zero_syndrome all_zero parity_errors erased protocol \
             retry deadline deadline_blocked dram_error record_race bypass_latency table_full \
             die_isolation reset throughput random_s1 random_s2 \
             soft upfront_soft sensing_error soft_timing soft_rate
-# Soft-read tests, wall time on the large and small builds with every core busy:
-# soft 278 s and 144 s (both stopped early), sensing_error 230 s and 153 s,
-# soft_timing 552 s and 311 s, soft_rate 695 s and 285 s, upfront_soft 485 s on
-# the large build. bypass_latency takes 351 s and 516 s with 32 jobs in recovery.
-# Record cache sweeps, wall time on the large build: record_p2_hold 65 s and
-# record_port_order 51 s, measured with every core busy
+# Soft-read tests: soft 67 s and 37 s, sensing_error 33 s and 21 s, soft_timing
+# 111 s and 53 s, soft_rate 163 s and 35 s, upfront_soft 32 s and 16 s. Record
+# cache sweeps: record_p2_hold 31 s and 11 s, record_port_order 23 s and 9 s
 TOP_CASES += record_wb_wait record_flush_merge record_refetch_err record_p1_hold \
              record_p2_hold record_port_order record_flush_walk record_guard record_wb_error
+# Backpressure: 181 s and 72 s
 TOP_CASES += backpressure
-# Rebuild tests, wall time on the large and small builds with every core busy
-# (CPU time in parentheses): rebuild_odd 177 s (33 s) and 146 s (21 s),
-# rebuild_even 214 s (35 s) and 161 s (38 s), rebuild_second_fail 204 s (32 s)
-# and 122 s (20 s), rebuild_erased1 131 s (18 s) and 118 s (19 s),
-# rebuild_erased2 135 s (19 s) and 117 s (19 s), rebuild_deadline_reuse 242 s
-# (56 s) and 157 s (34 s), rebuild_reset 212 s (33 s) and 126 s (21 s).
+# Rebuild tests: rebuild_odd 56 s and 33 s, rebuild_even 65 s and 44 s,
+# rebuild_second_fail 58 s and 23 s, rebuild_erased1 30 s and 21 s,
+# rebuild_erased2 30 s and 21 s, rebuild_deadline_reuse 91 s and 33 s,
+# rebuild_reset 57 s and 19 s
 TOP_CASES += rebuild_odd rebuild_even rebuild_second_fail rebuild_erased1 rebuild_erased2 \
              rebuild_deadline_reuse rebuild_reset
-# Reset with a job in every rung, then traffic through every rung, wall time on
-# the large and small builds with most cores busy: reset_every_rung 43 s and 40 s
+# Reset with a job in every rung, then traffic through every rung: 64 s and 32 s
 TOP_CASES += reset_every_rung
-# Patrol passes and the deadline bound, wall time on the large and small builds with
-# every core busy: patrol_preempt 155 s and 143 s, patrol_count 164 s, patrol_skip 53 s
-# and 26 s, patrol_threshold 40 s and 23 s, deadline_bound 148 s on the large build
+# Patrol passes and the deadline bound: patrol_preempt 65 s and 25 s, patrol_count
+# 36 s and 14 s, patrol_skip 12 s and 4 s, patrol_threshold 8 s and 4 s,
+# deadline_bound 81 s and 27 s
 TOP_CASES += patrol_preempt patrol_count patrol_skip patrol_threshold deadline_bound
-# Guard events of decoded and rebuilt codewords and a rebuild from a stale stripe,
-# wall time on the large and small builds with most cores busy: rebuild_guard 34 s
-# and 25 s, rebuild_stale_parity 36 s and 31 s
+# Guard events of decoded and rebuilt codewords and a rebuild from a stale stripe:
+# rebuild_guard 40 s and 24 s, rebuild_stale_parity 26 s and 19 s
 TOP_CASES += rebuild_guard rebuild_stale_parity
-# Bimodal throughput, wall time on the large and small builds: 24 s and 13 s
+# Bimodal throughput: 31 s and 14 s
 TOP_CASES += throughput_bimodal
 
-# Small build only, wall time with most cores busy: rebuild_odd_s2 37 s,
-# patrol_preempt_s2 33 s, rebuild_member_sensings 15 s, rebuild_member_ms 18 s,
-# rebuild_group_write 31 s, patrol_stop 16 s, patrol_lost 3 s
+# Small build only: rebuild_odd_s2 25 s, patrol_preempt_s2 22 s,
+# rebuild_member_sensings 10 s, rebuild_member_ms 13 s, rebuild_group_write 21 s,
+# patrol_stop 12 s, patrol_lost 4 s
 TOP_SMALL_CASES = rebuild_odd_s2 patrol_preempt_s2
 TOP_SMALL_CASES += rebuild_member_sensings rebuild_member_ms rebuild_group_write \
                    patrol_stop patrol_lost
 # A decoded result that reaches the gate after the deadline completion of its job,
-# wall time 6 s
+# 4 s
 TOP_SMALL_CASES += note_lost
 # Register setup and one job on each decode path, the test of the gate-level
 # netlist run (dv/gate/gate.mk), 3,839 cycles, wall time 51 s from a bench
