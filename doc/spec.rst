@@ -1586,17 +1586,12 @@ port bus. The reset is not timed, so the ``load_open`` register of eu_ms,
 which only the reset drives, is listed as untimed.
 
 The following table gives the figures of one run of each build on the same
-sources, which precede the registered magnitudes of the check-node lane
-(section 13.5), so both runs hold the eu_ms netlist from before that change.
-The small build's run also holds eu_seq with the flop arrays of section 13.7.
-The small build reused all 16 of its unit netlists. The large build
-synthesized the ten units whose parameters differ from those of the small
-build (eu_ingress, eu_bf_array, eu_llr, eu_xor, eu_res_merge, eu_out, eu_seq,
-eu_patrol, eu_rec and eu_regs), each in 209 s or less at 0.40 GB or less, and
-reused the eu_ms, eu_bf, eu_enc, eu_precheck, eu_bulk_share and eu_rec_arb
-netlists, which are the same in both builds. eu_ms takes 2,437 s at 4.75 GB
-to synthesize. The timing step of the large build needs 15.78 GB and ran
-with three OpenSTA threads, and the small build ran with one.
+sources, with the lane group copies of section 13.5 and the registered
+hand-over of eu_ms_write (section 13.8). Both builds took their unit netlists
+from one folder. eu_ms, which is the same in both builds, was synthesized once
+in 4,096 s at 4.74 GB, beside other jobs, and every other unit in 749 s or
+less at 0.98 GB or less. The timing step of the large build ran with three
+OpenSTA threads and the small build's with one.
 
 .. list-table::
    :header-rows: 1
@@ -1611,31 +1606,28 @@ with three OpenSTA threads, and the small build ran with one.
      - Measured by
    * - eu_top_large
      - +34.4 ps, ``req_valid`` port to a job table macro of eu_seq
-     - +110.8 ps, inside each eu_ms
-     - +1,275.9 ps, result FIFO of ``g_bf[1]`` in eu_bf_array to the result
-       CRC of eu_out
+     - +463.4 ps, inside eu_seq (``u_table/c_valid`` to the issue queue
+       read register of ``u_dies``)
+     - +1,270.4 ps, eu_bf_array to eu_out
      - 0
-     - 9 min 10 s, 15.78 GB
+     - 20 min 33 s, 15.14 GB
      - ``make synth UNIT=eu_top_large``
    * - eu_top_small
-     - +110.8 ps, inside eu_ms (``u_read/s4[14]`` to ``acc[22]`` of check
-       lane 9)
-     - +110.8 ps, the same path
-     - +1,412.0 ps, eu_xor result FIFO to the result CRC of eu_out
+     - +154.3 ps, ``enc_in_tvalid`` port to a staging macro enable of eu_enc
+     - +493.2 ps, inside eu_ms (``u_write/slot[0]`` to the read address of
+       the message buffer macros)
+     - +1,407.6 ps, eu_xor result FIFO to the result CRC of eu_out
      - 0
-     - 7 min 6 s, 7.84 GB
+     - 9 min 11 s, 7.62 GB
      - ``make synth UNIT=eu_top_small``
 
-A run of ``make synth UNIT=eu_top_small`` on the present sources, with the
-registered magnitudes of the check-node lane, fails: worst slack -2,200.2 ps
-with 7,173 failing endpoints. Every failing path runs inside eu_ms from one
-stage-5 register of eu_ms_read (``u_read/s5[31]``) to the ``hold`` registers
-of all 256 lanes, a net that reaches every lane and is not buffered across
-the kept lane boundaries in synthesis. eu_ms took 2,655 s at 4.74 GB to
-synthesize and the timing step 472 s. The engine run of eu_ms_read at Z = 16
-(section 13.7) has 16 lanes and meets. The lane group copies of section 13.5
-replace that register and the other fields that reached every lane. Neither
-build has been timed with them.
+The earlier run of the small build, with the magnitudes registered in the
+lanes and one stage-5 load register for all 256 lanes, failed at
+-2,200.2 ps on 7,173 endpoints, every one from that register to the
+``hold`` registers of the lanes. With one copy of each broadcast field for 16
+lanes the worst path inside eu_ms meets by +493.2 ps, and no path from the
+read stages to the lanes is among the worst register-to-register paths of
+either build.
 
 The worst path of the large build runs from the ``req_valid`` port to the
 read enable of row 1 of the job table (``u_table/u_jobs``) of eu_seq. The
@@ -1647,13 +1639,13 @@ driven by a flop of eu_patrol, so that path is register-bounded and is
 covered by the worst path between units.
 
 Every top port with a timed path meets. In the large build ``req_valid``
-(+34.4 ps) comes first, then ``enc_in_tvalid`` (+134.4 ps), the
-``req_ready`` output (+181.0 ps) and ``paddr`` (+303.3 ps). In the small
-build ``enc_in_tvalid`` (+134.4 ps) comes first, then ``req_deadline``
-(+262.5 ps), ``paddr`` (+270.7 ps) and ``req_valid`` (+279.2 ps).
-``req_valid`` and ``enc_in_tvalid`` reach a macro enable within the 1000 ps
-left after the input delay. The large build has 57 unit links with timed
-paths, and the small build has 52. The AXI burst, length and size fields,
+(+34.4 ps) comes first, then ``enc_in_tvalid`` (+154.3 ps), the
+``req_ready`` output (+181.0 ps) and ``paddr`` (+262.5 ps). In the small
+build ``enc_in_tvalid`` (+154.3 ps) comes first, then ``req_valid``
+(+245.7 ps), ``paddr`` (+246.2 ps) and the ``req_ready`` output
+(+331.4 ps). ``req_valid`` and ``enc_in_tvalid`` reach a macro enable within
+the 1000 ps left after the input delay. The large build has 56 unit links
+with timed paths, and the small build has 54. The AXI burst, length and size fields,
 ``bready``, ``rready``, ``wlast``, ``rlast`` and ``pprot`` have no timed
 path, because those outputs are driven by constants and those inputs reach
 no register. The large build lists the ``load_open`` register of each of

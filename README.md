@@ -139,6 +139,8 @@ machine. Each names the make target that measured it.
 | Deadline bound, worst wait of a host read behind patrol sensings (large and small) | 1 sensing | at most 1 | `make test-top_large_deadline_bound`, `make test-top_small_deadline_bound` |
 | Min-sum frame error rate against floating sum-product, sigma 0.476 and 0.478, 2,000 codewords each on seeds 103 and 104 that no screening saw, log-sum check node, layers in the most-shared order (reference model, bit-exact to eu_ms in `make test-ms_unit`), table 15/4, offset 0 | 0.0455 against 0.0240, 0.1205 against 0.0545 (ratios 1.90 and 2.21) | at most 2 x | `make accuracy` |
 | RTL line and branch coverage merged over every `make test` run of both builds, after the listed exclusions | 95.0 % of lines (2,087 of 2,196), 97.8 % of branches (1,328 of 1,358) | 90 % each | `make coverage` |
+| Large build assembled from its unit netlists, slow corner, 2500 ps, 1500 ps port delays, worst setup slack and failing endpoints | +34.4 ps (`req_valid` port to a job table macro), 0 | 0 or more | `make synth UNIT=eu_top_large` |
+| Small build assembled from its unit netlists, the same constraints | +154.3 ps (`enc_in_tvalid` port to a staging macro), 0 | 0 or more | `make synth UNIT=eu_top_small` |
 | `bash .ci/run` in a fresh clone with an empty HOME and CI=true, at most two top builds verilating at once (`TOP_AT_ONCE=2`), beside a synthesis of eu_ms on the same 8-core machine | 42 min 31 s wall, 16,082 s of CPU time | 30 min | `bash .ci/run` |
 | Tests of `make test` in that run | 148 passed, 0 failed | all pass | `make test` |
 | Formal runs and mutants in that run | 34 formal runs passed, 28 mutants killed, 1 proved equivalent, 1 waived | no survivor, at most 2 waived | `make formal`, `make mutants` |
@@ -146,8 +148,7 @@ machine. Each names the make target that measured it.
 | Small build netlist, `gate_ladder` replay from seeded flop and macro values, every host beat and completion against the model (Icarus compile 3 min 9 s at 8.40 GB) | pass, 17,735 checks, 3,927 cycles, run 68 min 40 s at 3.64 GB | pass | `make gate-top-data-build UNIT=eu_top_small`, `make gate-top-data UNIT=eu_top_small` |
 
 Synthesis of every unit, the timing of both builds assembled from unit
-netlists (the small build fails on the present sources, see Known Issues)
-and the reduced sizes used for layout are given in the functional
+netlists and the reduced sizes used for layout are given in the functional
 specification, section 13.
 
 ## Place and Route
@@ -181,8 +182,8 @@ without fill and tap cells. A unit with no figures has not passed layout.
 | eu_bf | | | | | | | | | not complete: +97.3 ps setup at WC at global route, and the detailed route was stopped in its third iteration | `make pnr UNIT=eu_bf LAYOUT_Z=32` |
 | eu_llr (Z = 128) | 41,894 | 25.6 % | +403.5 | +96.5 | +697.5 | +44.2 | 0 | 44,553 of 44,553 | pass | `make pnr UNIT=eu_llr LAYOUT_Z=128` |
 | eu_ms_read | | | | | | | | | not run | `make pnr UNIT=eu_ms_read LAYOUT_Z=16` |
-| eu_ms_syn | | | | | | | | | not complete: +266.5 ps setup at WC at global route, and the detailed route was not run | `make pnr UNIT=eu_ms_syn LAYOUT_Z=64` |
-| eu_ms_write | | | | | | | | | fail at global route: -728.5 ps at WC on its four input-to-output paths, which get both boundary budgets in an engine run | `SYNTH_MEMORY_MAX_BITS=8704 make pnr UNIT=eu_ms_write LAYOUT_Z=64` |
+| eu_ms_syn | | | | | | | | | not complete: +266.5 ps setup at WC at global route; a detailed route was stopped in its second iteration to free the machine for the synthesis of eu_ms | `make pnr UNIT=eu_ms_syn LAYOUT_Z=64` |
+| eu_ms_write | | | | | | | | | not run on the present design, which registers the hand-over and release inside the engine and has no input-to-output path (the earlier design failed at global route at -728.5 ps) | `SYNTH_MEMORY_MAX_BITS=8704 make pnr UNIT=eu_ms_write LAYOUT_Z=64` |
 | eu_ms_unload (whole, Z = 256) | 17,429 | 41.8 % | +77.3 | +74.1 | +477.7 | +6.5 | 0 | 18,865 of 18,865 | pass | `make pnr UNIT=eu_ms_unload` |
 
 ## Known Issues
@@ -197,18 +198,13 @@ with the figures (section 5, Known Issues).
   and eu_llr (Z = 128) have passed `make pnr`. The other units have not been
   laid out, and eu_ingress at Z = 64 stops in detailed placement with 24
   cells it cannot place.
-* eu_ms_write cannot pass an engine layout while its four input-to-output
-  paths get both 1500 ps boundary budgets (-728.5 ps at global route).
+* eu_ms_write, which now has no input-to-output path, has not been laid out
+  on its present design.
 * The gate-level top test ran on the small build's synthesis netlists
   without delays and without the bound checkers, with the eu_ms netlist from
   before the registered magnitudes of the check-node lane and the replay
   bench from before its start after reset was fixed, so it has to run again
   on the release netlists. The large build has not run at gate level.
-* `make synth UNIT=eu_top_small` fails on the present sources at -2,200.2 ps
-  (7,173 endpoints), all on one stage-5 register of eu_ms_read that drives the
-  hold registers of all 256 check-node lanes. It met at +110.8 ps with the
-  eu_ms netlist from before the registered lane magnitudes. The large build
-  has not been timed on the present sources.
 * The decode cycle figures of eu_bf in the specification were read off the
   design, so the bench's cycle check holds eu_bf to its present timing only.
 * A rebuilt codeword failing its CRC guard is checked at unit level only,
