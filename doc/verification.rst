@@ -71,28 +71,54 @@ waiting mutant whose test took longest in ``make test``. It runs half of
 test`` has finished.
 
 ``make test`` hands every test to one parallel make run with ``nproc`` jobs.
-The four top-level binaries (``top_large``, ``top_small``, ``macro_large``
-and ``macro_small`` under ``build/``) start first. Up to ``TOP_AT_ONCE`` of
-them verilate side by side, at most four and at most half of ``nproc``, and
-no more than the memory holds at 1,500 MB a verilation once 8,000 MB are kept
-for the work beside them (``dv/top.mk``). Each build splits its C++ into 24
-parts, which compile through the jobserver of ``make test``, so the top
+The four top-level binaries (``top_large``, ``top_small``, ``macro_large`` and
+``macro_small`` under ``build/``) start first. Up to ``TOP_AT_ONCE`` of them
+verilate side by side, at most four and at most half of ``nproc``, and no more
+than the memory holds at 1,500 MB a verilation once 8,000 MB are kept for the
+work beside them (``dv/top.mk``). Each build splits its C++ into 24 parts,
+which compile longest first through the jobserver of ``make test``, so the top
 builds and the unit tests share its ``-j``. The unit tests run while they
 compile, at nice 5, so that the top builds keep most of the machine. Make
 starts a ready test only once every ready test ahead of it in its order has
-started. The order therefore begins with the macro-model runs, whose binaries
-are built last, and follows with the longest top-level runs, longest first,
-then the longest unit tests and the unit tests of the mutant table.
+started. The order therefore begins with the top-level runs of the longest
+cases, by the CPU time of the longer of the two builds and with the
+macro-model runs among them, then the longest unit tests and the unit tests of
+the mutant table.
 
-Codewords in the testbench, the tests and the reference model are copied and
-compared in a loop over the beats (``copy_codeword`` and ``same_codeword`` of
-the model package), because Verilator expands a whole-array assignment or
-compare of a codeword into 73 beat statements and most of those into 16 word
-statements. Loops over the 64 dies in the channel model carry
+Codewords and host data in the testbench, the tests and the reference model
+are copied and compared in a loop over the beats (``copy_codeword``,
+``same_codeword`` and ``same_host`` of the model package). Verilator expands
+a whole-array assignment of a codeword into 73 beat statements and most of
+those into 16 word statements, and a whole-array compare into one expression
+over every word, on which g++ spent about 14 minutes of CPU in one function of
+``rebuild_stale_parity``. Loops over the 64 dies in the channel model carry
 ``/* verilator unroll_disable */``, which Verilator takes on a ``for`` loop
-but not on a ``foreach``. With this rule the small top build takes 580 s of
-CPU against 1,021 s before, and every small-build top test gives the same
-log (``make build/top_small/Veu_tb`` with an empty cache).
+but not on a ``foreach``.
+
+Every Verilator bench splits its model functions at 500 statements
+(``--output-split-cfuncs`` in ``VFLAGS``), because the sequential logic
+otherwise comes out as functions of up to 35,000 lines, which g++ compiles
+slowly and which run slower. The following table gives the CPU time of the
+builds from an empty cache, before and after the compares of host data were
+written as loops and the functions were split. The top builds were measured
+with ``make build/top_small/Veu_tb`` and the like, and the unit tests with
+``make result-<test>``, which includes the run. Every test compared gave the
+same log and the same coverage of ``rtl/``: 21 top-level tests, the seven
+macro-model runs and 29 unit tests. Run side by side, ``random_s1``, ``soft``
+and ``throughput`` took 181 s of CPU before and 144 s after on the large
+build, and 123 s and 83 s on the small build.
+
+==================== ============ ============
+Build                Before       After
+==================== ============ ============
+``top_small``        1,764 s      617 s
+``top_large``        2,210 s      838 s
+``macro_small``      1,915 s      626 s
+``macro_large``      2,189 s      882 s
+``ms_unit``          404 s        297 s
+``patrol_unit``      412 s        82 s
+Every unit test      4,626 s      3,545 s
+==================== ============ ============
 
 The wall time of every test, with the build of a unit bench, is written to
 ``build/results/<test>.time``, and that of a top build to ``build.time`` in
@@ -107,7 +133,10 @@ coverage, the bench of ``seq_kinds`` took 57.6 s to compile from an empty
 cache and 15.6 s for the copy of mutant m11, because only the object holding
 the flattened model of ``eu_seq`` missed. With coverage, the bench of
 ``lib_syn`` took 153 s in ``make test`` and 58 s for the copy of mutant m30.
-Both pairs were measured on the shared machine with every core busy.
+Both pairs were measured on the shared machine with every core busy. From an
+empty cache, ccache adds about 3 % to a build (``make result-ms_unit`` took
+315 s of CPU through ccache and 305 s without, run side by side), so it stays
+on in a fresh clone for the mutant copies.
 
 ``make model`` runs the two Murphi models of the record cache outside CI. It
 needs the Debian package ``rumur``. ``make accuracy`` runs the min-sum
@@ -1957,10 +1986,16 @@ today.
        synthesis of eu_ms. Its parts took: lint 102 s, elaboration 820 s,
        formal 93 s, ``make test`` 2,540 s and the mutants 2,550 s. The four
        top-level builds took 998 s to 1,315 s each. The run used 16,082 s of
-       CPU time, against 12,277 s in the run of commit 2fbc1de, and the
-       cause of the rise has not been found, so the aim is not shown to be
-       met on a machine of its own. A machine with two cores will take far
-       longer, and the 120-minute limit of CI has not been tried there.
+       CPU time, against 12,277 s in the run of commit 2fbc1de. Most of the
+       rise came from ``rebuild_stale_parity``, whose whole-array compares
+       of host data cost about 14 minutes of CPU in the compile of every
+       top build. With those compares written as loops and the model
+       functions of every bench split, the four top builds take 2,963 s of
+       CPU from an empty cache against 8,078 s, the unit tests a quarter
+       less and the top-level runs a fifth to a third less (section 2). The
+       fresh-clone run has not been repeated, so the aim is not shown to be
+       met on a machine of its own. A machine with two cores will take far longer,
+       and the 120-minute limit of CI has not been tried there.
    * - Decode cycle figures of ``eu_bf``
      - The four intervals of section 6.7 of the functional specification
        (17 + t, 12 + t, 3 and 1 cycles) were read off a run of the design
