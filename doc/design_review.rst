@@ -457,10 +457,9 @@ or says that none exists yet.
        slack, and a failing full-size path is fixed in the RTL.
      - ``make synth UNIT=eu_top_large`` (+34.4 ps at the ``req_valid``
        port, 0 failing endpoints) and ``make synth UNIT=eu_top_small``
-       (+110.8 ps, 0 failing endpoints) meet on the sources before the
-       registered magnitudes of the check-node lane, with the eu_ms netlist
-       of those sources (functional specification, section 13.6). Both
-       builds must be timed again on the release sources
+       (+154.3 ps at the ``enc_in_tvalid`` port, 0 failing endpoints) meet
+       on the sources with the lane group copies of R48 and the registered
+       hand-over of R49 (functional specification, section 13.6)
    * - R38
      - At Z = 64 neither ``eu_bf`` nor ``eu_ms`` fits one layout run.
      - Medium
@@ -574,6 +573,93 @@ or says that none exists yet.
        builds, use, measured results, the layout table and the known issues,
        and the implementation figures are in section 13 of the functional
        specification. The reading at release has not been done
+   * - R48
+     - Moving the magnitude mapping ahead of the stage-5 register of the
+       check-node lanes left one register of ``eu_ms_read`` (the stage-5
+       load) driving the hold registers of all 256 lanes, 7,173 endpoints,
+       and the assembled small build failed at -2,200.2 ps.
+     - High
+     - Every field that the read stages give every lane (stage-1 position
+       and zero-message flag, stage-4 term fields, stage-5 load) is a kept
+       register for each group of 16 lanes, loaded from the stage of the
+       register it stands for, and eu_ms loads one offset register for each
+       group (functional specification, section 13.5).
+     - ``make test-ms_unit`` (bit-exact, 3,043 and 11,242 cycles as before)
+       with checker assertions that every copy equals its field.
+       ``make synth UNIT=eu_top_small`` meets at +154.3 ps and ``make synth
+       UNIT=eu_top_large`` at +34.4 ps, each with no failing endpoint, and
+       the worst path inside eu_ms meets by +493.2 ps (functional
+       specification, section 13.6)
+   * - R49
+     - ``eu_ms_write`` took its token and release inputs to its layer-done
+       and message-read outputs in one cycle, so its engine layout gave
+       those paths both 1,500 ps budgets and failed at -728.5 ps at global
+       route.
+     - High
+     - The read engine gives the hand-over a cycle early (``token_next``)
+       and eu_ms gives the release a cycle early (``release_next``), and
+       ``eu_ms_write`` holds both flops, so the engine has no path from an
+       input to an output and every cycle count is unchanged (functional
+       specification, sections 7.4 and 13.8).
+     - ``make test-ms_unit`` (3,043 and 11,242 cycles), ``SYNTH_MEMORY_MAX_BITS=8704
+       make synth UNIT=eu_ms_write LAYOUT_Z=64`` (46,032 cells, +130.9 ps,
+       no input-to-output path) and ``make gate-x UNIT=eu_ms_write
+       LAYOUT_Z=64`` on that netlist (23,239 checks). ``make pnr
+       UNIT=eu_ms_write LAYOUT_Z=64`` has not been run on the new design
+   * - R50
+     - The gate-level top runs used netlists from before the registered
+       lane magnitudes and the replay-start fix, and a data run that made 19
+       checks fewer than the RTL run on the same case file could not show
+       which were missing.
+     - Medium
+     - The replay bench counts each kind of expectation of the case file
+       (host beats, completion status, descriptors, APB read data, PSLVERR,
+       polls, credits home), prints the counts given, replayed and compared
+       and fails when an expectation was not compared.
+     - ``make replay-rtl`` (17,742 checks, every expectation compared) and
+       its planted fault on a copy (``make replay-rtl-dropped``, fails on
+       the host beat it skips).``make gate-top-x
+       UNIT=eu_top_small`` passes on the netlists of the release sources
+       (2,740 checks in 390 cycles, every expectation it replayed compared,
+       the same counts a kind as the RTL run). The data run on those
+       netlists had not finished when these documents were written
+   * - R51
+     - ``dv/gate/tb_gate_top.sv`` stood beside the replay bench as a second
+       top gate bench with the same port list, and the unit gate benches
+       repeated their port declarations and X-check loop.
+     - Low
+     - The replay bench is the one top gate bench and takes the idle steps
+       of the old bench (``+IDLE``). The unit gate benches share
+       ``dv/gate/eu_gate_unit.svh``.
+     - ``make gate-x`` of all 16 unit gate benches on synthesis netlists,
+       each with as many checks as before or more (verification plan,
+       section 3.6). The routed netlists of the earlier layouts are not on
+       this machine, so they were not run again
+   * - R52
+     - A stale parity codeword is itself CRC-consistent, so no CRC guard can
+       catch a rebuild from it, yet the README listed it as the block
+       releasing wrong data as corrected.
+     - Medium
+     - The interface description (section 2.3) states a current stripe
+       parity as the precondition of a rebuild request, with the outcome
+       when it is not met.
+     - ``rebuild_stale_parity`` on both builds, as the test of that outcome
+   * - R53
+     - A clean-clone CI run took 35 min 41 s at 94 % of the 8 cores, and the
+       four top-level builds took about 6,400 s of its 16,161 s of CPU time.
+     - Medium
+     - The cost sat mostly in one object of each top build, where whole-array
+       compares of host data in two rebuild tests became one C++ expression
+       over 1,040 words. They compare beat by beat, every bench splits its
+       model functions at 500 statements, the top build compiles its
+       largest objects first, and make test starts its longest cases first.
+       No test, mutant or proof was dropped, and the logs and coverage data
+       of the compared tests are unchanged (verification plan, section 2).
+     - The build CPU time of each top build from an empty cache fell from
+       1,764 to 2,210 s to 617 to 882 s, and every compared log is unchanged
+       (verification plan, section 2). A clean-clone ``bash .ci/run`` has
+       not been timed on an idle machine with these changes, so the
+       30-minute aim is not yet shown
 
 A further point from the recomputation of the budgets is kept as a
 requirement rather than a fault. Reads of blocks over the threshold carry

@@ -1640,31 +1640,31 @@ reach inside a netlist, so the whole-netlist runs have none of them. The
 scoreboard's expectations reach the replay through the case file.
 
 The runs of the following table were made on the shared 8-core build machine
-with other jobs beside them. The X run used the netlists of the sources
-after the host last flag of eu_out was gated with its valid, and the data run
-those of the sources before it, a change that leaves every beat and
-completion as it was. Both runs hold the eu_ms netlist from before the
-registered magnitudes of the check-node lane (functional specification,
-section 13.5). The build figures are those of ``make gate-top-x-build`` and
-``make gate-top-data-build``, and the simulation figures those of ``make
-gate-top-x`` and ``make gate-top-data``. Wall time and peak memory are those
-of ``/usr/bin/time -v``.
+with other jobs beside them, on the netlists of ``make synth
+UNIT=eu_top_small`` from the sources with the lane group copies of eu_ms and
+the registered hand-over of eu_ms_write (functional specification, sections
+13.5 and 13.8), and with the present replay bench. The build figures are
+those of ``make gate-top-x-build`` and ``make gate-top-data-build``, and the
+simulation figures those of ``make gate-top-x`` and ``make gate-top-data``.
+Wall time and peak memory are those of ``/usr/bin/time -v``.
 
 ============================== ============== ============== ===============================
 Run                            Build          Simulation     Result
 ============================== ============== ============== ===============================
-``make gate-top-x``            4 min 26 s,    4 min 56 s,    2,733 passed, 0 failed,
-                               8.80 GB        2.65 GB        390 cycles, 1 job
-``make gate-top-data``         3 min 9 s,     68 min 40 s,   17,735 passed, 0 failed,
-                               8.40 GB        3.64 GB        3,927 cycles, 3 jobs
+``make gate-top-x``            7 min 28 s,    16 min 52 s,   2,740 passed, 0 failed,
+                               8.47 GB        2.52 GB        390 cycles, 1 job
+``make gate-top-data``         5 min 35 s,    not finished   no result
+                               8.11 GB
 ============================== ============== ============== ===============================
 
-The data run counted 17,735 checks in 3,927 cycles and the X run 2,733 checks
-in 390 cycles. The replay bench on the RTL in Verilator gave the same two
-figures for the same case file. Only the totals of checks and cycles were
-compared, not a trace of every cycle. The present bench prints its checks by
-kind of expectation (section 3.6.2), and the netlist runs have not been made
-with it.
+The X run compared every expectation that it replayed, with the same counts
+a kind as the X run of the same case file on the RTL (section 3.6.2): 65 host
+beats, one completion status, one descriptor, 24 APB read values, 31 PSLVERR
+values and four credits home, with 1,550 per-cycle checks. The data run had
+not ended when these documents were written, so it has no result on these
+netlists. The earlier data run, on netlists from before the registered
+magnitudes of the check-node lane and with the bench before its start after
+reset was fixed, passed with 17,735 checks in 3,927 cycles.
 
 An earlier version of the bench set its run flag on the falling edge that
 releases reset, and the read-data, host and record-memory neighbours woke on
@@ -1673,9 +1673,8 @@ of the processes. Verilator ran them from that cycle and Icarus from the
 next, so the two LFSRs of the TVALID gaps and the host backpressure ran one
 step apart, and the RTL run counted 17,754 checks in 3,930 cycles (2,736 in
 390 cycles in the X run). The neighbours are now started at the following
-rising edge, which is the cycle in which Icarus started them before. The
-netlist runs of the table above were made with the earlier bench and have
-not been repeated with the present one. An X run over all three jobs had no failure up to about
+rising edge, which is the cycle in which Icarus started them before. An X
+run over all three jobs, with the earlier bench, had no failure up to about
 3,597 cycles when it was stopped, so it has no result.
 
 The first X run, on the netlists before the host last flag was gated, failed
@@ -2202,19 +2201,17 @@ today.
        13.8 of the functional specification the runs and the size at which
        each unit is laid out.
    * - Gate-level top test
-     - ``make gate UNIT=eu_top_small`` passes both runs on the whole small
-       build netlist (section 3.6.1), with the register setup, a clean
-       codeword, a bit-flipping correction and a Soft-rung min-sum
-       correction. The runs use synthesis netlists without delays and carry
-       no bound checker, the X run covers the register setup and the clean
-       codeword only, the data run used the eu_out netlist before the host
-       last flag was gated, both runs hold the eu_ms netlist from before the
-       registered magnitudes of the check-node lane, and both were made with
-       the replay bench from before its neighbours were started at the rising
-       edge after reset and before it counted its expectations by kind
-       (sections 3.6.1 and 3.6.2). Both runs must be repeated on the release
-       netlists. The large build has not run at gate level, where it takes
-       the idle steps of the replay bench (``make gate UNIT=eu_top_large``).
+     - On the netlists of the release sources ``make gate-top-x
+       UNIT=eu_top_small`` passes (2,740 checks in 390 cycles, every
+       replayed expectation compared), and the data run had not finished
+       (section 3.6.1). Its last result, 17,735 checks in 3,927 cycles, is
+       of the netlists before the registered magnitudes of the check-node
+       lane and of the bench before it counted its expectations by kind. The
+       runs use synthesis netlists without delays and carry no bound
+       checker, and the X run covers the register setup and the clean
+       codeword only. The large build has not run at gate level, where it
+       takes the idle steps of the replay bench (``make gate
+       UNIT=eu_top_large``).
    * - Unit benches at a reduced size
      - ``bf_array`` passes at ``LAYOUT_Z=32`` (``make test-bf_array
        LAYOUT_Z=32``, 19,318 checks), with its syndrome-weight bounds held

@@ -144,8 +144,8 @@ machine. Each names the make target that measured it.
 | `bash .ci/run` in a fresh clone with an empty HOME and CI=true, at most two top builds verilating at once (`TOP_AT_ONCE=2`), beside a synthesis of eu_ms on the same 8-core machine | 42 min 31 s wall, 16,082 s of CPU time | 30 min | `bash .ci/run` |
 | Tests of `make test` in that run | 148 passed, 0 failed | all pass | `make test` |
 | Formal runs and mutants in that run | 34 formal runs passed, 28 mutants killed, 1 proved equivalent, 1 waived | no survivor, at most 2 waived | `make formal`, `make mutants` |
-| Small build netlist (2,318,518 cells) from X with the PDK flops, register setup and a clean codeword, every control output known every cycle after reset (Icarus compile 4 min 26 s at 8.80 GB, run 4 min 56 s at 2.65 GB) | pass, 2,733 checks, 390 cycles | pass | `make gate-top-x-build UNIT=eu_top_small`, `make gate-top-x UNIT=eu_top_small` |
-| Small build netlist, `gate_ladder` replay from seeded flop and macro values, every host beat and completion against the model (Icarus compile 3 min 9 s at 8.40 GB) | pass, 17,735 checks, 3,927 cycles, run 68 min 40 s at 3.64 GB | pass | `make gate-top-data-build UNIT=eu_top_small`, `make gate-top-data UNIT=eu_top_small` |
+| Small build netlist of the release sources from X with the PDK flops, register setup and a clean codeword, every control output known every cycle after reset and every replayed expectation compared (Icarus compile 7 min 28 s at 8.47 GB, run 16 min 52 s at 2.52 GB beside other jobs) | pass, 2,740 checks, 390 cycles | pass | `make gate-top-x-build UNIT=eu_top_small`, `make gate-top-x UNIT=eu_top_small` |
+| Small build netlist, `gate_ladder` replay from seeded flop and macro values, every host beat and completion against the model, on netlists from before the registered lane magnitudes and the per-kind counts | pass, 17,735 checks, 3,927 cycles | pass | `make gate-top-data-build UNIT=eu_top_small`, `make gate-top-data UNIT=eu_top_small` |
 
 Synthesis of every unit, the timing of both builds assembled from unit
 netlists and the reduced sizes used for layout are given in the functional
@@ -200,20 +200,19 @@ with the figures (section 5, Known Issues).
   cells it cannot place.
 * eu_ms_write, which now has no input-to-output path, has not been laid out
   on its present design.
-* The gate-level top test ran on the small build's synthesis netlists
-  without delays and without the bound checkers, with the eu_ms netlist from
-  before the registered magnitudes of the check-node lane and the replay
-  bench from before its start after reset was fixed, so it has to run again
-  on the release netlists. The large build has not run at gate level.
+* On the small build's release netlists the gate-level X run passes, and the
+  data run had not finished, so its last pass is of earlier netlists. The
+  runs use synthesis netlists without delays or bound checkers, and the large
+  build has not run at gate level.
 * The decode cycle figures of eu_bf in the specification were read off the
   design, so the bench's cycle check holds eu_bf to its present timing only.
 * A rebuilt codeword failing its CRC guard is checked at unit level only,
   because no stimulus at the ports reaches that event.
-* The fresh-clone CI run here took 42 min 31 s against 30 minutes, with at
-  most two top builds at once and beside a synthesis of eu_ms, so the limit
-  is not shown on this machine. Its 16,082 s of CPU time are 34 minutes of
-  the 8 cores fully packed, against 9,463 s in the run before this one, and
-  the cause of the rise has not been found.
+* The last timed fresh-clone CI run (42 min 31 s, table above) is of the
+  sources before the build cuts of the verification plan, section 2, which
+  bring the CPU time of each top build from 1,764 to 2,210 s down to 617 to
+  882 s. A run with them has not been timed on an idle machine, so the
+  30-minute aim is not yet shown.
 * Mutant m12 is waived, and m04 is proved equivalent only for a well-formed
   result stream.
 * An ended job's eu_ms decode runs up to one more iteration and eu_llr still
