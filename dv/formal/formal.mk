@@ -9,7 +9,10 @@ FORMAL_PROOFS  = $(basename $(notdir $(FORMAL_SBY)))
 FORMAL_TASKS   = prove cover
 FORMAL_RUNS    = $(foreach p,$(FORMAL_PROOFS),$(addprefix $(p)_,$(FORMAL_TASKS)))
 FORMAL_DIR     = $(abspath $(BUILD)/formal)
-FORMAL_TIMEOUT ?= 180
+# Wall-clock limit of one run. The runs go at nice 5 beside make test, and on
+# a fully loaded 8-core machine bulk_share_prove took over 180 s, so the limit
+# leaves room for the load. A run that reaches it still fails.
+FORMAL_TIMEOUT ?= 600
 
 .PHONY: formal $(addprefix formal-,$(FORMAL_RUNS))
 
