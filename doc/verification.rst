@@ -1315,8 +1315,11 @@ run of commit 2fbc1de.
 All 34 runs (seventeen proofs, seventeen cover tasks) passed in ``make
 formal`` of the fresh-clone CI run of commit 629b576, the ``fifo_head`` proof
 and its cover task among them. The longest proofs, ``res_merge``, ``rec_wait`` and
-``rec_arb``, took 59 s, 49 s and 48 s beside ``make test``, within the limit
-of 180 s a run, and ``rec_arb_owed`` took 5 s. The harnesses take their reset
+``rec_arb``, took 59 s, 49 s and 48 s beside ``make test``, and
+``rec_arb_owed`` took 5 s. In a later fresh-clone run beside the gate-level
+runs of section 3.6.1, with more than twice as many busy processes as cores,
+``bulk_share`` reached the limit of 180 s a run and failed, so the limit is
+600 s (``FORMAL_TIMEOUT``). A run that reaches it fails. The harnesses take their reset
 and stall blocks from ``dv/formal/eu_formal_common.svh``.
 
 3.5 Mutants
