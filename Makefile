@@ -112,6 +112,7 @@ layout-tables: $(call layout_tables,$(LAYOUT_Z))
 code-check: $(call layout_tables,$(LAYOUT_SIZES))
 	$(PYTHON) scripts/gen_code.py --check rtl/pkg/eu_code_pkg.sv
 	$(PYTHON) scripts/gen_edges.py --check rtl/lib/eu_edge_pkg.sv
+	$(PYTHON) scripts/gen_base_table.py --check doc/spec.rst
 	@set -e; for z in $(LAYOUT_SIZES); do \
 	  echo "Z = $$z"; \
 	  $(PYTHON) scripts/gen_code.py --z $$z --check $(LAYOUT_DIR)/eu_code_z$$z.svh; \

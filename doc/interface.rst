@@ -58,7 +58,8 @@ pslverr   out 1     Error
 ~~~~~~~~~~~~~~~~~
 
 A read request asks for one codeword. ``req_ready`` is low while the host
-share of the job table is full.
+share of the job table is full. ``req_die`` and the stripe masks name dies
+below NUM_DIES (64 large, 32 small) only, and other dies are forbidden.
 
 ================= === ===== ====================================================
 Port              Dir Width Description
@@ -169,10 +170,15 @@ Field       Bits   Description
 =========== ====== ================================================================
 outcome     2:0    0 clean, 1 corrected, 2 erased, 3 uncorrectable, 4 deadline
 path        4:3    0 bypass, 1 bit-flipping, 2 min-sum, 3 rebuild
-retries     8:5    Retry reads issued before the completing read
+retries     8:5    Retry reads issued for the job, the completing read included
 iterations  14:9   Decoder iterations of the completing decode (0 for bypass)
 corrected   30:15  Bits corrected by the completing decode (0 for bypass)
 =========== ====== ================================================================
+
+An uncorrectable completion has the min-sum or the rebuild path. With the
+min-sum path it carries the iterations of the job's last decode (0 if it had
+none), and with the rebuild path 0. A deadline completion carries 0
+iterations.
 
 2.7 Record memory
 ~~~~~~~~~~~~~~~~~

@@ -1,12 +1,28 @@
 The registers are 32 bits wide and are placed at word addresses in a 64 KiB
 byte address space. Bits 1 and 0 of PADDR are ignored. Every access completes
 in two cycles without wait states. A read returns the register as it was at the
-end of the setup phase, and a write takes effect at the end of the access phase,
-so the units that sample a configuration field see the new value from the next
-cycle on. There is no shadow copy. A write updates only the bytes selected by
-PSTRB. Reserved bits read as zero and ignore writes, and a write to a read-only
-register is accepted without effect. An access to an address that is not in the
-map gets PSLVERR, its write has no effect and its read returns zero.
+end of the setup phase, and a write takes effect at the end of the access phase.
+A write updates only the bytes selected by PSTRB. Reserved bits read as zero and
+ignore writes, and a write to a read-only register is accepted without effect.
+An access to an address that is not in the map gets PSLVERR, its write has no
+effect and its read returns zero.
+
+Most units read the register itself when they sample a field, so they see a
+write from the first cycle after the access phase. eu_seq and eu_rec hold
+copies of their registers instead, loaded every cycle, and see a write from the
+cycle that the following table gives, where cycle 1 is the first cycle after
+the access phase. No register has a shadow copy that waits for an event to
+apply.
+
+================ ============================================================= =====
+Unit             Registers                                                     Cycle
+================ ============================================================= =====
+eu_seq           RETRY_COUNT, RETRY_Pp_LO and _HI, SOFT_DELTA, BREAK_EVEN,     2
+                 HOST_LIMIT, PATROL_CAP, DIE_CREDITS
+eu_seq           DEADLINE_DEFAULT, DEADLINE_GUARD                              3
+eu_rec           REC_BASE_LO, REC_BASE_HI, REC_BLOCK_BITS                      2
+Other units      Every field they sample                                       1
+================ ============================================================= =====
 
 The access codes are RW (read and write), RO (read only), W1C (read, and
 write one to clear) and WO (write only, reads as zero).
@@ -18,9 +34,9 @@ The registers are listed in the following table. Offsets are byte offsets in
 hexadecimal. A reset value of "build" depends on the build parameters (section
 4.2), and "input" marks a register that reflects a status level of a unit.
 
-====== ================= ====== ========== ===================================================
+====== ================= ====== ========== ===========================================================
 Offset Name              Access Reset      Description
-====== ================= ====== ========== ===================================================
+====== ================= ====== ========== ===========================================================
 0x0000 ID                RO     0x45554C44 Identity word
 0x0004 BUILD_UNITS       RO     build      Decoder, accumulator and section counts
 0x0008 BUILD_JOBS        RO     build      Job table entries and dies addressed
@@ -71,7 +87,7 @@ Offset Name              Access Reset      Description
 0x0710 DIE_IDLE_LO       RO     input      Idle dies 0 to 31
 0x0714 DIE_IDLE_HI       RO     input      Idle dies 32 to 63
 0x0718 DIE_CREDITS_OUT   RO     input      Die credits outstanding
-0x071C REBUILD_STATE     RO     input      Stripe accumulators in use
+0x071C REBUILD_STATE     RO     input      Number of stripe accumulators held by a rebuild
 0x0800 STAT_CTRL         WO     0x00000000 Statistics control
 0x0840 STAT_n            RO     0x00000000 Statistics counters, n = 0 to 28 at 0x0840 + 4n
 0x0900 PATROL_CTRL       RW     0x00000000 Patrol pass control and list length
@@ -83,7 +99,7 @@ Offset Name              Access Reset      Description
 0x1000 LLR_Tt_LO         RW     0x1C041C0C LLR table t, codes 0 to 3, t = 0 to 63 at 0x1000 + 8t
 0x1004 LLR_Tt_HI         RW     0x14041C04 LLR table t, codes 4 to 7, t = 0 to 63 at 0x1004 + 8t
 0x1800 PATROL_LIST_i     RW     0x00000000 Patrol list entry i, i = 0 to 63 at 0x1800 + 4i
-====== ================= ====== ========== ===================================================
+====== ================= ====== ========== ===========================================================
 
 4.2 Identity and Build
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -277,12 +293,12 @@ leaves the default record in the cache. A write-back error loses the update,
 and firmware can rewrite the record with a REC_CMD write. The fields are
 listed in the following table.
 
-============== =========== ===== ===== =================================================
+============== =========== ===== ===== ===================================================================
 Register       Field       Bits  Reset Description
-============== =========== ===== ===== =================================================
+============== =========== ===== ===== ===================================================================
 REC_BASE_LO    ADDR        31:0  0     Table base byte address, bits 31 to 0
 REC_BASE_HI    ADDR        7:0   0     Table base byte address, bits 39 to 32
-REC_BLOCK_BITS BITS        4:0   12    Low block bits kept in the record address
+REC_BLOCK_BITS BITS        4:0   12    Low block bits kept in the record address, values over 16 act as 16
 REC_CMD        OP          1:0   0     0 read, 1 write, 2 reset to the default record, 3 flush
 REC_CMD        DIE         13:8  0     Die of the record
 REC_CMD        BLOCK       31:16 0     Block of the record
@@ -291,19 +307,19 @@ REC_STATUS     ERR         1     0     Error flag of the last response, 0 after 
 REC_ERR_ADDR   WRITE       0     0     1 for a write-back error, 0 for a fetch error
 REC_ERR_ADDR   DIE         13:8  0     Die of the record
 REC_ERR_ADDR   BLOCK       31:16 0     Block of the record
-============== =========== ===== ===== =================================================
+============== =========== ===== ===== ===================================================================
 
 REC_WDATA and REC_RDATA hold a record in the layout of the following table.
 
-=========== ===== ==============================================
+=========== ===== ==============================================================
 Field       Bits  Description
-=========== ===== ==============================================
-BEST_RETRY  3:0   Best retry index, 0 for offset 0
+=========== ===== ==============================================================
+BEST_RETRY  3:0   Best retry index, 0 to 8, 0 for offset 0. 9 to 15 are reserved
 LLR_FIELD   7:4   LLR table field
 ERROR_PAGES 19:8  Pages with errors in the last patrol pass
 DETECTED    20    Detected flag
 RESERVED    31:21 Kept with the record
-=========== ===== ==============================================
+=========== ===== ==============================================================
 
 4.9 Status
 ~~~~~~~~~~
@@ -312,9 +328,9 @@ The status registers show levels of the units at the time of the read. Bit d
 of DIE_IDLE_LO is die d and bit d of DIE_IDLE_HI is die 32 + d. The fields are
 listed in the following table.
 
-=============== ============= ===== =============================================
+=============== ============= ===== ===============================================
 Register        Field         Bits  Description
-=============== ============= ===== =============================================
+=============== ============= ===== ===============================================
 FREE_SLOTS      NORMAL        6:0   Free normal pool hard slots
 FREE_SLOTS      SOFT          14:8  Free soft pool hard slots
 FREE_SLOTS      REBUILD       22:16 Free rebuild pool hard slots
@@ -327,8 +343,8 @@ REC_STATE       FLUSH_BUSY    9     Record flush in progress
 DIE_IDLE_LO     IDLE          31:0  Dies 0 to 31 idle
 DIE_IDLE_HI     IDLE          31:0  Dies 32 to 63 idle
 DIE_CREDITS_OUT CREDITS       8:0   Die credits held by the channel sequencer
-REBUILD_STATE   ACC_BUSY      1:0   Stripe accumulators held by a rebuild
-=============== ============= ===== =============================================
+REBUILD_STATE   ACC_BUSY      1:0   Number of stripe accumulators held by a rebuild
+=============== ============= ===== ===============================================
 
 4.10 Statistics
 ~~~~~~~~~~~~~~~
@@ -346,13 +362,13 @@ STAT_CTRL CLEAR 0     WO     Write one to clear every counter
 
 The counters are listed in the following table.
 
-====== === ===================== ======================================================
+====== === ===================== ===========================================================================================
 Offset n   Name                  Event
-====== === ===================== ======================================================
+====== === ===================== ===========================================================================================
 0x0840 0   STAT_PROTOCOL_ERROR   Protocol error (as IRQ_STATUS.PROTOCOL_ERROR)
 0x0844 1   STAT_READ_FAIL        Failed read (as IRQ_STATUS.READ_FAIL)
 0x0848 2   STAT_LATE_PLANE       Late plane drained (as IRQ_STATUS.LATE_PLANE)
-0x084C 3   STAT_PLANE_STORED     Hard plane stored in a slot
+0x084C 3   STAT_PLANE_STORED     Plane stored in a slot, hard or sensing. A failed plane is not counted
 0x0850 4   STAT_CPL_CLEAN        Clean bypass completion
 0x0854 5   STAT_CPL_CORRECTED    Decoded completion
 0x0858 6   STAT_CPL_STATUS       Status completion
@@ -364,8 +380,8 @@ Offset n   Name                  Event
 0x0870 12  STAT_UNCORRECTABLE    Uncorrectable completion
 0x0874 13  STAT_DEADLINE         Deadline completion
 0x0878 14  STAT_ERASED           Erased completion
-0x087C 15  STAT_REC_HIT          Record cache hit
-0x0880 16  STAT_REC_MISS         Record cache miss
+0x087C 15  STAT_REC_HIT          Record operation other than a flush that finds its block in a cache way
+0x0880 16  STAT_REC_MISS         Record operation other than a flush that does not, one that joins a miss in flight included
 0x0884 17  STAT_REC_WRITEBACK    Record write-back
 0x0888 18  STAT_RECORD_ERROR     Record error response (as IRQ_STATUS.RECORD_ERROR)
 0x088C 19  STAT_ENC_DONE         Codeword encoded
@@ -378,7 +394,7 @@ Offset n   Name                  Event
 0x08A8 26  STAT_PATROL_BLOCK     Patrol result written for a block
 0x08AC 27  STAT_PATROL_PASS      Patrol pass ended
 0x08B0 28  STAT_REBUILD_GUARD    Rebuild guard failure (as IRQ_STATUS.REBUILD_GUARD)
-====== === ===================== ======================================================
+====== === ===================== ===========================================================================================
 
 4.11 Patrol and Stripe Groups
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
