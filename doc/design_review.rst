@@ -237,9 +237,10 @@ or says that none exists yet.
        no input-to-output pair, the ``bulk_share``, ``slice_pair`` and
        ``rec_arb`` proofs, and ``rec_unit`` with the order of every take
        from a slice checked. ``make synth UNIT=eu_top_large`` (+34.4 ps,
-       worst path between units +1,275.9 ps) and ``make synth
-       UNIT=eu_top_small`` (+110.8 ps, +1,412.0 ps) with no failing
-       endpoint (functional specification, section 13.6)
+       worst path between units +1,270.4 ps) and ``make synth
+       UNIT=eu_top_small`` (+154.3 ps, +1,407.6 ps) with no failing
+       endpoint on the RTL of commit 9801ed4 (functional specification,
+       section 13.6)
    * - R20
      - ``eu_rec`` missed by 160.2 ps on the acceptance decision, which drove
        the tag and record array addresses through a 17-load net.
@@ -443,12 +444,14 @@ or says that none exists yet.
      - ``syn/top.py`` (468 lines) keeps planning, unit synthesis in
        parallel, reuse by stamp, linking, the checks of ``syn/top.tcl`` and
        the summary, and its stamp covers ``syn/unit.sh`` and ``syn/flow.sh``.
-     - ``make synth UNIT=eu_top_small`` on the cut script meets with
-       +110.8 ps worst slack, +1,412.0 ps worst between units and no failing
-       endpoint, the same figures as the earlier script gave (functional specification,
-       section 13.6). Each failure check was shown on a deliberate case. The
-       large build was timed on the cut script at +34.4 ps with no failing
-       endpoint
+     - ``make synth UNIT=eu_top_small`` on the cut script gave the same
+       figures as the earlier script with the eu_ms netlist from before the
+       registered magnitudes of the check-node lane (+110.8 ps worst slack,
+       +1,412.0 ps worst between units, no failing endpoint). Each failure
+       check was shown on a deliberate case. On the RTL of commit 9801ed4
+       the cut script times the large build at +34.4 ps and the small build
+       at +154.3 ps with no failing endpoint (functional specification,
+       section 13.6)
    * - R37
      - Release did not ask for the full-size design to meet timing, so a
        path that closes only at a reduced Z could ship listed as a miss.

@@ -2480,11 +2480,11 @@ today.
    * - Timing of the assembled top
      - ``make synth UNIT=eu_top_large`` and ``UNIT=eu_top_small`` time each
        build from out-of-context unit netlists and meet 2500 ps (+34.4 ps
-       and +110.8 ps, no failing endpoint). The run models no placement and
-       no wire, no optimization crosses a unit boundary, and the reset is not
-       timed. Both builds were timed on the same sources, with the eu_ms
-       netlist from before the registered magnitudes of the check-node lane.
-       The figures are in section 13.6 of the functional specification.
+       and +154.3 ps, no failing endpoint) on the RTL of commit 9801ed4,
+       with the lane group copies of eu_ms and the registered hand-over of
+       eu_ms_write. The run models no placement and no wire, no optimization
+       crosses a unit boundary, and the reset is not timed. The figures are
+       in section 13.6 of the functional specification.
    * - Record port slice order
      - The two record port slices of ``eu_rec`` keep the handshake order of
        both ports. A head that has two older operations of the other port

@@ -142,8 +142,8 @@ machine. Each names the make target that measured it.
 | Deadline bound, worst wait of a host read behind patrol sensings (large and small) | 1 sensing | at most 1 | `make test-top_large_deadline_bound`, `make test-top_small_deadline_bound` |
 | Min-sum frame error rate against floating sum-product, sigma 0.476 and 0.478, 2,000 codewords each on seeds 103 and 104 that no screening saw, log-sum check node, layers in the most-shared order (reference model, bit-exact to eu_ms in `make test-ms_unit`), table 15/4, offset 0 | 0.0455 against 0.0240, 0.1205 against 0.0545 (ratios 1.90 and 2.21) | at most 2 x | `make accuracy` |
 | RTL line and branch coverage merged over every `make test` run of both builds, after the listed exclusions | 95.0 % of lines (2,087 of 2,196), 97.8 % of branches (1,328 of 1,358) | 90 % each | `make coverage` |
-| Large build assembled from its unit netlists, slow corner, 2500 ps, 1500 ps port delays, worst setup slack and failing endpoints | +34.4 ps (`req_valid` port to a job table macro), 0 | 0 or more | `make synth UNIT=eu_top_large` |
-| Small build assembled from its unit netlists, the same constraints | +154.3 ps (`enc_in_tvalid` port to a staging macro), 0 | 0 or more | `make synth UNIT=eu_top_small` |
+| Large build assembled from its unit netlists of the RTL of commit 9801ed4, slow corner, 2500 ps, 1500 ps port delays, worst setup slack and failing endpoints | +34.4 ps (`req_valid` port to a job table macro), 0 | 0 or more | `make synth UNIT=eu_top_large` |
+| Small build assembled from its unit netlists, the same RTL and constraints | +154.3 ps (`enc_in_tvalid` port to a staging macro), 0 | 0 or more | `make synth UNIT=eu_top_small` |
 | `bash .ci/run` in a fresh clone of commit 826da47 with an empty HOME and CI=true, 8 cores | 29 min 35 s wall | 30 min | `bash .ci/run` |
 | Tests of `make test` in a fresh-clone run of commit 6fdf05f beside a detailed route (CPU time 9,835 s) | 148 passed, 0 failed | all pass | `make test` |
 | Formal runs and mutants in that run (whole run 53 min beside the route, 15,428 s of CPU) | 36 formal runs passed, 28 mutants killed, 1 proved equivalent, 1 waived | no survivor, at most 2 waived | `make formal`, `make mutants` |
