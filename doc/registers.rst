@@ -263,13 +263,13 @@ The job table registers share the table and the dies between requesters. The
 reset value of HOST_LIMIT is NUM_JOBS minus 4 entries for each stripe
 accumulator. The fields are listed in the following table.
 
-============ ======= ===== ====================== ===========================================
+============ ======= ===== ====================== =====================================================================
 Register     Field   Bits  Reset                  Description
-============ ======= ===== ====================== ===========================================
-HOST_LIMIT   LIMIT   8:0   248 large, 60 small    Host jobs at most
+============ ======= ===== ====================== =====================================================================
+HOST_LIMIT   LIMIT   8:0   248 large, 60 small    Host jobs at most, values over the reset value act as the reset value
 PATROL_CAP   CAP     8:0   8                      Patrol jobs at most
 DIE_CREDITS  CREDITS 2:0   2                      Descriptors outstanding on a die at most
-============ ======= ===== ====================== ===========================================
+============ ======= ===== ====================== =====================================================================
 
 4.8 Record Table
 ~~~~~~~~~~~~~~~~
@@ -362,9 +362,9 @@ STAT_CTRL CLEAR 0     WO     Write one to clear every counter
 
 The counters are listed in the following table.
 
-====== === ===================== ===========================================================================================
+====== === ===================== ==================================================================================================================
 Offset n   Name                  Event
-====== === ===================== ===========================================================================================
+====== === ===================== ==================================================================================================================
 0x0840 0   STAT_PROTOCOL_ERROR   Protocol error (as IRQ_STATUS.PROTOCOL_ERROR)
 0x0844 1   STAT_READ_FAIL        Failed read (as IRQ_STATUS.READ_FAIL)
 0x0848 2   STAT_LATE_PLANE       Late plane drained (as IRQ_STATUS.LATE_PLANE)
@@ -381,7 +381,7 @@ Offset n   Name                  Event
 0x0874 13  STAT_DEADLINE         Deadline completion
 0x0878 14  STAT_ERASED           Erased completion
 0x087C 15  STAT_REC_HIT          Record operation other than a flush that finds its block in a cache way
-0x0880 16  STAT_REC_MISS         Record operation other than a flush that does not, one that joins a miss in flight included
+0x0880 16  STAT_REC_MISS         Record operation other than a flush that finds its block in no cache way, one that joins a miss in flight included
 0x0884 17  STAT_REC_WRITEBACK    Record write-back
 0x0888 18  STAT_RECORD_ERROR     Record error response (as IRQ_STATUS.RECORD_ERROR)
 0x088C 19  STAT_ENC_DONE         Codeword encoded
@@ -394,7 +394,7 @@ Offset n   Name                  Event
 0x08A8 26  STAT_PATROL_BLOCK     Patrol result written for a block
 0x08AC 27  STAT_PATROL_PASS      Patrol pass ended
 0x08B0 28  STAT_REBUILD_GUARD    Rebuild guard failure (as IRQ_STATUS.REBUILD_GUARD)
-====== === ===================== ===========================================================================================
+====== === ===================== ==================================================================================================================
 
 4.11 Patrol and Stripe Groups
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
