@@ -651,7 +651,10 @@ soft                A die-model page that no hard read decodes and its sensings 
                     the Soft rung at the offset of lowest verdict weight of the
                     earlier reads (the first on a tie), a page that min-sum cannot
                     correct, a Soft-rung hard plane corrected by bit-flipping, a
-                    decode after MS_LIMITS changes, and die-model pages whose
+                    decode after MS_LIMITS changes, two jobs whose Soft-rung hard
+                    plane is a read error after a failed eu_bf at Retry 1 or a
+                    failed eu_ms of an up-front read, each uncorrectable with the
+                    iterations of that earlier decode, and die-model pages whose
                     retries all fail, of which at least one is corrected by min-sum
 upfront_soft        First reads with sensings on blocks at the break-even threshold,
                     released clean, by bit-flipping, by min-sum, by min-sum through

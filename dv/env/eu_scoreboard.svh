@@ -458,13 +458,34 @@ class eu_scoreboard;
         p.outcome    = eu_pkg::OUTCOME_UNCORRECTABLE;
         p.path       = eu_pkg::PATH_MS;
         p.retries    = retries;
-        p.iterations = read.ms_ran ? read.ms_iterations : read.bf_ran ? read.iterations : 0;
-        p.corrected_known = read.ms_ran ? !read.ms_ok : read.bf_ran ? !read.decode_ok : 1'b1;
+        last_decode(job, i, p);
         if (job.stripe_en && !job.member) predict_rebuild(job, p);
         return p;
       end
     end
     return p;
+  endfunction
+
+  // An uncorrectable status carries the job's last decode, eu_ms of a read
+  // counting after its eu_bf, and no decode at all when every read failed
+  // before one. A failed decode corrected no bits.
+  function void last_decode(eu_job job, int last, eu_prediction p);
+    p.iterations      = 0;
+    p.corrected       = 0;
+    p.corrected_known = 1'b1;
+    for (int i = last; i >= 0; i--) begin
+      eu_read read = job.reads[i];
+      if (read.ms_ran) begin
+        p.iterations      = read.ms_iterations;
+        p.corrected_known = !read.ms_ok;
+        return;
+      end
+      if (read.bf_ran) begin
+        p.iterations      = read.iterations;
+        p.corrected_known = !read.decode_ok;
+        return;
+      end
+    end
   endfunction
 
   // The Rebuild rung: the XOR of every other member's systematic beats, with K

@@ -199,6 +199,50 @@ class eu_test_soft extends eu_test_soft_base;
     env.regs.set_ms_limits(20, 1);
   endtask
 
+  // Soft-rung reads whose hard plane fails, so the uncorrectable status
+  // carries the iterations of an earlier rung's decode
+  task undecoded_soft_rung();
+    eu_plan failed = eu_media::fault_plan(FAULT_READ_ERROR, 20);
+    eu_job  after_bf;
+    eu_job  after_ms;
+    eu_read read;
+
+    env.regs.set_retry_count(1);
+    env.regs.set_break_even(4);
+    begin
+      eu_plan plans[$] = '{heavy_plan(), heavy_plan(), failed};
+      after_bf = scripted_read(5, plans);
+    end
+    begin
+      eu_plan plans[$] = '{heavy_plan(), failed, failed};
+      over_threshold_read(6, plans, 0, 0, after_ms);
+    end
+    env.drain();
+    expect_path(after_bf, eu_pkg::OUTCOME_UNCORRECTABLE, eu_pkg::PATH_MS, 1);
+    expect_path(after_ms, eu_pkg::OUTCOME_UNCORRECTABLE, eu_pkg::PATH_MS, 1);
+    print_reads(after_bf);
+    print_reads(after_ms);
+
+    // The model's last decodes, so that the case cannot pass on zero iterations
+    if (after_bf.reads.size() == 3) begin
+      read = after_bf.reads[1];
+      eu_check::check(read.bf_ran && !read.decode_ok && read.iterations > 0, $sformatf(
+                      "%s retry read failed eu_bf after %0d iterations", after_bf.name(),
+                      read.iterations));
+      eu_check::check(!after_bf.reads[2].bf_ran && !after_bf.reads[2].ms_ran, $sformatf(
+                      "%s soft read has no decode", after_bf.name()));
+    end
+    if (after_ms.reads.size() == 3) begin
+      read = after_ms.reads[0];
+      eu_check::check(read.ms_ran && !read.ms_ok && read.ms_iterations > 0, $sformatf(
+                      "%s first read failed eu_ms after %0d iterations", after_ms.name(),
+                      read.ms_iterations));
+      $display("figures: %s eu_bf %0d iterations, eu_ms %0d", after_ms.name(), read.iterations,
+               read.ms_iterations);
+    end
+    env.regs.set_break_even(0);
+  endtask
+
   // Die-model pages whose retries all fail: the soft rung decodes most of them
   task gaussian();
     eu_job jobs[$];
@@ -234,6 +278,7 @@ class eu_test_soft extends eu_test_soft_base;
   task body();
     die_model_gain();
     scripted();
+    undecoded_soft_rung();
     gaussian();
     finish();
   endtask
