@@ -8,7 +8,8 @@ module eu_seq
 #(
     parameter int NUM_JOBS = 256,
     parameter int NUM_DIES = 64,
-    parameter int NUM_ACC  = 2
+    parameter int NUM_ACC  = 2,
+    parameter int NUM_SOFT = 8
 ) (
     input logic                         clk,
     input logic                         rst_n,
@@ -52,6 +53,9 @@ module eu_seq
   localparam int LOOKUP_W = $clog2(LOOKUP_CAP + 1);
 
   localparam logic [LOOKUP_W-1:0] LOOKUP_CAP_C = LOOKUP_W'(LOOKUP_CAP);
+  localparam logic [COUNT_W-1:0] SOFT_LIMIT = COUNT_W'(NUM_SOFT);
+  // Cycles from a leave until its count reaches soft_room
+  localparam logic [1:0] LEAVE_GAP = 2'd3;
 
   // ---------------------------------------------------------------------------
   // Declarations
@@ -88,6 +92,8 @@ module eu_seq
   logic                                          reend_valid;
   status_entry_t                                 status_in;
   logic                                          status_push;
+  logic                                          aside_in_ready;
+  logic            [     $clog2(NUM_JOBS+1)-1:0] aside_count;
   /* verilator lint_on UNUSEDSIGNAL */
   // The tick prescaler belongs to eu_regs
   /* verilator lint_off UNUSEDSIGNAL */
@@ -127,6 +133,14 @@ module eu_seq
   ms_entry_t                                     ms_in;
   logic                                          ms_drop;
 
+  logic                                          aside_valid;
+  logic            [                  JOB_W-1:0] aside_job;
+  logic                                          aside_ended;
+  logic            [                COUNT_W-1:0] soft_held;
+  logic                                          soft_room;
+  logic            [                        1:0] leave_gap;
+  logic                                          leave_valid;
+
   rec_entry_t                                    rec_head;
   status_entry_t                                 status_head;
   logic                                          freed;
@@ -139,6 +153,7 @@ module eu_seq
   logic                                          take_ms_drop;
   logic                                          take_req;
   logic                                          take_sweep;
+  logic                                          take_leave;
   logic                                          a_valid;
   seq_event_t                                    a_ev;
 
@@ -309,6 +324,9 @@ module eu_seq
       .ms_drop        (ms_drop),
       .ms_head        (ms_head),
       .take_ms_drop   (take_ms_drop),
+      .leave_valid    (leave_valid),
+      .leave_job      (aside_job),
+      .take_leave     (take_leave),
       .note_valid     (note.valid),
       .note_ready     (note.ready),
       .note_job       (note.job),
@@ -367,6 +385,49 @@ module eu_seq
   );
 
   assign freed = c_valid && c_act.free;
+
+  // ---------------------------------------------------------------------------
+  // Held reads with sensings
+  // ---------------------------------------------------------------------------
+  // A read with sensings waits here in arrival order and joins its die queue
+  // only while fewer than NUM_SOFT soft slots are spoken for, so no die senses
+  // a read that must then wait for eu_llr to free a slot. After a leave the
+  // next one waits LEAVE_GAP cycles, until the count includes that leave.
+  eu_fifo #(
+      .WIDTH(JOB_W),
+      .DEPTH(NUM_JOBS)
+  ) u_aside_q (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (c_valid && c_act.aside),
+      .in_ready (aside_in_ready),
+      .in_data  (c_job),
+      .out_valid(aside_valid),
+      .out_ready(take_leave),
+      .out_data (aside_job),
+      .count    (aside_count)
+  );
+
+  assign leave_valid = aside_valid && (leave_gap == '0) && (soft_room || aside_ended);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      soft_held   <= '0;
+      soft_room   <= 1'b0;
+      leave_gap   <= '0;
+      aside_ended <= 1'b0;
+    end else begin
+      soft_held <= soft_held + COUNT_W'(c_valid && c_act.count_up) -
+          COUNT_W'(c_valid && c_act.count_down);
+      soft_room <= (soft_held < SOFT_LIMIT);
+      if (take_leave) begin
+        leave_gap <= LEAVE_GAP;
+      end else if (leave_gap != '0) begin
+        leave_gap <= leave_gap - 1'b1;
+      end
+      aside_ended <= aside_valid && !take_leave && ended_jobs[aside_job[JOB_IDX_W-1:0]];
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // Die queues and descriptor issue

@@ -45,6 +45,11 @@ module eu_seq_arb
     /* verilator lint_on UNUSEDSIGNAL */
     output logic                        take_ms_drop,
 
+    // Held reads with sensings
+    input  logic             leave_valid,
+    input  logic [JOB_W-1:0] leave_job,
+    output logic             take_leave,
+
     // Notes and rebuild events
     input  logic                      note_valid,
     output logic                      note_ready,
@@ -104,7 +109,7 @@ module eu_seq_arb
   assign sweep_force = (sweep_hold == 2'(SWEEP_HOLD)) && sweep_want && end_space;
 
   assign pulse_busy = verdict_valid || arrival_valid || rsp_valid;
-  assign head_busy = pulse_busy || head_valid || disp_drop || ms_drop;
+  assign head_busy = pulse_busy || head_valid || disp_drop || ms_drop || leave_valid;
 
   assign take_verdict = !sweep_force && verdict_valid;
   assign take_arrival = !sweep_force && !verdict_valid && arrival_valid;
@@ -112,6 +117,8 @@ module eu_seq_arb
   assign take_head = !sweep_force && !pulse_busy && head_valid;
   assign take_drop = !sweep_force && !pulse_busy && !head_valid && disp_drop;
   assign take_ms_drop = !sweep_force && !pulse_busy && !head_valid && !disp_drop && ms_drop;
+  assign take_leave = !sweep_force && !pulse_busy && !head_valid && !disp_drop && !ms_drop &&
+      leave_valid;
   assign table_free = !sweep_force && !head_busy;
   assign note_ready = table_free && rec_space && (note_wait || (!rebuild_wait && !admit_turn));
   assign take_note = note_valid && note_ready;
@@ -121,7 +128,7 @@ module eu_seq_arb
   assign take_sweep = sweep_force ||
       (!head_busy && !take_note && !take_rebuild && !take_req && sweep_want && end_space);
   assign a_valid = take_verdict || take_arrival || take_rsp || take_head || take_drop ||
-      take_ms_drop || take_note || take_rebuild || take_req || take_sweep;
+      take_ms_drop || take_leave || take_note || take_rebuild || take_req || take_sweep;
 
   // ---------------------------------------------------------------------------
   // Event fields
@@ -156,6 +163,9 @@ module eu_seq_arb
       a_ev.kind = EV_MS_DROP;
       a_ev.job  = ms_head.job;
       a_ev.slot = ms_head.slot;
+    end else if (take_leave) begin
+      a_ev.kind = EV_LEAVE;
+      a_ev.job  = leave_job;
     end else if (take_note) begin
       a_ev.kind       = EV_NOTE;
       a_ev.job        = note_job;

@@ -8,7 +8,8 @@ module eu_seq_chk
 #(
     parameter int NUM_JOBS = 256,
     parameter int NUM_DIES = 64,
-    parameter int NUM_ACC  = 2
+    parameter int NUM_ACC  = 2,
+    parameter int NUM_SOFT = 8
 ) (
     // Whole structs are observed and only some of their fields are checked
     /* verilator lint_off UNUSEDSIGNAL */
@@ -109,7 +110,15 @@ module eu_seq_chk
     input logic                        issue,
     input logic                        link_valid,
     input logic [           DIE_W-1:0] link_die,
-    input logic [           JOB_W-1:0] link_job
+    input logic [           JOB_W-1:0] link_job,
+
+    // Held reads with sensings
+    input logic             aside_push,
+    input logic             aside_in_ready,
+    input logic             aside_valid,
+    input logic [JOB_W-1:0] aside_job,
+    input logic             take_leave,
+    input logic [  JOB_W:0] soft_held
     /* verilator lint_on UNUSEDSIGNAL */
 );
 
@@ -606,6 +615,90 @@ module eu_seq_chk
       c_valid && c_act.ms_push |-> !c_act.release_slot);
 
   // ---------------------------------------------------------------------------
+  // Soft slots spoken for and held reads
+  // ---------------------------------------------------------------------------
+  logic [NUM_JOBS-1:0] counted_seen;
+  logic [NUM_JOBS-1:0] in_aside;
+  logic [     JOB_W:0] counted_total;
+  logic                c_leave;
+  logic [         1:0] leaves_open;
+  logic [     JOB_W:0] spoken_open;
+  logic [     JOB_W:0] spoken_before;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      counted_seen  <= '0;
+      in_aside      <= '0;
+      c_leave       <= 1'b0;
+      spoken_before <= '0;
+    end else begin
+      c_leave       <= b_valid && b_ev.kind == EV_LEAVE;
+      spoken_before <= spoken_open;
+      if (c_valid) begin
+        counted_seen[c_idx] <= c_state.counted;
+      end
+      if (take_leave) begin
+        in_aside[aside_job[JOB_IDX_W-1:0]] <= 1'b0;
+      end
+      if (aside_push) begin
+        in_aside[c_idx] <= 1'b1;
+      end
+    end
+  end
+
+  always_comb begin
+    counted_total = '0;
+    for (int j = 0; j < NUM_JOBS; j++) begin
+      counted_total = counted_total + (JOB_W + 1)'(counted_seen[j]);
+    end
+  end
+
+  assign leaves_open = 2'(b_valid && b_ev.kind == EV_LEAVE) + 2'(c_leave);
+  assign spoken_open = soft_held + (JOB_W + 1)'(leaves_open);
+
+  a_count_total :
+  assert property (@(posedge clk) disable iff (!rst_n) soft_held == counted_total);
+
+  a_count_step :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      c_valid |-> !(c_act.count_up && c_act.count_down) &&
+      (c_act.count_up == (c_state.counted && !counted_seen[c_idx])) &&
+      (c_act.count_down == (!c_state.counted && counted_seen[c_idx])));
+
+  a_count_freed :
+  assert property (@(posedge clk) disable iff (!rst_n) c_valid && c_act.free |-> !c_state.counted);
+
+  a_count_idle :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      active_jobs == '0 && !b_valid && !c_valid |-> soft_held == '0);
+
+  // A leave is decided on the count of the cycle before, which must hold
+  // every earlier leave
+  a_leave_room :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      take_leave && !ended_jobs[aside_job[JOB_IDX_W-1:0]] |->
+      int'(spoken_before) < NUM_SOFT);
+
+  a_aside_no_overflow :
+  assert property (@(posedge clk) disable iff (!rst_n) aside_push |-> aside_in_ready);
+
+  a_aside_once :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      aside_push |-> !in_aside[c_idx] && !in_queue[c_idx] && c_state.sensings);
+
+  a_leave_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      take_leave |-> in_aside[aside_job[JOB_IDX_W-1:0]]);
+
+  a_held_not_linked :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      link_valid |-> !in_aside[link_job[JOB_IDX_W-1:0]]);
+
+  a_sensings_leave :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      c_valid && c_act.link && c_act.issue.sensings |-> c_leave);
+
+  // ---------------------------------------------------------------------------
   // Deadlines
   // ---------------------------------------------------------------------------
   a_sweep_share :
@@ -793,7 +886,8 @@ endmodule
 bind eu_seq eu_seq_chk #(
     .NUM_JOBS(NUM_JOBS),
     .NUM_DIES(NUM_DIES),
-    .NUM_ACC (NUM_ACC)
+    .NUM_ACC (NUM_ACC),
+    .NUM_SOFT(NUM_SOFT)
 ) u_eu_seq_chk (
     .clk(clk),
     .rst_n(rst_n),
@@ -906,5 +1000,11 @@ bind eu_seq eu_seq_chk #(
     .issue(u_dies.issue),
     .link_valid(u_dies.link_valid),
     .link_die(u_dies.link_die),
-    .link_job(u_dies.link_job)
+    .link_job(u_dies.link_job),
+    .aside_push(c_valid && c_act.aside),
+    .aside_in_ready(aside_in_ready),
+    .aside_valid(aside_valid),
+    .aside_job(aside_job),
+    .take_leave(take_leave),
+    .soft_held(soft_held)
 );

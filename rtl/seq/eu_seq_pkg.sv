@@ -34,7 +34,8 @@ package eu_seq_pkg;
     EV_NOTE    = 4'd7,
     EV_SWEEP   = 4'd8,
     EV_MS_DROP = 4'd9,
-    EV_REBUILD = 4'd10
+    EV_REBUILD = 4'd10,
+    EV_LEAVE   = 4'd11
   } event_kind_e;
 
   typedef struct packed {
@@ -84,6 +85,8 @@ package eu_seq_pkg;
     logic                   step_failed;
     logic                   held;
     logic                   soft_decode;
+    logic                   aside;
+    logic                   counted;
     rung_e                  rung;
     logic [RETRY_W-1:0]     retries;
     logic [RETRY_W-1:0]     read_index;
@@ -120,6 +123,7 @@ package eu_seq_pkg;
   // Side effects of one pipeline step
   typedef struct packed {
     logic               link;
+    logic               aside;
     issue_t             issue;
     logic               rec_push;
     rec_op_e            rec_op;
@@ -140,6 +144,8 @@ package eu_seq_pkg;
     logic               rebuild_push;
     logic               stop_set;
     logic               stop_clear;
+    logic               count_up;
+    logic               count_down;
     eu_seq_evt_t        evt;
   } step_action_t;
 

@@ -37,6 +37,7 @@ module eu_seq_step
   logic                success;
   logic                first_read;
   logic                busy;
+  logic                holds_soft;
   pool_e               hard_pool;
 
   assign retry_limit = (retry_count > RETRY_MAX) ? RETRY_MAX : retry_count;
@@ -211,6 +212,20 @@ module eu_seq_step
         nxt.queued = 1'b0;
       end
 
+      // A held read with sensings leaves for its die queue, or is dropped once ended
+      EV_LEAVE: begin
+        nxt.aside = 1'b0;
+        if (old.ended) begin
+          nxt.queued = 1'b0;
+        end else begin
+          act.link           = 1'b1;
+          act.issue.offset   = offset_of(old.ptype, old.read_index);
+          act.issue.retries  = old.retries;
+          act.issue.pool     = POOL_SOFT;
+          act.issue.sensings = 1'b1;
+        end
+      end
+
       EV_DROP, EV_MS_DROP: begin
         nxt.decoding     = 1'b0;
         act.release_slot = 1'b1;
@@ -332,7 +347,9 @@ module eu_seq_step
       nxt.read_index     = hard_index;
       nxt.sensings       = upfront;
       nxt.queued         = 1'b1;
-      act.link           = 1'b1;
+      nxt.aside          = upfront;
+      act.aside          = upfront;
+      act.link           = !upfront;
       act.issue.offset   = offset_of(old.ptype, hard_index);
       act.issue.retries  = '0;
       act.issue.pool     = upfront ? POOL_SOFT : hard_pool;
@@ -391,7 +408,8 @@ module eu_seq_step
         nxt.read_index     = old.low_index;
         nxt.sensings       = 1'b1;
         nxt.queued         = 1'b1;
-        act.link           = 1'b1;
+        nxt.aside          = 1'b1;
+        act.aside          = 1'b1;
         act.issue.offset   = offset_of(old.ptype, old.low_index);
         act.issue.retries  = old.retries;
         act.issue.pool     = POOL_SOFT;
@@ -413,6 +431,18 @@ module eu_seq_step
         nxt.done = 1'b1;
       end
     end
+
+    // Soft slot spoken for. A job queued for eu_ms counts until its min-sum
+    // outcome even once ended, because its slot still waits for eu_llr.
+    if (nxt.ended || nxt.done) begin
+      holds_soft = nxt.soft_decode && nxt.decoding;
+    end else begin
+      holds_soft = nxt.sensings && (nxt.decoding || nxt.held ||
+          (nxt.rung == RUNG_SOFT && ((nxt.queued && !nxt.aside) || nxt.hard_out)));
+    end
+    nxt.counted = holds_soft;
+    act.count_up = holds_soft && !old.counted;
+    act.count_down = !holds_soft && ev.kind != EV_REQ && old.counted;
 
     act.recover_start = !old.recovering && nxt.recovering;
     act.release_index = (ev.kind == EV_DROP || ev.kind == EV_MS_DROP) ? ev.slot : nxt.slot;

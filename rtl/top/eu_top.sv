@@ -368,7 +368,8 @@ module eu_top
   eu_seq #(
     .NUM_JOBS(NUM_JOBS),
     .NUM_DIES(NUM_DIES),
-    .NUM_ACC (NUM_ACC)
+    .NUM_ACC (NUM_ACC),
+    .NUM_SOFT(SOFT_SLOTS)
   ) u_seq (
     .clk             (clk),
     .rst_n           (rst_n),

@@ -16,6 +16,7 @@ module tb_seq;
   localparam int NUM_JOBS = 64;
   localparam int NUM_DIES = 32;
   localparam int NUM_ACC = 1;
+  localparam int NUM_SOFT = 2;
   localparam longint WATCHDOG = 64'd400_000;
   localparam int PRINT_MAX = 20;
   localparam int TICK = 10;
@@ -120,6 +121,9 @@ module tb_seq;
   int                                patrol_refused;
   int                                refused_before;
 
+  // Min-sum dispatch held off
+  logic                              ms_stall;
+
   // Media and neighbour state
   mode_e                             die_mode       [  NUM_DIES];
   bit                                die_hold       [  NUM_DIES];
@@ -179,7 +183,8 @@ module tb_seq;
   eu_seq #(
       .NUM_JOBS(NUM_JOBS),
       .NUM_DIES(NUM_DIES),
-      .NUM_ACC (NUM_ACC)
+      .NUM_ACC (NUM_ACC),
+      .NUM_SOFT(NUM_SOFT)
   ) u_seq (
       .clk             (clk),
       .rst_n           (rst_n),
@@ -419,7 +424,7 @@ module tb_seq;
   // ---------------------------------------------------------------------------
   assign desc_ready        = 1'b1;
   assign bf_dispatch.ready = 1'b1;
-  assign ms_dispatch.ready = 1'b1;
+  assign ms_dispatch.ready = !ms_stall;
   assign status_req.ready  = 1'b1;
 
   function automatic note_result_e decode_result(input int job);
@@ -750,6 +755,7 @@ module tb_seq;
     member_status = 0;
     rb_result = NOTE_DONE;
     rb_requests = 0;
+    ms_stall = 1'b0;
     foreach (die_mode[d]) die_mode[d] = MODE_CLEAN;
     die_mode[1]          = MODE_DECODE;
     die_mode[2]          = MODE_FAIL;
@@ -890,6 +896,42 @@ module tb_seq;
     end
     idle(20000);
     for (int tag = 12; tag < 16; tag++) check_soft_offset(tag);
+    cfg.retry_count <= 4'd1;
+    repeat (4) @(posedge clk);
+
+    // Soft rung reads wait aside while every soft slot is spoken for, and a
+    // later hard read of the same die still leaves
+    cfg.retry_count <= 4'd0;
+    ms_stall        <= 1'b1;
+    repeat (4) @(posedge clk);
+    for (int die = 24; die < 27; die++) die_mode[die] = MODE_FAIL;
+    host(20, 24, 40);
+    host(21, 25, 40);
+    repeat (400) @(posedge clk);
+    check(u_seq.soft_held == (JOB_W + 1)'(NUM_SOFT), $sformatf(
+          "two jobs queued for eu_ms hold every soft slot (%0d spoken for)", u_seq.soft_held));
+    host(22, 26, 40);
+    repeat (400) @(posedge clk);
+    check(issued.exists(22) && issued[22].size() == 1 && !issued[22][0].sensings,
+          "soft rung read held while every soft slot is spoken for");
+    check(u_seq.aside_valid && int'(job_tag[int'(u_seq.aside_job)]) == 22,
+          "held read waits at the head of the aside queue");
+    host(23, 26, 41);
+    repeat (400) @(posedge clk);
+    check(issued.exists(23) && issued[23].size() == 1 && !issued[23][0].sensings,
+          "hard read of the die of a held read leaves");
+    check(issued[22].size() == 1, "held read still waits with no room");
+    ms_stall <= 1'b0;
+    idle(20000);
+    check(issued[22].size() == 2 && issued[22][1].sensings,
+          "held soft rung read leaves once room opens");
+    check(issued[23].size() == 2 && issued[23][1].sensings,
+          "second held soft rung read leaves in turn");
+    for (int tag = 20; tag < 24; tag++) begin
+      check(done_as(tag, OUTCOME_UNCORRECTABLE, PATH_MS), $sformatf(
+            "tag %0d uncorrectable with the min-sum path after a held soft rung", tag));
+    end
+    check(u_seq.soft_held == '0, "no soft slot spoken for once idle");
     cfg.retry_count <= 4'd1;
     repeat (4) @(posedge clk);
 
