@@ -99,7 +99,10 @@ of a descriptor's planes it must hold a slot credit of ``desc_pool``, and
 every pulse of ``slot_credit[p]`` grants one credit of pool p. For a
 descriptor with sensings the die performs all three sensings before the
 transfer, and the sequencer then spends one soft credit and delivers planes 0,
-1 and 2 back to back, with no other plane between them.
+1 and 2 back to back, with no other plane between them. The block holds a
+descriptor with sensings back while the soft slots spoken for leave no room
+(functional specification, section 4), so that the die waits for this credit
+without waiting for a decoder, except in the one case that section names.
 
 ================= === ===== ==========================================================
 Port              Dir Width Description

@@ -288,6 +288,8 @@ following rules give.
 
 After a failed first read with sensings the ladder goes on at Retry 1 (at the
 Soft rung when the retry count is zero), and after the Soft rung at Rebuild.
+A read with sensings is linked onto its die's queue only once the soft slots
+spoken for leave room (section 4), and its deadline runs while it is held.
 
 The hard slot of a read with sensings stays bound until the second sensing
 plane has been written, and a release that reaches ``eu_ingress`` earlier
@@ -330,7 +332,33 @@ every free slot of that pool, as a one-cycle pulse on ``slot_credit``. After
 reset it grants one credit of each pool a cycle until every slot has been
 granted. The sequencer spends one credit of the descriptor's pool before it
 starts the transfer of a descriptor's planes, and one soft credit covers all
-three planes of a soft read. Descriptors therefore never wait for a slot.
+three planes of a soft read. A die waits for that credit after its sensings,
+so ``eu_seq`` sends reads such that the wait does not depend on a decoder. A
+normal-pool plane waits at most for ``eu_bf``, which frees its slot once the
+plane is loaded. A rebuild-pool read never waits for a slot, because at most 4
+member jobs of an accumulator are in flight (section 10.2), which is no more
+than the rebuild slots of the build. A soft slot can wait for ``eu_ms``, so
+``eu_seq`` counts the soft slots spoken for. A job is counted in the following
+cases.
+
+* From a verdict of its read with sensings that needs decoding until its step
+  ends. A job queued for ``eu_ms`` stays counted until its min-sum outcome,
+  also once it has ended. ``eu_seq`` does not see ``eu_llr`` free the slot, so
+  the count can exceed the slots held by up to the number of min-sum decoders.
+* For a Soft rung read, from the cycle in which it leaves the held queue until
+  its verdict or failed hard plane, because its job has already failed a
+  decode and will very likely wait for ``eu_ms``.
+
+Every read with sensings waits in a queue of held reads in ``eu_seq``, in
+arrival order, and is linked onto its die's queue only while the count is
+below the soft slots of the build. A held read is not in its die's queue, so
+the die's other descriptors still leave. The head leaves at once when its job
+has ended, and a leave follows the previous one after 4 cycles or more. The
+first read with sensings of a block at or over the break-even threshold is not
+counted before its verdict, which keeps the rate of section 3.3. One case is
+therefore left open: when such a read needs decoding and fails ``eu_bf``, it
+can hold the last free soft slot while another read with sensings is at its
+die, and that die waits until ``eu_ms`` takes a job.
 
 A slot is freed when its contents have been consumed: after the last clean
 beat has been read for the host, after the last beat has been loaded into a
