@@ -352,8 +352,9 @@ cases.
 Every read with sensings waits in a queue of held reads in ``eu_seq``, in
 arrival order, and is linked onto its die's queue only while the count is
 below the soft slots of the build. A held read is not in its die's queue, so
-the die's other descriptors still leave. The head leaves at once when its job
-has ended, and a leave follows the previous one after 4 cycles or more. The
+the die's other descriptors still leave. A head whose job has ended leaves
+whatever the count, and a leave follows the previous one after 4 cycles or
+more. The
 first read with sensings of a block at or over the break-even threshold is not
 counted before its verdict, which keeps the rate of section 3.3. One case is
 therefore left open: when such a read needs decoding and fails ``eu_bf``, it
