@@ -28,6 +28,9 @@ module eu_seq
     input  logic                 die_credit_valid,
     input  logic     [DIE_W-1:0] die_credit_die,
 
+    // Soft slot freed by eu_llr
+    input logic llr_release,
+
     // Unit links
     eu_ctx_if.src         ctx,
     eu_verdict_if.dst     verdict,
@@ -51,6 +54,7 @@ module eu_seq
   localparam int JOB_IDX_W = $clog2(NUM_JOBS);
   localparam int COUNT_W = JOB_W + 1;
   localparam int LOOKUP_W = $clog2(LOOKUP_CAP + 1);
+  localparam int HELD_W = $clog2(NUM_JOBS + 1);
 
   localparam logic [LOOKUP_W-1:0] LOOKUP_CAP_C = LOOKUP_W'(LOOKUP_CAP);
   localparam logic [COUNT_W-1:0] SOFT_LIMIT = COUNT_W'(NUM_SOFT);
@@ -136,7 +140,9 @@ module eu_seq
   logic                                          aside_valid;
   logic            [                  JOB_W-1:0] aside_job;
   logic                                          aside_ended;
-  logic            [                COUNT_W-1:0] soft_held;
+  logic                                          llr_release_q;
+  logic            [                COUNT_W-1:0] job_held;
+  logic            [                 HELD_W-1:0] ms_held;
   logic                                          soft_room;
   logic            [                        1:0] leave_gap;
   logic                                          leave_valid;
@@ -391,8 +397,10 @@ module eu_seq
   // ---------------------------------------------------------------------------
   // A read with sensings waits here in arrival order and joins its die queue
   // only while fewer than NUM_SOFT soft slots are spoken for, so no die senses
-  // a read that must then wait for eu_llr to free a slot. After a leave the
-  // next one waits LEAVE_GAP cycles, until the count includes that leave.
+  // a read that must then wait for eu_llr to free a slot. job_held counts the
+  // jobs of eu_seq_step, ms_held the jobs queued for eu_ms until eu_llr frees
+  // their slot or an ended one is dropped. After a leave the next one waits
+  // LEAVE_GAP cycles, until the count includes that leave.
   eu_fifo #(
       .WIDTH(JOB_W),
       .DEPTH(NUM_JOBS)
@@ -412,14 +420,19 @@ module eu_seq
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      soft_held   <= '0;
-      soft_room   <= 1'b0;
-      leave_gap   <= '0;
-      aside_ended <= 1'b0;
+      llr_release_q <= 1'b0;
+      job_held      <= '0;
+      ms_held       <= '0;
+      soft_room     <= 1'b0;
+      leave_gap     <= '0;
+      aside_ended   <= 1'b0;
     end else begin
-      soft_held <= soft_held + COUNT_W'(c_valid && c_act.count_up) -
+      llr_release_q <= llr_release;
+      job_held <= job_held + COUNT_W'(c_valid && c_act.count_up) -
           COUNT_W'(c_valid && c_act.count_down);
-      soft_room <= (soft_held < SOFT_LIMIT);
+      ms_held <= ms_held + HELD_W'(c_valid && c_act.ms_push) -
+          HELD_W'(c_valid && c_act.ms_gone) - HELD_W'(llr_release_q);
+      soft_room <= (job_held + COUNT_W'(ms_held) < SOFT_LIMIT);
       if (take_leave) begin
         leave_gap <= LEAVE_GAP;
       end else if (leave_gap != '0) begin

@@ -118,7 +118,9 @@ module eu_seq_chk
     input logic             aside_valid,
     input logic [JOB_W-1:0] aside_job,
     input logic             take_leave,
-    input logic [  JOB_W:0] soft_held
+    input logic [  JOB_W:0] job_held,
+    input logic [  JOB_W:0] ms_held,
+    input logic             llr_release
     /* verilator lint_on UNUSEDSIGNAL */
 );
 
@@ -620,6 +622,7 @@ module eu_seq_chk
   logic [NUM_JOBS-1:0] counted_seen;
   logic [NUM_JOBS-1:0] in_aside;
   logic [     JOB_W:0] counted_total;
+  logic [     JOB_W:0] in_ms_total;
   logic                c_leave;
   logic [         1:0] leaves_open;
   logic [     JOB_W:0] spoken_open;
@@ -648,16 +651,26 @@ module eu_seq_chk
 
   always_comb begin
     counted_total = '0;
+    in_ms_total   = '0;
     for (int j = 0; j < NUM_JOBS; j++) begin
       counted_total = counted_total + (JOB_W + 1)'(counted_seen[j]);
+      in_ms_total   = in_ms_total + (JOB_W + 1)'(in_ms[j]);
     end
   end
 
   assign leaves_open = 2'(b_valid && b_ev.kind == EV_LEAVE) + 2'(c_leave);
-  assign spoken_open = soft_held + (JOB_W + 1)'(leaves_open);
+  assign spoken_open = job_held + ms_held + (JOB_W + 1)'(leaves_open);
 
   a_count_total :
-  assert property (@(posedge clk) disable iff (!rst_n) soft_held == counted_total);
+  assert property (@(posedge clk) disable iff (!rst_n) job_held == counted_total);
+
+  // Every job in the min-sum dispatch queue holds its slot, and eu_llr frees
+  // only slots of jobs it was given
+  a_ms_held :
+  assert property (@(posedge clk) disable iff (!rst_n) ms_held >= in_ms_total);
+
+  a_ms_release :
+  assert property (@(posedge clk) disable iff (!rst_n) llr_release |-> ms_held != '0);
 
   a_count_step :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -670,7 +683,7 @@ module eu_seq_chk
 
   a_count_idle :
   assert property (@(posedge clk) disable iff (!rst_n)
-      active_jobs == '0 && !b_valid && !c_valid |-> soft_held == '0);
+      active_jobs == '0 && !b_valid && !c_valid |-> job_held == '0 && ms_held == '0);
 
   // A leave is decided on the count of the cycle before, which must hold
   // every earlier leave
@@ -1006,5 +1019,7 @@ bind eu_seq eu_seq_chk #(
     .aside_valid(aside_valid),
     .aside_job(aside_job),
     .take_leave(take_leave),
-    .soft_held(soft_held)
+    .job_held(job_held),
+    .ms_held((JOB_W + 1)'(ms_held)),
+    .llr_release(llr_release_q)
 );

@@ -146,6 +146,7 @@ package eu_seq_pkg;
     logic               stop_clear;
     logic               count_up;
     logic               count_down;
+    logic               ms_gone;
     eu_seq_evt_t        evt;
   } step_action_t;
 

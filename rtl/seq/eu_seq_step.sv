@@ -229,6 +229,7 @@ module eu_seq_step
       EV_DROP, EV_MS_DROP: begin
         nxt.decoding     = 1'b0;
         act.release_slot = 1'b1;
+        act.ms_gone      = (ev.kind == EV_MS_DROP);
       end
 
       // -----------------------------------------------------------------------
@@ -432,14 +433,10 @@ module eu_seq_step
       end
     end
 
-    // Soft slot spoken for. A job queued for eu_ms counts until its min-sum
-    // outcome even once ended, because its slot still waits for eu_llr.
-    if (nxt.ended || nxt.done) begin
-      holds_soft = nxt.soft_decode && nxt.decoding;
-    end else begin
-      holds_soft = nxt.sensings && (nxt.decoding || nxt.held ||
-          (nxt.rung == RUNG_SOFT && ((nxt.queued && !nxt.aside) || nxt.hard_out)));
-    end
+    // Soft slot spoken for, until the job is queued for eu_ms
+    holds_soft = !nxt.ended && !nxt.done && nxt.sensings && !nxt.soft_decode &&
+        (nxt.decoding || nxt.held ||
+        (nxt.rung == RUNG_SOFT && ((nxt.queued && !nxt.aside) || nxt.hard_out)));
     nxt.counted = holds_soft;
     act.count_up = holds_soft && !old.counted;
     act.count_down = !holds_soft && ev.kind != EV_REQ && old.counted;

@@ -191,6 +191,7 @@ module eu_top
   eu_xor_stat_t     xor_stat;
   eu_patrol_stat_t  patrol_stat;
   logic [DEADLINE_W-1:0] time_us;
+  logic                  llr_release;
 
   eu_req_t     req;
   eu_desc_t    desc;
@@ -296,6 +297,9 @@ module eu_top
     .llr     (llr_link)
   );
 
+  // Soft slot freed by eu_llr, for the soft slot count of eu_seq
+  assign llr_release = bulk_client[1].req && bulk_client[1].gnt && bulk_client[1].rel;
+
   for (genvar i = 0; i < NUM_MS; i++) begin : g_ms
     eu_ms u_ms (
       .clk  (clk),
@@ -389,6 +393,7 @@ module eu_top
     .rel             (seq_rel),
     .bf_dispatch     (bf_dispatch),
     .ms_dispatch     (ms_dispatch),
+    .llr_release     (llr_release),
     .note            (note),
     .status_req      (status_req),
     .gate_clr        (gate_clr),

@@ -20,7 +20,8 @@ module eu_seq_sweep_formal
     input eu_req_t                      req,
     input logic                         desc_ready,
     input logic                         die_credit_valid,
-    input logic        [     DIE_W-1:0] die_credit_die
+    input logic        [     DIE_W-1:0] die_credit_die,
+    input logic                         llr_release
 );
 
   logic         req_ready;
@@ -71,6 +72,7 @@ module eu_seq_sweep_formal
       .rel             (rel),
       .bf_dispatch     (bf_dispatch),
       .ms_dispatch     (ms_dispatch),
+      .llr_release     (llr_release),
       .note            (note),
       .status_req      (status_req),
       .gate_clr        (gate_clr),

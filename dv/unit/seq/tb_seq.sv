@@ -121,8 +121,9 @@ module tb_seq;
   int                                patrol_refused;
   int                                refused_before;
 
-  // Min-sum dispatch held off
+  // Min-sum dispatch held off, and the slot freed by eu_llr at dispatch
   logic                              ms_stall;
+  logic                              llr_release;
 
   // Media and neighbour state
   mode_e                             die_mode       [  NUM_DIES];
@@ -204,6 +205,7 @@ module tb_seq;
       .rel             (rel),
       .bf_dispatch     (bf_dispatch),
       .ms_dispatch     (ms_dispatch),
+      .llr_release     (llr_release),
       .note            (note),
       .status_req      (status_req),
       .gate_clr        (gate_clr),
@@ -425,6 +427,7 @@ module tb_seq;
   assign desc_ready        = 1'b1;
   assign bf_dispatch.ready = 1'b1;
   assign ms_dispatch.ready = !ms_stall;
+  assign llr_release       = ms_dispatch.valid && ms_dispatch.ready;
   assign status_req.ready  = 1'b1;
 
   function automatic note_result_e decode_result(input int job);
@@ -908,8 +911,9 @@ module tb_seq;
     host(20, 24, 40);
     host(21, 25, 40);
     repeat (400) @(posedge clk);
-    check(u_seq.soft_held == (JOB_W + 1)'(NUM_SOFT), $sformatf(
-          "two jobs queued for eu_ms hold every soft slot (%0d spoken for)", u_seq.soft_held));
+    check(int'(u_seq.job_held) + int'(u_seq.ms_held) == NUM_SOFT, $sformatf(
+          "two jobs queued for eu_ms hold every soft slot (%0d and %0d spoken for)",
+          u_seq.job_held, u_seq.ms_held));
     host(22, 26, 40);
     repeat (400) @(posedge clk);
     check(issued.exists(22) && issued[22].size() == 1 && !issued[22][0].sensings,
@@ -931,7 +935,7 @@ module tb_seq;
       check(done_as(tag, OUTCOME_UNCORRECTABLE, PATH_MS), $sformatf(
             "tag %0d uncorrectable with the min-sum path after a held soft rung", tag));
     end
-    check(u_seq.soft_held == '0, "no soft slot spoken for once idle");
+    check(u_seq.job_held == '0 && u_seq.ms_held == '0, "no soft slot spoken for once idle");
     cfg.retry_count <= 4'd1;
     repeat (4) @(posedge clk);
 
