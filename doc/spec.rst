@@ -342,9 +342,9 @@ than the rebuild slots of the build. A soft slot can wait for ``eu_ms``, so
 cases.
 
 * From a verdict of its read with sensings that needs decoding until its step
-  ends. A job queued for ``eu_ms`` stays counted until its min-sum outcome,
-  also once it has ended. ``eu_seq`` does not see ``eu_llr`` free the slot, so
-  the count can exceed the slots held by up to the number of min-sum decoders.
+  ends or the job is queued for ``eu_ms``.
+* From its entry into the min-sum dispatch queue until ``eu_llr`` frees its
+  slot, or until it is dropped from that queue once ended.
 * For a Soft rung read, from the cycle in which it leaves the held queue until
   its verdict or failed hard plane, because its job has already failed a
   decode and will very likely wait for ``eu_ms``.
@@ -354,12 +354,12 @@ arrival order, and is linked onto its die's queue only while the count is
 below the soft slots of the build. A held read is not in its die's queue, so
 the die's other descriptors still leave. A head whose job has ended leaves
 whatever the count, and a leave follows the previous one after 4 cycles or
-more. The
-first read with sensings of a block at or over the break-even threshold is not
-counted before its verdict, which keeps the rate of section 3.3. One case is
-therefore left open: when such a read needs decoding and fails ``eu_bf``, it
-can hold the last free soft slot while another read with sensings is at its
-die, and that die waits until ``eu_ms`` takes a job.
+more. The first read with sensings of a block at or over the break-even
+threshold is not counted before its verdict, which keeps the rate of section
+3.3. One case is therefore left open: when such a read needs decoding and
+fails ``eu_bf``, it can hold the last free soft slot while another read with
+sensings is at its die, and that die then waits until ``eu_llr`` frees a slot
+for ``eu_ms``.
 
 A slot is freed when its contents have been consumed: after the last clean
 beat has been read for the host, after the last beat has been loaded into a
