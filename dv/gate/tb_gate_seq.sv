@@ -39,6 +39,7 @@ module tb_gate_seq;
   eu_desc_t                             desc;
   logic                                 die_credit_valid;
   logic           [        DIE_W-1:0] die_credit_die;
+  logic                                 llr_release;
 
   logic                                 ctx_valid;
   logic                                 ctx_ended;
@@ -165,6 +166,7 @@ module tb_gate_seq;
       .desc                  (desc),
       .die_credit_valid      (die_credit_valid),
       .die_credit_die        (die_credit_die),
+      .llr_release           (llr_release),
       .\ctx.valid            (ctx_valid),
       .\ctx.ended            (ctx_ended),
       .\ctx.job              (ctx_job),
@@ -416,6 +418,7 @@ module tb_gate_seq;
     desc_ready       = 1'bx;
     die_credit_valid = 1'bx;
     die_credit_die   = 'x;
+    llr_release      = 1'bx;
     verdict_valid    = 1'bx;
     verdict_job      = 'x;
     verdict_slot     = 'x;
@@ -477,6 +480,7 @@ module tb_gate_seq;
     desc_ready       <= 1'b0;
     die_credit_valid <= 1'b0;
     die_credit_die   <= '0;
+    llr_release      <= 1'b0;
     verdict_valid    <= 1'b0;
     verdict_job      <= '0;
     verdict_slot     <= '0;
