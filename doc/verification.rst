@@ -704,6 +704,10 @@ deadline_bound      Random traffic over the ladder with patrol running, explicit
                     deadlines, a 20 us guard and 90 % host acceptance: every
                     completion before its deadline, and no host read behind more
                     than one patrol sensing
+soft_room           Clean reads of every die whose read with sensings finds the soft
+                    slots held for eu_ms, each done within the allowance of section
+                    3.2 of a clean read of an idle die sent with them, and the heavy
+                    jobs uncorrectable by min-sum at the Soft rung
 =================== =================================================================
 
 The following tests run on the small build only.

@@ -76,6 +76,9 @@ TOP_CASES += patrol_preempt patrol_count patrol_skip patrol_threshold deadline_b
 TOP_CASES += rebuild_guard rebuild_stale_parity
 # Bimodal throughput: 31 s and 14 s
 TOP_CASES += throughput_bimodal
+# Clean reads of dies whose reads with sensings find the soft slots held for
+# eu_ms: CPU_LARGE s and CPU_SMALL s
+TOP_CASES += soft_room
 
 # Small build only: rebuild_odd_s2 25 s, patrol_preempt_s2 22 s,
 # rebuild_member_sensings 10 s, rebuild_member_ms 13 s, rebuild_group_write 21 s,

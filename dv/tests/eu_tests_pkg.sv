@@ -25,6 +25,7 @@ package eu_tests_pkg;
   `include "eu_test_guard.svh"
   `include "eu_test_gate.svh"
   `include "eu_test_reset_every_rung.svh"
+  `include "eu_test_soft_room.svh"
 
   function automatic eu_test make_test(string name, eu_env env);
     eu_test_smoke            smoke;
@@ -52,6 +53,7 @@ package eu_tests_pkg;
     eu_test_sensing_error    sensing_error;
     eu_test_soft_timing      soft_timing;
     eu_test_soft_rate        soft_rate;
+    eu_test_soft_room        soft_room;
     eu_test_record_wb_wait      record_wb_wait;
     eu_test_record_flush_merge  record_flush_merge;
     eu_test_record_refetch_err  record_refetch_err;
@@ -189,6 +191,10 @@ package eu_tests_pkg;
       "soft_rate": begin
         soft_rate = new(env);
         return soft_rate;
+      end
+      "soft_room": begin
+        soft_room = new(env);
+        return soft_room;
       end
       "record_wb_wait": begin
         record_wb_wait = new(env);
