@@ -664,6 +664,25 @@ or says that none exists yet.
        commit 826da47 passed in 29 min 35 s, under the 30 minutes with no
        margin, and the unoptimized unit benches of section 2 of the plan
        save an estimated 320 s of CPU more
+   * - R54
+     - A read with sensings is issued to its die while every soft slot holds
+       planes that wait for eu_ms. The channel sequencer senses it and then
+       waits for a soft slot credit before the transfer (interface
+       description, section 2.4), so the die stops and the clean reads queued
+       behind it on that die wait for a soft slot to free, although a
+       descriptor should never wait for a slot (functional specification,
+       section 4). With six heavy
+       reads on the small build (RETRY_COUNT 0, MS_LIMITS 12, 700 to 900 bit
+       errors a plane), the clean reads of the three stopped dies completed
+       4,039, 10,980 and 17,921 cycles after their requests, against 238 for
+       a clean read of an idle die sent with them. With 13 heavy reads on the
+       large build the three stopped dies took 4,302, 4,593 and 11,259
+       cycles, against 729 for the idle die.
+     - High
+     - eu_seq holds a read with sensings aside while the soft slots held for
+       eu_ms leave no room; see functional specification, section 4.
+     - ``top_small_soft_room`` and ``top_large_soft_room``, which fail on the
+       present design
 
 A further point from the recomputation of the budgets is kept as a
 requirement rather than a fault. Reads of blocks over the threshold carry

@@ -705,9 +705,9 @@ deadline_bound      Random traffic over the ladder with patrol running, explicit
                     completion before its deadline, and no host read behind more
                     than one patrol sensing
 soft_room           Clean reads of every die whose read with sensings finds the soft
-                    slots held for eu_ms, each done within the allowance of section
-                    3.2 of a clean read of an idle die sent with them, and the heavy
-                    jobs uncorrectable by min-sum at the Soft rung
+                    slots held for eu_ms, each done within an allowance of a clean
+                    read of an idle die sent with them, and the heavy jobs
+                    uncorrectable by min-sum at the Soft rung
 =================== =================================================================
 
 The following tests run on the small build only.
@@ -755,6 +755,41 @@ one iteration. The codewords come in pairs of one of each in random order, and
 the warm-up ahead of the measurement is a whole number of pairs, so the
 measured codewords average exactly five model iterations. The test checks the
 iteration count that the scoreboard's model gives for every delivered plane.
+
+In ``soft_room`` each of the heavy reads, six on the small build and 13 on
+the large one, has a die of its own, and each of its planes carries 700 to
+900 bit errors. RETRY_COUNT is 0 and MS_LIMITS 12, so every heavy job reads
+once hard and once with sensings at the Soft rung, and the model fails both
+decoders on it. A sensing of the die model takes 20 cycles, and the first beat
+of a read follows its last sensing by 0 to 20 cycles. The clean reads of every
+heavy die and of one idle die are requested together once three conditions
+hold: every heavy hard plane is in, as many Soft-rung reads as there are soft
+slots and eu_ms decoders together have all their planes in, and every eu_bf
+decode of a heavy plane is over even if one instance took all of them in
+turn (section 6.7 of the functional specification, at the largest iteration
+count of the model). From then on the soft slots hold planes that wait for
+eu_ms. Each clean read is timed from its request handshake to its last host
+beat, and a clean read of a heavy die may take longer than the idle-die read
+by the allowance of the following table, where H is the number of heavy dies.
+
+============================ ==================== ==========================================
+Term                         Cycles               Reason
+============================ ==================== ==========================================
+Sensings of the read ahead   3 x 40               A read with sensings ahead on the same die
+Transfer of the read ahead   3 x 73               Its three planes back to back (interface
+                                                  description, section 2.4)
+Other clean reads            H x 73               One plane each on the one read stream
+Soft transfers               NUM_MS x 3 x 73      A read with sensings let through by each
+                                                  eu_ms that frees a soft slot
+Host port                    65                   One other completion open beside it
+Spread                       40 + 20 + 2 (H + 1)  Record fetch and sensing latency of the
+                                                  models, one request and one descriptor a
+                                                  cycle
+============================ ==================== ==========================================
+
+The allowance is 1,135 cycles on the small build and 1,879 on the large one.
+On the present design the test fails on both builds with the figures of
+finding R54 of the design review.
 
 The case numbers are those of section 9.3 of the functional specification.
 The top level cannot see the cycle in which a port hands an operation to the

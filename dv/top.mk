@@ -77,7 +77,7 @@ TOP_CASES += rebuild_guard rebuild_stale_parity
 # Bimodal throughput: 31 s and 14 s
 TOP_CASES += throughput_bimodal
 # Clean reads of dies whose reads with sensings find the soft slots held for
-# eu_ms: CPU_LARGE s and CPU_SMALL s
+# eu_ms: 42 s and 21 s
 TOP_CASES += soft_room
 
 # Small build only: rebuild_odd_s2 25 s, patrol_preempt_s2 22 s,
