@@ -677,7 +677,8 @@ or says that none exists yet.
        4,039, 10,980 and 17,921 cycles after their requests, against 238 for
        a clean read of an idle die sent with them. With 13 heavy reads on the
        large build the three stopped dies took 4,302, 4,593 and 11,259
-       cycles, against 729 for the idle die.
+       cycles, against 729 for the idle die (``make
+       test-top_small_soft_room`` and ``make test-top_large_soft_room``).
      - High
      - eu_seq holds a read with sensings aside while the soft slots held for
        eu_ms leave no room; see functional specification, section 4.
