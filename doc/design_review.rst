@@ -668,25 +668,30 @@ or says that none exists yet.
        margin, and the unoptimized unit benches of section 2 of the plan
        save an estimated 320 s of CPU more
    * - R54
-     - A read with sensings is issued to its die while every soft slot holds
-       planes that wait for eu_ms. The channel sequencer senses it and then
-       waits for a soft slot credit before the transfer (interface
-       description, section 2.4), so the die stops and the clean reads queued
-       behind it on that die wait for a soft slot to free, although a
-       descriptor should never wait for a slot (functional specification,
-       section 4). With six heavy
-       reads on the small build (RETRY_COUNT 0, MS_LIMITS 12, 700 to 900 bit
-       errors a plane), the clean reads of the three stopped dies completed
-       4,039, 10,980 and 17,921 cycles after their requests, against 238 for
-       a clean read of an idle die sent with them. With 13 heavy reads on the
-       large build the three stopped dies took 4,302, 4,593 and 11,259
-       cycles, against 729 for the idle die (``make
-       test-top_small_soft_room`` and ``make test-top_large_soft_room``).
+     - A read with sensings was sent to its die while every soft slot held
+       planes that waited for eu_ms. The channel sequencer sensed it and then
+       waited for a soft slot credit before the transfer (interface
+       description, section 2.4), so the die stopped and the clean reads
+       queued behind it on that die waited for eu_ms to take a codeword. With
+       six heavy reads on the small build (RETRY_COUNT 0, MS_LIMITS 12, 700 to
+       900 bit errors a plane), the clean reads of the three stopped dies
+       completed 4,039, 10,980 and 17,921 cycles after their requests, against
+       238 for a clean read of an idle die sent with them, and 4,302, 4,593
+       and 11,259 cycles against 729 with 13 heavy reads on the large build.
      - High
-     - eu_seq holds a read with sensings aside while the soft slots held for
-       eu_ms leave no room; see functional specification, section 4.
-     - ``top_small_soft_room`` and ``top_large_soft_room``, which fail on the
-       present design
+     - eu_seq keeps every read with sensings in a queue of held reads and
+       links it onto its die's queue only while the soft slots spoken for
+       are fewer than the soft slots of the build (functional specification,
+       section 4). A held read is in no die queue, so the die's other
+       descriptors still leave. A first read with sensings of a block over
+       the threshold is counted only from its verdict, to keep the rate of
+       section 3.3, and the one case this leaves open is a known issue.
+     - ``make test-top_small_soft_room`` and ``make
+       test-top_large_soft_room``: every clean read of a heavy die within
+       its allowance, at most 643 cycles against a bound of 1,346 on the
+       small build and 1,162 against 2,539 on the large, and both fail on
+       the earlier design. ``make test-seq_kinds`` holds a Soft rung read
+       while eu_ms is stalled and lets a later hard read of its die leave
 
 A further point from the recomputation of the budgets is kept as a
 requirement rather than a fault. Reads of blocks over the threshold carry
