@@ -791,8 +791,11 @@ Spread                       40 + 20 + 2 (H + 1)  Record fetch and sensing laten
 ============================ ==================== ==========================================
 
 The allowance is 1,135 cycles on the small build and 1,879 on the large one.
-On the present design the test fails on both builds with the figures of
-finding R54 of the design review.
+The test passes on both builds, with the worst clean read of a heavy die at
+643 cycles on the small build and 1,162 on the large one (``make
+test-top_small_soft_room``, ``make test-top_large_soft_room``). On the design
+before finding R54 of the design review it failed on both builds with the
+figures of that finding.
 
 The case numbers are those of section 9.3 of the functional specification.
 The top level cannot see the cycle in which a port hands an operation to the
@@ -922,9 +925,9 @@ following table.
 ============================================ ================================= ============== ======
 Target                                       Figure                            Requirement    Result
 ============================================ ================================= ============== ======
-``make test-top_large_deadline_bound``       Worst margin 18.45 us             0 us or more   PASS
+``make test-top_large_deadline_bound``       Worst margin 18.44 us             0 us or more   PASS
 ``make test-top_large_deadline_bound``       Patrol wait worst 1 sensing       At most 1      PASS
-``make test-top_small_deadline_bound``       Worst margin 30.07 us             0 us or more   PASS
+``make test-top_small_deadline_bound``       Worst margin 18.92 us             0 us or more   PASS
 ``make test-top_small_deadline_bound``       Patrol wait worst 1 sensing       At most 1      PASS
 ``make test-top_small_throughput``           1.395 M codewords a second        1.0 M          PASS
 ``make test-top_large_throughput_bimodal``   4.249 M codewords a second        3.5 M          PASS
@@ -2471,6 +2474,17 @@ today.
        2fbc1de, ``top_small_backpressure`` found the job table empty 654
        cycles after the last completion and ``top_small_deadline_bound`` 5
        cycles, both with seed 1.
+   * - First read with sensings that fails eu_bf
+     - The first read with sensings of a block at or over the break-even
+       threshold is counted among the soft slots spoken for only from its
+       verdict (functional specification, section 4), because counting it
+       through its sensings would cap the rate of section 3.3. When it leaves
+       the queue of held reads while one soft slot is free, another read with
+       sensings leaves before its verdict, and it then takes that slot, needs
+       decoding and fails eu_bf, the other read's die waits for a soft slot
+       until eu_llr reads a job for eu_ms, and the clean reads queued behind
+       it on that die wait too. No test makes this case. Closing it needs
+       either the rate cost or a change of the ladder of section 3.2.1.
    * - Patrol checks at the ports
      - ``eu_seq`` refuses a patrol request for a busy die at the handshake,
        which the ports do not show. The patrol model therefore only requires an idle cycle of the die at
@@ -2714,10 +2728,3 @@ today.
        within the 10-bit weight field of that size. No other unit bench has
        been run at a reduced size, and ``tb_lib_crc`` and
        ``tb_model_selftest`` run at Z = 256 only.
-   * - Assembled-top timing on the release sources
-     - ``make synth UNIT=eu_top_small`` on the present sources fails at
-       -2,200.2 ps with 7,173 failing endpoints, all from one stage-5
-       register of eu_ms_read to the hold registers of the 256 check-node
-       lanes (functional specification, section 13.6). The large build has
-       not been timed on these sources. Both met with the eu_ms netlist from
-       before the registered lane magnitudes.

@@ -138,7 +138,7 @@ machine. Each names the make target that measured it.
 | Large build simulation speed, 16,146 cycles on a shared 8-core machine | 785 cycles/s | | `make test-top_large_throughput` |
 | eu_ms cycles a codeword at 5 and at 20 model iterations, one codeword at a time | 3,043 and 11,242 | | `make test-ms_unit` |
 | Host reads of blocks over the break-even threshold, 4 us a sensing (large and small) | 1.83 M codewords/s | 1.8 M (input bound) | `make test-top_large_soft_rate`, `make test-top_small_soft_rate` |
-| Deadline bound, random traffic through every rung with patrol running and the host at 90 % acceptance, DEADLINE_GUARD 20 us, worst margin before the deadline (large, small) | 18.45 us, 30.07 us | 0 or more | `make test-top_large_deadline_bound`, `make test-top_small_deadline_bound` |
+| Deadline bound, random traffic through every rung with patrol running and the host at 90 % acceptance, DEADLINE_GUARD 20 us, worst margin before the deadline (large, small) | 18.44 us, 18.92 us | 0 or more | `make test-top_large_deadline_bound`, `make test-top_small_deadline_bound` |
 | Deadline bound, worst wait of a host read behind patrol sensings (large and small) | 1 sensing | at most 1 | `make test-top_large_deadline_bound`, `make test-top_small_deadline_bound` |
 | Min-sum frame error rate against floating sum-product, sigma 0.476 and 0.478, 2,000 codewords each on seeds 103 and 104 that no screening saw, log-sum check node, layers in the most-shared order (reference model, bit-exact to eu_ms in `make test-ms_unit`), table 15/4, offset 0 | 0.0455 against 0.0240, 0.1205 against 0.0545 (ratios 1.90 and 2.21) | at most 2 x | `make accuracy` |
 | RTL line and branch coverage merged over every `make test` run of both builds, after the listed exclusions | 95.0 % of lines (2,087 of 2,196), 97.8 % of branches (1,328 of 1,358) | 90 % each | `make coverage` |
@@ -198,6 +198,11 @@ with the figures (section 5, Known Issues).
 
 * Min-sum accuracy misses the target at sigma 0.478 (ratio 2.21), mostly
   because of the iteration limit of 20.
+* A first read with sensings of a block over the break-even threshold is
+  counted among the soft slots spoken for only from its verdict, to keep the
+  1.8 M rate. If it takes the last soft slot and fails eu_bf while another
+  read with sensings has already left for its die, that die waits for eu_ms.
+  No test makes this case.
 * Only eu_patrol, eu_rec_arb, eu_ms_unload, eu_xor, eu_precheck (Z = 64)
   and eu_llr (Z = 128) have passed `make pnr`. The other units have not been
   laid out. eu_ingress at Z = 64 failed setup by 446.1 ps at WC after clock
