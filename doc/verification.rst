@@ -733,6 +733,17 @@ gate_ladder         The identity, build and reset values of the register map, a
                     gate-level run (section 3.6.1)
 =================== =================================================================
 
+A deadline completion must be one zero beat with 0 iterations, and its path
+and retry count must be those of the rung that the job was on when the sweep
+marked it ended (bit-flipping for the Hard and Retry rungs, min-sum for the
+Soft rung and rebuild for the Rebuild rung). The scoreboard knows the rung of
+the job's last read but not the cycle of the sweep. Once that read has
+delivered its hard plane without completing the job, the job may already be
+on its next rung, so the path and retry count of either rung are accepted.
+The corrected-bit field of a deadline completion is not checked, because no
+decode completes the job and neither the interface description nor the
+functional specification gives a value for it.
+
 Every test ends with an idle check. Once the channel, host, DRAM and encoder
 models are idle, JOBS must read zero by the later of 32 cycles after that
 point and 750 cycles after the last completion. The 750 cycles are the stop
@@ -888,10 +899,13 @@ are in flight (those not yet read count as in flight) and a member first
 offered more than 2,000 cycles after an earlier member was erased. A parent
 whose stripe a test has made stale must return data that differ from the page
 written. A member of a parent that ended by its deadline may still issue reads
-for up to 20,000 cycles, and such reads are counted rather than predicted. The
-iteration and corrected-bit fields of an uncorrectable rebuild that had no
-rebuilt codeword are not checked, because section 10.2 of the functional
-specification does not give them.
+for up to 20,000 cycles, and such reads are counted rather than predicted.
+An uncorrectable completion with the rebuild path must carry 0 iterations in
+every case (section 2.6 of the interface description). Its corrected-bit
+field must be 0 when the rebuilt codeword failed the guard (section 10.2 of
+the functional specification). It is not checked when the rebuild aborted or
+the stripe had no other member, because no codeword reached the guard and
+neither document gives a value for that case.
 
 3.2.2 Patrol tests
 ''''''''''''''''''

@@ -504,11 +504,10 @@ class eu_scoreboard;
     p.iterations_known = 1'b1;
     stripes.others(job.stripe_group, job.die, others);
 
-    // A stripe without the failed die or without another member ends at once,
-    // with no decode behind its status either
+    // A stripe without the failed die or without another member ends at once.
+    // No codeword reaches the guard, so the corrected count is left to the design.
     if (!stripes.has(job.stripe_group, job.die) || others.size() == 0) begin
-      p.iterations_known = 1'b0;
-      p.corrected_known  = 1'b0;
+      p.corrected_known = 1'b0;
       return;
     end
 
@@ -533,11 +532,9 @@ class eu_scoreboard;
       end
     end
 
-    // An aborted rebuild gives no decode, so its iteration and bit counts are
-    // left to the design
+    // An aborted rebuild has no rebuilt codeword either
     if (failed) begin
-      p.iterations_known = 1'b0;
-      p.corrected_known  = 1'b0;
+      p.corrected_known = 1'b0;
       return;
     end
     if (open) begin
@@ -631,6 +628,7 @@ class eu_scoreboard;
         );
         eu_check::check(final_cycle + 2000 > due, what);
       end
+      judge_deadline(job, s, p);
       return;
     end
 
@@ -660,6 +658,51 @@ class eu_scoreboard;
                       "%s status completion is one zero beat (%0d beats)", who, c.beats.size()));
       judge_fields(job, c, p);
     end
+  endfunction
+
+  // A deadline completion carries 0 iterations and the path and retries of the
+  // job's rung when it was marked ended. The sweep marks it at some cycle of
+  // its pass, so once the last read has delivered a failure the job may
+  // already be on its next rung, and either rung is accepted. The corrected
+  // count is left to the design, because no decode completes the job.
+  function void judge_deadline(eu_job job, eu_pkg::eu_status_t s, eu_prediction p);
+    string         who = job.name();
+    int            count = job.reads.size();
+    int            retry_count = cfg.retry_count;
+    eu_pkg::path_e path_now = eu_pkg::PATH_BF;
+    eu_pkg::path_e path_next = eu_pkg::PATH_BF;
+    int            retries_now = 0;
+    int            retries_next = 0;
+    bit            moved = 1'b0;
+    string         what;
+
+    // Rung of the last read and the one after it
+    if (count > 0) begin
+      eu_read last = job.reads[count-1];
+      bit     finished = p.complete && p.read_index == count - 1 && p.path != eu_pkg::PATH_REBUILD
+          && p.outcome != eu_pkg::OUTCOME_UNCORRECTABLE;
+      retries_now  = count - 1 < retry_count ? count - 1 : retry_count;
+      retries_next = retries_now;
+      moved        = last.delivered && !finished;
+      if (last.soft_rung) begin
+        path_now  = eu_pkg::PATH_MS;
+        path_next = eu_pkg::PATH_REBUILD;
+        moved     = moved && job.stripe_en;
+      end else begin
+        path_next    = count <= retry_count ? eu_pkg::PATH_BF : eu_pkg::PATH_MS;
+        retries_next = count < retry_count ? count : retry_count;
+      end
+    end
+
+    eu_check::check(s.iterations == 0, $sformatf(
+                    "%s deadline completion iterations %0d, expected 0", who, s.iterations));
+    what = $sformatf("%s deadline completion path %0d, expected %s%s", who, s.path, path_now.name(),
+                     moved ? $sformatf(" or %s", path_next.name()) : "");
+    eu_check::check(s.path == path_now || (moved && s.path == path_next), what);
+    what = $sformatf("%s deadline completion retries %0d, expected %0d%s", who, s.retries,
+                     retries_now, moved ? $sformatf(" or %0d", retries_next) : "");
+    eu_check::check(int'(s.retries) == retries_now || (moved && int'(s.retries) == retries_next),
+                    what);
   endfunction
 
   function void judge_fields(eu_job job, eu_completion c, eu_prediction p);
