@@ -50,7 +50,9 @@ for SSD to Improve the Read Performance".
 * Job table with per-die descriptor queues, die credits, the Hard, Retry,
   Soft and Rebuild rungs of the recovery ladder, the up-front soft read of
   blocks over the break-even threshold, deadlines and safe reuse of ended
-  jobs.
+  jobs. Reads with sensings wait in eu_seq, off their die's queue, while the
+  soft slots held for eu_ms leave no room, so the die's clean reads still
+  leave.
 * Die-parity rebuild of a codeword that fails its Soft rung, over stripe
   groups of up to 32 member dies, with two accumulators (one in the small
   build), at most four member jobs an accumulator in flight on reserved job
