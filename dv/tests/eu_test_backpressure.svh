@@ -55,6 +55,7 @@ class eu_test_backpressure extends eu_test;
     eu_job            jobs                                [$];
     eu_pkg::outcome_e expected                            [$];
     int               by_outcome                          [8];
+    int               late                                [8];
     int               by_deadline                         [8];
     longint           worst_margin = 64'h7fff_ffff_ffff_ffff;
     longint           worst_other = 0;
@@ -77,18 +78,22 @@ class eu_test_backpressure extends eu_test;
 
     // The scoreboard has judged every completion against the model, and a
     // deadline completion against its deadline cycle and the job's last read.
-    // A job whose deadline passed may end by it whatever its plan, and a heavy
-    // job that does not ends uncorrectable after its Soft rung.
+    // Only a heavy job may end by its deadline. The heavy jobs queue for eu_ms,
+    // where each failing decode runs 20 iterations, and one that reaches it
+    // late in its deadline is ended there, so no uncorrectable completion is
+    // assured.
     foreach (by_outcome[o]) by_outcome[o] = 0;
     foreach (jobs[i]) begin
       longint due = env.board.deadline_cycle(jobs[i]);
+      bit     heavy = expected[i] == eu_pkg::OUTCOME_UNCORRECTABLE;
       if (!jobs[i].done) continue;
       if (jobs[i].outcome == eu_pkg::OUTCOME_DEADLINE) begin
         by_deadline[expected[i]]++;
+        if (!heavy) expect_outcome(jobs[i], expected[i]);
       end else begin
-        expect_outcome(jobs[i], expected[i],
-                       expected[i] == eu_pkg::OUTCOME_UNCORRECTABLE ? 1 : 0);
+        expect_outcome(jobs[i], expected[i], heavy ? 1 : 0);
         by_outcome[jobs[i].outcome]++;
+        if (jobs[i].done_cycle > due) late[jobs[i].outcome]++;
       end
       if (due - jobs[i].done_cycle < worst_margin)
         worst_margin = due - jobs[i].done_cycle;
@@ -97,6 +102,7 @@ class eu_test_backpressure extends eu_test;
         if (wait_cycles > worst_other) worst_other = wait_cycles;
       end
     end
+
     $display(
         "figures: host ready %0d percent, %0d clean, %0d corrected, %0d uncorrectable, %0d deadline",
         HOST_PCT, by_outcome[eu_pkg::OUTCOME_CLEAN], by_outcome[eu_pkg::OUTCOME_CORRECTED],
@@ -109,9 +115,18 @@ class eu_test_backpressure extends eu_test;
     $display("figures: least deadline margin %0d cycles", worst_margin);
     $display("figures: decoded or status job done at most %0d cycles after its last plane",
              worst_other);
+    eu_check::check(late.sum() == 0, $sformatf(
+                    "%0d clean, %0d corrected, %0d uncorrectable completions after their deadline",
+                    late[eu_pkg::OUTCOME_CLEAN], late[eu_pkg::OUTCOME_CORRECTED],
+                    late[eu_pkg::OUTCOME_UNCORRECTABLE]));
+    eu_check::check(
+        by_deadline[eu_pkg::OUTCOME_CLEAN] + by_deadline[eu_pkg::OUTCOME_CORRECTED] == 0,
+        $sformatf("%0d planned clean and %0d decodable jobs ended by their deadline",
+                  by_deadline[eu_pkg::OUTCOME_CLEAN], by_deadline[eu_pkg::OUTCOME_CORRECTED]));
     eu_check::check(
         by_outcome[eu_pkg::OUTCOME_CLEAN] > 0 && by_outcome[eu_pkg::OUTCOME_CORRECTED] > 0
-            && by_outcome[eu_pkg::OUTCOME_UNCORRECTABLE] + by_deadline[eu_pkg::OUTCOME_UNCORRECTABLE] > 0,
-        "clean, decoded and status completions seen");
+            && by_outcome[eu_pkg::OUTCOME_UNCORRECTABLE]
+               + by_deadline[eu_pkg::OUTCOME_UNCORRECTABLE] > 0,
+        "clean and decoded completions and heavy-job uncorrectable or deadline completions seen");
   endtask
 endclass
