@@ -155,9 +155,12 @@ or says that none exists yet.
        first.
      - ``out_smoke`` (90 % host acceptance, the longest wait of an other
        completion bounded) and the wait-bound assertion of the ``eu_out``
-       checker in every run, and ``top_*_backpressure`` (about 90 % host
-       acceptance with clean, decoded and status completions, every
-       completion checked against the model and its deadline)
+       checker in every run, and ``top_*_backpressure`` (90 % host
+       acceptance with clean, decodable and heavy jobs, every clean and
+       decodable job completed as the model predicts before its deadline,
+       and every heavy job uncorrectable before its deadline or ended by
+       it). ``top_small_backpressure`` fails at present and is listed in the
+       verification plan, section 5.
    * - R14
      - One soft credit taken at the first transfer held a soft slot while the
        die sensed twice more, capping reads over the threshold near 160 k a

@@ -311,9 +311,9 @@ after 37 runs. A second run, seed by seed, took the tests that the first had
 not reached and was stopped during seed 3. The following table gives the
 seeds on which each test finished. Of the 85 runs, 84 passed and
 ``top_large_rebuild_deadline_reuse_s4`` failed (section 5), with 5,415 s of
-CPU time. The runs were made before the change to ``rebuild_deadline_reuse``
-that section 5 gives. The other 34 top-level tests have not run in the
-sweep.
+CPU time. The runs were made before the changes to ``rebuild_deadline_reuse``
+and ``backpressure`` that section 5 gives. The other 34 top-level tests have
+not run in the sweep.
 
 ======================= ============ ============ =================================
 Test                    Large build  Small build  Result
@@ -642,9 +642,11 @@ throughput          Codewords a second with every codeword in error
 throughput_bimodal  Codewords a second with every codeword in error, half corrected
                     by the model in one iteration and half in nine, each nine-iteration
                     success unloaded with its 65 beats
-backpressure        Host at 90 % acceptance under mostly clean load with decoded and
-                    heavy jobs, every completion as the model predicts or by its
-                    deadline
+backpressure        Host at 90 % acceptance under mostly clean load with decodable and
+                    heavy jobs. Every clean and decodable job completes as the model
+                    predicts before its deadline, and a heavy job completes
+                    uncorrectable before its deadline or ends by it. Clean and
+                    decoded completions and heavy jobs ending either way must be seen
 random_s1           Random traffic with backpressure and errors, seed 1
 random_s2           Random traffic with backpressure and errors, seed 2
 soft                A die-model page that no hard read decodes and its sensings do,
@@ -2403,9 +2405,9 @@ no property are checked by their tests only and are not in that list.
 --------------
 
 The known issues and features not yet built are listed in the following
-table. A failing test listed here would run in CI and be reported without
-failing the run (``KNOWN_FAIL`` of the Makefile), and no test is listed so
-today.
+table. A failing test listed here runs in CI and is reported without failing
+the run (``KNOWN_FAIL`` of the Makefile). One test is listed so today,
+``top_small_backpressure``.
 
 .. list-table::
    :header-rows: 1
@@ -2413,6 +2415,29 @@ today.
 
    * - Item
      - Reason
+   * - ``top_small_backpressure``
+     - Known failing. On seed 1 (``make test-top_small_backpressure``) the
+       small build gives 295 clean, 48 corrected, 0 uncorrectable and 57
+       deadline completions. Of the jobs ended by their deadline, 17 were
+       planned clean, 4 decodable and 36 heavy, and 2 clean and 1 corrected
+       completion came after their deadline. The least deadline margin is
+       -555 cycles, and the test fails 23 checks. The cause is in
+       ``eu_seq``, where a read with sensings that waits for a soft slot
+       stops its die, so the clean and decodable reads queued behind it on
+       that die wait for ``eu_ms``. ``top_large_backpressure`` passes on
+       seed 1 (``make test-top_large_backpressure``) with 631 clean, 110
+       corrected, 0 uncorrectable and 59 deadline completions, every one of
+       them a heavy job. The seed sweep of section 2.2 ran an earlier form
+       of the test, which let any job end by its deadline.
+   * - Uncorrectable completions in ``backpressure``
+     - The test requires a heavy job to complete uncorrectable or to end by
+       its deadline, and does not require an uncorrectable completion. A
+       heavy job reaches ``eu_ms`` only after three read steps through the
+       shared read channel, and its failing decode alone takes 11,154 of the
+       24,000 cycles of its deadline. The heavy jobs arrive faster than
+       ``eu_ms`` can fail them, and ``eu_ms`` takes the oldest live one
+       first, which then has less than a decode left. Neither build saw an
+       uncorrectable completion on seed 1.
    * - Drain of ended jobs behind ``eu_ms``
      - The decode of an ended job stops after the iteration in progress
        (section 7.3 of the functional specification), so ``eu_ms`` holds its
