@@ -159,8 +159,7 @@ or says that none exists yet.
        acceptance with clean, decodable and heavy jobs, every clean and
        decodable job completed as the model predicts before its deadline,
        and every heavy job uncorrectable before its deadline or ended by
-       it). ``top_small_backpressure`` fails at present and is listed in the
-       verification plan, section 5.
+       it)
    * - R14
      - One soft credit taken at the first transfer held a soft slot while the
        die sensed twice more, capping reads over the threshold near 160 k a

@@ -311,9 +311,9 @@ after 37 runs. A second run, seed by seed, took the tests that the first had
 not reached and was stopped during seed 3. The following table gives the
 seeds on which each test finished. Of the 85 runs, 84 passed and
 ``top_large_rebuild_deadline_reuse_s4`` failed (section 5), with 5,415 s of
-CPU time. The runs were made before the changes to ``rebuild_deadline_reuse``
-and ``backpressure`` that section 5 gives. The other 34 top-level tests have
-not run in the sweep.
+CPU time. The runs were made before the change to ``rebuild_deadline_reuse``
+that section 5 gives, and on a form of ``backpressure`` that let any job end
+by its deadline. The other 34 top-level tests have not run in the sweep.
 
 ======================= ============ ============ =================================
 Test                    Large build  Small build  Result
@@ -2405,9 +2405,9 @@ no property are checked by their tests only and are not in that list.
 --------------
 
 The known issues and features not yet built are listed in the following
-table. A failing test listed here runs in CI and is reported without failing
-the run (``KNOWN_FAIL`` of the Makefile). One test is listed so today,
-``top_small_backpressure``.
+table. A failing test listed here would run in CI and be reported without
+failing the run (``KNOWN_FAIL`` of the Makefile), and no test is listed so
+today.
 
 .. list-table::
    :header-rows: 1
@@ -2415,20 +2415,6 @@ the run (``KNOWN_FAIL`` of the Makefile). One test is listed so today,
 
    * - Item
      - Reason
-   * - ``top_small_backpressure``
-     - Known failing. On seed 1 (``make test-top_small_backpressure``) the
-       small build gives 295 clean, 48 corrected, 0 uncorrectable and 57
-       deadline completions. Of the jobs ended by their deadline, 17 were
-       planned clean, 4 decodable and 36 heavy, and 2 clean and 1 corrected
-       completion came after their deadline. The least deadline margin is
-       -555 cycles, and the test fails 23 checks. The cause is in
-       ``eu_seq``, where a read with sensings that waits for a soft slot
-       stops its die, so the clean and decodable reads queued behind it on
-       that die wait for ``eu_ms``. ``top_large_backpressure`` passes on
-       seed 1 (``make test-top_large_backpressure``) with 631 clean, 110
-       corrected, 0 uncorrectable and 59 deadline completions, every one of
-       them a heavy job. The seed sweep of section 2.2 ran an earlier form
-       of the test, which let any job end by its deadline.
    * - Uncorrectable completions in ``backpressure``
      - The test requires a heavy job to complete uncorrectable or to end by
        its deadline, and does not require an uncorrectable completion. A
@@ -2436,8 +2422,12 @@ the run (``KNOWN_FAIL`` of the Makefile). One test is listed so today,
        shared read channel, and its failing decode alone takes 11,154 of the
        24,000 cycles of its deadline. The heavy jobs arrive faster than
        ``eu_ms`` can fail them, and ``eu_ms`` takes the oldest live one
-       first, which then has less than a decode left. Neither build saw an
-       uncorrectable completion on seed 1.
+       first, which then has less than a decode left. On seed 1 the small
+       build (``make test-top_small_backpressure``) gives 312 clean, 55
+       corrected, 0 uncorrectable and 33 deadline completions, and the large
+       build (``make test-top_large_backpressure``) 625 clean, 119 corrected,
+       0 uncorrectable and 56 deadline completions. Every deadline completion
+       is that of a heavy job.
    * - Drain of ended jobs behind ``eu_ms``
      - The decode of an ended job stops after the iteration in progress
        (section 7.3 of the functional specification), so ``eu_ms`` holds its

@@ -198,11 +198,6 @@ with the figures (section 5, Known Issues).
 
 * Min-sum accuracy misses the target at sigma 0.478 (ratio 2.21), mostly
   because of the iteration limit of 20.
-* `top_small_backpressure` fails on seed 1
-  (`make test-top_small_backpressure`). 17 jobs planned clean and 4
-  decodable end by their deadline and 3 completions come after it (least
-  margin -555 cycles), because in eu_seq a read with sensings that waits for
-  a soft slot stops its die.
 * Only eu_patrol, eu_rec_arb, eu_ms_unload, eu_xor, eu_precheck (Z = 64)
   and eu_llr (Z = 128) have passed `make pnr`. The other units have not been
   laid out. eu_ingress at Z = 64 failed setup by 446.1 ps at WC after clock
