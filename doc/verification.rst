@@ -935,7 +935,7 @@ patrol_preempt_s2      patrol_preempt with seed 2
 ''''''''''''''''''''''''''''''''''''''
 
 The figures of the deadline bound and of the throughput tests, measured with
-seed 1 in the fresh-clone CI run of commit 2fbc1de, are given in the
+seed 1 in the fresh-clone CI run of commit ccbcca9, are given in the
 following table.
 
 ============================================ ================================= ============== ======
@@ -2632,33 +2632,15 @@ today.
        and that the decoded guard failures of members raise MISCORRECTION
        alone.
    * - CI time
-     - The last run of ``bash .ci/run`` in a fresh clone of commit 826da47
-       with an empty HOME and CI=true passed in 1,775 s (29 min 35 s) on
-       eight cores, just under the aim of 30 minutes and with no margin.
-       Its parts were not timed one by one. The unoptimized unit benches of
-       section 2 save about 320 s of CPU, which by the estimate of that
-       section brings the run to about 1,740 s, and no timed run with them
-       on an idle machine has been made. A run of ``bash .ci/run`` in a
-       fresh clone of commit 6fdf05f, beside a detailed route and other
-       builds (load about 25 on the 8 cores), passed with ``make test`` at
-       148 passed, 0 failed, in 2,708 s and 9,835 s of CPU.
-       The run before the build cuts, of commit 629b576,
-       with an empty HOME and CI=true took 2,551 s (42 min 31 s) on the
-       8-core build machine, against an aim of 30 minutes, with at most two
-       top builds verilating at once (``TOP_AT_ONCE=2``) and beside a
-       synthesis of eu_ms. Its parts took: lint 102 s, elaboration 820 s,
-       formal 93 s, ``make test`` 2,540 s and the mutants 2,550 s. The four
-       top-level builds took 998 s to 1,315 s each. The run used 16,082 s of
-       CPU time, against 12,277 s in the run of commit 2fbc1de. Most of the
-       rise came from ``rebuild_stale_parity``, whose whole-array compares
-       of host data cost about 14 minutes of CPU in the compile of every
-       top build. With those compares written as loops and the model
-       functions of every bench split, the four top builds take 2,963 s of
-       CPU from an empty cache against 8,078 s, the unit tests a quarter
-       less and the top-level runs a fifth to a third less (section 2). The
-       fresh-clone run has not been repeated, so the aim is not shown to be
-       met on a machine of its own. A machine with two cores will take far longer,
-       and the 120-minute limit of CI has not been tried there.
+     - The run of ``bash .ci/run`` in a fresh clone of commit ccbcca9 with
+       an empty HOME and CI=true passed in 1,640 s (27 min 20 s) on eight
+       cores beside the layout of one unit (load about 16). Its parts took
+       86 s (lint), 675 s (elaboration), 209 s (formal), 1,606 s (``make
+       test``) and 1,640 s (mutants) of wall time. The CI run of commit
+       955f508 took 1,878 s, so the margin under the aim of 30 minutes is
+       small and changes with the load of the machine. A machine with two
+       cores will take far longer, and the 120-minute limit of CI has not
+       been tried there.
    * - Decode cycle figures of ``eu_bf``
      - The four intervals of section 6.7 of the functional specification
        (17 + t, 12 + t, 3 and 1 cycles) were read off a run of the design

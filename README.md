@@ -146,9 +146,9 @@ machine. Each names the make target that measured it.
 | RTL line and branch coverage merged over every `make test` run of both builds, after the listed exclusions | 95.0 % of lines (2,087 of 2,196), 97.8 % of branches (1,328 of 1,358) | 90 % each | `make coverage` |
 | Large build assembled from its unit netlists of the RTL of commit 9801ed4, slow corner, 2500 ps, 1500 ps port delays, worst setup slack and failing endpoints | +34.4 ps (`req_valid` port to a job table macro), 0 | 0 or more | `make synth UNIT=eu_top_large` |
 | Small build assembled from its unit netlists, the same RTL and constraints | +154.3 ps (`enc_in_tvalid` port to a staging macro), 0 | 0 or more | `make synth UNIT=eu_top_small` |
-| `bash .ci/run` in a fresh clone of commit 826da47 with an empty HOME and CI=true, 8 cores | 29 min 35 s wall | 30 min | `bash .ci/run` |
-| Tests of `make test` in a fresh-clone run of commit 6fdf05f beside a detailed route (CPU time 9,835 s) | 148 passed, 0 failed | all pass | `make test` |
-| Formal runs and mutants in that run (whole run 53 min beside the route, 15,428 s of CPU) | 36 formal runs passed, 28 mutants killed, 1 proved equivalent, 1 waived | no survivor, at most 2 waived | `make formal`, `make mutants` |
+| `bash .ci/run` in a fresh clone of commit ccbcca9 with an empty HOME and CI=true, 8 cores, beside the layout of one unit | 27 min 20 s wall | 30 min | `bash .ci/run` |
+| Tests of `make test` in that run | 150 passed, 0 failed | all pass | `make test` |
+| Formal runs and mutants in that run | 36 formal runs passed, 28 mutants killed, 1 proved equivalent, 1 waived | no survivor, at most 2 waived | `make formal`, `make mutants` |
 | Top-level cases on both macro-model builds from random initial state, each from the seed of its test, RTL and testbench of commit 826da47 | 111 passed, 0 failed (60 small, 51 large) | all pass | `make test-macro-all` |
 | Small build netlist of the release sources from X with the PDK flops, register setup and a clean codeword, every control output known every cycle after reset and every replayed expectation compared (Icarus compile 7 min 28 s at 8.47 GB, run 16 min 52 s at 2.52 GB beside other jobs) | pass, 2,740 checks, 390 cycles | pass | `make gate-top-x-build UNIT=eu_top_small`, `make gate-top-x UNIT=eu_top_small` |
 | Small build netlist of the release sources, `gate_ladder` replay from seeded flop and macro values, every host beat and completion against the model and every expectation of the case file compared (Icarus compile 5 min 35 s at 8.11 GB, run 2 h 34 min at 3.42 GB beside a detailed route) | pass, 17,742 checks, 3,927 cycles | pass | `make gate-top-data-build UNIT=eu_top_small`, `make gate-top-data UNIT=eu_top_small` |
@@ -222,11 +222,9 @@ with the figures (section 5, Known Issues).
   design, so the bench's cycle check holds eu_bf to its present timing only.
 * A rebuilt codeword failing its CRC guard is checked at unit level only,
   because no stimulus at the ports reaches that event.
-* The last fresh-clone CI run, of commit 826da47, passed in 29 min 35 s,
-  just under the 30-minute aim and with no margin. The unoptimized unit
-  benches of the verification plan, section 2, save an estimated 320 s of
-  CPU, about 35 s of the run, and no run with them has been timed on an
-  idle machine.
+* The fresh-clone CI run of commit ccbcca9 passed in 27 min 20 s beside a
+  layout run, and the CI run of commit 955f508 took 31 min 18 s, so the
+  margin under the 30-minute aim is small.
 * Mutant m12 is waived, and m04 is proved equivalent only for a well-formed
   result stream.
 * An ended job's eu_ms decode runs up to one more iteration and eu_llr still
