@@ -83,14 +83,30 @@ foreach clock [all_clocks] {
   figure clock "[get_full_name $clock] [get_property $clock period]"
 }
 
+# Latency of the rising clock edge at the unit's sinks, earliest and latest
+proc clock_latency {scene} {
+  sta::redirect_string_begin
+  report_clock_latency -digits 1 -scenes $scene
+  set text [sta::redirect_string_end]
+  if {![regexp -line {^\s+(-?[0-9.]+)\s+(-?[0-9.]+) latency$} $text -> early late]} {
+    return none
+  }
+  return "$early $late"
+}
+
+set data_inputs [delete_from_list [all_inputs] [get_ports {clk rst_n}]]
+
 foreach name [sta::scenes] {
   set scene [sta::find_scene $name]
+  figure "clock_latency_$name" [clock_latency $name]
   figure "setup_wns_$name"               [worst_slack $name max]
   figure "setup_wns_${name}_clk"         [worst_slack $name max -path_group clk]
   figure "setup_wns_${name}_feedthrough" [worst_slack $name max -path_group feedthrough]
   figure "setup_tns_$name" [format %.1f [expr {1e12 * [sta::total_negative_slack_scene_cmd $scene max]}]]
   figure "hold_wns_$name"  [worst_slack $name min]
   figure "hold_tns_$name"  [format %.1f [expr {1e12 * [sta::total_negative_slack_scene_cmd $scene min]}]]
+  figure "hold_wns_${name}_inputs"  [worst_slack $name min -from $data_inputs]
+  figure "hold_wns_${name}_outputs" [worst_slack $name min -to [all_outputs]]
   figure "reset_setup_wns_$name" [worst_slack $name max -from [get_ports rst_n]]
   figure "reset_hold_wns_$name"  [worst_slack $name min -from [get_ports rst_n]]
 }

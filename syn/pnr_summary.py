@@ -127,6 +127,17 @@ def check_timing(figures, summary):
             summary.row(f"{kind} WNS / TNS {corner} (ps)", f"{wns:+.1f} / {tns:.1f}")
             if wns < 0:
                 summary.miss(f"negative {kind} slack at {corner} ({wns:+.1f} ps)")
+        for end in ("inputs", "outputs"):
+            value = figures.get(f"hold_wns_{corner}_{end}")
+            if value is None:
+                summary.miss(f"hold_wns_{corner}_{end} missing from the figures")
+            else:
+                summary.row(f"hold WNS {corner}, {end} (ps)", value)
+        latency = figures.get(f"clock_latency_{corner}", "none").split()
+        if len(latency) != 2:
+            summary.miss(f"no clock latency at {corner}")
+        else:
+            summary.row(f"clock latency {corner}, earliest and latest (ps)", " ".join(latency))
         for group in ("clk", "feedthrough"):
             value = figures.get(f"setup_wns_{corner}_{group}")
             if value is None:
