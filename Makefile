@@ -285,7 +285,7 @@ SYNTH_LOCK_LARGE  ?=
 SYNTH_LARGE_UNITS ?= eu_ms
 SYNTH_SKIP        ?=
 
-synth: $(call layout_tables,$(LAYOUT_Z))
+synth:
 ifneq ($(SYNTH_TOPS),)
 	@status=0; \
 	for top in $(SYNTH_TOPS); do \
@@ -299,12 +299,12 @@ else
 endif
 
 # Buffered register-to-register timing of the synthesis netlist, or of NETLIST
-timing: $(call layout_tables,$(LAYOUT_Z))
+timing:
 	$(LAYOUT_FLOW) sh syn/timing.sh $(UNIT) $(BUILD)/timing/$(UNIT_OUT) \
 	  $(or $(NETLIST),$(BUILD)/syn/$(UNIT_OUT)/results/asap7/$(UNIT)/base/1_2_yosys.v)
 
 # Layout of one unit, with a summary that fails on any miss (outside CI)
-pnr: $(call layout_tables,$(LAYOUT_Z))
+pnr:
 	$(LAYOUT_FLOW) sh syn/pnr.sh $(UNIT) $(BUILD)/pnr/$(UNIT_OUT)
 
 clean:
