@@ -6,7 +6,7 @@ set period        2500
 set logic_share   0.4
 set io_delay      [expr {$period * (1.0 - $logic_share)}]
 set clock_to_q    25
-set latency_floor 0
+set latency_floor 60
 set hold_budget   [expr {$clock_to_q + $latency_floor}]
 
 create_clock -name clk -period $period [get_ports clk]
@@ -31,18 +31,23 @@ group_path -name feedthrough -from $data_inputs -to [all_outputs]
 # Hold budget
 # -----------------------------------------------------------------------------
 # An input changes no earlier than the clock-to-Q of the fastest flop after
-# the edge at the unit's clock pin. DFFHQNx1_ASAP7_75t_R, the fastest flop the
-# flow maps to, switches 27.1 ps after a 5 ps clock edge into no load at the
-# fast corner (x2, x3 and DFFHQx4 take 33.9 ps or more), so 25 ps is used. The
-# launching unit's own clock insertion delay is counted as latency_floor, 0
-# here, so the capture clock tree of this unit is padded out on its inputs in
-# full by the hold repair.
+# the clock reaches that flop. DFFHQNx1_ASAP7_75t_R, the fastest flop the flow
+# maps to, switches 27.1 ps after a 5 ps clock edge into no load at the fast
+# corner (x2, x3 and DFFHQx4 take 33.9 ps or more), so 25 ps is used. The
+# clock reaches the launching flop through the clock tree of its own unit,
+# and latency_floor is the least insertion delay that every unit is taken to
+# have at the fast corner. eu_rec_arb, the smallest unit with 375 sinks, has
+# 69.2 ps after clock tree synthesis. A capture tree longer than the floor is
+# padded out on the inputs by the hold repair, at the slow corner by its whole
+# slow-corner latency less the floor.
 #
 # An output may change no earlier than the input minimum of the unit it
 # drives, so its minimum is the negative of that value. The two budgets sum to
 # zero, so a link meets hold at the top when both of its units meet here and
 # the top clock reaches their clock pins together. make synth UNIT=eu_top_small
-# checks that assumption at the fast corner with the units' clock latencies.
+# checks at the fast corner that the earliest change at every unit input,
+# with the clock latencies of the unit layouts, comes no sooner than the
+# input minimum.
 set_input_delay  -min $hold_budget -clock clk $data_inputs
 set_output_delay -min [expr {-$hold_budget}] -clock clk [all_outputs]
 
