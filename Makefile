@@ -83,7 +83,7 @@ BUILDS     = large small
 UNIT_TESTS =
 TOP_TESTS  =
 
-.PHONY: all lint lint-unit test coverage elab model code-check synth timing pnr clean
+.PHONY: all lint lint-unit test coverage elab model code-check synth timing pnr clock-latency clean
 
 all: lint test elab
 
@@ -306,6 +306,13 @@ timing:
 # Layout of one unit, with a summary that fails on any miss (outside CI)
 pnr:
 	$(LAYOUT_FLOW) sh syn/pnr.sh $(UNIT) $(BUILD)/pnr/$(UNIT_OUT)
+
+# Clock latency table of the passed layouts in PNR_DIR, which the assembled-top
+# hold run reads
+PNR_DIR ?= $(BUILD)/pnr
+clock-latency:
+	$(PYTHON) syn/latency.py $(PNR_DIR) > syn/clock_latency.txt.tmp
+	mv syn/clock_latency.txt.tmp syn/clock_latency.txt
 
 clean:
 	@$(call locked,rm -rf $(BUILD))

@@ -24,6 +24,9 @@ SETTINGS = ["syn/config.mk", "syn/constraint.sdc", "syn/rom.tcl", "syn/boxes.tcl
 # several copies (eu_bf_array holds one eu_bf a decoder)
 SPLIT = ["eu_bf"]
 
+# Clock latency of the unit layouts, written by syn/latency.py
+LATENCY = "syn/clock_latency.txt"
+
 
 class FlowError(Exception):
     pass
@@ -95,9 +98,7 @@ def instances(ast_path, top, units):
                 if body["name"] not in units:
                     walk(body.get("members", []), name)
                     continue
-                params = {item["name"]: item["value"] for item in body.get("members", [])
-                          if item.get("kind") == "Parameter" and item.get("isPort")
-                          and not item.get("isLocal")}
+                params = port_params(body)
                 found.append({"path": ".".join(name), "unit": body["name"], "params": params})
             elif kind == "GenerateBlock" and not member.get("isUninstantiated"):
                 walk(member.get("members", []), path + [member["name"]] if member["name"] else path)
@@ -115,6 +116,37 @@ def instances(ast_path, top, units):
         if member.get("kind") == "Instance" and member["name"] == top:
             walk(member["body"]["members"], [])
     return found
+
+
+def port_params(body):
+    return {item["name"]: item["value"] for item in body.get("members", [])
+            if item.get("kind") == "Parameter" and item.get("isPort") and not item.get("isLocal")}
+
+
+def layout_latency(plan_data, work, table_path=LATENCY):
+    """Clock latency of each instance from the layout of its unit at its parameters"""
+    table = {}
+    for line in open(table_path).read().split("\n"):
+        fields = line.split()
+        if not fields or fields[0].startswith("#"):
+            continue
+        unit, size, params, corner, early, late = fields[:6]
+        if size == "-":
+            table.setdefault((unit, params), {})[corner] = (float(early), float(late))
+    files = file_list(f"rtl/eu_{plan_data['top'][len('eu_top_'):]}.f")
+    result = {}
+    for (unit, params), corners in sorted(table.items()):
+        overrides = [] if params == "-" else [f"-G{pair}" for pair in params.split(",")]
+        ast = os.path.join(work, f"latency_{unit}.json")
+        slang(["--ignore-unknown-modules", "--allow-toplevel-iface-ports", "--top", unit,
+               "--ast-json", ast] + overrides + files)
+        design = json.load(open(ast))["design"]
+        laid_out = [port_params(member["body"]) for member in design["members"]
+                    if member.get("kind") == "Instance" and member["name"] == unit]
+        for item in plan_data["instances"]:
+            if item["unit"] == unit and laid_out and item["params"] == laid_out[0]:
+                result[item["path"]] = corners
+    return result
 
 
 def plan(build, work):
@@ -300,32 +332,46 @@ def glue(plan_data, work):
     return os.path.join(folder, "orfs", "results", "asap7", top, "base", "1_2_yosys.v")
 
 
-def timing(plan_data, work, netlists, glue_netlist):
+def flow_libs(corner):
+    name = f"{corner}_LIB_FILES"
+    libs = subprocess.run(["sh", "-c", ". syn/flow.sh && UNIT=eu_top OUT=/tmp orfs syn/config.mk "
+                           f"print-{name}"], capture_output=True, text=True).stdout
+    libs = re.search(rf"^{name}: (.+)$", libs, re.M)
+    if not libs:
+        raise FlowError(f"the flow gives no {name}")
+    return libs.group(1)
+
+
+def timing(plan_data, work, netlists, glue_netlist, latency):
+    """Setup at the slow corner, then hold at the fast corner, one log each"""
     files = sorted(set(netlists.values())) + [glue_netlist]
     for path in files:
         if not os.path.isfile(path):
             raise FlowError(f"missing netlist {path}")
-    libs = subprocess.run(["sh", "-c", ". syn/flow.sh && UNIT=eu_top OUT=/tmp orfs syn/config.mk "
-                           "print-LIB_FILES"], capture_output=True, text=True).stdout
-    libs = re.search(r"^LIB_FILES: (.+)$", libs, re.M)
-    if not libs:
-        raise FlowError("the flow gives no LIB_FILES")
     env = dict(os.environ,
                EU_TOP=plan_data["top"],
                EU_WORST_PATHS=os.environ.get("EU_WORST_PATHS", "20"),
                EU_LINK_PATHS=os.environ.get("EU_LINK_PATHS", "100000"),
-               EU_LIBS=libs.group(1),
+               EU_LIBS=flow_libs("WC"),
                EU_NETLISTS=" ".join(files),
                EU_INSTANCES=" ".join(f"{{{item['path']}}} {item['unit']}"
                                      for item in plan_data["instances"]),
                EU_SPLIT=" ".join(SPLIT),
                EU_SDC=os.path.abspath("syn/constraint.sdc"))
-    log_path = os.path.join(work, "sta.log")
-    # The large build's timing peaked near 14 GB, so it waits for the big-memory lock
+    env.pop("EU_HOLD", None)
+    hold_env = dict(env, EU_HOLD="1", EU_LIBS=flow_libs("BC"),
+                    EU_LATENCY=" ".join(f"{{{path}}} {corners['BC'][0]} {corners['BC'][1]}"
+                                        for path, corners in sorted(latency.items())))
+    logs = (os.path.join(work, "sta.log"), os.path.join(work, "sta_hold.log"))
+    sta = [os.environ.get("OPENSTA_EXE", "sta"), "-exit", "-no_splash", "syn/top.tcl"]
+    # The large build's timing peaked near 15 GB, so each run waits for the big-memory lock
     with held("EU_BIG_LOCK"):
-        log("timing the assembled top")
-        run([os.environ.get("OPENSTA_EXE", "sta"), "-exit", "-no_splash", "syn/top.tcl"], log_path, env)
-    return log_path
+        log("timing the assembled top, setup at the slow corner")
+        run(sta, logs[0], env)
+    with held("EU_BIG_LOCK"):
+        log("timing the assembled top, hold at the fast corner")
+        run(sta, logs[1], hold_env)
+    return logs
 
 
 # -----------------------------------------------------------------------------
@@ -343,11 +389,17 @@ RECORDS = {
     "worst":   rf"({NUMBER}) period ({NUMBER})",
     "failing": rf"([0-9]+) tns ({NUMBER})",
     "time":    r"(\S+) ([0-9]+)",
+    "latency": rf"(\S+) (\w+) (layout|floor) ({NUMBER}) ({NUMBER}) sinks ([0-9]+)",
+    "holdunit": rf"({NUMBER})  (\S+)  pins ([0-9]+)  (\S+)",
+    "holdlink": rf"({NUMBER})  (\S+) -> (\S+)  (\S+) -> (\S+)",
+    "holdport": rf"({NUMBER})  (\S+) -> (\S+)  (\S+) -> (\S+)",
+    "holdworst": rf"({NUMBER}) budget ({NUMBER}) floor ({NUMBER})",
+    "holdfailing": r"([0-9]+) pins ([0-9]+) ports ([0-9]+) untimed ([0-9]+)",
     "end":     r"",
 }
 
 
-def read_report(log_path):
+def read_report(log_path, required=("end", "worst", "failing", "regreg")):
     """Records of the timing log, every line after the report marker understood"""
     lines = open(log_path, errors="replace").read().split("\n")
     if "== report" not in lines:
@@ -363,10 +415,10 @@ def read_report(log_path):
     if result["fail"] and not result["end"]:
         fails = "".join(f"\n  {text}" for (text,) in result["fail"][:40])
         raise FlowError(f"design checks failed, timing stopped:{fails}")
-    for tag in ("end", "worst", "failing", "regreg"):
+    for tag in required:
         if not result[tag]:
             raise FlowError(f"no {tag} record in {log_path}")
-    if sorted(item[0] for item in result["group"]) != ["clk", "feedthrough"]:
+    if "regreg" in required and sorted(item[0] for item in result["group"]) != ["clk", "feedthrough"]:
         raise FlowError(f"path group records not understood in {log_path}")
     return result
 
@@ -377,7 +429,7 @@ def spent(log_path):
     return f"{float(fields[-2]):6.0f} s {int(fields[-1]) / (1 << 20):5.2f} GB" if len(fields) >= 2 else ""
 
 
-def write_summary(plan_data, result, work, netlists):
+def write_summary(plan_data, result, hold, work, netlists):
     def label(name):
         units = [item["unit"] for item in plan_data["instances"] if item["path"] == name]
         return (f"{units[0]} ({name})" if name.count(".") > 1 else units[0]) if units else name
@@ -387,17 +439,27 @@ def write_summary(plan_data, result, work, netlists):
 
     worst, period = map(float, result["worst"][0])
     failing, tns = int(result["failing"][0][0]), float(result["failing"][0][1])
-    out = ["=" * 79, f"{plan_data['top']} : assembled-top timing at the ASAP7 slow corner", "=" * 79,
-           *(f"DESIGN CHECK FAILED: {text}" for (text,) in result["fail"]),
-           "result            " + ("FAIL, design checks failed" if result["fail"] else
-                                   f"{'PASS' if worst >= 0 else 'FAIL'} against 0 ps"),
+    hold_worst, budget, floor = map(float, hold["holdworst"][0])
+    hold_failing, pins, ports, untimed = map(int, hold["holdfailing"][0])
+    fails = result["fail"] + hold["fail"]
+    passed = worst >= 0 and hold_worst >= 0
+    out = ["=" * 79, f"{plan_data['top']} : assembled-top setup at the ASAP7 slow corner and hold at "
+           "the fast corner", "=" * 79,
+           *(f"DESIGN CHECK FAILED: {text}" for (text,) in fails),
+           "result            " + ("FAIL, design checks failed" if fails else
+                                   f"{'PASS' if passed else 'FAIL'} against 0 ps"),
            f"period            {period:.1f} ps",
            f"worst slack       {worst:.1f} ps",
            f"failing endpoints {failing}, total negative slack {tns:.1f} ps"]
     for name, text, slack, start, end in sorted(result["group"]):
         path = f"{float(slack):.1f} ps, {start} -> {end}" if slack else "no path"
         out.append(f"group {name:<11} {path}")
-    out.append("constraints       syn/constraint.sdc, 1500 ps input and output delay, rst_n a false path")
+    out.append(f"worst hold slack  {hold_worst:.1f} ps, unit inputs against the {budget:.1f} ps hold "
+               "budget and top outputs")
+    out.append(f"failing hold      {hold_failing} of {pins} timed unit input pins and {ports} top outputs, "
+               f"{untimed} unit input pins untimed")
+    out.append(f"constraints       syn/constraint.sdc, 1500 ps input and output delay, {budget:.1f} ps "
+               f"input and {-budget:.1f} ps output minimum, rst_n a false path")
     out.append(f"reset only        {len(result['reset'])} endpoints reached by rst_n alone, untimed")
     out.extend(f"                  {name}" for (name,) in sorted(result["reset"]))
 
@@ -425,13 +487,28 @@ def write_summary(plan_data, result, work, netlists):
         else:
             text = f"{float(slack):9.1f}  {label(sink if direction == 'in' else source)}  {start} -> {end}"
         out.append(f"{direction:<3} {bus:<18} {width:>4}  {text}")
+    rule(f"Clock latency at the fast corner, from the unit layouts or the {floor:.1f} ps floor")
+    for path, unit, source, early, late, sinks in hold["latency"]:
+        origin = "layout" if source == "layout" else "not laid out at these parameters, floor"
+        out.append(f"{label(path):<40} {float(early):7.1f} {float(late):7.1f}  {sinks:>6} sinks  {origin}")
+    rule("Hold of unit inputs at the fast corner, worst pin a unit")
+    for slack, head, count, pin in sorted(hold["holdunit"], key=lambda item: float(item[0])):
+        out.append(f"{float(slack):9.1f}  {label(head)}  ({count} pins)  {pin}")
+    rule(f"Worst {len(hold['holdlink'])} unit input pins, with the start of their earliest path")
+    for slack, source, sink, start, end in hold["holdlink"]:
+        out.append(f"{float(slack):9.1f}  {label(source)} -> {label(sink)}  {start} -> {end}")
+    rule(f"Worst {len(hold['holdport'])} hold paths to top outputs")
+    for slack, source, sink, start, end in hold["holdport"]:
+        out.append(f"{float(slack):9.1f}  {label(source)}  {start} -> {end}")
     rule("Steps")
     out.append(f"glue synthesis  {spent(os.path.join(work, 'glue', 'glue.log'))}")
-    out.append(f"timing          {spent(os.path.join(work, 'sta.log'))}")
+    out.append(f"timing setup    {spent(os.path.join(work, 'sta.log'))}")
     out.extend(f"  at {name:<24} {int(seconds):6d} s" for name, seconds in result["time"])
+    out.append(f"timing hold     {spent(os.path.join(work, 'sta_hold.log'))}")
+    out.extend(f"  at {name:<24} {int(seconds):6d} s" for name, seconds in hold["time"])
     text = "\n".join(out) + "\n"
     open(os.path.join(work, "summary.txt"), "w").write(text)
-    return text, worst
+    return text, passed
 
 
 # -----------------------------------------------------------------------------
@@ -450,14 +527,20 @@ def main():
             f"{len(plan_data['blocks'])} netlists")
         netlists = unit_netlists(plan_data, units_dir)
         glue_netlist = glue(plan_data, work)
-        result = read_report(timing(plan_data, work, netlists, glue_netlist))
-        text, worst = write_summary(plan_data, result, work, netlists)
+        latency = layout_latency(plan_data, work)
+        setup_log, hold_log = timing(plan_data, work, netlists, glue_netlist, latency)
+        result = read_report(setup_log)
+        hold = read_report(hold_log, ("end", "holdworst", "holdfailing", "latency"))
+        text, passed = write_summary(plan_data, result, hold, work, netlists)
         print(text, end="")
-        log(f"{plan_data['top']}: {'PASS' if worst >= 0 else 'FAIL'}, worst slack {worst:.1f} ps, "
+        log(f"{plan_data['top']}: {'PASS' if passed else 'FAIL'}, worst setup slack "
+            f"{float(result['worst'][0][0]):.1f} ps, worst hold slack {float(hold['holdworst'][0][0]):.1f} ps, "
             f"summary in {os.path.relpath(os.path.join(work, 'summary.txt'))}")
-        if result["fail"]:
-            fails = "".join(f"\n  {text}" for (text,) in result["fail"][:40])
+        if result["fail"] or hold["fail"]:
+            fails = "".join(f"\n  {text}" for (text,) in (result["fail"] + hold["fail"])[:40])
             raise FlowError(f"design checks failed:{fails}")
+        if not passed:
+            raise FlowError("negative setup or hold slack")
     except FlowError as error:
         log(f"FAIL {error}")
         return 1

@@ -1,5 +1,5 @@
 # =============================================================================
-# top.tcl : slow-corner timing of an assembled top from unit netlists
+# top.tcl : setup or hold timing of an assembled top from unit netlists
 # =============================================================================
 
 set started [clock seconds]
@@ -184,6 +184,13 @@ proc print_path {tag record} {
 
 set registers [all_registers -clock_pins]
 set captures  [all_registers -data_pins]
+
+# The fast-corner run times hold alone
+if {[info exists ::env(EU_HOLD)]} {
+  source [file join [file dirname [info script]] top_hold.tcl]
+  puts "end"
+  exit
+}
 
 # -----------------------------------------------------------------------------
 # Register-to-register paths
