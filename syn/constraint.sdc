@@ -6,7 +6,7 @@ set period        2500
 set logic_share   0.4
 set io_delay      [expr {$period * (1.0 - $logic_share)}]
 set clock_to_q    25
-set latency_floor 60
+set latency_floor 50
 set hold_budget   [expr {$clock_to_q + $latency_floor}]
 
 create_clock -name clk -period $period [get_ports clk]
@@ -36,10 +36,11 @@ group_path -name feedthrough -from $data_inputs -to [all_outputs]
 # corner (x2, x3 and DFFHQx4 take 33.9 ps or more), so 25 ps is used. The
 # clock reaches the launching flop through the clock tree of its own unit,
 # and latency_floor is the least insertion delay that every unit is taken to
-# have at the fast corner. eu_rec_arb, the smallest unit laid out (375
-# sinks), has 69.2 ps after clock tree synthesis. A capture tree longer than
-# the floor is padded out on the inputs by the hold repair, at the slow
-# corner by its whole slow-corner latency less the floor.
+# have at the fast corner. The latencies of the unit layouts are listed in
+# syn/clock_latency.txt, and the earliest sink of eu_rec_arb, the smallest
+# unit laid out (375 sinks), sees the clock about 60 ps after its pin. A
+# capture tree longer than the floor is padded out on the inputs by the hold
+# repair, at the slow corner by its whole slow-corner latency less the floor.
 #
 # An output may change no earlier than the input minimum of the unit it
 # drives, so its minimum is the negative of that value. The two budgets sum to
