@@ -664,6 +664,28 @@ or says that none exists yet.
        commit 826da47 passed in 29 min 35 s, under the 30 minutes with no
        margin, and the unoptimized unit benches of section 2 of the plan
        save an estimated 320 s of CPU more
+   * - R55
+     - ``syn/constraint.sdc`` gave the unit ports input and output delays of
+       1500 ps without ``-min`` or ``-max``, so 1500 ps was also the
+       minimum and no port path was timed for hold. A one-flop unit at the
+       fast corner had +1,492.1 ps of hold slack from an input straight to
+       its flop and +1,545.5 ps to an output one inverter after it. The
+       assembled top was timed for setup only with ideal clocks, although
+       every unit has its own clock tree.
+     - High
+     - Every input has a minimum of 75 ps, the 25 ps clock-to-Q of the
+       fastest flop after a 50 ps floor on the clock latency of the
+       launching unit, and every output -75 ps, so the two budgets of a
+       link sum to zero. The hold repair of each layout pads the inputs
+       of a unit whose clock tree is longer than the floor. The
+       assembled-top run times hold at the fast corner with the clock
+       latencies of the unit layouts and checks that every unit input
+       changes no sooner than the 75 ps (functional specification,
+       sections 13.1 and 13.6).
+     - ``make pnr UNIT=eu_rec_arb`` passes with +7.1 ps of hold at WC and
+       +38.0 ps at BC, its worst hold paths from the inputs. The other units
+       of the Place and Route table of the README have not yet been laid out
+       again, and the table says so in their rows
 
 A further point from the recomputation of the budgets is kept as a
 requirement rather than a fault. Reads of blocks over the threshold carry

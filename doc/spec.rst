@@ -1153,15 +1153,50 @@ by unit, with the lane datapaths at a reduced circulant size (section 2.6).
 ~~~~~~~~~~~~~~~~
 
 Every run takes its flow settings from ``syn/config.mk`` and its clock and
-port delays from ``syn/constraint.sdc``. The clock is 2500 ps, and every input
-and output of a unit has a delay of 1500 ps. The logic between a port and a
-register thus gets 40 % of the cycle on each side of a unit-to-unit link and
-20 % is left for the wire, so a link meets at the top when both of its units
-meet on their own. Paths from a unit input straight to a unit output are
-timed in a group of their own, because they chain across units at the top.
+port delays from ``syn/constraint.sdc``. The clock is 2500 ps, and the port
+delays are given in the following table. Both are measured from the clock
+edge at the unit's clock pin.
+
+======================= ======= ==============================================
+Delay                   Value   Rule
+======================= ======= ==============================================
+Input and output, max   1500 ps 60 % of the cycle
+Input, min              75 ps   Clock-to-Q of 25 ps and a 50 ps latency floor
+Output, min             -75 ps  Negative of the input minimum
+======================= ======= ==============================================
+
+The logic between a port and a register gets 40 % of the cycle on each side
+of a unit-to-unit link for setup and 20 % is left for the wire, so a link
+meets at the top when both of its units meet on their own. Paths from a unit
+input straight to a unit output are timed in a group of their own, because
+they chain across units at the top.
+
+For hold, an input is taken to change no sooner than the fastest launch from
+another unit. The clock reaches the launching flop through the clock tree of
+its own unit, at least 50 ps after that unit's pin at the fast corner (the
+latency floor), and the flop switches at least 25 ps later. The 25 ps is
+the clock-to-Q of DFFHQNx1_ASAP7_75t_R, the fastest flop the flow maps to,
+which takes 27.1 ps from a 5 ps clock edge into no load at the fast corner.
+An output must not change sooner than the input minimum of the unit it
+drives, so its minimum is the negative of that value. The two budgets sum to
+zero, so a link meets hold at the top when both of its units meet on their
+own and the following two assumptions hold:
+
+* The top clock reaches the clock pins of every unit at the same time.
+* The sinks of every unit see the clock at least 50 ps after its pin at the
+  fast corner.
+
+The assembled-top run (section 13.6) checks the second assumption with the
+clock latencies of the unit layouts. The first is a requirement on the clock
+tree of the top, and the hold slack that the run gives at a unit input is
+the skew that the top clock may have between the two clock pins. The same
+minimum applies at the slow corner, where it is pessimistic, because the
+launching tree is slower there too. The hold repair of the layout pads the
+inputs of a unit by the amount that its capture clock latency exceeds the
+floor, at the slow corner by its slow-corner latency less 50 ps.
 
 Synthesis leaves the reset untimed, because it is buffered only after
-placement. Layout gives the reset the 1500 ps input delay of a data input
+placement. Layout gives the reset the input delays of a data input
 (``EU_RESET_TIMED``).
 
 13.2 Unit synthesis
@@ -1557,9 +1592,22 @@ gives its run on the eu_ms netlist of section 13.2.
 no UNIT for both) synthesizes every unit that eu_top places once for every
 parameter set the build gives it, eu_bf once on its own, and the glue of the
 build with every unit as a black box. OpenSTA then links the build's own
-netlists and times the top at the slow corner at 2500 ps, with the 1500 ps
+netlists and times setup of the top at the slow corner at 2500 ps, with the
 port delays of section 13.1 on the top ports. No placement or wire is
 modelled, and no optimization crosses a unit boundary.
+
+A second OpenSTA run times hold at the fast corner. The sinks of each unit
+instance get the clock latency range of the layout of its unit at the same
+parameters, from ``syn/clock_latency.txt``, which ``make clock-latency``
+writes from the layout summaries. The sinks of a unit without such a layout
+get the 50 ps latency floor of section 13.1, which the summary lists as
+such. The netlists carry no hold buffers, so hold between the registers of
+two units is not timed directly. The run checks instead that the earliest
+change at every input pin of every unit comes no sooner than the 75 ps input
+minimum that the unit's own layout met, and times hold to the top outputs
+against their -75 ps minimum. A negative slack at a unit input is a negative
+hold slack of the top, and a margin there is the skew that the top clock may
+have between the two units.
 
 A unit netlist is kept in ``build/syn/units`` and reused while its sources,
 parameters and settings are unchanged. The settings are ``syn/config.mk``,
@@ -1580,11 +1628,15 @@ not timed:
 * a module defined twice
 * an unconstrained endpoint
 * a timing report that cannot be read
+* a negative setup or hold slack
 
 Otherwise the run writes ``build/syn/top_<build>/summary.txt``, which lists
 the failed checks first, then the worst register-to-register paths, the worst
 paths between units, the worst path of every unit link and one line a top
-port bus. The reset is not timed, so the ``load_open`` register of eu_ms,
+port bus. Its hold part gives the clock latency of every unit instance, the
+worst hold slack at the inputs of each unit, the worst unit input pins with
+the start of their earliest path and the worst hold paths to the top
+outputs. The reset is not timed, so the ``load_open`` register of eu_ms,
 which only the reset drives, is listed as untimed.
 
 The following table gives the figures of one run of each build on the same
@@ -1754,7 +1806,12 @@ run up at its first unfinished step. Timing is read from the RCX parasitics of t
 at the slow (WC) and fast (BC) corners. The summary fails when a figure cannot
 be read from the reports or when a net is unrouted, the router reports a DRC
 violation, any setup or hold slack is negative, a port has no delay or the
-clock is not the 2500 ps of the constraints.
+clock is not the 2500 ps of the constraints. It also gives at each corner the
+worst hold slack from the inputs and to the outputs and the earliest and
+latest clock arrival at the unit's sinks, which ``make clock-latency``
+collects into ``syn/clock_latency.txt`` for the assembled-top hold run
+(section 13.6). The hold repair of the flow runs after clock tree synthesis
+and after global routing, with the port minimums of section 13.1.
 
 The block is far past the reach of one run (section 13.7), so it is laid out
 unit by unit. eu_rec, eu_regs, eu_xor, eu_patrol and eu_rec_arb fit one run

@@ -170,25 +170,31 @@ the functional specification, sections 13.7 and 13.8.
 The following table gives the result of each `make pnr` run. Slacks are in
 ps at the slow (WC) and fast (BC) corners, and cells are counted after layout
 without fill and tap cells. A unit with no figures has not passed layout.
+The port delays are those of the functional specification, section 13.1,
+with a minimum of 75 ps on every input and -75 ps on every output. A row
+marked "earlier constraints" gives a run in which the 1500 ps port delays
+were also the minimum, so that no port path was timed for hold, and the unit
+has not yet been laid out again. The clock latency of each unit laid out
+with the present constraints is in `syn/clock_latency.txt`.
 
 | Unit | Cells | Utilization | Setup WNS WC | Hold WNS WC | Setup WNS BC | Hold WNS BC | DRC | Routed nets | Summary | Measured by |
 |------|-------|-------------|--------------|-------------|--------------|-------------|-----|-------------|---------|-------------|
-| eu_rec_arb | 2,125 | 33 % | +530.2 | +96.3 | +790.5 | +47.4 | 0 | 2,285 of 2,285 | pass | `make pnr UNIT=eu_rec_arb` |
-| eu_patrol | 11,800 | 42.8 % | +215.4 | +100.3 | +658.9 | +49.8 | 0 | 13,274 of 13,274 | pass | `make pnr UNIT=eu_patrol` |
-| eu_xor | 41,241 (20 macros) | 42.5 % | +54.1 | +42.0 | +441.8 | +14.0 | 0 | 44,537 of 44,537 | pass | `make pnr UNIT=eu_xor` |
+| eu_rec_arb | 2,400 | 35.3 % | +529.7 | +7.1 | +790.1 | +38.0 | 0 | 2,560 of 2,560 | pass | `make pnr UNIT=eu_rec_arb` |
+| eu_patrol | 11,800 | 42.8 % | +215.4 | +100.3 | +658.9 | +49.8 | 0 | 13,274 of 13,274 | pass with the earlier constraints, not yet laid out again | `make pnr UNIT=eu_patrol` |
+| eu_xor | 41,241 (20 macros) | 42.5 % | +54.1 | +42.0 | +441.8 | +14.0 | 0 | 44,537 of 44,537 | pass with the earlier constraints, not yet laid out again | `make pnr UNIT=eu_xor` |
 | eu_rec | | | | | | | | | not complete: with the status outputs from registers the run meets at global route (+309.3 ps setup at WC, was -302.7 ps), and the detailed route was not run | `make pnr UNIT=eu_rec` |
 | eu_regs | | | | | | | | | not complete: the 28 % core of `syn/pnr.mk` reached global route (setup +1.28 ps at WC) and no detailed route has finished; every output now leaves a flop, and that design has not been laid out | `make pnr UNIT=eu_regs` |
 | eu_seq (64 jobs) | | | | | | | | | not run: 84,924 cells after synthesis with its arrays in flops, past the reach of one run; with the three arrays in macros it is 46,192 cells, and that design has not been laid out | `make pnr UNIT=eu_seq` |
 | eu_ingress (Z = 64) | | | | | | | | | not complete: without the pin rule of `syn/pnr.mk` setup failed by 446.1 ps at WC after clock tree synthesis, because the clock reached the registers 740 to 850 ps after its pin behind the macros; with the rule the pins stand in the openings between the macro blocks (`clk` on the top edge), and placement and clock tree synthesis of that floorplan have not finished | `make pnr UNIT=eu_ingress LAYOUT_Z=64` |
-| eu_precheck (Z = 64) | 33,900 | 39.3 % | +628.8 | +68.7 | +799.6 | +36.3 | 0 | 33,970 of 33,970 | pass | `make pnr UNIT=eu_precheck LAYOUT_Z=64` |
+| eu_precheck (Z = 64) | 33,900 | 39.3 % | +628.8 | +68.7 | +799.6 | +36.3 | 0 | 33,970 of 33,970 | pass with the earlier constraints, not yet laid out again | `make pnr UNIT=eu_precheck LAYOUT_Z=64` |
 | eu_out | | | | | | | | | not run; the ports now leave flops | `make pnr UNIT=eu_out LAYOUT_Z=64` |
 | eu_enc | | | | | | | | | not run; `enc_in_tready` now leaves a flop | `make pnr UNIT=eu_enc LAYOUT_Z=64` |
 | eu_bf | | | | | | | | | not complete: +97.3 ps setup at WC at global route, and the detailed route was stopped in its third iteration | `make pnr UNIT=eu_bf LAYOUT_Z=32` |
-| eu_llr (Z = 128) | 41,894 | 25.6 % | +403.5 | +96.5 | +697.5 | +44.2 | 0 | 44,553 of 44,553 | pass | `make pnr UNIT=eu_llr LAYOUT_Z=128` |
+| eu_llr (Z = 128) | 41,894 | 25.6 % | +403.5 | +96.5 | +697.5 | +44.2 | 0 | 44,553 of 44,553 | pass with the earlier constraints, not yet laid out again | `make pnr UNIT=eu_llr LAYOUT_Z=128` |
 | eu_ms_read | | | | | | | | | not run | `make pnr UNIT=eu_ms_read LAYOUT_Z=16` |
 | eu_ms_syn | | | | | | | | | not complete: +266.5 ps setup at WC at global route; the detailed route taken up again was in its second iteration (1,483 violations at 80 %) when this table was written | `make pnr UNIT=eu_ms_syn LAYOUT_Z=64` |
 | eu_ms_write | | | | | | | | | fail: the present design, with no input-to-output path, misses setup by 150.6 ps at WC after clock tree synthesis and by 133.9 ps at global route on the output `msg_raddr`, formed from flops through 19 cells while the launch clock arrives 320 ps late (second attempt; the first, on the earlier design, failed at -728.5 ps); the detailed route was not run | `SYNTH_MEMORY_MAX_BITS=8704 make pnr UNIT=eu_ms_write LAYOUT_Z=64` |
-| eu_ms_unload (whole, Z = 256) | 17,429 | 41.8 % | +77.3 | +74.1 | +477.7 | +6.5 | 0 | 18,865 of 18,865 | pass | `make pnr UNIT=eu_ms_unload` |
+| eu_ms_unload (whole, Z = 256) | 17,429 | 41.8 % | +77.3 | +74.1 | +477.7 | +6.5 | 0 | 18,865 of 18,865 | pass with the earlier constraints, not yet laid out again | `make pnr UNIT=eu_ms_unload` |
 
 ## Known Issues
 
