@@ -105,9 +105,10 @@ slowest tests. The benches compile through ccache with the cache in
 | `make model`| Record-cache Murphi models (outside CI, needs the `rumur` package) |
 | `make accuracy` | Min-sum accuracy against a floating-point sum-product decoder, 2,000 codewords at each of two points (outside CI, NumPy) |
 | `make synth UNIT=eu_bf` | ASAP7 synthesis and slow-corner timing of one unit (outside CI) |
-| `make synth UNIT=eu_top_large` | Slow-corner timing of a build's top assembled from unit netlists, `UNIT=eu_top_small` for the small build and no UNIT for both (outside CI) |
+| `make synth UNIT=eu_top_large` | Slow-corner setup and fast-corner hold timing of a build's top assembled from unit netlists, `UNIT=eu_top_small` for the small build and no UNIT for both (outside CI) |
 | `make timing UNIT=eu_ms` | Buffered register-to-register timing of the netlist of `make synth` (outside CI) |
 | `make pnr UNIT=eu_patrol` | ASAP7 layout of one unit with a pass or fail summary (outside CI); `LAYOUT_Z=<z>` lays a lane unit out at a reduced circulant size |
+| `make clock-latency` | Clock latency table `syn/clock_latency.txt` of the passed layouts in `build/pnr` (`PNR_DIR`), which the assembled-top hold timing reads (outside CI) |
 | `make gate UNIT=eu_patrol` | Routed netlist of one unit in Icarus from unknown state, and against its unit bench where one is set up (outside CI) |
 | `make gate UNIT=eu_top_small` | Whole small-build netlist of `make synth UNIT=eu_top_small` in Icarus on the replay bench, once from seeded flop and macro values against the model's outputs and once from unknown state with the PDK flops (outside CI) |
 | `make test-macro-all` | Every top-level case on both macro-model builds from random initial state, 111 runs with one log each in `build/macro_all`; ends with `N passed, M failed` (outside CI) |
