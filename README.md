@@ -181,7 +181,7 @@ with the present constraints is in `syn/clock_latency.txt`.
 | Unit | Cells | Utilization | Setup WNS WC | Hold WNS WC | Setup WNS BC | Hold WNS BC | DRC | Routed nets | Summary | Measured by |
 |------|-------|-------------|--------------|-------------|--------------|-------------|-----|-------------|---------|-------------|
 | eu_rec_arb | 2,400 | 35.3 % | +529.7 | +7.1 | +790.1 | +38.0 | 0 | 2,560 of 2,560 | pass | `make pnr UNIT=eu_rec_arb` |
-| eu_patrol | 11,800 | 42.8 % | +215.4 | +100.3 | +658.9 | +49.8 | 0 | 13,274 of 13,274 | pass with the earlier constraints, not yet laid out again | `make pnr UNIT=eu_patrol` |
+| eu_patrol | 11,815 | 42.8 % | +197.6 | +32.8 | +643.3 | +43.0 | 0 | 13,289 of 13,289 | pass | `make pnr UNIT=eu_patrol` |
 | eu_xor | 41,241 (20 macros) | 42.5 % | +54.1 | +42.0 | +441.8 | +14.0 | 0 | 44,537 of 44,537 | pass with the earlier constraints, not yet laid out again | `make pnr UNIT=eu_xor` |
 | eu_rec | | | | | | | | | not complete: with the status outputs from registers the run meets at global route (+309.3 ps setup at WC, was -302.7 ps), and the detailed route was not run | `make pnr UNIT=eu_rec` |
 | eu_regs | | | | | | | | | not complete: the 28 % core of `syn/pnr.mk` reached global route (setup +1.28 ps at WC) and no detailed route has finished; every output now leaves a flop, and that design has not been laid out | `make pnr UNIT=eu_regs` |
