@@ -195,7 +195,7 @@ with the present constraints is in `syn/clock_latency.txt`.
 | eu_ms_read | | | | | | | | | not run | `make pnr UNIT=eu_ms_read LAYOUT_Z=16` |
 | eu_ms_syn | | | | | | | | | not complete: +266.5 ps setup at WC at global route; the detailed route taken up again was in its second iteration (1,483 violations at 80 %) when this table was written | `make pnr UNIT=eu_ms_syn LAYOUT_Z=64` |
 | eu_ms_write | | | | | | | | | fail: the present design, with no input-to-output path, misses setup by 150.6 ps at WC after clock tree synthesis and by 133.9 ps at global route on the output `msg_raddr`, formed from flops through 19 cells while the launch clock arrives 320 ps late (second attempt; the first, on the earlier design, failed at -728.5 ps); the detailed route was not run | `SYNTH_MEMORY_MAX_BITS=8704 make pnr UNIT=eu_ms_write LAYOUT_Z=64` |
-| eu_ms_unload (whole, Z = 256) | | | | | | | | | fail: the hold repair after clock tree synthesis stops at its limit of 20 % of the instances (3,746 buffers) with -158.9 ps left at WC, from -253.4 ps on 970 endpoints. `drain_hard` goes from the ports straight to the write data of the 8 fakeregfile_128x64 macros, which hold 50 ps after a clock that reaches them 245 ps after the pin at BC (340 ps at WC). With the earlier constraints the run passed (setup +77.3 ps at WC, hold +6.5 ps at BC) | `make pnr UNIT=eu_ms_unload` |
+| eu_ms_unload (whole, Z = 256) | | | | | | | | | fail: the hold repair after clock tree synthesis stops at its limit of 20 % of the instances (3,746 buffers) with -158.9 ps left at WC, from -253.4 ps on 970 endpoints. `drain_hard` goes from the ports straight to the write data of the 8 fakeregfile_128x64 macros, which need 50 ps of hold after a clock that reaches them 245 ps after the pin at BC (340 ps at WC) after clock tree synthesis. With the earlier constraints the run passed (setup +77.3 ps at WC, hold +6.5 ps at BC) | `make pnr UNIT=eu_ms_unload` |
 
 ## Known Issues
 
