@@ -1829,23 +1829,54 @@ of eu_llr at Z = 128 (5,458 pins) to 24 %, since the pin placement of eu_regs
 failed at 40 % with 5,200 positions on a 505 um perimeter.
 eu_patrol holds a request until it is taken, and eu_seq refuses one for a
 busy die at the handshake (section 10.1.1), so no input of eu_patrol reaches
-an output. The reset paths meet at +975.4 ps setup at WC in ``make pnr
-UNIT=eu_rec_arb``, at +631.3 ps in ``make pnr UNIT=eu_patrol`` and at
-+757.8 ps in ``make pnr UNIT=eu_ms_unload``. ``make gate UNIT=<unit>`` runs
-each of these routed netlists in Icarus from unknown state through reset and
-a short stimulus, with every control output checked for X or Z every cycle
-after reset (2,366 checks for eu_rec_arb and 346 for eu_ms_unload).
+an output. The reset paths meet at +948.3 ps setup at WC in ``make pnr
+UNIT=eu_rec_arb`` and at +627.0 ps in ``make pnr UNIT=eu_patrol``.
+``make gate UNIT=<unit>`` runs each of these routed netlists in Icarus from
+unknown state through reset and a short stimulus, with every control output
+checked for X or Z every cycle after reset (2,367 checks for eu_rec_arb).
+
+The hold repair pads the inputs of a unit by as much as its own clock tree
+exceeds the 50 ps latency floor of section 13.1, and more at the slow corner.
+The following table gives the clock latency and the hold repair of the
+layouts with the port minimums, each from the ``make pnr`` run of its unit.
+The latencies of the routed units are those of ``syn/clock_latency.txt``, and
+those of eu_ms_unload are after clock tree synthesis.
+
+============ =========== ============ ============= ==========================
+Unit         BC latency  WC latency   Hold buffers  Result
+============ =========== ============ ============= ==========================
+eu_rec_arb   61.0-73.3   120.9-141.4  275           +7.1 ps WC, +38.0 ps BC
+eu_patrol    60.1-72.2   109.3-127.9  15            +32.8 ps WC, +43.0 ps BC
+eu_ms_unload 187.4-244.7 290.3-341.7  3,746, limit  -158.9 ps WC at the limit
+============ =========== ============ ============= ==========================
+
+The worst hold path of eu_rec_arb and of eu_patrol runs from an input. The
+input ``drain_hard`` of eu_ms_unload goes straight to the write data of its 8
+fakeregfile_128x64 macros, which need 50 ps of hold after their clock pin.
+Clock tree synthesis builds one tree for the 16 macro clock pins and one for
+the 2,530 registers and balances them with two delay buffers ahead of the
+macro tree, so the macros see the clock up to 244.7 ps after the unit pin at
+BC, and 970 endpoints miss hold by up to 253.4 ps at WC before repair. The repair after clock tree synthesis stops at its limit of 20 % of
+the instances with -158.9 ps left, and the run ends there. A register on
+``drain_hard`` would not remove the miss, because every register of the unit
+sees the clock at least 187.4 ps after its pin at BC. With the earlier
+constraints, in which 1500 ps was also the minimum port delay, eu_ms_unload
+passed (hold +6.5 ps at BC, reset setup +757.8 ps at WC, 346 checks from
+unknown state).
 
 eu_xor is laid out whole with its 20 fakeregfile_128x64 macros. Its detailed
 route is the largest of the block, 70 min at a peak of 16.0 GB in ``make pnr
-UNIT=eu_xor``, so it needs the build machine nearly to itself. The repair
-after global routing inserts 995 hold buffers, and the routed design meets
-hold by +14.0 ps at BC. eu_llr at Z = 128 is routed on the 24 % core that its
-pins need, and its detailed route reaches 15.5 GB. The reset paths meet at
-+722.5 ps setup at WC in ``make pnr UNIT=eu_xor``, at +880.8 ps in ``make pnr
-UNIT=eu_precheck LAYOUT_Z=64`` and at +902.7 ps in ``make pnr UNIT=eu_llr
-LAYOUT_Z=128``, and the runs from unknown state pass on the routed netlists
-with 503 checks for eu_xor, 323 for eu_precheck and 1,534 for eu_llr.
+UNIT=eu_xor``, so it needs the build machine nearly to itself. eu_llr at
+Z = 128 is routed on the 24 % core that its pins need, and its detailed route
+reaches 15.5 GB. The following figures of eu_xor, eu_precheck at Z = 64 and
+eu_llr at Z = 128 are of the earlier constraints, and these units have not
+yet been laid out again with the port minimums. The repair after global
+routing of eu_xor inserted 995 hold buffers, and the routed design met hold
+by +14.0 ps at BC. The reset paths met at +722.5 ps setup at WC in ``make pnr
+UNIT=eu_xor``, at +880.8 ps in ``make pnr UNIT=eu_precheck LAYOUT_Z=64`` and
+at +902.7 ps in ``make pnr UNIT=eu_llr LAYOUT_Z=128``, and the runs from
+unknown state passed on the routed netlists with 503 checks for eu_xor, 323
+for eu_precheck and 1,534 for eu_llr.
 
 The summary takes a port name of the routed design with the escapes of an
 interface array (``llr\[0\].beat[0]``) and matches it to the plain name of
