@@ -1710,6 +1710,31 @@ one did on its sources. Each failure listed above was shown on a deliberate
 case in a copy (the unconstrained endpoint on a small hand-written netlist
 only).
 
+The hold run of the small build, on the same netlists with the port minimums
+of section 13.1, meets at every timed unit input pin and top output. Of the
+units of the small build only eu_rec_arb has a layout at its parameters
+(61.0 to 73.3 ps at BC), so the sinks of every other unit take the 50 ps
+floor. The following table gives the figures of ``make synth
+UNIT=eu_top_small``. The hold run of the large build has not been made.
+
+================================== =================================================
+Figure                             Value
+================================== =================================================
+Worst hold slack                   +4.9 ps, ``m_axi_rdata`` port to eu_rec
+Worst unit to unit                 +24.0 ps into eu_llr, the least of any unit
+                                   driven from another unit's register
+Worst to a top output              +21.9 ps, ``prdata`` and ``irq`` of eu_regs
+Failing                            0 of 17,066 timed unit input pins and 1,425 top
+                                   outputs
+Untimed unit input pins            833, driven by constants or the reset
+Timing step                        228 s, 7.13 GB, after the 353 s setup run
+================================== =================================================
+
+The worst pins are inputs that a top port reaches through the glue, whose
+slack is the delay of the input driving cell over the 75 ps minimum. A margin
+at a unit input driven from another unit is the skew that the top clock may
+have between the two clock pins.
+
 13.7 Reduced sizes
 ~~~~~~~~~~~~~~~~~~
 

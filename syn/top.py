@@ -390,7 +390,8 @@ RECORDS = {
     "failing": rf"([0-9]+) tns ({NUMBER})",
     "time":    r"(\S+) ([0-9]+)",
     "latency": rf"(\S+) (\w+) (layout|floor) ({NUMBER}) ({NUMBER}) sinks ([0-9]+)",
-    "holdunit": rf"({NUMBER})  (\S+)  pins ([0-9]+)  (\S+)",
+    "holdunit": rf"({NUMBER})  (\S+)  pins ([0-9]+)  (\S+) -> (\S+)  (\S+)",
+    "holdcross": rf"({NUMBER})  (\S+) -> (\S+)  (\S+) -> (\S+)",
     "holdlink": rf"({NUMBER})  (\S+) -> (\S+)  (\S+) -> (\S+)",
     "holdport": rf"({NUMBER})  (\S+) -> (\S+)  (\S+) -> (\S+)",
     "holdworst": rf"({NUMBER}) budget ({NUMBER}) floor ({NUMBER})",
@@ -492,9 +493,12 @@ def write_summary(plan_data, result, hold, work, netlists):
         origin = "layout" if source == "layout" else "not laid out at these parameters, floor"
         out.append(f"{label(path):<40} {float(early):7.1f} {float(late):7.1f}  {sinks:>6} sinks  {origin}")
     rule("Hold of unit inputs at the fast corner, worst pin a unit")
-    for slack, head, count, pin in sorted(hold["holdunit"], key=lambda item: float(item[0])):
-        out.append(f"{float(slack):9.1f}  {label(head)}  ({count} pins)  {pin}")
-    rule(f"Worst {len(hold['holdlink'])} unit input pins, with the start of their earliest path")
+    for slack, head, count, source, start, pin in sorted(hold["holdunit"], key=lambda item: float(item[0])):
+        out.append(f"{float(slack):9.1f}  {label(source)} -> {label(head)}  ({count} pins)  {start} -> {pin}")
+    rule("Hold of unit inputs driven from another unit, worst pin a unit among its earliest 200 pins")
+    for slack, source, sink, start, end in sorted(hold["holdcross"], key=lambda item: float(item[0])):
+        out.append(f"{float(slack):9.1f}  {label(source)} -> {label(sink)}  {start} -> {end}")
+    rule(f"Worst {len(hold['holdlink'])} unit input pins, with the start of the worst hold path through each")
     for slack, source, sink, start, end in hold["holdlink"]:
         out.append(f"{float(slack):9.1f}  {label(source)} -> {label(sink)}  {start} -> {end}")
     rule(f"Worst {len(hold['holdport'])} hold paths to top outputs")

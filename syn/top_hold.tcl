@@ -93,19 +93,41 @@ foreach link $links {
   }
   incr unit_count($head)
 }
-foreach head [lsort [array names unit_worst]] {
-  puts [format "holdunit %.1f  %s  pins %d  %s" $unit_worst($head) $head $unit_count($head) \
-    $unit_pin($head)]
+# Start of the worst hold path through a unit input pin
+proc link_start {name} {
+  set ends [find_timing_paths -path_delay min -through [get_pins $name] -group_path_count 1]
+  if {[llength $ends] == 0} {
+    return port
+  }
+  return [get_full_name [get_property [lindex $ends 0] startpoint]]
 }
 
-# The source of each of the worst links
+foreach head [lsort [array names unit_worst]] {
+  set start [link_start $unit_pin($head)]
+  puts [format "holdunit %.1f  %s  pins %d  %s -> %s  %s" $unit_worst($head) $head \
+    $unit_count($head) [unit_of_pin $start] $start $unit_pin($head)]
+}
+
+# The worst pin of each unit that a register of another unit drives, looked
+# for among the unit's earliest 200 pins
+foreach link $links {
+  lappend unit_links([lindex [split [lindex $link 1] /] 0]) $link
+}
+foreach head [lsort [array names unit_links]] {
+  foreach link [lrange $unit_links($head) 0 199] {
+    lassign $link slack name
+    set start [link_start $name]
+    set source [unit_of_pin $start]
+    if {$source ne "port" && $source ne $head} {
+      puts [format "holdcross %.1f  %s -> %s  %s -> %s" $slack $source $head $start $name]
+      break
+    }
+  }
+}
+
 foreach link [lrange $links 0 [expr {$shown - 1}]] {
   lassign $link slack name
-  set start port
-  set ends [find_timing_paths -path_delay min -through [get_pins $name] -group_path_count 1]
-  if {[llength $ends] > 0} {
-    set start [get_full_name [get_property [lindex $ends 0] startpoint]]
-  }
+  set start [link_start $name]
   puts [format "holdlink %.1f  %s -> %s  %s -> %s" $slack [unit_of_pin $start] \
     [unit_of_pin $name] $start $name]
 }
