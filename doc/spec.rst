@@ -1858,7 +1858,8 @@ an output. The reset paths meet at +948.3 ps setup at WC in ``make pnr
 UNIT=eu_rec_arb`` and at +627.0 ps in ``make pnr UNIT=eu_patrol``.
 ``make gate UNIT=<unit>`` runs each of these routed netlists in Icarus from
 unknown state through reset and a short stimulus, with every control output
-checked for X or Z every cycle after reset (2,367 checks for eu_rec_arb).
+checked for X or Z every cycle after reset (2,367 checks for eu_rec_arb and
+1,231 for eu_patrol).
 
 The hold repair pads the inputs of a unit by as much as its own clock tree
 exceeds the 50 ps latency floor of section 13.1, and more at the slow corner.

@@ -1824,12 +1824,12 @@ benches are listed in the following table with the netlists they have run on.
 ================ ============================================================== ==========================
 Bench            Directed sequence after reset                                  Netlist run, checks passed
 ================ ============================================================== ==========================
-``eu_patrol``    A pass over an empty list, which must end at once with one     Routed
+``eu_patrol``    A pass over an empty list, which must end at once with one     Routed, 1,231
                  pass event, PASSES at one and no request, then a pass over
                  three blocks of two pages, two of them on one die, with every
                  few request handshakes refused. The request fields are checked
                  for known values whenever a request is valid
-``eu_rec_arb``   Random traffic from both clients and from the server port,     Routed, 2,366
+``eu_rec_arb``   Random traffic from both clients and from the server port,     Routed, 2,367
                  where the server must show the oldest request handed over and
                  hold it until taken, and responses must reach the client named
                  by the route bit one cycle later with that bit cleared
@@ -2484,7 +2484,14 @@ today.
        no wire, no optimization crosses a unit boundary, and the reset is not
        timed. Both builds were timed on the same sources, with the eu_ms
        netlist from before the registered magnitudes of the check-node lane.
-       The figures are in section 13.6 of the functional specification.
+       Hold is timed at the fast corner as the earliest change at every unit
+       input against the 75 ps input minimum of the unit layouts, with the
+       clock latency of each unit's layout. It assumes that the top clock
+       reaches every unit's clock pin at the same time, and it gives the 50 ps
+       latency floor to every unit without a layout at its parameters, which
+       in the small build is every unit but eu_rec_arb. The small build meets
+       (+4.9 ps, no failing pin), and the large build has not run it. The
+       figures are in section 13.6 of the functional specification.
    * - Record port slice order
      - The two record port slices of ``eu_rec`` keep the handshake order of
        both ports. A head that has two older operations of the other port
@@ -2635,9 +2642,13 @@ today.
      - The whole top is timed only as assembled from unit netlists and is
        not laid out. Units are laid out one at a time (``make pnr
        UNIT=...``), whole up to about 60,000 cells after synthesis and the
-       lane units at a reduced circulant size. eu_patrol, eu_rec_arb,
-       eu_ms_unload (whole, at full size), eu_xor (whole), eu_precheck at
-       Z = 64 and eu_llr at Z = 128 pass their summaries. eu_ingress at
+       lane units at a reduced circulant size. With the port minimums of
+       section 13.1 of the functional specification, eu_rec_arb and eu_patrol
+       pass their summaries, and eu_ms_unload fails hold on its
+       ``drain_hard`` inputs to its macros at the buffer limit of the hold
+       repair (section 13.8). eu_xor (whole), eu_precheck at Z = 64 and eu_llr
+       at Z = 128 passed with the earlier constraints, in which no port path
+       was timed for hold, and have not yet been laid out again. eu_ingress at
        Z = 64 places every cell with the placement reach of its unit
        setting, and fails setup by 446.1 ps at WC after clock tree
        synthesis, because its clock pin stands behind the macros. eu_rec
