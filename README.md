@@ -145,6 +145,7 @@ machine. Each names the make target that measured it.
 | RTL line and branch coverage merged over every `make test` run of both builds, after the listed exclusions | 95.0 % of lines (2,087 of 2,196), 97.8 % of branches (1,328 of 1,358) | 90 % each | `make coverage` |
 | Large build assembled from its unit netlists, slow corner, 2500 ps, 1500 ps port delays, worst setup slack and failing endpoints | +34.4 ps (`req_valid` port to a job table macro), 0 | 0 or more | `make synth UNIT=eu_top_large` |
 | Small build assembled from its unit netlists, the same constraints | +154.3 ps (`enc_in_tvalid` port to a staging macro), 0 | 0 or more | `make synth UNIT=eu_top_small` |
+| Small build assembled from its unit netlists, fast corner, earliest change at every unit input against the 75 ps input minimum and hold to the top outputs, with the clock latency of each unit's layout or the 50 ps floor, worst hold slack and failing pins | +4.9 ps (`m_axi_rdata` port to eu_rec), 0 of 17,066 unit input pins and 1,425 top outputs | 0 or more | `make synth UNIT=eu_top_small` |
 | `bash .ci/run` in a fresh clone of commit 826da47 with an empty HOME and CI=true, 8 cores | 29 min 35 s wall | 30 min | `bash .ci/run` |
 | Tests of `make test` in a fresh-clone run of commit 6fdf05f beside a detailed route (CPU time 9,835 s) | 148 passed, 0 failed | all pass | `make test` |
 | Formal runs and mutants in that run (whole run 53 min beside the route, 15,428 s of CPU) | 36 formal runs passed, 28 mutants killed, 1 proved equivalent, 1 waived | no survivor, at most 2 waived | `make formal`, `make mutants` |
