@@ -1721,8 +1721,6 @@ UNIT=eu_top_small``. The hold run of the large build has not been made.
 Figure                             Value
 ================================== =================================================
 Worst hold slack                   +4.9 ps, ``m_axi_rdata`` port to eu_rec
-Worst unit to unit                 +24.0 ps into eu_llr, the least of any unit
-                                   driven from another unit's register
 Worst to a top output              +21.9 ps, ``prdata`` and ``irq`` of eu_regs
 Failing                            0 of 17,066 timed unit input pins and 1,425 top
                                    outputs
