@@ -682,10 +682,15 @@ or says that none exists yet.
        latencies of the unit layouts and checks that every unit input
        changes no sooner than the 75 ps (functional specification,
        sections 13.1 and 13.6).
-     - ``make pnr UNIT=eu_rec_arb`` passes with +7.1 ps of hold at WC and
-       +38.0 ps at BC, its worst hold paths from the inputs. The other units
-       of the Place and Route table of the README have not yet been laid out
-       again, and the table says so in their rows
+     - ``make pnr UNIT=eu_rec_arb`` and ``make pnr UNIT=eu_patrol`` pass
+       (hold +7.1 and +32.8 ps at WC, +38.0 and +43.0 ps at BC, the worst
+       paths from the inputs). ``make pnr UNIT=eu_ms_unload`` fails at the
+       buffer limit of the hold repair on its ``drain_hard`` inputs to its
+       macros (functional specification, section 13.8), which is open.
+       ``make synth UNIT=eu_top_small`` meets hold at every unit input and
+       top output (+4.9 ps). The other units of the Place and Route table of
+       the README have not yet been laid out again, and the table says so in
+       their rows
 
 A further point from the recomputation of the budgets is kept as a
 requirement rather than a fault. Reads of blocks over the threshold carry
