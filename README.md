@@ -206,9 +206,14 @@ with the figures (section 5, Known Issues).
 
 * Min-sum accuracy misses the target at sigma 0.478 (ratio 2.21), mostly
   because of the iteration limit of 20.
-* Only eu_patrol, eu_rec_arb, eu_ms_unload, eu_xor, eu_precheck (Z = 64)
-  and eu_llr (Z = 128) have passed `make pnr`. The other units have not been
-  laid out. eu_ingress at Z = 64 failed setup by 446.1 ps at WC after clock
+* With the port hold budgets only eu_rec_arb and eu_patrol have passed
+  `make pnr`. eu_xor, eu_precheck (Z = 64) and eu_llr (Z = 128) passed
+  with the earlier constraints, which timed no port path for hold, and have
+  not yet been laid out again. The other units have not been laid out.
+* eu_ms_unload fails hold on its `drain_hard` inputs, which go straight to
+  the write data of its macros behind a clock tree of 187 to 245 ps at the
+  fast corner, more than the 50 ps latency floor of the input minimum. The
+  hold repair stops at its buffer limit. eu_ingress at Z = 64 failed setup by 446.1 ps at WC after clock
   tree synthesis with its pins behind the macros. Its pins are now kept off
   those edges, and the timing of that floorplan is not yet known.
 * eu_ms_write fails layout at Z = 64 on its present design, by 133.9 ps of
