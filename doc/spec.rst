@@ -1871,10 +1871,15 @@ Unit         BC latency  WC latency   Hold buffers  Result
 ============ =========== ============ ============= ==========================
 eu_rec_arb   61.0-73.3   120.9-141.4  275           +7.1 ps WC, +38.0 ps BC
 eu_patrol    60.1-72.2   109.3-127.9  15            +32.8 ps WC, +43.0 ps BC
+eu_precheck  113.5-135.8 193.3-226.1  1,305         +68.9 ps WC, +36.3 ps BC
 eu_ms_unload 187.4-244.7 290.3-341.7  3,746, limit  -158.9 ps WC at the limit
 ============ =========== ============ ============= ==========================
 
-The worst hold path of eu_rec_arb and of eu_patrol runs from an input. The
+eu_precheck is laid out at Z = 64. The worst hold path of eu_rec_arb and of
+eu_patrol runs from an input, and that of eu_precheck is an internal path at
+BC and from an input at WC. The padding of eu_precheck cost setup slack at
+WC on its input paths, +429.6 ps against +628.8 ps with the earlier
+constraints. The
 input ``drain_hard`` of eu_ms_unload goes straight to the write data of its 8
 fakeregfile_128x64 macros, which need 50 ps of hold after their clock pin.
 Clock tree synthesis builds one tree for the 16 macro clock pins and one for
@@ -1892,15 +1897,15 @@ eu_xor is laid out whole with its 20 fakeregfile_128x64 macros. Its detailed
 route is the largest of the block, 70 min at a peak of 16.0 GB in ``make pnr
 UNIT=eu_xor``, so it needs the build machine nearly to itself. eu_llr at
 Z = 128 is routed on the 24 % core that its pins need, and its detailed route
-reaches 15.5 GB. The following figures of eu_xor, eu_precheck at Z = 64 and
-eu_llr at Z = 128 are of the earlier constraints, and these units have not
-yet been laid out again with the port minimums. The repair after global
-routing of eu_xor inserted 995 hold buffers, and the routed design met hold
-by +14.0 ps at BC. The reset paths met at +722.5 ps setup at WC in ``make pnr
-UNIT=eu_xor``, at +880.8 ps in ``make pnr UNIT=eu_precheck LAYOUT_Z=64`` and
-at +902.7 ps in ``make pnr UNIT=eu_llr LAYOUT_Z=128``, and the runs from
-unknown state passed on the routed netlists with 503 checks for eu_xor, 323
-for eu_precheck and 1,534 for eu_llr.
+reaches 15.5 GB. The following figures of eu_xor and eu_llr at Z = 128 are
+of the earlier constraints, and these units have not yet been laid out again
+with the port minimums. The repair after global routing of eu_xor inserted
+995 hold buffers, and the routed design met hold by +14.0 ps at BC. The reset
+paths met at +722.5 ps setup at WC in ``make pnr UNIT=eu_xor`` and at
++902.7 ps in ``make pnr UNIT=eu_llr LAYOUT_Z=128``, and the runs from unknown
+state passed on the routed netlists with 503 checks for eu_xor and 1,534 for
+eu_llr. In ``make pnr UNIT=eu_precheck LAYOUT_Z=64`` the reset paths meet at
++701.5 ps setup at WC.
 
 The summary takes a port name of the routed design with the escapes of an
 interface array (``llr\[0\].beat[0]``) and matches it to the plain name of

@@ -188,7 +188,7 @@ with the present constraints is in `syn/clock_latency.txt`.
 | eu_regs | | | | | | | | | not complete: the 28 % core of `syn/pnr.mk` reached global route (setup +1.28 ps at WC) and no detailed route has finished; every output now leaves a flop, and that design has not been laid out | `make pnr UNIT=eu_regs` |
 | eu_seq (64 jobs) | | | | | | | | | not run: 84,924 cells after synthesis with its arrays in flops, past the reach of one run; with the three arrays in macros it is 46,192 cells, and that design has not been laid out | `make pnr UNIT=eu_seq` |
 | eu_ingress (Z = 64) | | | | | | | | | not complete: without the pin rule of `syn/pnr.mk` setup failed by 446.1 ps at WC after clock tree synthesis, because the clock reached the registers 740 to 850 ps after its pin behind the macros; with the rule the pins stand in the openings between the macro blocks (`clk` on the top edge), and placement and clock tree synthesis of that floorplan have not finished | `make pnr UNIT=eu_ingress LAYOUT_Z=64` |
-| eu_precheck (Z = 64) | 33,900 | 39.3 % | +628.8 | +68.7 | +799.6 | +36.3 | 0 | 33,970 of 33,970 | pass with the earlier constraints, not yet laid out again | `make pnr UNIT=eu_precheck LAYOUT_Z=64` |
+| eu_precheck (Z = 64) | 35,205 | 40.2 % | +429.6 | +68.9 | +765.9 | +36.3 | 0 | 35,275 of 35,275 | pass | `make pnr UNIT=eu_precheck LAYOUT_Z=64` |
 | eu_out | | | | | | | | | not run; the ports now leave flops | `make pnr UNIT=eu_out LAYOUT_Z=64` |
 | eu_enc | | | | | | | | | not run; `enc_in_tready` now leaves a flop | `make pnr UNIT=eu_enc LAYOUT_Z=64` |
 | eu_bf | | | | | | | | | not complete: +97.3 ps setup at WC at global route, and the detailed route was stopped in its third iteration | `make pnr UNIT=eu_bf LAYOUT_Z=32` |
@@ -206,10 +206,10 @@ with the figures (section 5, Known Issues).
 
 * Min-sum accuracy misses the target at sigma 0.478 (ratio 2.21), mostly
   because of the iteration limit of 20.
-* With the port hold budgets only eu_rec_arb and eu_patrol have passed
-  `make pnr`. eu_xor, eu_precheck (Z = 64) and eu_llr (Z = 128) passed
-  with the earlier constraints, which timed no port path for hold, and have
-  not yet been laid out again. The other units have not been laid out.
+* With the port hold budgets only eu_rec_arb, eu_patrol and eu_precheck
+  (Z = 64) have passed `make pnr`. eu_xor and eu_llr (Z = 128) passed with
+  the earlier constraints, which timed no port path for hold, and have not
+  yet been laid out again. The other units have not been laid out.
 * eu_ms_unload fails hold on its `drain_hard` inputs, which go straight to
   the write data of its macros behind a clock tree of 187 to 245 ps at the
   fast corner, more than the 50 ps latency floor of the input minimum. The
