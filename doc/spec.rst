@@ -1877,9 +1877,8 @@ eu_ms_unload 187.4-244.7 290.3-341.7  3,746, limit  -158.9 ps WC at the limit
 
 eu_precheck is laid out at Z = 64. The worst hold path of eu_rec_arb and of
 eu_patrol runs from an input, and that of eu_precheck is an internal path at
-BC and from an input at WC. The padding of eu_precheck cost setup slack at
-WC on its input paths, +429.6 ps against +628.8 ps with the earlier
-constraints. The
+BC and from an input at WC. Its setup slack at WC is +429.6 ps, against
++628.8 ps with the earlier constraints. The
 input ``drain_hard`` of eu_ms_unload goes straight to the write data of its 8
 fakeregfile_128x64 macros, which need 50 ps of hold after their clock pin.
 Clock tree synthesis builds one tree for the 16 macro clock pins and one for
