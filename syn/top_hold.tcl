@@ -77,7 +77,7 @@ foreach pin $pins {
     incr untimed
     continue
   }
-  lappend links [list [expr {$arrival - $budget}] [get_full_name $pin]]
+  lappend links [list [expr {$arrival - $budget}] [get_full_name $pin] $pin]
 }
 set links [lsort -real -index 0 $links]
 set failing 0
@@ -85,17 +85,18 @@ foreach link $links {
   if {[lindex $link 0] < 0} {
     incr failing
   }
-  lassign $link slack name
+  lassign $link slack name pin
   set head [lindex [split $name /] 0]
   if {![info exists unit_worst($head)] || $slack < $unit_worst($head)} {
     set unit_worst($head) $slack
     set unit_pin($head) $name
+    set unit_object($head) $pin
   }
   incr unit_count($head)
 }
 # Start of the worst hold path through a unit input pin
-proc link_start {name} {
-  set ends [find_timing_paths -path_delay min -through [get_pins $name] -group_path_count 1]
+proc link_start {pin} {
+  set ends [find_timing_paths -path_delay min -through $pin -group_path_count 1]
   if {[llength $ends] == 0} {
     return port
   }
@@ -103,7 +104,7 @@ proc link_start {name} {
 }
 
 foreach head [lsort [array names unit_worst]] {
-  set start [link_start $unit_pin($head)]
+  set start [link_start $unit_object($head)]
   puts [format "holdunit %.1f  %s  pins %d  %s -> %s  %s" $unit_worst($head) $head \
     $unit_count($head) [unit_of_pin $start] $start $unit_pin($head)]
 }
@@ -115,8 +116,8 @@ foreach link $links {
 }
 foreach head [lsort [array names unit_links]] {
   foreach link [lrange $unit_links($head) 0 199] {
-    lassign $link slack name
-    set start [link_start $name]
+    lassign $link slack name pin
+    set start [link_start $pin]
     set source [unit_of_pin $start]
     if {$source ne "port" && $source ne $head} {
       puts [format "holdcross %.1f  %s -> %s  %s -> %s" $slack $source $head $start $name]
@@ -126,8 +127,8 @@ foreach head [lsort [array names unit_links]] {
 }
 
 foreach link [lrange $links 0 [expr {$shown - 1}]] {
-  lassign $link slack name
-  set start [link_start $name]
+  lassign $link slack name pin
+  set start [link_start $pin]
   puts [format "holdlink %.1f  %s -> %s  %s -> %s" $slack [unit_of_pin $start] \
     [unit_of_pin $name] $start $name]
 }
