@@ -1904,7 +1904,8 @@ paths met at +722.5 ps setup at WC in ``make pnr UNIT=eu_xor`` and at
 +902.7 ps in ``make pnr UNIT=eu_llr LAYOUT_Z=128``, and the runs from unknown
 state passed on the routed netlists with 503 checks for eu_xor and 1,534 for
 eu_llr. In ``make pnr UNIT=eu_precheck LAYOUT_Z=64`` the reset paths meet at
-+701.5 ps setup at WC.
++701.5 ps setup at WC, and the run from unknown state passes on its routed
+netlist with 323 checks.
 
 The summary takes a port name of the routed design with the escapes of an
 interface array (``llr\[0\].beat[0]``) and matches it to the plain name of
