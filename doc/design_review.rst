@@ -682,11 +682,12 @@ or says that none exists yet.
        latencies of the unit layouts and checks that every unit input
        changes no sooner than the 75 ps (functional specification,
        sections 13.1 and 13.6).
-     - ``make pnr UNIT=eu_rec_arb`` and ``make pnr UNIT=eu_patrol`` pass
-       (hold +7.1 and +32.8 ps at WC, +38.0 and +43.0 ps at BC, the worst
-       paths from the inputs). ``make pnr UNIT=eu_ms_unload`` fails at the
-       buffer limit of the hold repair on its ``drain_hard`` inputs to its
-       macros (functional specification, section 13.8), which is open.
+     - ``make pnr UNIT=eu_rec_arb``, ``make pnr UNIT=eu_patrol`` and
+       ``make pnr UNIT=eu_precheck LAYOUT_Z=64`` pass (hold +7.1, +32.8 and
+       +68.9 ps at WC, +38.0, +43.0 and +36.3 ps at BC). ``make pnr
+       UNIT=eu_ms_unload`` and ``make pnr UNIT=eu_xor`` fail at the buffer
+       limit of the hold repair on input paths into their macros (functional
+       specification, section 13.8), which is open.
        ``make synth UNIT=eu_top_small`` meets hold at every unit input and
        top output (+4.9 ps). The other units of the Place and Route table of
        the README have not yet been laid out again, and the table says so in

@@ -1873,6 +1873,7 @@ eu_rec_arb   61.0-73.3   120.9-141.4  275           +7.1 ps WC, +38.0 ps BC
 eu_patrol    60.1-72.2   109.3-127.9  15            +32.8 ps WC, +43.0 ps BC
 eu_precheck  113.5-135.8 193.3-226.1  1,305         +68.9 ps WC, +36.3 ps BC
 eu_ms_unload 187.4-244.7 290.3-341.7  3,746, limit  -158.9 ps WC at the limit
+eu_xor       not reached not reached  8,347, limit  -163.0 ps at the limit
 ============ =========== ============ ============= ==========================
 
 eu_precheck is laid out at Z = 64. The worst hold path of eu_rec_arb and of
@@ -1892,13 +1893,18 @@ constraints, in which 1500 ps was also the minimum port delay, eu_ms_unload
 passed (hold +6.5 ps at BC, reset setup +757.8 ps at WC, 346 checks from
 unknown state).
 
+eu_xor fails the same way. Before its hold repair after clock tree synthesis
+3,690 endpoints miss hold by up to 345.0 ps, the worst at the write data of
+a queue macro, and the repair stops at its limit with -163.0 ps left.
+
 eu_xor is laid out whole with its 20 fakeregfile_128x64 macros. Its detailed
 route is the largest of the block, 70 min at a peak of 16.0 GB in ``make pnr
 UNIT=eu_xor``, so it needs the build machine nearly to itself. eu_llr at
 Z = 128 is routed on the 24 % core that its pins need, and its detailed route
 reaches 15.5 GB. The following figures of eu_xor and eu_llr at Z = 128 are
-of the earlier constraints, and these units have not yet been laid out again
-with the port minimums. The repair after global routing of eu_xor inserted
+of the earlier constraints. eu_llr has not yet been laid out again with the
+port minimums, and eu_xor fails with them. The repair after global routing
+of eu_xor inserted
 995 hold buffers, and the routed design met hold by +14.0 ps at BC. The reset
 paths met at +722.5 ps setup at WC in ``make pnr UNIT=eu_xor`` and at
 +902.7 ps in ``make pnr UNIT=eu_llr LAYOUT_Z=128``, and the runs from unknown

@@ -2643,12 +2643,12 @@ today.
        not laid out. Units are laid out one at a time (``make pnr
        UNIT=...``), whole up to about 60,000 cells after synthesis and the
        lane units at a reduced circulant size. With the port minimums of
-       section 13.1 of the functional specification, eu_rec_arb and eu_patrol
-       pass their summaries, and eu_ms_unload fails hold on its
-       ``drain_hard`` inputs to its macros at the buffer limit of the hold
-       repair (section 13.8). eu_xor (whole), eu_precheck at Z = 64 and eu_llr
-       at Z = 128 passed with the earlier constraints, in which no port path
-       was timed for hold, and have not yet been laid out again. eu_ingress at
+       section 13.1 of the functional specification, eu_rec_arb, eu_patrol
+       and eu_precheck at Z = 64 pass their summaries, and eu_ms_unload and
+       eu_xor fail hold on input paths into their macros at the buffer limit
+       of the hold repair (section 13.8). eu_llr at Z = 128 passed with the
+       earlier constraints, in which no port path was timed for hold, and
+       has not yet been laid out again. eu_ingress at
        Z = 64 places every cell with the placement reach of its unit
        setting, and fails setup by 446.1 ps at WC after clock tree
        synthesis, because its clock pin stands behind the macros. eu_rec

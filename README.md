@@ -183,7 +183,7 @@ with the present constraints is in `syn/clock_latency.txt`.
 |------|-------|-------------|--------------|-------------|--------------|-------------|-----|-------------|---------|-------------|
 | eu_rec_arb | 2,400 | 35.3 % | +529.7 | +7.1 | +790.1 | +38.0 | 0 | 2,560 of 2,560 | pass | `make pnr UNIT=eu_rec_arb` |
 | eu_patrol | 11,815 | 42.8 % | +197.6 | +32.8 | +643.3 | +43.0 | 0 | 13,289 of 13,289 | pass | `make pnr UNIT=eu_patrol` |
-| eu_xor | 41,241 (20 macros) | 42.5 % | +54.1 | +42.0 | +441.8 | +14.0 | 0 | 44,537 of 44,537 | pass with the earlier constraints, not yet laid out again | `make pnr UNIT=eu_xor` |
+| eu_xor | | | | | | | | | fail: the hold repair after clock tree synthesis stops at its limit of 20 % of the instances (8,347 buffers) with -163.0 ps left, from -345.0 ps on 3,690 endpoints, the worst at the write data of a queue macro. With the earlier constraints the run passed (setup +54.1 ps at WC, hold +14.0 ps at BC) | `make pnr UNIT=eu_xor` |
 | eu_rec | | | | | | | | | not complete: with the status outputs from registers the run meets at global route (+309.3 ps setup at WC, was -302.7 ps), and the detailed route was not run | `make pnr UNIT=eu_rec` |
 | eu_regs | | | | | | | | | not complete: the 28 % core of `syn/pnr.mk` reached global route (setup +1.28 ps at WC) and no detailed route has finished; every output now leaves a flop, and that design has not been laid out | `make pnr UNIT=eu_regs` |
 | eu_seq (64 jobs) | | | | | | | | | not run: 84,924 cells after synthesis with its arrays in flops, past the reach of one run; with the three arrays in macros it is 46,192 cells, and that design has not been laid out | `make pnr UNIT=eu_seq` |
@@ -207,13 +207,13 @@ with the figures (section 5, Known Issues).
 * Min-sum accuracy misses the target at sigma 0.478 (ratio 2.21), mostly
   because of the iteration limit of 20.
 * With the port hold budgets only eu_rec_arb, eu_patrol and eu_precheck
-  (Z = 64) have passed `make pnr`. eu_xor and eu_llr (Z = 128) passed with
-  the earlier constraints, which timed no port path for hold, and have not
-  yet been laid out again. The other units have not been laid out.
-* eu_ms_unload fails hold on its `drain_hard` inputs, which go straight to
-  the write data of its macros behind a clock tree of 187 to 245 ps at the
-  fast corner, more than the 50 ps latency floor of the input minimum. The
-  hold repair stops at its buffer limit. eu_ingress at Z = 64 failed setup by 446.1 ps at WC after clock
+  (Z = 64) have passed `make pnr`. eu_llr (Z = 128) passed with the earlier
+  constraints, which timed no port path for hold, and has not yet been laid
+  out again. The other units have not been laid out.
+* eu_ms_unload and eu_xor fail hold on input paths into their macros, whose
+  clock trees (187 to 245 ps at the fast corner in eu_ms_unload) are far
+  longer than the 50 ps latency floor of the input minimum. The hold repair
+  stops at its buffer limit after clock tree synthesis. eu_ingress at Z = 64 failed setup by 446.1 ps at WC after clock
   tree synthesis with its pins behind the macros. Its pins are now kept off
   those edges, and the timing of that floorplan is not yet known.
 * eu_ms_write fails layout at Z = 64 on its present design, by 133.9 ps of
