@@ -1721,11 +1721,14 @@ UNIT=eu_top_small``. The hold run of the large build has not been made.
 Figure                             Value
 ================================== =================================================
 Worst hold slack                   +4.9 ps, ``m_axi_rdata`` port to eu_rec
+Worst from another unit            +19.1 ps, a ``beat.slot`` register of eu_ingress
+                                   to eu_precheck, every other unit +23.8 ps
+                                   or more
 Worst to a top output              +21.9 ps, ``prdata`` and ``irq`` of eu_regs
 Failing                            0 of 17,066 timed unit input pins and 1,425 top
                                    outputs
-Untimed unit input pins            833, driven by constants or the reset
-Timing step                        228 s, 7.13 GB, after the 353 s setup run
+Untimed unit input pins            833, with no load or driven by constants or the reset
+Timing step                        427 s, 7.15 GB, after the 271 s setup run
 ================================== =================================================
 
 The worst pins are inputs that a top port reaches through the glue, whose
