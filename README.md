@@ -107,9 +107,10 @@ slowest tests. The benches compile through ccache with the cache in
 | `make model`| Record-cache Murphi models (outside CI, needs the `rumur` package) |
 | `make accuracy` | Min-sum accuracy against a floating-point sum-product decoder, 2,000 codewords at each of two points (outside CI, NumPy) |
 | `make synth UNIT=eu_bf` | ASAP7 synthesis and slow-corner timing of one unit (outside CI) |
-| `make synth UNIT=eu_top_large` | Slow-corner timing of a build's top assembled from unit netlists, `UNIT=eu_top_small` for the small build and no UNIT for both (outside CI) |
+| `make synth UNIT=eu_top_large` | Slow-corner setup and fast-corner hold timing of a build's top assembled from unit netlists, `UNIT=eu_top_small` for the small build and no UNIT for both (outside CI) |
 | `make timing UNIT=eu_ms` | Buffered register-to-register timing of the netlist of `make synth` (outside CI) |
 | `make pnr UNIT=eu_patrol` | ASAP7 layout of one unit with a pass or fail summary (outside CI); `LAYOUT_Z=<z>` lays a lane unit out at a reduced circulant size |
+| `make clock-latency` | Clock latency table `syn/clock_latency.txt` of the passed layouts in `build/pnr` (`PNR_DIR`), which the assembled-top hold timing reads (outside CI) |
 | `make gate UNIT=eu_patrol` | Routed netlist of one unit in Icarus from unknown state, and against its unit bench where one is set up (outside CI) |
 | `make gate UNIT=eu_top_small` | Whole small-build netlist of `make synth UNIT=eu_top_small` in Icarus on the replay bench, once from seeded flop and macro values against the model's outputs and once from unknown state with the PDK flops (outside CI) |
 | `make test-macro-all` | Every top-level case on both macro-model builds from random initial state, 111 runs with one log each in `build/macro_all`; ends with `N passed, M failed` (outside CI) |
@@ -146,6 +147,7 @@ machine. Each names the make target that measured it.
 | RTL line and branch coverage merged over every `make test` run of both builds, after the listed exclusions | 95.0 % of lines (2,087 of 2,196), 97.8 % of branches (1,328 of 1,358) | 90 % each | `make coverage` |
 | Large build assembled from its unit netlists of the RTL of commit 9801ed4, slow corner, 2500 ps, 1500 ps port delays, worst setup slack and failing endpoints | +34.4 ps (`req_valid` port to a job table macro), 0 | 0 or more | `make synth UNIT=eu_top_large` |
 | Small build assembled from its unit netlists, the same RTL and constraints | +154.3 ps (`enc_in_tvalid` port to a staging macro), 0 | 0 or more | `make synth UNIT=eu_top_small` |
+| Small build assembled from its unit netlists of the same RTL, fast corner, earliest change at every unit input against the 75 ps input minimum and hold to the top outputs, with the clock latency of each unit's layout or the 50 ps floor, worst hold slack and failing pins | +4.9 ps (`m_axi_rdata` port to eu_rec), 0 of 17,066 unit input pins and 1,425 top outputs | 0 or more | `make synth UNIT=eu_top_small` |
 | `bash .ci/run` in a fresh clone of commit ccbcca9 with an empty HOME and CI=true, 8 cores, beside the layout of one unit | 27 min 20 s wall | 30 min | `bash .ci/run` |
 | Tests of `make test` in that run | 150 passed, 0 failed | all pass | `make test` |
 | Formal runs and mutants in that run | 36 formal runs passed, 28 mutants killed, 1 proved equivalent, 1 waived | no survivor, at most 2 waived | `make formal`, `make mutants` |
@@ -172,25 +174,31 @@ the functional specification, sections 13.7 and 13.8.
 The following table gives the result of each `make pnr` run. Slacks are in
 ps at the slow (WC) and fast (BC) corners, and cells are counted after layout
 without fill and tap cells. A unit with no figures has not passed layout.
+The port delays are those of the functional specification, section 13.1,
+with a minimum of 75 ps on every input and -75 ps on every output. A row
+marked "earlier constraints" gives a run in which the 1500 ps port delays
+were also the minimum, so that no port path was timed for hold, and the unit
+has not yet been laid out again. The clock latency of each unit laid out
+with the present constraints is in `syn/clock_latency.txt`.
 
 | Unit | Cells | Utilization | Setup WNS WC | Hold WNS WC | Setup WNS BC | Hold WNS BC | DRC | Routed nets | Summary | Measured by |
 |------|-------|-------------|--------------|-------------|--------------|-------------|-----|-------------|---------|-------------|
-| eu_rec_arb | 2,125 | 33 % | +530.2 | +96.3 | +790.5 | +47.4 | 0 | 2,285 of 2,285 | pass | `make pnr UNIT=eu_rec_arb` |
-| eu_patrol | 11,800 | 42.8 % | +215.4 | +100.3 | +658.9 | +49.8 | 0 | 13,274 of 13,274 | pass | `make pnr UNIT=eu_patrol` |
-| eu_xor | 41,241 (20 macros) | 42.5 % | +54.1 | +42.0 | +441.8 | +14.0 | 0 | 44,537 of 44,537 | pass | `make pnr UNIT=eu_xor` |
+| eu_rec_arb | 2,400 | 35.3 % | +529.7 | +7.1 | +790.1 | +38.0 | 0 | 2,560 of 2,560 | pass | `make pnr UNIT=eu_rec_arb` |
+| eu_patrol | 11,815 | 42.8 % | +197.6 | +32.8 | +643.3 | +43.0 | 0 | 13,289 of 13,289 | pass | `make pnr UNIT=eu_patrol` |
+| eu_xor | | | | | | | | | fail: the hold repair after clock tree synthesis stops at its limit of 20 % of the instances (8,347 buffers) with -163.0 ps left, from -345.0 ps on 3,690 endpoints, the worst at the write data of a queue macro. With the earlier constraints the run passed (setup +54.1 ps at WC, hold +14.0 ps at BC) | `make pnr UNIT=eu_xor` |
 | eu_rec | | | | | | | | | not complete: with the status outputs from registers the run meets at global route (+309.3 ps setup at WC, was -302.7 ps), and the detailed route was not run | `make pnr UNIT=eu_rec` |
 | eu_regs | | | | | | | | | not complete: the 28 % core of `syn/pnr.mk` reached global route (setup +1.28 ps at WC) and no detailed route has finished; every output now leaves a flop, and that design has not been laid out | `make pnr UNIT=eu_regs` |
 | eu_seq (64 jobs) | | | | | | | | | not run: 84,924 cells after synthesis with its arrays in flops, past the reach of one run; with the three arrays in macros it is 46,192 cells, and that design has not been laid out | `make pnr UNIT=eu_seq` |
 | eu_ingress (Z = 64) | | | | | | | | | not complete: without the pin rule of `syn/pnr.mk` setup failed by 446.1 ps at WC after clock tree synthesis, because the clock reached the registers 740 to 850 ps after its pin behind the macros; with the rule the pins stand in the openings between the macro blocks (`clk` on the top edge), and placement and clock tree synthesis of that floorplan have not finished | `make pnr UNIT=eu_ingress LAYOUT_Z=64` |
-| eu_precheck (Z = 64) | 33,900 | 39.3 % | +628.8 | +68.7 | +799.6 | +36.3 | 0 | 33,970 of 33,970 | pass | `make pnr UNIT=eu_precheck LAYOUT_Z=64` |
+| eu_precheck (Z = 64) | 35,205 | 40.2 % | +429.6 | +68.9 | +765.9 | +36.3 | 0 | 35,275 of 35,275 | pass | `make pnr UNIT=eu_precheck LAYOUT_Z=64` |
 | eu_out | | | | | | | | | not run; the ports now leave flops | `make pnr UNIT=eu_out LAYOUT_Z=64` |
 | eu_enc | | | | | | | | | not run; `enc_in_tready` now leaves a flop | `make pnr UNIT=eu_enc LAYOUT_Z=64` |
 | eu_bf | | | | | | | | | not complete: +97.3 ps setup at WC at global route, and the detailed route was stopped in its third iteration | `make pnr UNIT=eu_bf LAYOUT_Z=32` |
-| eu_llr (Z = 128) | 41,894 | 25.6 % | +403.5 | +96.5 | +697.5 | +44.2 | 0 | 44,553 of 44,553 | pass | `make pnr UNIT=eu_llr LAYOUT_Z=128` |
+| eu_llr (Z = 128) | 41,894 | 25.6 % | +403.5 | +96.5 | +697.5 | +44.2 | 0 | 44,553 of 44,553 | pass with the earlier constraints, not yet laid out again | `make pnr UNIT=eu_llr LAYOUT_Z=128` |
 | eu_ms_read | | | | | | | | | not run | `make pnr UNIT=eu_ms_read LAYOUT_Z=16` |
 | eu_ms_syn | | | | | | | | | not complete: +266.5 ps setup at WC at global route; the detailed route taken up again was in its second iteration (1,483 violations at 80 %) when this table was written | `make pnr UNIT=eu_ms_syn LAYOUT_Z=64` |
 | eu_ms_write | | | | | | | | | fail: the present design, with no input-to-output path, misses setup by 150.6 ps at WC after clock tree synthesis and by 133.9 ps at global route on the output `msg_raddr`, formed from flops through 19 cells while the launch clock arrives 320 ps late (second attempt; the first, on the earlier design, failed at -728.5 ps); the detailed route was not run | `SYNTH_MEMORY_MAX_BITS=8704 make pnr UNIT=eu_ms_write LAYOUT_Z=64` |
-| eu_ms_unload (whole, Z = 256) | 17,429 | 41.8 % | +77.3 | +74.1 | +477.7 | +6.5 | 0 | 18,865 of 18,865 | pass | `make pnr UNIT=eu_ms_unload` |
+| eu_ms_unload (whole, Z = 256) | | | | | | | | | fail: the hold repair after clock tree synthesis stops at its limit of 20 % of the instances (3,746 buffers) with -158.9 ps left at WC, from -253.4 ps on 970 endpoints. `drain_hard` goes from the ports straight to the write data of the 8 fakeregfile_128x64 macros, which need 50 ps of hold after a clock that reaches them 245 ps after the pin at BC (340 ps at WC) after clock tree synthesis. With the earlier constraints the run passed (setup +77.3 ps at WC, hold +6.5 ps at BC) | `make pnr UNIT=eu_ms_unload` |
 
 ## Known Issues
 
@@ -205,9 +213,15 @@ with the figures (section 5, Known Issues).
   1.8 M rate. If it takes the last soft slot and fails eu_bf while another
   read with sensings has already left for its die, that die waits for eu_ms.
   No test makes this case.
-* Only eu_patrol, eu_rec_arb, eu_ms_unload, eu_xor, eu_precheck (Z = 64)
-  and eu_llr (Z = 128) have passed `make pnr`. The other units have not been
-  laid out. eu_ingress at Z = 64 failed setup by 446.1 ps at WC after clock
+* With the port hold budgets only eu_rec_arb, eu_patrol and eu_precheck
+  (Z = 64) have passed `make pnr`. eu_llr (Z = 128) passed with the earlier
+  constraints, which timed no port path for hold, and has not yet been laid
+  out again. The other units have not been laid out.
+* eu_ms_unload and eu_xor fail hold on input paths into their macros, whose
+  clock trees (187 to 245 ps at the fast corner in eu_ms_unload) are far
+  longer than the 50 ps latency floor of the input minimum. The hold repair
+  stops at its buffer limit after clock tree synthesis.
+* eu_ingress at Z = 64 failed setup by 446.1 ps at WC after clock
   tree synthesis with its pins behind the macros. Its pins are now kept off
   those edges, and the timing of that floorplan is not yet known.
 * eu_ms_write fails layout at Z = 64 on its present design, by 133.9 ps of
