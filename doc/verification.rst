@@ -2575,8 +2575,10 @@ today.
        reaches every unit's clock pin at the same time, and it gives the 50 ps
        latency floor to every unit without a layout at its parameters, which
        in the small build is every unit but eu_rec_arb. The small build meets
-       on the same RTL (+4.9 ps, no failing pin), and the large build has not
-       run it. The figures are in section 13.6 of the functional
+       setup and hold again on the RTL of commit 95459a4, with the held reads
+       with sensings of eu_seq (+154.3 ps and +4.9 ps, no failing endpoint or
+       pin). The large build has not been timed on that RTL, and its hold run
+       has not been made. The figures are in section 13.6 of the functional
        specification.
    * - Record port slice order
      - The two record port slices of ``eu_rec`` keep the handshake order of
