@@ -128,22 +128,23 @@ def check_timing(figures, summary):
             if wns < 0:
                 summary.miss(f"negative {kind} slack at {corner} ({wns:+.1f} ps)")
         for end in ("inputs", "outputs"):
-            value = figures.get(f"hold_wns_{corner}_{end}")
-            if value is None:
-                summary.miss(f"hold_wns_{corner}_{end} missing from the figures")
-            else:
-                summary.row(f"hold WNS {corner}, {end} (ps)", value)
+            figure_row(figures, summary, f"hold_wns_{corner}_{end}", f"hold WNS {corner}, {end} (ps)")
         latency = figures.get(f"clock_latency_{corner}", "none").split()
         if len(latency) != 2:
             summary.miss(f"no clock latency at {corner}")
         else:
             summary.row(f"clock latency {corner}, earliest and latest (ps)", " ".join(latency))
         for group in ("clk", "feedthrough"):
-            value = figures.get(f"setup_wns_{corner}_{group}")
-            if value is None:
-                summary.miss(f"setup_wns_{corner}_{group} missing from the figures")
-            else:
-                summary.row(f"setup WNS {corner}, group {group} (ps)", value)
+            figure_row(figures, summary, f"setup_wns_{corner}_{group}",
+                       f"setup WNS {corner}, group {group} (ps)")
+
+
+def figure_row(figures, summary, key, label):
+    value = figures.get(key)
+    if value is None:
+        summary.miss(f"{key} missing from the figures")
+    else:
+        summary.row(label, value)
 
 
 def check_electrical(figures, summary):
