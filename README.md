@@ -178,8 +178,10 @@ The port delays are those of the functional specification, section 13.1,
 with a minimum of 75 ps on every input and -75 ps on every output. A row
 marked "earlier constraints" gives a run in which the 1500 ps port delays
 were also the minimum, so that no port path was timed for hold, and the unit
-has not yet been laid out again. The clock latency of each unit laid out
-with the present constraints is in `syn/clock_latency.txt`.
+has not yet been laid out again. The runs that did not complete, and the
+eu_ms_write run, were made with the earlier constraints too. The clock
+latency of each unit laid out with the present constraints is in
+`syn/clock_latency.txt`.
 
 | Unit | Cells | Utilization | Setup WNS WC | Hold WNS WC | Setup WNS BC | Hold WNS BC | DRC | Routed nets | Summary | Measured by |
 |------|-------|-------------|--------------|-------------|--------------|-------------|-----|-------------|---------|-------------|
@@ -196,7 +198,7 @@ with the present constraints is in `syn/clock_latency.txt`.
 | eu_bf | | | | | | | | | not complete: +97.3 ps setup at WC at global route, and the detailed route was stopped in its third iteration | `make pnr UNIT=eu_bf LAYOUT_Z=32` |
 | eu_llr (Z = 128) | 41,894 | 25.6 % | +403.5 | +96.5 | +697.5 | +44.2 | 0 | 44,553 of 44,553 | pass with the earlier constraints, not yet laid out again | `make pnr UNIT=eu_llr LAYOUT_Z=128` |
 | eu_ms_read | | | | | | | | | not run | `make pnr UNIT=eu_ms_read LAYOUT_Z=16` |
-| eu_ms_syn | | | | | | | | | not complete: +266.5 ps setup at WC at global route; the detailed route taken up again was in its second iteration (1,483 violations at 80 %) when this table was written | `make pnr UNIT=eu_ms_syn LAYOUT_Z=64` |
+| eu_ms_syn | | | | | | | | | not complete: +266.5 ps setup at WC at global route, and no detailed route has finished | `make pnr UNIT=eu_ms_syn LAYOUT_Z=64` |
 | eu_ms_write | | | | | | | | | fail: the present design, with no input-to-output path, misses setup by 150.6 ps at WC after clock tree synthesis and by 133.9 ps at global route on the output `msg_raddr`, formed from flops through 19 cells while the launch clock arrives 320 ps late (second attempt; the first, on the earlier design, failed at -728.5 ps); the detailed route was not run | `SYNTH_MEMORY_MAX_BITS=8704 make pnr UNIT=eu_ms_write LAYOUT_Z=64` |
 | eu_ms_unload (whole, Z = 256) | | | | | | | | | fail: the hold repair after clock tree synthesis stops at its limit of 20 % of the instances (3,746 buffers) with -158.9 ps left at WC, from -253.4 ps on 970 endpoints. `drain_hard` goes from the ports straight to the write data of the 8 fakeregfile_128x64 macros, which need 50 ps of hold after a clock that reaches them 245 ps after the pin at BC (340 ps at WC) after clock tree synthesis. With the earlier constraints the run passed (setup +77.3 ps at WC, hold +6.5 ps at BC) | `make pnr UNIT=eu_ms_unload` |
 
