@@ -626,9 +626,9 @@ or says that none exists yet.
        and fails when an expectation was not compared.
      - ``make replay-rtl`` (17,742 checks, every expectation compared) and
        its planted fault on a copy (``make replay-rtl-dropped``, fails on
-       the host beat it skips). On the netlists of the release sources
-       ``make gate-top-x UNIT=eu_top_small`` passes (2,740 checks in 390
-       cycles) and ``make gate-top-data UNIT=eu_top_small`` passes (17,742
+       the host beat it skips). On the netlists of the RTL of commit
+       9801ed4 ``make gate-top-x UNIT=eu_top_small`` passed (2,740 checks in
+       390 cycles) and ``make gate-top-data UNIT=eu_top_small`` passed (17,742
        checks in 3,927 cycles), each with every expectation it replayed
        compared and the same counts a kind as the RTL run
    * - R51

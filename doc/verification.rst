@@ -2737,9 +2737,10 @@ today.
        13.8 of the functional specification the runs and the size at which
        each unit is laid out.
    * - Gate-level top test
-     - On the netlists of the release sources ``make gate-top-x
-       UNIT=eu_top_small`` passes (2,740 checks in 390 cycles, every
-       replayed expectation compared), and so does ``make gate-top-data``
+     - On the netlists of the RTL of commit 9801ed4, before the held reads
+       with sensings of eu_seq, ``make gate-top-x
+       UNIT=eu_top_small`` passed (2,740 checks in 390 cycles, every
+       replayed expectation compared), and so did ``make gate-top-data``
        (17,742 checks in 3,927 cycles, the counts of the RTL run, section
        3.6.1). The
        runs use synthesis netlists without delays and carry no bound
