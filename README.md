@@ -148,7 +148,7 @@ machine. Each names the make target that measured it.
 | Large build assembled from its unit netlists of the RTL of commit 9801ed4, slow corner, 2500 ps, 1500 ps port delays, worst setup slack and failing endpoints | +34.4 ps (`req_valid` port to a job table macro), 0 | 0 or more | `make synth UNIT=eu_top_large` |
 | Small build assembled from its unit netlists of the RTL of commit 95459a4, the same constraints | +154.3 ps (`enc_in_tvalid` port to a staging macro), 0 | 0 or more | `make synth UNIT=eu_top_small` |
 | Small build assembled from its unit netlists of the RTL of commit 95459a4, fast corner, earliest change at every unit input against the 75 ps input minimum and hold to the top outputs, with the clock latency of each unit's layout or the 50 ps floor, worst hold slack and failing pins | +4.9 ps (`m_axi_rdata` port to eu_rec), 0 of 17,067 unit input pins and 1,425 top outputs | 0 or more | `make synth UNIT=eu_top_small` |
-| `bash .ci/run` in a fresh clone of commit ccbcca9 with an empty HOME and CI=true, 8 cores, beside the layout of one unit | 27 min 20 s wall | 30 min | `bash .ci/run` |
+| `bash .ci/run` in a fresh clone of commit 21c65dd with an empty HOME and CI=true, 8 cores, no other job (27 min 20 s for commit ccbcca9 beside the layout of one unit) | 11 min 23 s wall | 30 min | `bash .ci/run` |
 | Tests of `make test` in that run | 150 passed, 0 failed | all pass | `make test` |
 | Formal runs and mutants in that run | 36 formal runs passed, 28 mutants killed, 1 proved equivalent, 1 waived | no survivor, at most 2 waived | `make formal`, `make mutants` |
 | Top-level cases on both macro-model builds from random initial state, each from the seed of its test, RTL and testbench of commit 826da47 | 111 passed, 0 failed (60 small, 51 large) | all pass | `make test-macro-all` |
@@ -239,9 +239,10 @@ with the figures (section 5, Known Issues).
   design, so the bench's cycle check holds eu_bf to its present timing only.
 * A rebuilt codeword failing its CRC guard is checked at unit level only,
   because no stimulus at the ports reaches that event.
-* The fresh-clone CI run of commit ccbcca9 passed in 27 min 20 s beside a
-  layout run, and the CI run of commit 955f508 took 31 min 18 s, so the
-  margin under the 30-minute aim is small.
+* The fresh-clone CI run of commit 21c65dd passed in 11 min 23 s on an
+  otherwise idle machine and that of commit ccbcca9 in 27 min 20 s beside a
+  layout run, while the CI run of commit 955f508 took 31 min 18 s, so the
+  time depends strongly on the load of the machine.
 * Mutant m12 is waived, and m04 is proved equivalent only for a well-formed
   result stream.
 * An ended job's eu_ms decode runs up to one more iteration and eu_llr still
