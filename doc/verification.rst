@@ -2420,6 +2420,9 @@ no property are checked by their tests only and are not in that list.
    * - Host read offered during a patrol sensing of its die
      - patrol_preempt
      - ``c_patrol_preempt`` (patrol read of the die taken by the channel, its hard plane not yet checked)
+   * - Read with sensings held while the soft slots spoken for leave no room
+     - soft_room
+     - ``c_read_held`` (head of the held queue live with every soft slot spoken for)
    * - Patrol pages marked by decode, erased and failed reads
      - patrol_count
      - ``c_patrol_errors``

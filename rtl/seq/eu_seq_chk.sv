@@ -894,6 +894,10 @@ module eu_seq_chk
   cover property (@(posedge clk) disable iff (!rst_n)
       desc_first && kind_seen[desc.job[JOB_IDX_W-1:0]] == DEST_HOST && patrol_at_die[desc_die_idx]);
 
+  c_read_held :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      aside_valid && !ended_jobs[aside_job[JOB_IDX_W-1:0]] && int'(job_held + ms_held) >= NUM_SOFT);
+
 endmodule
 
 bind eu_seq eu_seq_chk #(
