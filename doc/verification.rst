@@ -2650,9 +2650,9 @@ today.
        cores beside the layout of one unit (load about 16). Its parts took
        86 s (lint), 675 s (elaboration), 209 s (formal), 1,606 s (``make
        test``) and 1,640 s (mutants) of wall time. The CI run of commit
-       955f508 took 1,878 s. The run of commit 21c65dd, with no other job
-       on the machine, passed in 683 s, of which ``make test`` took 646 s
-       and the mutants 683 s, at 5,125 s of CPU. The time therefore depends
+       955f508 took 1,878 s. The run of commit f625937, with no other job
+       on the machine, passed in 707 s, of which ``make test`` took 664 s
+       and the mutants 707 s, at 5,284 s of CPU. The time therefore depends
        strongly on the load of the machine. A machine with two
        cores will take far longer, and the 120-minute limit of CI has not
        been tried there.
