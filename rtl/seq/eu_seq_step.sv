@@ -353,8 +353,8 @@ module eu_seq_step
       act.link           = !upfront;
       act.issue.offset   = offset_of(old.ptype, hard_index);
       act.issue.retries  = '0;
-      act.issue.pool     = upfront ? POOL_SOFT : hard_pool;
-      act.issue.sensings = upfront;
+      act.issue.pool     = hard_pool;
+      act.issue.sensings = 1'b0;
     end
 
     // Completion and best offset update
@@ -405,16 +405,12 @@ module eu_seq_step
         act.issue.pool    = hard_pool;
         act.evt.retry     = 1'b1;
       end else if (old.rung != RUNG_SOFT) begin
-        nxt.rung           = RUNG_SOFT;
-        nxt.read_index     = old.low_index;
-        nxt.sensings       = 1'b1;
-        nxt.queued         = 1'b1;
-        nxt.aside          = 1'b1;
-        act.aside          = 1'b1;
-        act.issue.offset   = offset_of(old.ptype, old.low_index);
-        act.issue.retries  = old.retries;
-        act.issue.pool     = POOL_SOFT;
-        act.issue.sensings = 1'b1;
+        nxt.rung       = RUNG_SOFT;
+        nxt.read_index = old.low_index;
+        nxt.sensings   = 1'b1;
+        nxt.queued     = 1'b1;
+        nxt.aside      = 1'b1;
+        act.aside      = 1'b1;
       end else if (host && old.stripe) begin
         nxt.rung         = RUNG_REBUILD;
         nxt.rebuild_hold = 1'b1;
