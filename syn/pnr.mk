@@ -11,6 +11,14 @@ include $(EU_ROOT)/syn/config.mk
 export CORE_UTILIZATION ?= 40
 
 # -----------------------------------------------------------------------------
+# Clock tree
+# -----------------------------------------------------------------------------
+# The port delays count from the unit's earliest sink once its tree is built
+# (syn/constraint.sdc), so the repairs of the clock tree step and every later
+# step time the ports against the tree of the unit
+export PRE_CTS_TCL = $(EU_ROOT)/syn/port_reference.tcl
+
+# -----------------------------------------------------------------------------
 # Unit exceptions
 # -----------------------------------------------------------------------------
 # eu_rec_arb is pin-limited, 338 ports around about 2,000 cells
@@ -44,7 +52,6 @@ endif
 ifeq ($(UNIT),eu_ingress)
   export EU_DPL_REACH          = 1000 200
   export DETAIL_PLACEMENT_ARGS = -max_displacement {$(EU_DPL_REACH)}
-  export PRE_CTS_TCL           = $(EU_ROOT)/syn/dpl_reach.tcl
   export PRE_GLOBAL_ROUTE_TCL  = $(EU_ROOT)/syn/dpl_reach.tcl
 endif
 # The macros of eu_ingress also stand along four fifths of the die edge, and

@@ -195,6 +195,16 @@ def check_port_delays(ports, results, summary):
     if bare:
         summary.miss(f"{len(bare)} ports without a delay, first {bare[0]}")
 
+    # Every port delay counts from the one reference sink of the clock tree step
+    lines = re.findall(r"^set_(?:input|output)_delay .*$", text, re.M)
+    references = {re.search(r"-reference_pin \[get_pins \{(.+?)\}\]", line).group(1)
+                  for line in lines if "-reference_pin" in line}
+    plain = sum("-reference_pin" not in line for line in lines)
+    summary.row("port delays from", " ".join(sorted(references)) or "the clock pin")
+    if plain or len(references) != 1:
+        summary.miss(f"{plain} of {len(lines)} port delays without a reference sink, "
+                     f"{len(references)} reference sinks")
+
 
 # -----------------------------------------------------------------------------
 # Main

@@ -389,12 +389,12 @@ RECORDS = {
     "worst":   rf"({NUMBER}) period ({NUMBER})",
     "failing": rf"([0-9]+) tns ({NUMBER})",
     "time":    r"(\S+) ([0-9]+)",
-    "latency": rf"(\S+) (\w+) (layout|floor) ({NUMBER}) ({NUMBER}) sinks ([0-9]+)",
+    "latency": rf"(\S+) (\w+) (layout|none) ({NUMBER}) ({NUMBER}) sinks ([0-9]+)",
     "holdunit": rf"({NUMBER})  (\S+)  pins ([0-9]+)  (\S+) -> (\S+)  (\S+)",
     "holdcross": rf"({NUMBER})  (\S+) -> (\S+)  (\S+) -> (\S+)",
     "holdlink": rf"({NUMBER})  (\S+) -> (\S+)  (\S+) -> (\S+)",
     "holdport": rf"({NUMBER})  (\S+) -> (\S+)  (\S+) -> (\S+)",
-    "holdworst": rf"({NUMBER}) budget ({NUMBER}) floor ({NUMBER})",
+    "holdworst": rf"({NUMBER}) budget ({NUMBER})",
     "holdfailing": r"([0-9]+) pins ([0-9]+) ports ([0-9]+) untimed ([0-9]+)",
     "end":     r"",
 }
@@ -440,7 +440,7 @@ def write_summary(plan_data, result, hold, work, netlists):
 
     worst, period = map(float, result["worst"][0])
     failing, tns = int(result["failing"][0][0]), float(result["failing"][0][1])
-    hold_worst, budget, floor = map(float, hold["holdworst"][0])
+    hold_worst, budget = map(float, hold["holdworst"][0])
     hold_failing, pins, ports, untimed = map(int, hold["holdfailing"][0])
     fails = result["fail"] + hold["fail"]
     passed = worst >= 0 and hold_worst >= 0
@@ -488,9 +488,9 @@ def write_summary(plan_data, result, hold, work, netlists):
         else:
             text = f"{float(slack):9.1f}  {label(sink if direction == 'in' else source)}  {start} -> {end}"
         out.append(f"{direction:<3} {bus:<18} {width:>4}  {text}")
-    rule(f"Clock latency at the fast corner, from the unit layouts or the {floor:.1f} ps floor")
+    rule("Clock insertion delay at the fast corner that the top clock tree balances, from the unit layouts")
     for path, unit, source, early, late, sinks in hold["latency"]:
-        origin = "layout" if source == "layout" else "not laid out at these parameters, floor"
+        origin = "layout" if source == "layout" else "not laid out at these parameters"
         out.append(f"{label(path):<40} {float(early):7.1f} {float(late):7.1f}  {sinks:>6} sinks  {origin}")
     rule("Hold of unit inputs at the fast corner, worst pin a unit")
     for slack, head, count, source, start, pin in sorted(hold["holdunit"], key=lambda item: float(item[0])):

@@ -2,47 +2,38 @@
 # top_hold.tcl : fast-corner hold of the unit links of an assembled top
 # =============================================================================
 
-foreach name {hold_budget latency_floor} {
-  if {![info exists ::$name]} {
-    fail "the constraints set no $name"
-  }
-}
-if {$failures} {
+if {![info exists ::hold_budget]} {
+  fail "the constraints set no hold_budget"
   return
 }
 set budget $::hold_budget
-set floor  $::latency_floor
 set shown  $::env(EU_WORST_PATHS)
 
 # -----------------------------------------------------------------------------
 # Unit clock latencies
 # -----------------------------------------------------------------------------
-# The netlists carry no clock tree, so the sinks of each unit get the range of
-# its own layout. A unit without a layout at its parameters gets the floor
-# that the constraints assume for every unit.
+# Every unit is laid out with its port delays counted from its earliest sink,
+# and the top clock tree brings the earliest sinks of all units to one time,
+# so the ideal clock of the netlists is the earliest launch of every unit.
+# The insertion delays that the top tree balances are listed, from the layout
+# of each unit at its parameters.
 array set latency {}
 foreach {path early late} $::env(EU_LATENCY) {
   set latency($path) [list $early $late]
 }
 foreach pin $registers {
-  lappend sinks([unit_of_pin [get_full_name $pin]]) $pin
+  incr sinks([unit_of_pin [get_full_name $pin]])
 }
 foreach path [lsort [array names unit_of]] {
   if {[info exists latency($path)]} {
     lassign $latency($path) early late
     set source layout
   } else {
-    lassign [list $floor $floor] early late
-    set source floor
+    lassign {0 0} early late
+    set source none
   }
-  if {![info exists sinks($path)]} {
-    puts [format "latency %s %s %s %.1f %.1f sinks 0" $path $unit_of($path) $source $early $late]
-    continue
-  }
-  set_clock_latency -min $early $sinks($path)
-  set_clock_latency -max $late $sinks($path)
-  puts [format "latency %s %s %s %.1f %.1f sinks %d" $path $unit_of($path) $source $early $late \
-    [llength $sinks($path)]]
+  set count [expr {[info exists sinks($path)] ? $sinks($path) : 0}]
+  puts [format "latency %s %s %s %.1f %.1f sinks %d" $path $unit_of($path) $source $early $late $count]
 }
 elapsed latency
 
@@ -50,11 +41,11 @@ elapsed latency
 # Unit inputs
 # -----------------------------------------------------------------------------
 # Every unit met hold out of context with an input that changes hold_budget
-# after the edge at its clock pin, so each input pin of a unit must see its
-# earliest change no sooner. The top has no wire, so the first cell inside the
-# unit sees the change when the driver does. A shortfall here is a shortfall
-# of the top hold slack, while a margin is what the top clock may lose between
-# the two clock pins.
+# after the edge at its earliest sink, so each input pin of a unit must see
+# its earliest change no sooner. The top has no wire, so the first cell inside
+# the unit sees the change when the driver does. A shortfall here is a
+# shortfall of the top hold slack, while a margin is the skew that the top
+# clock may have between the earliest sinks of the two units.
 set pins {}
 foreach cell [concat $unit_cells $boxed] {
   foreach pin [get_pins -of_objects $cell -filter "direction == input"] {
@@ -164,7 +155,7 @@ if {$worst eq {}} {
   fail "no timed hold path"
   return
 }
-puts [format "holdworst %.1f budget %.1f floor %.1f" $worst $budget $floor]
+puts [format "holdworst %.1f budget %.1f" $worst $budget]
 puts [format "holdfailing %d pins %d ports %d untimed %d" [expr {$failing + $port_failing}] \
   [llength $links] [llength $ports] $untimed]
 elapsed totals
