@@ -703,25 +703,16 @@ or says that none exists yet.
        assembled top was timed for setup only with ideal clocks, although
        every unit has its own clock tree.
      - High
-     - Every input has a minimum of 75 ps, the 25 ps clock-to-Q of the
-       fastest flop after a 50 ps floor on the clock latency of the
-       launching unit, and every output -75 ps, so the two budgets of a
-       link sum to zero. The hold repair of each layout pads the inputs
-       of a unit whose clock tree is longer than the floor. The
-       assembled-top run times hold at the fast corner with the clock
-       latencies of the unit layouts and checks that every unit input
-       changes no sooner than the 75 ps (functional specification,
-       sections 13.1 and 13.6).
-     - ``make pnr UNIT=eu_rec_arb``, ``make pnr UNIT=eu_patrol`` and
-       ``make pnr UNIT=eu_precheck LAYOUT_Z=64`` pass (hold +7.1, +32.8 and
-       +68.9 ps at WC, +38.0, +43.0 and +36.3 ps at BC). ``make pnr
-       UNIT=eu_ms_unload`` and ``make pnr UNIT=eu_xor`` fail at the buffer
-       limit of the hold repair on input paths into their macros (functional
-       specification, section 13.8), which is open.
-       ``make synth UNIT=eu_top_small`` meets hold at every unit input and
-       top output (+4.9 ps). The other units of the Place and Route table of
-       the README have not yet been laid out again, and the table says so in
-       their rows
+     - Every input has a minimum of 25 ps, the clock-to-Q of the fastest
+       flop, and every output -25 ps, both measured from the unit's
+       reference sink (its earliest register clock pin) once its clock tree
+       is built, so the two budgets of a link sum to zero when the top
+       clock tree brings the reference sinks of all units to one time. The
+       hold repair of each layout pads an input by the spread of its own
+       unit's tree only. The assembled-top run times hold at the fast corner and checks that every
+       unit input changes no sooner than the 25 ps (functional
+       specification, sections 13.1 and 13.6).
+     - LAYOUT_RESULTS
 
 A further point from the recomputation of the budgets is kept as a
 requirement rather than a fault. Reads of blocks over the threshold carry
