@@ -57,7 +57,7 @@ endif
 # The macros of eu_ingress also stand along four fifths of the die edge, and
 # the pin placer put 597 of its 680 pins, clk among them, on the bottom edge
 # behind them. The registers then saw the clock 740 to 850 ps after the pin,
-# which came out of the output budget. syn/pin_clear.tcl closes every edge
+# an insertion delay that the top clock tree would have to make up. syn/pin_clear.tcl closes every edge
 # span within EU_PIN_REACH um of a macro (12 um covers the 2 um halo and the
 # 1 um core margin), so the pins go to the openings between the macro
 # blocks. It is set for eu_ingress alone, so the units already laid out keep

@@ -130,4 +130,33 @@ foreach bterm [$block getBTerms] {
   figure port "[string tolower [$bterm getIoType]] [$bterm getName]"
 }
 
+# -----------------------------------------------------------------------------
+# Reference sink
+# -----------------------------------------------------------------------------
+# The port delays count from the clock at one register pin, which the top
+# clock tree must bring to the same time in every unit. Its arrival at each
+# corner is read as the start of a path from an input given a zero minimum
+# delay from that pin. This changes the constraints, so it comes last.
+set sdc [open $::env(RESULTS_DIR)/6_final.sdc]
+set sdc_text [read $sdc]
+close $sdc
+if {[regexp {\-reference_pin \[get_pins \{([^\}]+)\}\]} $sdc_text -> reference]} {
+  figure reference_pin $reference
+  set probe {}
+  foreach port $data_inputs {
+    if {[llength [find_timing_paths -path_delay min -from $port]] > 0} {
+      set probe $port
+      break
+    }
+  }
+  if {$probe ne {}} {
+    set_input_delay -min 0 -clock clk -reference_pin [get_pins $reference] $probe
+    foreach name [sta::scenes] {
+      set path  [lindex [find_timing_paths -path_delay min -from $probe -scenes $name] 0]
+      set start [lindex [get_property $path points] 0]
+      figure "reference_latency_$name" [format %.1f [get_property $start arrival]]
+    }
+  }
+}
+
 close $out

@@ -134,6 +134,8 @@ def check_timing(figures, summary):
             summary.miss(f"no clock latency at {corner}")
         else:
             summary.row(f"clock latency {corner}, earliest and latest (ps)", " ".join(latency))
+        figure_row(figures, summary, f"reference_latency_{corner}",
+                   f"clock latency {corner}, reference sink (ps)")
         for group in ("clk", "feedthrough"):
             figure_row(figures, summary, f"setup_wns_{corner}_{group}",
                        f"setup WNS {corner}, group {group} (ps)")

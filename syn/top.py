@@ -130,9 +130,9 @@ def layout_latency(plan_data, work, table_path=LATENCY):
         fields = line.split()
         if not fields or fields[0].startswith("#"):
             continue
-        unit, size, params, corner, early, late = fields[:6]
+        unit, size, params, corner, early, late, reference = fields[:7]
         if size == "-":
-            table.setdefault((unit, params), {})[corner] = (float(early), float(late))
+            table.setdefault((unit, params), {})[corner] = (float(early), float(late), float(reference))
     files = file_list(f"rtl/eu_{plan_data['top'][len('eu_top_'):]}.f")
     result = {}
     for (unit, params), corners in sorted(table.items()):
@@ -360,7 +360,7 @@ def timing(plan_data, work, netlists, glue_netlist, latency):
                EU_SDC=os.path.abspath("syn/constraint.sdc"))
     env.pop("EU_HOLD", None)
     hold_env = dict(env, EU_HOLD="1", EU_LIBS=flow_libs("BC"),
-                    EU_LATENCY=" ".join(f"{{{path}}} {corners['BC'][0]} {corners['BC'][1]}"
+                    EU_LATENCY=" ".join(f"{{{path}}} {corners['BC'][0]} {corners['BC'][1]} {corners['BC'][2]}"
                                         for path, corners in sorted(latency.items())))
     logs = (os.path.join(work, "sta.log"), os.path.join(work, "sta_hold.log"))
     sta = [os.environ.get("OPENSTA_EXE", "sta"), "-exit", "-no_splash", "syn/top.tcl"]
@@ -389,7 +389,7 @@ RECORDS = {
     "worst":   rf"({NUMBER}) period ({NUMBER})",
     "failing": rf"([0-9]+) tns ({NUMBER})",
     "time":    r"(\S+) ([0-9]+)",
-    "latency": rf"(\S+) (\w+) (layout|none) ({NUMBER}) ({NUMBER}) sinks ([0-9]+)",
+    "latency": rf"(\S+) (\w+) (layout|none) ({NUMBER}) ({NUMBER}) ({NUMBER}) sinks ([0-9]+)",
     "holdunit": rf"({NUMBER})  (\S+)  pins ([0-9]+)  (\S+) -> (\S+)  (\S+)",
     "holdcross": rf"({NUMBER})  (\S+) -> (\S+)  (\S+) -> (\S+)",
     "holdlink": rf"({NUMBER})  (\S+) -> (\S+)  (\S+) -> (\S+)",
@@ -488,10 +488,11 @@ def write_summary(plan_data, result, hold, work, netlists):
         else:
             text = f"{float(slack):9.1f}  {label(sink if direction == 'in' else source)}  {start} -> {end}"
         out.append(f"{direction:<3} {bus:<18} {width:>4}  {text}")
-    rule("Clock insertion delay at the fast corner that the top clock tree balances, from the unit layouts")
-    for path, unit, source, early, late, sinks in hold["latency"]:
+    rule("Clock latency at the fast corner from the unit layouts, earliest, latest and reference sink")
+    for path, unit, source, early, late, reference, sinks in hold["latency"]:
         origin = "layout" if source == "layout" else "not laid out at these parameters"
-        out.append(f"{label(path):<40} {float(early):7.1f} {float(late):7.1f}  {sinks:>6} sinks  {origin}")
+        out.append(f"{label(path):<40} {float(early):7.1f} {float(late):7.1f} {float(reference):7.1f}  "
+                   f"{sinks:>6} sinks  {origin}")
     rule("Hold of unit inputs at the fast corner, worst pin a unit")
     for slack, head, count, source, start, pin in sorted(hold["holdunit"], key=lambda item: float(item[0])):
         out.append(f"{float(slack):9.1f}  {label(source)} -> {label(head)}  ({count} pins)  {start} -> {pin}")

@@ -15,25 +15,27 @@ set shown  $::env(EU_WORST_PATHS)
 # Every unit is laid out with its port delays counted from its earliest sink,
 # and the top clock tree brings the earliest sinks of all units to one time,
 # so the ideal clock of the netlists is the earliest launch of every unit.
-# The insertion delays that the top tree balances are listed, from the layout
-# of each unit at its parameters.
+# The clock latencies of the layout of each unit at its parameters are
+# listed, the reference sink's being the insertion delay that the top tree
+# balances.
 array set latency {}
-foreach {path early late} $::env(EU_LATENCY) {
-  set latency($path) [list $early $late]
+foreach {path early late reference} $::env(EU_LATENCY) {
+  set latency($path) [list $early $late $reference]
 }
 foreach pin $registers {
   incr sinks([unit_of_pin [get_full_name $pin]])
 }
 foreach path [lsort [array names unit_of]] {
   if {[info exists latency($path)]} {
-    lassign $latency($path) early late
+    lassign $latency($path) early late reference
     set source layout
   } else {
-    lassign {0 0} early late
+    lassign {0 0 0} early late reference
     set source none
   }
   set count [expr {[info exists sinks($path)] ? $sinks($path) : 0}]
-  puts [format "latency %s %s %s %.1f %.1f sinks %d" $path $unit_of($path) $source $early $late $count]
+  puts [format "latency %s %s %s %.1f %.1f %.1f sinks %d" $path $unit_of($path) $source $early $late \
+    $reference $count]
 }
 elapsed latency
 
