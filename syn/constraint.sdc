@@ -52,10 +52,10 @@ group_path -name feedthrough -from $data_inputs -to [all_outputs]
 # after a 5 ps clock edge into no load at the fast corner (x2, x3 and DFFHQx4
 # take 33.9 ps or more), so 25 ps is used. An output may change no earlier
 # than the input minimum of the unit it drives, so its minimum is the
-# negative of that value. Every register of a unit sees the clock at or after
-# its reference sink, so the outputs meet the minimum with the clock-to-Q of
-# their flops, and the hold repair pads the inputs of a unit by the spread of
-# its own clock tree.
+# negative of that value. The registers of a unit see the clock at about or
+# after its reference sink, so the outputs meet the minimum with the
+# clock-to-Q of their flops, and the hold repair pads the inputs of a unit by
+# the spread of its own clock tree.
 set_input_delay  -min $hold_budget -clock clk {*}$reference $data_inputs
 set_output_delay -min [expr {-$hold_budget}] -clock clk {*}$reference [all_outputs]
 
