@@ -74,6 +74,8 @@ module eu_xor
 
   logic                                                 head_valid;
   request_t                                             head;
+  logic         [            GROUP_W-1:0]               next_group;
+  logic         [              JOB_W-1:0]               next_job;
   logic                                                 head_ended;
   logic         [           MAX_DIES-1:0]               head_group;
   logic         [           MAX_DIES-1:0]               head_others;
@@ -114,7 +116,7 @@ module eu_xor
   logic                                                 req_fire;
 
   logic                                                 rpt_match;
-  logic         [          ACC_IDX_W-1:0]               rpt_idx;
+  logic         [            NUM_ACC-1:0]               rpt_hit;
 
   logic         [        EVT_SOURCES-1:0]               evt_want;
   event_t       [        EVT_SOURCES-1:0]               evt_offer;
@@ -186,6 +188,16 @@ module eu_xor
     end
   end
 
+  // Group members and ended flag of the head, from the table and flags as
+  // they stood a cycle before, so that neither input reaches the queue pop
+  assign next_group = queue_pop ? queue_out.group : head.group;
+  assign next_job   = queue_pop ? queue_out.job : head.job;
+
+  always_ff @(posedge clk) begin
+    head_group <= stripes[next_group].members;
+    head_ended <= rebuild.ended[next_job];
+  end
+
   // ---------------------------------------------------------------------------
   // Head: drop, fail at once, or take a free accumulator
   // ---------------------------------------------------------------------------
@@ -200,8 +212,6 @@ module eu_xor
     end
   end
 
-  assign head_ended = rebuild.ended[head.job];
-  assign head_group = stripes[head.group].members;
   assign head_others = head_group & ~(MAX_DIES'(1) << head.die);
   assign head_bad = !head_group[head.die] || (head_others == '0);
   assign head_take = head_valid && !head_ended && free_any && !head_bad;
@@ -215,21 +225,24 @@ module eu_xor
   // ---------------------------------------------------------------------------
   // Accumulator control
   // ---------------------------------------------------------------------------
-  assign rpt_idx = ACC_IDX_W'(member.rpt_acc);
-  assign rpt_match = member.rpt_valid && (int'(member.rpt_acc) < NUM_ACC) &&
-      acc_run[rpt_idx] && (acc_owner[rpt_idx] == member.rpt_parent);
+  assign rpt_match = (rpt_hit != '0);
 
   for (genvar a = 0; a < NUM_ACC; a++) begin : g_acc
     logic taken;
     logic loaded;
     logic reported;
+    logic fail_report;
     logic drained_section;
     logic drained_clean;
     logic streamed;
 
     assign taken = head_take && (int'(free_idx) == a);
     assign loaded = req_load && pick[a];
-    assign reported = rpt_match && (int'(rpt_idx) == a);
+    assign rpt_hit[a] = member.rpt_valid && (int'(member.rpt_acc) == a) && acc_run[a] &&
+        (acc_owner[a] == member.rpt_parent);
+    assign reported = rpt_hit[a];
+    assign fail_report = member.rpt_valid && (int'(member.rpt_acc) == a) &&
+        (member.rpt_result == MEMBER_FAILED);
     assign drained_section = drain_valid && !drain_clean && (int'(drain_acc) == a);
     assign drained_clean = drain_valid && drain_clean && (int'(drain_acc) == a);
     assign streamed = stream_done && (int'(stream_done_acc) == a);
@@ -242,10 +255,11 @@ module eu_xor
 
     // Clean reads that wait count against the in-flight limit, so the clean
     // queue and the rebuild pool stay bounded. A failure report holds off a
-    // request in its own cycle.
+    // request in its own cycle. The hold-off skips the owner compare to keep
+    // it off the request path, so a failure report of another parent holds
+    // off a request too.
     assign acc_wants[a] = acc_keep[a] && (acc_remaining[a] != '0) &&
-        ((acc_flight[a] + acc_clean_owed[a]) < FLIGHT_W'(ACC_MEMBERS)) &&
-        !(reported && member.rpt_result == MEMBER_FAILED);
+        ((acc_flight[a] + acc_clean_owed[a]) < FLIGHT_W'(ACC_MEMBERS)) && !fail_report;
 
     assign acc_drained[a] = (acc_flight[a] == '0) && (acc_clean_owed[a] == '0) &&
         (acc_released[a] == acc_sections[a]) && !acc_abort_owed[a] &&
