@@ -431,9 +431,9 @@ PATROL_LIST_i    DIE     21:16 RW     Die of entry i
 The stripe-group registers give the member dies of each of the 16 stripe
 groups (functional specification, section 10.2). Bit d of STRIPE_Gg_LO is die
 d and bit d of STRIPE_Gg_HI is die 32 + d. A group has at most 32 members, and
-a rebuild samples its group when it takes an accumulator. The fourth word of a
-group (0x0A0C + 16g) is not mapped. The fields are listed in the following
-table.
+a rebuild samples its group when it takes an accumulator, as the registers
+stood one cycle before. The fourth word of a group (0x0A0C + 16g) is not
+mapped. The fields are listed in the following table.
 
 ================ ======= ===== ====== ================================================
 Register         Field   Bits  Access Description

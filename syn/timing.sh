@@ -60,12 +60,19 @@ fail_line=$(grep -E "^buffered register-to-register failing endpoints [0-9]+, to
   "$LOG" || true)
 repair_line=$(grep -E "^repair_design: [0-9]+ cells before, [0-9]+ after" "$LOG" || true)
 paths=$(grep -E "^path  slack +$number  cells +[0-9]+  " "$LOG" || true)
+input_slack_line=$(grep -E "^buffered input-to-register slack $number ps, [0-9]+ cells" "$LOG" || true)
+input_fail_line=$(grep -E "^buffered input-to-register failing endpoints [0-9]+, total negative slack $number ps" \
+  "$LOG" || true)
+input_paths=$(grep -E "^input  slack +$number  cells +[0-9]+  " "$LOG" || true)
 
 missing=""
 [ -n "$slack_line" ] || missing="$missing slack"
 [ -n "$fail_line" ] || missing="$missing failing-endpoints"
 [ -n "$repair_line" ] || missing="$missing repair"
 [ -n "$paths" ] || missing="$missing paths"
+[ -n "$input_slack_line" ] || missing="$missing input-slack"
+[ -n "$input_fail_line" ] || missing="$missing input-failing-endpoints"
+[ -n "$input_paths" ] || missing="$missing input-paths"
 if [ -n "$missing" ]; then
   echo "timing: figures not found in $LOG:$missing"
   exit 1
@@ -75,3 +82,6 @@ echo "$repair_line"
 echo "$paths"
 echo "$UNIT $slack_line"
 echo "$UNIT $fail_line"
+echo "$input_paths"
+echo "$UNIT $input_slack_line"
+echo "$UNIT $input_fail_line"

@@ -80,3 +80,47 @@ foreach path_end $failing {
 }
 puts [format "buffered register-to-register failing endpoints %d, total negative slack %.1f ps" \
   [llength $failing] $total]
+
+# -----------------------------------------------------------------------------
+# Input-to-register setup at the slow corner
+# -----------------------------------------------------------------------------
+# These paths get the 40 % logic share of the cycle less setup. The path ends
+# are copied out before the next search releases them.
+set inputs [delete_from_list [all_inputs] [get_ports {clk rst_n}]]
+
+proc input_paths {inputs to args} {
+  set found {}
+  foreach path_end [find_timing_paths -path_delay max -from $inputs -to $to \
+    -endpoint_path_count 1 -unique_paths_to_endpoint {*}$args] {
+    lappend found [list [get_property $path_end slack] [path_cells $path_end] \
+      [get_full_name [get_property $path_end startpoint]] \
+      [get_full_name [get_property $path_end endpoint]]]
+  }
+  return $found
+}
+
+set worst_inputs [input_paths $inputs $to -group_path_count $worst]
+if {[llength $worst_inputs] == 0} {
+  puts "no input-to-register path found"
+  exit 1
+}
+
+lassign [lindex $worst_inputs 0] slack cells startpoint endpoint
+puts "== worst buffered input-to-register path of $unit"
+report_checks -path_delay max -from [get_ports $startpoint] -to [get_pins $endpoint] \
+  -fields {fanout cap slew} -digits 1
+puts [format "buffered input-to-register slack %.1f ps, %d cells" $slack $cells]
+
+puts "== worst $worst buffered input-to-register endpoints of $unit"
+foreach input_path $worst_inputs {
+  lassign $input_path slack cells startpoint endpoint
+  puts [format "input  slack %8.1f  cells %3d  %s -> %s" $slack $cells $startpoint $endpoint]
+}
+
+set total 0.0
+set failing [input_paths $inputs $to -slack_max 0 -group_path_count 1000000]
+foreach input_path $failing {
+  set total [expr {$total + [lindex $input_path 0]}]
+}
+puts [format "buffered input-to-register failing endpoints %d, total negative slack %.1f ps" \
+  [llength $failing] $total]
