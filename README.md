@@ -108,7 +108,7 @@ slowest tests. The benches compile through ccache with the cache in
 | `make accuracy` | Min-sum accuracy against a floating-point sum-product decoder, 2,000 codewords at each of two points (outside CI, NumPy) |
 | `make synth UNIT=eu_bf` | ASAP7 synthesis and slow-corner timing of one unit (outside CI) |
 | `make synth UNIT=eu_top_large` | Slow-corner setup and fast-corner hold timing of a build's top assembled from unit netlists, `UNIT=eu_top_small` for the small build and no UNIT for both (outside CI) |
-| `make timing UNIT=eu_ms` | Buffered register-to-register timing of the netlist of `make synth` (outside CI) |
+| `make timing UNIT=eu_ms` | Buffered register-to-register and input-to-register timing of the netlist of `make synth` (outside CI) |
 | `make pnr UNIT=eu_patrol` | ASAP7 layout of one unit with a pass or fail summary (outside CI); `LAYOUT_Z=<z>` lays a lane unit out at a reduced circulant size |
 | `make clock-latency` | Clock latency table `syn/clock_latency.txt` of the passed layouts in `build/pnr` (`PNR_DIR`), which the assembled-top hold timing reads (outside CI) |
 | `make gate UNIT=eu_patrol` | Routed netlist of one unit in Icarus from unknown state, and against its unit bench where one is set up (outside CI) |
