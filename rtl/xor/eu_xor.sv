@@ -117,6 +117,7 @@ module eu_xor
 
   logic                                                 rpt_match;
   logic         [            NUM_ACC-1:0]               rpt_hit;
+  logic         [            NUM_ACC-1:0]               rpt_fail;
 
   logic         [        EVT_SOURCES-1:0]               evt_want;
   event_t       [        EVT_SOURCES-1:0]               evt_offer;
@@ -231,7 +232,6 @@ module eu_xor
     logic taken;
     logic loaded;
     logic reported;
-    logic fail_report;
     logic drained_section;
     logic drained_clean;
     logic streamed;
@@ -241,7 +241,7 @@ module eu_xor
     assign rpt_hit[a] = member.rpt_valid && (int'(member.rpt_acc) == a) && acc_run[a] &&
         (acc_owner[a] == member.rpt_parent);
     assign reported = rpt_hit[a];
-    assign fail_report = member.rpt_valid && (int'(member.rpt_acc) == a) &&
+    assign rpt_fail[a] = member.rpt_valid && (int'(member.rpt_acc) == a) &&
         (member.rpt_result == MEMBER_FAILED);
     assign drained_section = drain_valid && !drain_clean && (int'(drain_acc) == a);
     assign drained_clean = drain_valid && drain_clean && (int'(drain_acc) == a);
@@ -254,12 +254,9 @@ module eu_xor
     assign acc_owner[a] = acc_req[a].job;
 
     // Clean reads that wait count against the in-flight limit, so the clean
-    // queue and the rebuild pool stay bounded. A failure report holds off a
-    // request in its own cycle. The hold-off skips the owner compare to keep
-    // it off the request path, so a failure report of another parent holds
-    // off a request too.
+    // queue and the rebuild pool stay bounded
     assign acc_wants[a] = acc_keep[a] && (acc_remaining[a] != '0) &&
-        ((acc_flight[a] + acc_clean_owed[a]) < FLIGHT_W'(ACC_MEMBERS)) && !fail_report;
+        ((acc_flight[a] + acc_clean_owed[a]) < FLIGHT_W'(ACC_MEMBERS));
 
     assign acc_drained[a] = (acc_flight[a] == '0) && (acc_clean_owed[a] == '0) &&
         (acc_released[a] == acc_sections[a]) && !acc_abort_owed[a] &&
@@ -400,8 +397,13 @@ module eu_xor
       .any    (pick_any)
   );
 
+  // A failure report holds off the request of its accumulator in its own
+  // cycle, before the abort flag is set. The hold-off acts on the pick and
+  // skips the owner compare, to keep the report port off the arbiter and the
+  // request fields, so a failure report of another parent holds it off too.
   assign req_fire = member.req_valid && member.req_ready;
-  assign req_load = pick_any && (!member.req_valid || member.req_ready);
+  assign req_load = pick_any && ((pick & rpt_fail) == '0) &&
+      (!member.req_valid || member.req_ready);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
