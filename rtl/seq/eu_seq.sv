@@ -138,12 +138,20 @@ module eu_seq
   logic                                          ms_drop;
 
   logic                                          aside_valid;
+  aside_entry_t                                  aside_head;
   logic            [                  JOB_W-1:0] aside_job;
   logic                                          aside_ended;
+  logic                                          aside_loose;
   logic                                          llr_release_q;
   logic            [                COUNT_W-1:0] job_held;
   logic            [                 HELD_W-1:0] ms_held;
+  logic            [                COUNT_W-1:0] uncounted_reads;
+  logic            [                COUNT_W-1:0] spoken;
+  logic            [                COUNT_W-1:0] spare;
   logic                                          soft_room;
+  logic                                          reserve_room;
+  logic                                          ms_bound;
+  logic                                          ms_room;
   logic            [                        1:0] leave_gap;
   logic                                          leave_valid;
 
@@ -376,6 +384,7 @@ module eu_seq
       .admit           (admit),
       .default_deadline(default_deadline),
       .die_idle        (stat.die_idle),
+      .ms_room         (ms_room),
       .b_valid         (b_valid),
       .b_ev            (b_ev),
       .b_old           (b_old),
@@ -396,49 +405,68 @@ module eu_seq
   // Held reads with sensings
   // ---------------------------------------------------------------------------
   // A read with sensings waits here in arrival order and joins its die queue
-  // only while fewer than NUM_SOFT soft slots are spoken for, so no die senses
-  // a read that must then wait for eu_llr to free a slot. job_held counts the
-  // jobs of eu_seq_step, ms_held the jobs queued for eu_ms until eu_llr frees
-  // their slot or an ended one is dropped. After a leave the next one waits
-  // LEAVE_GAP cycles, until the count includes that leave.
+  // only while the soft slots spoken for leave room, so no die senses a read
+  // that must then wait for eu_llr to free a slot. job_held counts the jobs of
+  // eu_seq_step, ms_held the jobs queued for eu_ms until eu_llr frees their
+  // slot or an ended one is dropped, and uncounted_reads the first reads with
+  // sensings that left uncounted. While one of those is out, a Soft rung read
+  // leaves and a first read goes on to eu_ms only with a slot to spare.
+  // After a leave the next one waits LEAVE_GAP cycles, until the counts
+  // include that leave. A give-up decided within those cycles takes the
+  // bound of a counted leave, because its counts may still miss the leave.
   eu_fifo #(
-      .WIDTH(JOB_W),
+      .WIDTH($bits(aside_entry_t)),
       .DEPTH(NUM_JOBS)
   ) u_aside_q (
       .clk      (clk),
       .rst_n    (rst_n),
       .in_valid (c_valid && c_act.aside),
       .in_ready (aside_in_ready),
-      .in_data  (c_job),
+      .in_data  ({c_job, c_state.rung == RUNG_SOFT}),
       .out_valid(aside_valid),
       .out_ready(take_leave),
-      .out_data (aside_job),
+      .out_data (aside_head),
       .count    (aside_count)
   );
 
-  assign leave_valid = aside_valid && (leave_gap == '0) && (soft_room || aside_ended);
+  assign aside_job = aside_head.job;
+  assign leave_valid = aside_valid && (leave_gap == '0) &&
+      (aside_ended || (aside_loose ? soft_room : reserve_room));
+
+  assign spoken = job_held + COUNT_W'(ms_held);
+  assign spare = COUNT_W'(uncounted_reads != '0);
+  assign ms_room = (leave_gap == '0) ? ms_bound : reserve_room;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      llr_release_q <= 1'b0;
-      job_held      <= '0;
-      ms_held       <= '0;
-      soft_room     <= 1'b0;
-      leave_gap     <= '0;
-      aside_ended   <= 1'b0;
+      llr_release_q   <= 1'b0;
+      job_held        <= '0;
+      ms_held         <= '0;
+      uncounted_reads <= '0;
+      soft_room       <= 1'b0;
+      reserve_room    <= 1'b0;
+      ms_bound        <= 1'b0;
+      leave_gap       <= '0;
+      aside_ended     <= 1'b0;
+      aside_loose     <= 1'b0;
     end else begin
       llr_release_q <= llr_release;
       job_held <= job_held + COUNT_W'(c_valid && c_act.count_up) -
           COUNT_W'(c_valid && c_act.count_down);
       ms_held <= ms_held + HELD_W'(c_valid && c_act.ms_push) -
           HELD_W'(c_valid && c_act.ms_gone) - HELD_W'(llr_release_q);
-      soft_room <= (job_held + COUNT_W'(ms_held) < SOFT_LIMIT);
+      uncounted_reads <= uncounted_reads + COUNT_W'(c_valid && c_act.uncounted_up) -
+          COUNT_W'(c_valid && c_act.uncounted_down);
+      soft_room <= (spoken < SOFT_LIMIT);
+      reserve_room <= (spoken + spare < SOFT_LIMIT);
+      ms_bound <= (spoken + spare <= SOFT_LIMIT);
       if (take_leave) begin
         leave_gap <= LEAVE_GAP;
       end else if (leave_gap != '0) begin
         leave_gap <= leave_gap - 1'b1;
       end
       aside_ended <= aside_valid && !take_leave && ended_jobs[aside_job[JOB_IDX_W-1:0]];
+      aside_loose <= aside_valid && !take_leave && !aside_head.reserve;
     end
   end
 

@@ -87,6 +87,7 @@ package eu_seq_pkg;
     logic                   soft_decode;
     logic                   aside;
     logic                   counted;
+    logic                   uncounted;
     rung_e                  rung;
     logic [RETRY_W-1:0]     retries;
     logic [RETRY_W-1:0]     read_index;
@@ -146,6 +147,9 @@ package eu_seq_pkg;
     logic               stop_clear;
     logic               count_up;
     logic               count_down;
+    logic               uncounted_up;
+    logic               uncounted_down;
+    logic               give_up;
     logic               ms_gone;
     eu_seq_evt_t        evt;
   } step_action_t;
@@ -182,6 +186,12 @@ package eu_seq_pkg;
     logic [SLOT_W-1:0]    slot;
     logic [LLR_SEL_W-1:0] llr_sel;
   } ms_entry_t;
+
+  // Held read, counted from its leave when it is a Soft rung read
+  typedef struct packed {
+    logic [JOB_W-1:0] job;
+    logic             reserve;
+  } aside_entry_t;
 
   typedef struct packed {
     rec_op_e            op;

@@ -17,6 +17,7 @@ module eu_seq_step
     input  logic                                                         expired,
     input  logic                                                         parent_gone,
     input  logic                                                         die_free,
+    input  logic                                                         ms_room,
     output job_state_t                                                   nxt,
     output step_action_t                                                 act
 );
@@ -38,6 +39,8 @@ module eu_seq_step
   logic                first_read;
   logic                busy;
   logic                holds_soft;
+  logic                loose;
+  logic                to_ms;
   pool_e               hard_pool;
 
   assign retry_limit = (retry_count > RETRY_MAX) ? RETRY_MAX : retry_count;
@@ -75,6 +78,7 @@ module eu_seq_step
     nxt        = old;
     act        = '0;
     climb      = 1'b0;
+    to_ms      = 1'b0;
     complete   = 1'b0;
     success    = 1'b0;
     first_read = 1'b0;
@@ -367,19 +371,23 @@ module eu_seq_step
       end
     end
 
-    // Step end, once the sensings of the read are in
+    // Step end, once the sensings of the read are in. A read that was not
+    // counted at its leave gives up its min-sum decode when the soft slots
+    // spoken for leave no spare one, and fails its step instead.
     if (nxt.ended || nxt.done) begin
       act.release_slot = act.release_slot || nxt.held;
       nxt.held         = 1'b0;
       nxt.step_failed  = 1'b0;
     end else if (nxt.step_failed && !nxt.planes_out) begin
       nxt.step_failed = 1'b0;
-      if (nxt.held && nxt.planes_ok) begin
+      to_ms           = nxt.held && nxt.planes_ok;
+      if (to_ms && (nxt.rung == RUNG_SOFT || ms_room)) begin
         nxt.soft_decode = 1'b1;
         nxt.decoding    = 1'b1;
         act.ms_push     = 1'b1;
       end else begin
         act.release_slot = act.release_slot || nxt.held;
+        act.give_up      = to_ms;
         climb            = 1'b1;
       end
       nxt.held = 1'b0;
@@ -436,6 +444,13 @@ module eu_seq_step
     nxt.counted = holds_soft;
     act.count_up = holds_soft && !old.counted;
     act.count_down = !holds_soft && ev.kind != EV_REQ && old.counted;
+
+    // First read with sensings out of the held queue and not yet counted
+    loose = !nxt.ended && !nxt.done && nxt.sensings && !nxt.soft_decode && !holds_soft &&
+        nxt.rung != RUNG_SOFT && !nxt.aside;
+    nxt.uncounted = loose;
+    act.uncounted_up = loose && !old.uncounted;
+    act.uncounted_down = !loose && ev.kind != EV_REQ && old.uncounted;
 
     act.recover_start = !old.recovering && nxt.recovering;
     act.release_index = (ev.kind == EV_DROP || ev.kind == EV_MS_DROP) ? ev.slot : nxt.slot;

@@ -38,6 +38,9 @@ module eu_seq_table
     // Die state for patrol reads
     input logic [MAX_DIES-1:0] die_idle,
 
+    // Room for a read not counted at its leave to wait for eu_ms
+    input logic ms_room,
+
     // Step and write stages
     output logic                      b_valid,
     output seq_event_t                b_ev,
@@ -167,6 +170,7 @@ module eu_seq_table
       .expired     (b_expired),
       .parent_gone (b_parent_gone),
       .die_free    (b_die_free),
+      .ms_room     (ms_room),
       .nxt         (b_nxt),
       .act         (b_act)
   );
