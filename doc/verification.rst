@@ -407,8 +407,10 @@ seq_kinds           ``eu_seq`` (64 jobs, 32 dies, 1 accumulator) against bench m
                     results, a patrol read waiting while a host read holds its die, a
                     patrol request beside a host request held at the host limit, the
                     Soft rung offset at the lowest verdict weight of the earlier reads
-                    (the first on a tie), and host and patrol deadlines, with every
-                    slot released exactly once
+                    (the first on a tie), Soft rung reads held while the soft slots
+                    are spoken for, a first read with sensings that gives up its
+                    min-sum decode while another waits sensed at its die, and host
+                    and patrol deadlines, with every slot released exactly once
 xor_unit            eu_xor with 2 accumulators against models of the sequencer, of the
                     member sections of eu_out and of the slot store: stripes of 2 to
                     32 members, failed members, ended parents, groups without another
@@ -2423,6 +2425,9 @@ no property are checked by their tests only and are not in that list.
    * - Read with sensings held while the soft slots spoken for leave no room
      - soft_room
      - ``c_read_held`` (head of the held queue live with every soft slot spoken for)
+   * - Soft rung read held for the spare soft slot, and a first read with sensings giving up its min-sum decode
+     - seq_kinds
+     - ``c_read_spare`` (head of the held queue a Soft rung read with one slot free and an uncounted read out), ``c_give_up``
    * - Patrol pages marked by decode, erased and failed reads
      - patrol_count
      - ``c_patrol_errors``

@@ -120,6 +120,7 @@ module eu_seq_chk
     input logic             take_leave,
     input logic [  JOB_W:0] job_held,
     input logic [  JOB_W:0] ms_held,
+    input logic [  JOB_W:0] uncounted_reads,
     input logic             llr_release
     /* verilator lint_on UNUSEDSIGNAL */
 );
@@ -620,25 +621,68 @@ module eu_seq_chk
   // Soft slots spoken for and held reads
   // ---------------------------------------------------------------------------
   logic [NUM_JOBS-1:0] counted_seen;
+  logic [NUM_JOBS-1:0] uncounted_seen;
+  logic [NUM_JOBS-1:0] reserved_seen;
+  logic [NUM_JOBS-1:0] soft_rung;
+  logic [NUM_JOBS-1:0] left_uncounted;
+  logic [NUM_JOBS-1:0] in_bf;
+  logic [NUM_JOBS-1:0] bf_failed;
   logic [NUM_JOBS-1:0] in_aside;
   logic [     JOB_W:0] counted_total;
+  logic [     JOB_W:0] uncounted_total;
+  logic [     JOB_W:0] reserved_total;
   logic [     JOB_W:0] in_ms_total;
   logic                c_leave;
   logic [         1:0] leaves_open;
   logic [     JOB_W:0] spoken_open;
   logic [     JOB_W:0] spoken_before;
+  logic [     JOB_W:0] uncounted_before;
+  logic                bf_fail_note;
+
+  assign bf_fail_note = decode_event && b_ev.kind == EV_NOTE && in_bf[b_idx] &&
+      (b_ev.result == NOTE_GUARD_FAIL || b_ev.result == NOTE_DEC_FAIL);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      counted_seen  <= '0;
-      in_aside      <= '0;
-      c_leave       <= 1'b0;
-      spoken_before <= '0;
+      counted_seen     <= '0;
+      uncounted_seen   <= '0;
+      reserved_seen    <= '0;
+      soft_rung        <= '0;
+      left_uncounted   <= '0;
+      in_bf            <= '0;
+      bf_failed        <= '0;
+      in_aside         <= '0;
+      c_leave          <= 1'b0;
+      spoken_before    <= '0;
+      uncounted_before <= '0;
     end else begin
-      c_leave       <= b_valid && b_ev.kind == EV_LEAVE;
-      spoken_before <= spoken_open;
+      c_leave          <= b_valid && b_ev.kind == EV_LEAVE;
+      spoken_before    <= spoken_open;
+      uncounted_before <= uncounted_reads;
       if (c_valid) begin
-        counted_seen[c_idx] <= c_state.counted;
+        counted_seen[c_idx]   <= c_state.counted;
+        uncounted_seen[c_idx] <= c_state.uncounted;
+        reserved_seen[c_idx]  <= c_state.counted && c_state.rung == RUNG_SOFT;
+        soft_rung[c_idx]      <= c_state.rung == RUNG_SOFT;
+      end
+
+      // How the read of each job left the held queue, and its eu_bf result
+      if (c_valid && c_leave && !c_state.ended) begin
+        left_uncounted[c_idx] <= !c_state.counted;
+      end else if (c_valid && c_act.link) begin
+        left_uncounted[c_idx] <= 1'b0;
+      end
+      if (b_valid && b_ev.kind == EV_ISSUE) begin
+        bf_failed[b_idx] <= 1'b0;
+      end
+      if (decode_event) begin
+        in_bf[b_idx] <= 1'b0;
+      end
+      if (bf_fail_note) begin
+        bf_failed[b_idx] <= 1'b1;
+      end
+      if (c_valid && c_act.dispatch_push) begin
+        in_bf[c_idx] <= 1'b1;
       end
       if (take_leave) begin
         in_aside[aside_job[JOB_IDX_W-1:0]] <= 1'b0;
@@ -650,11 +694,15 @@ module eu_seq_chk
   end
 
   always_comb begin
-    counted_total = '0;
-    in_ms_total   = '0;
+    counted_total   = '0;
+    uncounted_total = '0;
+    reserved_total  = '0;
+    in_ms_total     = '0;
     for (int j = 0; j < NUM_JOBS; j++) begin
-      counted_total = counted_total + (JOB_W + 1)'(counted_seen[j]);
-      in_ms_total   = in_ms_total + (JOB_W + 1)'(in_ms[j]);
+      counted_total   = counted_total + (JOB_W + 1)'(counted_seen[j]);
+      uncounted_total = uncounted_total + (JOB_W + 1)'(uncounted_seen[j]);
+      reserved_total  = reserved_total + (JOB_W + 1)'(reserved_seen[j]);
+      in_ms_total     = in_ms_total + (JOB_W + 1)'(in_ms[j]);
     end
   end
 
@@ -685,12 +733,61 @@ module eu_seq_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       active_jobs == '0 && !b_valid && !c_valid |-> job_held == '0 && ms_held == '0);
 
+  // Reads with sensings that left the held queue uncounted
+  a_uncounted_total :
+  assert property (@(posedge clk) disable iff (!rst_n) uncounted_reads == uncounted_total);
+
+  a_uncounted_step :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      c_valid |-> !(c_act.uncounted_up && c_act.uncounted_down) &&
+      (c_act.uncounted_up == (c_state.uncounted && !uncounted_seen[c_idx])) &&
+      (c_act.uncounted_down == (!c_state.uncounted && uncounted_seen[c_idx])));
+
+  a_uncounted_leave :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      c_valid && c_act.uncounted_up |->
+      c_leave && c_state.sensings && c_state.rung != RUNG_SOFT && !c_state.counted);
+
+  a_uncounted_alone :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      c_valid |-> !(c_state.counted && c_state.uncounted));
+
+  a_uncounted_freed :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      c_valid && c_act.free |-> !c_state.uncounted);
+
+  a_uncounted_idle :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      active_jobs == '0 && !b_valid && !c_valid |-> uncounted_reads == '0);
+
+  // While a read that left uncounted is out, the jobs queued for eu_ms and
+  // the Soft rung reads counted for it leave one soft slot to spare
+  a_soft_spare :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      uncounted_total != '0 |-> int'(ms_held) + int'(reserved_total) <= NUM_SOFT - 1);
+
+  // A give-up is the failed eu_bf decode of a read that left uncounted, with
+  // both sensings in and good
+  a_give_up :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      c_valid && c_act.give_up |->
+      left_uncounted[c_idx] && bf_failed[c_idx] && read_sensings[c_idx] &&
+      !hard_pending[c_idx] && !planes_pending[c_idx] && planes_good[c_idx] &&
+      !c_act.ms_push && c_act.release_slot);
+
   // A leave is decided on the count of the cycle before, which must hold
   // every earlier leave
   a_leave_room :
   assert property (@(posedge clk) disable iff (!rst_n)
       take_leave && !ended_jobs[aside_job[JOB_IDX_W-1:0]] |->
       int'(spoken_before) < NUM_SOFT);
+
+  // A Soft rung read also keeps a slot spare while an uncounted read is out
+  a_leave_spare :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      take_leave && !ended_jobs[aside_job[JOB_IDX_W-1:0]] &&
+      soft_rung[aside_job[JOB_IDX_W-1:0]] |->
+      int'(spoken_before) + int'(uncounted_before != '0) < NUM_SOFT);
 
   a_aside_no_overflow :
   assert property (@(posedge clk) disable iff (!rst_n) aside_push |-> aside_in_ready);
@@ -898,6 +995,14 @@ module eu_seq_chk
   cover property (@(posedge clk) disable iff (!rst_n)
       aside_valid && !ended_jobs[aside_job[JOB_IDX_W-1:0]] && int'(job_held + ms_held) >= NUM_SOFT);
 
+  c_read_spare :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      aside_valid && !ended_jobs[aside_job[JOB_IDX_W-1:0]] && soft_rung[aside_job[JOB_IDX_W-1:0]] &&
+      int'(job_held) + int'(ms_held) == NUM_SOFT - 1 && uncounted_reads != '0);
+
+  c_give_up :
+  cover property (@(posedge clk) disable iff (!rst_n) c_valid && c_act.give_up);
+
 endmodule
 
 bind eu_seq eu_seq_chk #(
@@ -1025,5 +1130,6 @@ bind eu_seq eu_seq_chk #(
     .take_leave(take_leave),
     .job_held(job_held),
     .ms_held((JOB_W + 1)'(ms_held)),
+    .uncounted_reads(uncounted_reads),
     .llr_release(llr_release_q)
 );

@@ -23,6 +23,8 @@ module tb_seq;
   localparam int SLOW_BLOCK = 55;
   localparam int DETECTED_BLOCK = 77;
   localparam int SLOW_LOOKUP = 300;
+  localparam int OVER_BLOCK = 90;
+  localparam int OVER_PAGES = 6;
 
   typedef enum int {
     MODE_CLEAN,
@@ -149,6 +151,7 @@ module tb_seq;
   int                                weight_plan    [int]        [$];
   int                                weights_sent   [int];
   issued_t                           issued         [int]        [$];
+  int                                ms_after       [int]        [$];
 
   verdict_item_t                     vq             [         $];
   arrival_item_t                     aq             [         $];
@@ -160,6 +163,7 @@ module tb_seq;
   longint                            rsp_due        [         $];
   int                                rsp_job        [         $];
   bit                                rsp_detected   [         $];
+  bit                                rsp_over       [         $];
   eu_req_t                           host_q         [         $];
   int                                member_q       [         $];
   int                                patrol_q       [         $];
@@ -451,6 +455,10 @@ module tb_seq;
     if (rst_n && ms_dispatch.valid && ms_dispatch.ready) begin
       automatic int job = int'(ms_dispatch.job);
       release_slot(int'(ms_dispatch.slot), "eu_llr");
+      if (job_dest[job] == DEST_HOST) begin
+        automatic int tag = int'(job_tag[job]);
+        ms_after[tag].push_back(issued.exists(tag) ? issued[tag].size() : 0);
+      end
       nq.push_back('{due: cycle + 12, job: job, source: NOTE_DECODE,
                    result: decode_claim(job, decode_result(job))});
     end
@@ -499,6 +507,7 @@ module tb_seq;
             cycle + ((int'(rec.req_block) == SLOW_BLOCK) ? longint'(SLOW_LOOKUP) : longint'(5)));
         rsp_job.push_back(int'(rec.req_id));
         rsp_detected.push_back(int'(rec.req_block) == DETECTED_BLOCK);
+        rsp_over.push_back(int'(rec.req_block) == OVER_BLOCK);
         job_live[int'(rec.req_id)] = 1'b1;
         admitted++;
         job_die[int'(rec.req_id)] = int'(rec.req_die);
@@ -510,15 +519,17 @@ module tb_seq;
       automatic int r = -1;
       foreach (rsp_due[i]) if (r < 0 && rsp_due[i] <= cycle) r = i;
       if (r >= 0) begin
-        rec.rsp_valid           <= 1'b1;
-        rec.rsp_id              <= JOB_W'(rsp_job[r]);
-        rec.rsp_op              <= REC_LOOKUP;
-        rec.rsp_err             <= 1'b0;
-        rec.rsp_record          <= '0;
-        rec.rsp_record.detected <= rsp_detected[r];
+        rec.rsp_valid              <= 1'b1;
+        rec.rsp_id                 <= JOB_W'(rsp_job[r]);
+        rec.rsp_op                 <= REC_LOOKUP;
+        rec.rsp_err                <= 1'b0;
+        rec.rsp_record             <= '0;
+        rec.rsp_record.detected    <= rsp_detected[r];
+        rec.rsp_record.error_pages <= rsp_over[r] ? ERRCNT_W'(OVER_PAGES) : '0;
         rsp_due.delete(r);
         rsp_job.delete(r);
         rsp_detected.delete(r);
+        rsp_over.delete(r);
       end
     end
   end
@@ -778,6 +789,7 @@ module tb_seq;
     cfg.host_limit       = (JOB_W + 1)'(NUM_JOBS);
     cfg.patrol_cap       = (JOB_W + 1)'(4);
     cfg.deadline_default = 32'd2000;
+    cfg.break_even       = ERRCNT_W'(OVER_PAGES);
     for (int p = 0; p < NUM_PTYPES; p++) begin
       for (int r = 0; r < MAX_RETRIES; r++) cfg.retry_offset[p][r] = OFFSET_W'(8 * (r + 1));
     end
@@ -938,6 +950,57 @@ module tb_seq;
     check(u_seq.job_held == '0 && u_seq.ms_held == '0, "no soft slot spoken for once idle");
     cfg.retry_count <= 4'd1;
     repeat (4) @(posedge clk);
+
+    // Two first reads with sensings fail eu_bf while a third is still at its
+    // die. One of them gives up its min-sum decode and goes on to Retry 1, and
+    // its Soft rung read then waits with a soft slot spare until the third
+    // read is in.
+    ms_stall <= 1'b1;
+    repeat (4) @(posedge clk);
+    die_mode[28] = MODE_FAIL;
+    die_mode[29] = MODE_FAIL;
+    die_mode[30] = MODE_HOLD;
+    die_hold[30] = 1'b1;
+    host(26, 30, OVER_BLOCK);
+    repeat (50) @(posedge clk);
+    host(24, 28, OVER_BLOCK);
+    host(25, 29, OVER_BLOCK);
+    repeat (600) @(posedge clk);
+    check(issued.exists(26) && issued[26].size() == 1 && issued[26][0].sensings,
+          "first read with sensings waits at its die");
+    for (int tag = 24; tag < 26; tag++) begin
+      check(issued.exists(tag) && issued[tag][0].sensings, $sformatf(
+            "failing first read of tag %0d has sensings", tag));
+    end
+    check((issued[24].size() == 1) != (issued[25].size() == 1),
+          "exactly one failing first read gives up its min-sum decode");
+    begin
+      automatic int gave = (issued[24].size() == 1) ? 25 : 24;
+      automatic int kept = 49 - gave;
+      check(
+          issued[gave].size() == 2 && !issued[gave][1].sensings &&
+            issued[gave][1].offset == int'(cfg.retry_offset[PTYPE_W'(gave)][0]),
+          $sformatf("tag %0d goes on at Retry 1 after giving up", gave));
+      check(u_seq.aside_valid && int'(job_tag[int'(u_seq.aside_job)]) == gave, $sformatf(
+            "soft rung read of tag %0d held with a slot spare", gave));
+      die_hold[30] = 1'b0;
+      repeat (400) @(posedge clk);
+      check(done_as(26, OUTCOME_CLEAN, PATH_BYPASS), "read at the held die completes clean");
+      check(issued[gave].size() == 3 && issued[gave][2].sensings, $sformatf(
+            "soft rung read of tag %0d leaves once no uncounted read is out", gave));
+      ms_stall <= 1'b0;
+      idle(20000);
+      check(ms_after.exists(gave) && ms_after[gave].size() == 1 && ms_after[gave][0] == 3,
+            $sformatf("tag %0d decoded by eu_ms only after its soft rung read", gave));
+      check(ms_after.exists(kept) && ms_after[kept].size() == 2 && ms_after[kept][0] == 1,
+            $sformatf("tag %0d decoded by eu_ms after its first read", kept));
+      for (int tag = 24; tag < 26; tag++) begin
+        check(done_as(tag, OUTCOME_UNCORRECTABLE, PATH_MS), $sformatf(
+              "tag %0d uncorrectable with the min-sum path after its soft rung", tag));
+      end
+    end
+    check(u_seq.uncounted_reads == '0 && u_seq.job_held == '0 && u_seq.ms_held == '0,
+          "no read uncounted or soft slot spoken for once idle");
 
     // The configuration reaches the default deadline two cycles after a write
     cfg.deadline_default <= 32'd40;
