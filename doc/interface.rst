@@ -103,7 +103,7 @@ transfer, and the sequencer then spends one soft credit and delivers planes 0,
 1 and 2 back to back, with no other plane between them. The block holds a
 descriptor with sensings back while the soft slots spoken for leave no room
 (functional specification, section 4), so that the die waits for this credit
-without waiting for a decoder, except in the one case that section names.
+without waiting for ``eu_ms``.
 
 ================= === ===== ==========================================================
 Port              Dir Width Description
