@@ -687,13 +687,19 @@ or says that none exists yet.
        section 4). A held read is in no die queue, so the die's other
        descriptors still leave. A first read with sensings of a block over
        the threshold is counted only from its verdict, to keep the rate of
-       section 3.3, and the one case this leaves open is a known issue.
+       section 3.3. While such a read is out, one soft slot is kept out of
+       reach of eu_ms: a Soft rung read leaves only with a slot to spare,
+       and a first read that fails eu_bf gives up its min-sum decode and
+       goes on to the next rung when it would take that slot.
      - ``make test-top_small_soft_room`` and ``make
        test-top_large_soft_room``: every clean read of a heavy die within
        its allowance, at most 643 cycles against a bound of 1,346 on the
        small build and 1,162 against 2,539 on the large, and both fail on
        the earlier design. ``make test-seq_kinds`` holds a Soft rung read
-       while eu_ms is stalled and lets a later hard read of its die leave
+       while eu_ms is stalled and lets a later hard read of its die leave,
+       and makes a first read give up while another waits sensed at its
+       die, which fires ``a_soft_spare`` of ``eu_seq_chk`` on a copy of the
+       RTL without the give-up
    * - R55
      - ``syn/constraint.sdc`` gave the unit ports input and output delays of
        1500 ps without ``-min`` or ``-max``, so 1500 ps was also the

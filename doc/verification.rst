@@ -2511,17 +2511,6 @@ today.
        2fbc1de, ``top_small_backpressure`` found the job table empty 654
        cycles after the last completion and ``top_small_deadline_bound`` 5
        cycles, both with seed 1.
-   * - First read with sensings that fails eu_bf
-     - The first read with sensings of a block at or over the break-even
-       threshold is counted among the soft slots spoken for only from its
-       verdict (functional specification, section 4), because counting it
-       through its sensings would cap the rate of section 3.3. When it leaves
-       the queue of held reads while one soft slot is free, another read with
-       sensings leaves before its verdict, and it then takes that slot, needs
-       decoding and fails eu_bf, the other read's die waits for a soft slot
-       until eu_llr reads a job for eu_ms, and the clean reads queued behind
-       it on that die wait too. No test makes this case. Closing it needs
-       either the rate cost or a change of the ladder of section 3.2.1.
    * - Patrol checks at the ports
      - ``eu_seq`` refuses a patrol request for a busy die at the handshake,
        which the ports do not show. The patrol model therefore only requires an idle cycle of the die at
