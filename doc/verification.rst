@@ -746,6 +746,23 @@ The corrected-bit field of a deadline completion is not checked, because no
 decode completes the job and neither the interface description nor the
 functional specification gives a value for it.
 
+A first read with sensings of a block at or over the break-even threshold,
+whose hard plane fails eu_bf or its guard while both sensings arrive without
+error, may give up instead of waiting for eu_ms. Its job then gets the read of
+its next rung (Retry 1, or the Soft rung when RETRY_COUNT is 0) with no
+min-sum decode of the first read. The scoreboard takes the second read of such
+a job as a give-up when the model's min-sum decode of the first read would
+have completed the job, or when the second read is offered sooner after the
+last plane of the first than the 73-cycle load and the write stream that
+section 7.4 of the functional specification gives for the largest tabled
+iteration count at or below the model's. After a give-up the first read has
+failed without a min-sum decode, so an uncorrectable status whose last decode
+is that read carries its eu_bf decode. Otherwise the ports cannot tell a
+give-up from a failed eu_ms decode, and such a status may carry either. A
+second read after any other first read is judged as before. A run prints the
+give-ups and the undecided cases with its figures.
+
+
 Every test ends with an idle check. Once the channel, host, DRAM and encoder
 models are idle, JOBS must read zero by the later of 32 cycles after that
 point and 750 cycles after the last completion. The 750 cycles are the stop

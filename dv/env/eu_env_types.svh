@@ -174,6 +174,11 @@ class eu_read;
   int                 ms_corrected;
   bit                 ms_guard_ok;
   eu_cw_t             ms_decisions;
+
+  // A first read with sensings that failed eu_bf and was followed by a later
+  // read, which either proves that eu_ms never decoded it or cannot tell
+  bit                 gave_up;
+  bit                 give_up_open;
 endclass
 
 // -----------------------------------------------------------------------------

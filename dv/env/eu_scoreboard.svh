@@ -14,6 +14,11 @@ class eu_prediction;
   int               read_index       = -1;
   eu_host_t         data;
 
+  // Status of a last decode that may have been a give-up instead
+  bit               alternative;
+  int               alt_iterations;
+  bit               alt_corrected_known;
+
   // Systematic beats that a member sends to its accumulator
   eu_cw_t           source;
 
@@ -65,6 +70,8 @@ class eu_scoreboard;
   longint    soft_reads;
   longint    completions;
   longint    last_completion_cycle;
+  longint    give_ups;
+  longint    open_give_ups;
 
   function new(eu_env_cfg cfg, eu_media media);
     this.cfg   = cfg;
@@ -162,6 +169,7 @@ class eu_scoreboard;
                        job.name(), read.index, read.offer_cycle, read.index - 1,
                        previous.all_delivered ? previous.planes_cycle : -1);
       eu_check::check(previous.all_delivered && read.offer_cycle > previous.planes_cycle, what);
+      note_give_up(job, read);
     end
     expect_read(job, read);
     job.reads.push_back(read);
@@ -204,6 +212,7 @@ class eu_scoreboard;
     if (read.patrol) return 0;
     if (member_of.exists(k)) begin
       member = member_of[k];
+      note_give_up(member, read);
       eu_check::check(!predict(member).complete, $sformatf(
                       "%s read %0d offered after its result", member.name(), member.reads.size()));
       add_read(member, read);
@@ -288,6 +297,47 @@ class eu_scoreboard;
     end
     eu_check::check(in_flight < eu_pkg::ACC_MEMBERS, $sformatf(
                     "%s requested with %0d earlier members in flight", member.name(), in_flight));
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Give-up of a first read with sensings
+  // ---------------------------------------------------------------------------
+  // Only an up-front read whose hard plane failed eu_bf or its guard, with
+  // both sensings in without error, can give up instead of waiting for eu_ms
+  function bit can_give_up(eu_read read);
+    if (read.index != 0 || read.owner == null || !read.owner.upfront || !read.sensings) return 0;
+    if (!read.all_delivered) return 0;
+    evaluate(read);
+    return !read.hard_failed && read.verdict == eu_pkg::VERDICT_DECODE && read.bf_ran
+        && !read.guard_ok && !read.sensing_failed && read.ms_ran;
+  endfunction
+
+  // Fewest cycles from the last plane of a read to the end of its eu_ms decode:
+  // the 73-cycle load and the write stream of the largest iteration count at
+  // or below the decode's in the table of section 7.4 of the functional
+  // specification. A decode of no iterations proves nothing.
+  static function longint ms_floor(int iterations);
+    if (iterations >= 20) return eu_pkg::CW_BEATS + 11154;
+    if (iterations >= 5) return eu_pkg::CW_BEATS + 2814;
+    if (iterations >= 1) return eu_pkg::CW_BEATS + 590;
+    return 0;
+  endfunction
+
+  // A second read after a min-sum success, or sooner than that decode could
+  // have ended, proves a give-up. After a min-sum failure it may be either.
+  function void note_give_up(eu_job job, eu_read next);
+    eu_read first;
+    if (job.reads.size() != 1) return;
+    first = job.reads[0];
+    if (first.gave_up || first.give_up_open || !can_give_up(first)) return;
+    if (first.ms_guard_ok || next.offer_cycle < first.planes_cycle + ms_floor(first.ms_iterations))
+    begin
+      first.gave_up = 1'b1;
+      give_ups++;
+    end else begin
+      first.give_up_open = 1'b1;
+      open_give_ups++;
+    end
   endfunction
 
   // Rung, offset, sensings and pool of the next read of a job
@@ -437,7 +487,7 @@ class eu_scoreboard;
               return p;
             end
             if (read.ms_ran && !read.all_delivered) return p;
-            if (read.ms_guard_ok) begin
+            if (read.ms_guard_ok && !read.gave_up) begin
               p.complete   = 1'b1;
               p.outcome    = eu_pkg::OUTCOME_CORRECTED;
               p.path       = eu_pkg::PATH_MS;
@@ -468,16 +518,23 @@ class eu_scoreboard;
 
   // An uncorrectable status carries the job's last decode, eu_ms of a read
   // counting after its eu_bf, and no decode at all when every read failed
-  // before one. A failed decode corrected no bits.
+  // before one. A failed decode corrected no bits. A read that gave up had
+  // its eu_bf decode only, and one that may have given up allows both.
   function void last_decode(eu_job job, int last, eu_prediction p);
     p.iterations      = 0;
     p.corrected       = 0;
     p.corrected_known = 1'b1;
+    p.alternative     = 1'b0;
     for (int i = last; i >= 0; i--) begin
       eu_read read = job.reads[i];
-      if (read.ms_ran) begin
+      if (read.ms_ran && !read.gave_up) begin
         p.iterations      = read.ms_iterations;
         p.corrected_known = !read.ms_ok;
+        if (read.give_up_open) begin
+          p.alternative         = 1'b1;
+          p.alt_iterations      = read.iterations;
+          p.alt_corrected_known = !read.decode_ok;
+        end
         return;
       end
       if (read.bf_ran) begin
@@ -710,6 +767,13 @@ class eu_scoreboard;
     string              who = job.name();
     eu_check::check(s.path == p.path, $sformatf(
                     "%s path %0d, expected %s", who, s.path, p.path.name()));
+
+    // The eu_bf decode of a first read that gave up unseen
+    if (p.alternative && int'(s.iterations) == p.alt_iterations
+        && (!p.alt_corrected_known || s.corrected == 0)) begin
+      eu_check::check(1'b1, $sformatf("%s status of the eu_bf decode of a give-up", who));
+      return;
+    end
     if (p.iterations_known) begin
       eu_check::check(int'(s.iterations) == p.iterations, $sformatf(
                       "%s iterations %0d, expected %0d", who, s.iterations, p.iterations));
