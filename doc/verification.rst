@@ -713,6 +713,11 @@ soft_room           Clean reads of every die whose read with sensings finds the 
                     slots held for eu_ms, each done within an allowance of a clean
                     read of an idle die sent with them, and the heavy jobs
                     uncorrectable by min-sum at the Soft rung
+upfront_room        A clean read of a die whose up-front read ends its sensings
+                    while every soft slot holds planes that wait for eu_ms in a
+                    design that sends each failed first read there, done within
+                    an allowance of a clean read of an idle die sent with it,
+                    and the up-front jobs clean at Retry 1
 =================== =================================================================
 
 The following tests run on the small build only.
@@ -761,7 +766,6 @@ is that read carries its eu_bf decode. Otherwise the ports cannot tell a
 give-up from a failed eu_ms decode, and such a status may carry either. A
 second read after any other first read is judged as before. A run prints the
 give-ups and the undecided cases with its figures.
-
 
 Every test ends with an idle check. Once the channel, host, DRAM and encoder
 models are idle, JOBS must read zero by the later of 32 cycles after that
@@ -826,6 +830,46 @@ The test passes on both builds, with the worst clean read of a heavy die at
 test-top_small_soft_room``, ``make test-top_large_soft_room``). On the design
 before finding R54 of the design review it failed on both builds with the
 figures of that finding.
+
+In ``upfront_room`` the break-even threshold is 4 and every block of the test
+has 40 pages with errors in its record, so every first read has sensings.
+There is one fill job for every soft slot and every eu_ms (F = 3 on the small
+build and 10 on the large one), each on a die of its own, and one more job on
+the busy die, the next one. Every plane of a first read carries the same 700
+to 900 bit errors, so the model fails both decoders on it, eu_ms after the 12
+iterations of MS_LIMITS, and the Retry 1 read (RETRY_COUNT 1) is clean. The
+records are written before any request, and the busy die's job is requested
+ahead of the fill jobs, so every first read leaves eu_seq before any verdict.
+The die model ends the sensings of the busy die's read only at the trigger
+and otherwise times the dies as in ``soft_room``. The trigger is the cycle by
+which every first read of the fill jobs is in and every eu_bf decode of them
+is over, even if one instance took all of them in turn. A design that sends
+every fill job to eu_ms then holds every soft slot with planes that wait for
+eu_ms, and the busy die's read must wait for a soft slot at its die. At the
+trigger a clean read of the busy die and one of an idle die are requested
+together. Each is timed from its request handshake to its last host beat, and
+the busy-die read may take longer than the idle-die read by the allowance of
+the following table.
+
+============================ ==================== ==========================================
+Term                         Cycles               Reason
+============================ ==================== ==========================================
+Sensings of the read ahead   3 x 40               The up-front read ahead on the same die
+Transfer of the read ahead   3 x 73               Its three planes back to back (interface
+                                                  description, section 2.4)
+Other reads                  (F + 1) x 73         One plane of the idle-die read and of the
+                                                  Retry 1 read of each fill job on the one
+                                                  read stream
+Host port                    65                   One other completion open beside it
+Spread                       40 + 20 + 4          Record fetch and sensing latency of the
+                                                  models, one request and one descriptor a
+                                                  cycle
+============================ ==================== ==========================================
+
+The allowance is 760 cycles on the small build and 1,271 on the large one,
+less than the 2,887 cycles of the shortest eu_ms decode of five iterations or
+more (the 73-cycle load and the 2,814-cycle write stream of section 7.4 of the
+functional specification), so no eu_ms decode fits in it.
 
 The case numbers are those of section 9.3 of the functional specification.
 The top level cannot see the cycle in which a port hands an operation to the

@@ -25,8 +25,8 @@ class eu_test_soft_room extends eu_test_soft_base;
   int     max_bf_iterations;
   longint trigger;
 
-  function new(eu_env env);
-    super.new("soft_room", env);
+  function new(eu_env env, string name = "soft_room");
+    super.new(name, env);
     watchdog = 400_000;
   endfunction
 

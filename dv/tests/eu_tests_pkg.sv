@@ -26,6 +26,7 @@ package eu_tests_pkg;
   `include "eu_test_gate.svh"
   `include "eu_test_reset_every_rung.svh"
   `include "eu_test_soft_room.svh"
+  `include "eu_test_upfront_room.svh"
 
   function automatic eu_test make_test(string name, eu_env env);
     eu_test_smoke            smoke;
@@ -54,6 +55,7 @@ package eu_tests_pkg;
     eu_test_soft_timing      soft_timing;
     eu_test_soft_rate        soft_rate;
     eu_test_soft_room        soft_room;
+    eu_test_upfront_room     upfront_room;
     eu_test_record_wb_wait      record_wb_wait;
     eu_test_record_flush_merge  record_flush_merge;
     eu_test_record_refetch_err  record_refetch_err;
@@ -195,6 +197,10 @@ package eu_tests_pkg;
       "soft_room": begin
         soft_room = new(env);
         return soft_room;
+      end
+      "upfront_room": begin
+        upfront_room = new(env);
+        return upfront_room;
       end
       "record_wb_wait": begin
         record_wb_wait = new(env);
