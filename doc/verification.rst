@@ -871,6 +871,21 @@ less than the 2,887 cycles of the shortest eu_ms decode of five iterations or
 more (the 73-cycle load and the 2,814-cycle write stream of section 7.4 of the
 functional specification), so no eu_ms decode fits in it.
 
+The test fails on both builds on seeds 1 to 3, as the following table shows
+(``make test-top_small_upfront_room`` and ``make test-top_large_upfront_room``
+for seed 1, the same binaries with ``+SEED=2`` and ``+SEED=3``). In every run
+the soft pool had no credit left at the trigger. With seed 1 the busy die's
+up-front read delivered its hard plane 5,311 cycles after the trigger on the
+small build and 4,203 cycles after it on the large one.
+
+===== ============ ============ ============ ============
+Seed  Small seen   Small bound  Large seen   Large bound
+===== ============ ============ ============ ============
+1     5,602        982          4,494        1,537
+2     5,384        1,002        4,276        1,518
+3     5,383        1,000        4,056        1,510
+===== ============ ============ ============ ============
+
 The case numbers are those of section 9.3 of the functional specification.
 The top level cannot see the cycle in which a port hands an operation to the
 record cache, so the tests of cases 3 to 5 sweep one operation over the
@@ -2528,9 +2543,9 @@ no property are checked by their tests only and are not in that list.
 --------------
 
 The known issues and features not yet built are listed in the following
-table. A failing test listed here would run in CI and be reported without
-failing the run (``KNOWN_FAIL`` of the Makefile), and no test is listed so
-today.
+table. A failing test listed here runs in CI and is reported without
+failing the run (``KNOWN_FAIL`` of the Makefile). ``top_large_upfront_room``
+and ``top_small_upfront_room`` are listed so today.
 
 .. list-table::
    :header-rows: 1
@@ -2576,8 +2591,9 @@ today.
        sensings leaves before its verdict, and it then takes that slot, needs
        decoding and fails eu_bf, the other read's die waits for a soft slot
        until eu_llr reads a job for eu_ms, and the clean reads queued behind
-       it on that die wait too. No test makes this case. Closing it needs
-       either the rate cost or a change of the ladder of section 3.2.1.
+       it on that die wait too. Closing it needs either the rate cost or a
+       change of the ladder of section 3.2.1. ``upfront_room`` makes this
+       case (section 3.2) and fails on both builds.
    * - Patrol checks at the ports
      - ``eu_seq`` refuses a patrol request for a busy die at the handshake,
        which the ports do not show. The patrol model therefore only requires an idle cycle of the die at

@@ -79,7 +79,8 @@ TOP_CASES += throughput_bimodal
 # Clean reads of dies whose reads with sensings find the soft slots held for
 # eu_ms: 42 s and 21 s
 TOP_CASES += soft_room
-# A clean read behind a sensed up-front read while the soft slots wait for eu_ms
+# A clean read behind a sensed up-front read while the soft slots wait for eu_ms:
+# 28 s and 9 s
 TOP_CASES += upfront_room
 
 # Small build only: rebuild_odd_s2 25 s, patrol_preempt_s2 22 s,

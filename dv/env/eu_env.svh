@@ -279,7 +279,7 @@ class eu_env;
       $display("figures: %0d min-sum model decodes, %0d completions by min-sum", board.soft_reads,
                board.soft_decoded);
     if (board.give_ups > 0 || board.open_give_ups > 0)
-      $display("figures: %0d give-ups of a first read with sensings, %0d more such reads failed eu_ms or gave up",
+      $display("figures: %0d give-ups of a first read with sensings, %0d undecided between a give-up and a failed eu_ms",
                board.give_ups, board.open_give_ups);
   endfunction
 endclass

@@ -214,7 +214,8 @@ with the figures (section 5, Known Issues).
   counted among the soft slots spoken for only from its verdict, to keep the
   1.8 M rate. If it takes the last soft slot and fails eu_bf while another
   read with sensings has already left for its die, that die waits for eu_ms.
-  No test makes this case.
+  `upfront_room` makes this case and fails on both builds (listed in
+  `KNOWN_FAIL`).
 * With the port hold budgets only eu_rec_arb, eu_patrol and eu_precheck
   (Z = 64) have passed `make pnr`. eu_llr (Z = 128) passed with the earlier
   constraints, which timed no port path for hold, and has not yet been laid
