@@ -715,6 +715,11 @@ soft_room           Clean reads of every die whose read with sensings finds the 
                     slots held for eu_ms, each done within an allowance of a clean
                     read of an idle die sent with them, and the heavy jobs
                     uncorrectable by min-sum at the Soft rung
+upfront_room        A clean read of a die whose up-front read ends its sensings
+                    while every soft slot holds planes that wait for eu_ms in a
+                    design that sends each failed first read there, done within
+                    an allowance of a clean read of an idle die sent with it,
+                    and the up-front jobs clean at Retry 1
 =================== =================================================================
 
 The following tests run on the small build only.
@@ -747,6 +752,22 @@ on its next rung, so the path and retry count of either rung are accepted.
 The corrected-bit field of a deadline completion is not checked, because no
 decode completes the job and neither the interface description nor the
 functional specification gives a value for it.
+
+A first read with sensings of a block at or over the break-even threshold,
+whose hard plane fails eu_bf or its guard while both sensings arrive without
+error, may give up instead of waiting for eu_ms. Its job then gets the read of
+its next rung (Retry 1, or the Soft rung when RETRY_COUNT is 0) with no
+min-sum decode of the first read. The scoreboard takes the second read of such
+a job as a give-up when the model's min-sum decode of the first read would
+have completed the job, or when the second read is offered sooner after the
+last plane of the first than the 73-cycle load and the write stream that
+section 7.4 of the functional specification gives for the largest tabled
+iteration count at or below the model's. After a give-up the first read has
+failed without a min-sum decode, so an uncorrectable status whose last decode
+is that read carries its eu_bf decode. Otherwise the ports cannot tell a
+give-up from a failed eu_ms decode, and such a status may carry either. A
+second read after any other first read is judged as before. A run prints the
+give-ups and the undecided cases with its figures.
 
 Every test ends with an idle check. Once the channel, host, DRAM and encoder
 models are idle, JOBS must read zero by the later of 32 cycles after that
@@ -811,6 +832,61 @@ The test passes on both builds, with the worst clean read of a heavy die at
 test-top_small_soft_room``, ``make test-top_large_soft_room``). On the design
 before finding R54 of the design review it failed on both builds with the
 figures of that finding.
+
+In ``upfront_room`` the break-even threshold is 4 and every block of the test
+has 40 pages with errors in its record, so every first read has sensings.
+There is one fill job for every soft slot and every eu_ms (F = 3 on the small
+build and 10 on the large one), each on a die of its own, and one more job on
+the busy die, the next one. Every plane of a first read carries the same 700
+to 900 bit errors, so the model fails both decoders on it, eu_ms after the 12
+iterations of MS_LIMITS, and the Retry 1 read (RETRY_COUNT 1) is clean. The
+records are written before any request, and the busy die's job is requested
+ahead of the fill jobs, so every first read leaves eu_seq before any verdict.
+The die model ends the sensings of the busy die's read only at the trigger
+and otherwise times the dies as in ``soft_room``. The trigger is the cycle by
+which every first read of the fill jobs is in and every eu_bf decode of them
+is over, even if one instance took all of them in turn. A design that sends
+every fill job to eu_ms then holds every soft slot with planes that wait for
+eu_ms, and the busy die's read must wait for a soft slot at its die. At the
+trigger a clean read of the busy die and one of an idle die are requested
+together. Each is timed from its request handshake to its last host beat, and
+the busy-die read may take longer than the idle-die read by the allowance of
+the following table.
+
+============================ ==================== ==========================================
+Term                         Cycles               Reason
+============================ ==================== ==========================================
+Sensings of the read ahead   3 x 40               The up-front read ahead on the same die
+Transfer of the read ahead   3 x 73               Its three planes back to back (interface
+                                                  description, section 2.4)
+Other reads                  (F + 1) x 73         One plane of the idle-die read and of the
+                                                  Retry 1 read of each fill job on the one
+                                                  read stream
+Host port                    65                   One other completion open beside it
+Spread                       40 + 20 + 4          Record fetch and sensing latency of the
+                                                  models, one request and one descriptor a
+                                                  cycle
+============================ ==================== ==========================================
+
+The allowance is 760 cycles on the small build and 1,271 on the large one,
+less than the 2,887 cycles of the shortest eu_ms decode of five iterations or
+more (the 73-cycle load and the 2,814-cycle write stream of section 7.4 of the
+functional specification), so no eu_ms decode fits in it.
+
+The test fails on both builds on seeds 1 to 3, as the following table shows
+(``make test-top_small_upfront_room`` and ``make test-top_large_upfront_room``
+for seed 1, the same binaries with ``+SEED=2`` and ``+SEED=3``). In every run
+the soft pool had no credit left at the trigger. With seed 1 the busy die's
+up-front read delivered its hard plane 5,311 cycles after the trigger on the
+small build and 4,203 cycles after it on the large one.
+
+===== ============ ============ ============ ============
+Seed  Small seen   Small bound  Large seen   Large bound
+===== ============ ============ ============ ============
+1     5,602        982          4,494        1,537
+2     5,384        1,002        4,276        1,518
+3     5,383        1,000        4,056        1,510
+===== ============ ============ ============ ============
 
 The case numbers are those of section 9.3 of the functional specification.
 The top level cannot see the cycle in which a port hands an operation to the
@@ -2472,9 +2548,9 @@ no property are checked by their tests only and are not in that list.
 --------------
 
 The known issues and features not yet built are listed in the following
-table. A failing test listed here would run in CI and be reported without
-failing the run (``KNOWN_FAIL`` of the Makefile), and no test is listed so
-today.
+table. A failing test listed here runs in CI and is reported without
+failing the run (``KNOWN_FAIL`` of the Makefile). ``top_large_upfront_room``
+and ``top_small_upfront_room`` are listed so today.
 
 .. list-table::
    :header-rows: 1
