@@ -145,7 +145,7 @@ TEST_BINARIES += $(if $(TOP_TESTS),$(foreach b,$(BUILDS),$(BUILD)/top_$(b)/Veu_t
 # Every test runs, its log and exit status go to $(BUILD)/results, and the
 # summary fails on any test that is not listed in KNOWN_FAIL.
 # Tests of the known-issues list (doc/verification.rst, section 5)
-KNOWN_FAIL ?= top_large_upfront_room top_small_upfront_room
+KNOWN_FAIL ?=
 ALL_TESTS   = $(UNIT_TESTS) $(TOP_TESTS)
 RESULTS     = $(BUILD)/results
 

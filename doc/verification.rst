@@ -873,19 +873,20 @@ less than the 2,887 cycles of the shortest eu_ms decode of five iterations or
 more (the 73-cycle load and the 2,814-cycle write stream of section 7.4 of the
 functional specification), so no eu_ms decode fits in it.
 
-The test fails on both builds on seeds 1 to 3, as the following table shows
+The test passes on both builds on seeds 1 to 3, as the following table shows
 (``make test-top_small_upfront_room`` and ``make test-top_large_upfront_room``
-for seed 1, the same binaries with ``+SEED=2`` and ``+SEED=3``). In every run
-the soft pool had no credit left at the trigger. With seed 1 the busy die's
-up-front read delivered its hard plane 5,311 cycles after the trigger on the
-small build and 4,203 cycles after it on the large one.
+for seed 1, the same binaries with ``+SEED=2`` and ``+SEED=3``). The bound is
+the latency of the idle die's clean read plus the allowance. In every run the
+first reads that found no spare soft slot gave up their min-sum decode, two
+on the small build and one on the large one, and the scoreboard took each
+give-up from its timing or its model outcome (section 3.2).
 
 ===== ============ ============ ============ ============
 Seed  Small seen   Small bound  Large seen   Large bound
 ===== ============ ============ ============ ============
-1     5,602        982          4,494        1,537
-2     5,384        1,002        4,276        1,518
-3     5,383        1,000        4,056        1,510
+1     437          1,125        437          1,636
+2     437          1,125        437          1,636
+3     437          1,125        437          1,636
 ===== ============ ============ ============ ============
 
 The case numbers are those of section 9.3 of the functional specification.
@@ -2549,8 +2550,8 @@ no property are checked by their tests only and are not in that list.
 
 The known issues and features not yet built are listed in the following
 table. A failing test listed here runs in CI and is reported without
-failing the run (``KNOWN_FAIL`` of the Makefile). ``top_large_upfront_room``
-and ``top_small_upfront_room`` are listed so today.
+failing the run (``KNOWN_FAIL`` of the Makefile), and no test is listed so
+today.
 
 .. list-table::
    :header-rows: 1
