@@ -687,19 +687,38 @@ or says that none exists yet.
        section 4). A held read is in no die queue, so the die's other
        descriptors still leave. A first read with sensings of a block over
        the threshold is counted only from its verdict, to keep the rate of
-       section 3.3. While such a read is out, one soft slot is kept out of
-       reach of eu_ms: a Soft rung read leaves only with a slot to spare,
-       and a first read that fails eu_bf gives up its min-sum decode and
-       goes on to the next rung when it would take that slot.
+       section 3.3 (R56).
      - ``make test-top_small_soft_room`` and ``make
        test-top_large_soft_room``: every clean read of a heavy die within
        its allowance, at most 643 cycles against a bound of 1,346 on the
        small build and 1,162 against 2,539 on the large, and both fail on
        the earlier design. ``make test-seq_kinds`` holds a Soft rung read
-       while eu_ms is stalled and lets a later hard read of its die leave,
-       and makes a first read give up while another waits sensed at its
-       die, which fires ``a_soft_spare`` of ``eu_seq_chk`` on a copy of the
-       RTL without the give-up
+       while eu_ms is stalled and lets a later hard read of its die leave
+   * - R56
+     - A first read with sensings of a block over the threshold, counted
+       only from its verdict, could fail eu_bf and take the last free soft
+       slot to wait for eu_ms while another such read had already been
+       sensed at its die, which then waited for a soft credit until eu_llr
+       freed a slot. With three heavy up-front reads on the small build and
+       ten on the large (700 to 900 bit errors a plane, MS_LIMITS 12), a
+       clean read of the die holding the sensed read completed 5,602 cycles
+       after its request on the small build against a bound of 982, and
+       4,494 against 1,537 on the large.
+     - High
+     - eu_seq counts the uncounted reads with sensings that have left the
+       held queue. While one is out, one soft slot is kept out of reach of
+       eu_ms: a Soft rung read leaves only with a slot to spare, and a
+       first read that fails eu_bf gives up its min-sum decode and goes on
+       to the next rung when it would take that slot (functional
+       specification, sections 3.2.1 and 4). The rate of section 3.3 is
+       kept, because a clean first read is never held back by the rule.
+     - ``make test-top_small_upfront_room`` and ``make
+       test-top_large_upfront_room`` pass on seeds 1 to 3 (437 cycles
+       against 1,125 and 1,636) and fail on the earlier design. ``make
+       test-seq_kinds`` makes a first read give up while another waits
+       sensed at its die, which fires ``a_soft_spare`` of ``eu_seq_chk`` on
+       a copy of the RTL without the give-up. soft_rate keeps 1.826 M
+       codewords a second on both builds
    * - R55
      - ``syn/constraint.sdc`` gave the unit ports input and output delays of
        1500 ps without ``-min`` or ``-max``, so 1500 ps was also the
