@@ -174,18 +174,18 @@ the functional specification, sections 13.7 and 13.8.
 The following table gives the result of each `make pnr` run. Slacks are in
 ps at the slow (WC) and fast (BC) corners, and cells are counted after layout
 without fill and tap cells. A unit with no figures has not passed layout.
-The port delays are those of the functional specification, section 13.1,
-with a minimum of 75 ps on every input and -75 ps on every output. A row
-marked "earlier constraints" gives a run in which the 1500 ps port delays
-were also the minimum, so that no port path was timed for hold, and the unit
-has not yet been laid out again. The runs that did not complete, and the
-eu_ms_write run, were made with the earlier constraints too. The clock
-latency of each unit laid out with the present constraints is in
+The port delays are those of the functional specification, section 13.1:
+1500 ps maximum, and a minimum of 25 ps on every input and -25 ps on every
+output, counted from the unit's reference sink (its earliest register clock
+pin) once its clock tree is built. A row marked "earlier constraints" gives a
+run in which the port delays counted from the clock pin, and the unit has not
+yet been laid out again. The clock latency of each unit laid out with the
+present constraints, with that of its reference sink, is in
 `syn/clock_latency.txt`.
 
 | Unit | Cells | Utilization | Setup WNS WC | Hold WNS WC | Setup WNS BC | Hold WNS BC | DRC | Routed nets | Summary | Measured by |
 |------|-------|-------------|--------------|-------------|--------------|-------------|-----|-------------|---------|-------------|
-| eu_rec_arb | 2,400 | 35.3 % | +529.7 | +7.1 | +790.1 | +38.0 | 0 | 2,560 of 2,560 | pass | `make pnr UNIT=eu_rec_arb` |
+| eu_rec_arb | 2,125 | 33.0 % | +432.8 | +42.6 | +730.9 | +30.6 | 0 | 2,285 of 2,285 | pass | `make pnr UNIT=eu_rec_arb` |
 | eu_patrol | 11,815 | 42.8 % | +197.6 | +32.8 | +643.3 | +43.0 | 0 | 13,289 of 13,289 | pass | `make pnr UNIT=eu_patrol` |
 | eu_xor | | | | | | | | | fail: the hold repair after clock tree synthesis stops at its limit of 20 % of the instances (8,347 buffers) with -163.0 ps left, from -345.0 ps on 3,690 endpoints, the worst at the write data of a queue macro. With the earlier constraints the run passed (setup +54.1 ps at WC, hold +14.0 ps at BC) | `make pnr UNIT=eu_xor` |
 | eu_rec | | | | | | | | | not complete: with the status outputs from registers the run meets at global route (+309.3 ps setup at WC, was -302.7 ps), and the detailed route was not run | `make pnr UNIT=eu_rec` |
@@ -200,7 +200,7 @@ latency of each unit laid out with the present constraints is in
 | eu_ms_read | | | | | | | | | not run | `make pnr UNIT=eu_ms_read LAYOUT_Z=16` |
 | eu_ms_syn | | | | | | | | | not complete: +266.5 ps setup at WC at global route, and no detailed route has finished | `make pnr UNIT=eu_ms_syn LAYOUT_Z=64` |
 | eu_ms_write | | | | | | | | | fail: the present design, with no input-to-output path, misses setup by 150.6 ps at WC after clock tree synthesis and by 133.9 ps at global route on the output `msg_raddr`, formed from flops through 19 cells while the launch clock arrives 320 ps late (second attempt; the first, on the earlier design, failed at -728.5 ps); the detailed route was not run | `SYNTH_MEMORY_MAX_BITS=8704 make pnr UNIT=eu_ms_write LAYOUT_Z=64` |
-| eu_ms_unload (whole, Z = 256) | | | | | | | | | fail: the hold repair after clock tree synthesis stops at its limit of 20 % of the instances (3,746 buffers) with -158.9 ps left at WC, from -253.4 ps on 970 endpoints. `drain_hard` goes from the ports straight to the write data of the 8 fakeregfile_128x64 macros, which need 50 ps of hold after a clock that reaches them 245 ps after the pin at BC (340 ps at WC) after clock tree synthesis. With the earlier constraints the run passed (setup +77.3 ps at WC, hold +6.5 ps at BC) | `make pnr UNIT=eu_ms_unload` |
+| eu_ms_unload (whole, Z = 256) | 18,385 | 42.4 % | +148.9 | +58.2 | +561.4 | +5.0 | 0 | 19,821 of 19,821 | pass | `make pnr UNIT=eu_ms_unload` |
 
 ## Known Issues
 
