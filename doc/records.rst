@@ -8,7 +8,8 @@ and the set index is the XOR of the row's bits folded to the index width.
 The tag array, the record array and the LRU bits are 1R1W RAMs.
 
 Each port ends in a two-entry slice whose ready comes from a register, so a
-port takes an operation in every cycle in which its slice is not full. The
+port takes an operation in every cycle in which its slice is not full. Each
+handshake is reported on the port's ``req_taken`` one cycle later. The
 handshake order of the two ports is the order in which operations on a block
 take effect, and an operation of the sequencer port counts as the earlier of
 two handed over in the same cycle. Each slice entry counts the operations of

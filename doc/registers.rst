@@ -281,9 +281,13 @@ read, write and reset a record and flush the cache.
 A write to REC_CMD starts a command and sets REC_STATUS.BUSY. The command uses
 the die and block of REC_CMD, and a write takes the record that REC_WDATA holds
 when REC_CMD is written. A read and a flush end when the record cache answers,
-and a write and a reset end when the cache accepts them. At the end BUSY is
-cleared, ERR is updated and IRQ_STATUS.FW_DONE is set, and a read also loads
-REC_RDATA. A write to REC_CMD while BUSY is set is ignored.
+and a write and a reset end when the cache itself takes them at its firmware
+port. Until then a command can wait in the arbiter that the firmware shares
+with patrol, for example while the cache clears its tags after reset. Every
+record operation that the sequencer hands to the cache after BUSY reads clear
+therefore sees a finished write or reset. At the end BUSY is cleared, ERR is
+updated and IRQ_STATUS.FW_DONE is set, and a read also loads REC_RDATA. A
+write to REC_CMD while BUSY is set is ignored.
 
 REC_ERR_ADDR is loaded at every record error response, the event that also sets
 IRQ_STATUS.RECORD_ERROR and counts STAT_RECORD_ERROR. It holds the die and

@@ -432,7 +432,9 @@ out_smoke           Completion gate, clean path, guard, status beats, and decode
                     bits on data beats) with their own counts
 out_smoke_small     The same with 2 sections
 regs_large          Register reset values, access types, counters, interrupts and
-                    the record error address
+                    the record error address. The record port reports a write or
+                    reset taken up to six cycles after its handshake, and every
+                    command must have been taken when REC_STATUS.BUSY reads clear
 regs_small          The same for the small build
 regs_header         The C header against the register document
 accuracy_check      ``eu_ref_ms`` against an integer NumPy port of the min-sum decoder
@@ -460,8 +462,19 @@ rec_unit            ``eu_rec`` (2,048 entries, 16 MSHRs) against a record model 
                     A last case hands a hit to the sequencer port behind a flush that
                     waits for a running walk and a write on the next set, both on the
                     firmware port, and measures the wait of the hit at its slice head
-                    against the walk
+                    against the walk. Two more hand four firmware writes on one set over
+                    from the first cycle after reset and look their blocks up during
+                    and 0 or 50 cycles after the sweep. ``req_taken`` must follow every
+                    port handshake by one cycle
 rec_unit_small      The same with 512 entries
+rec_fw_unit         ``eu_regs_rec``, ``eu_rec_arb`` and ``eu_rec`` (2,048 entries) with
+                    four firmware writes through the registers, each polled until
+                    REC_STATUS.BUSY reads clear, from the first cycle after reset and
+                    after the sweep. A sequencer lookup of the last block 0 or 50
+                    cycles later, lookups of the others and a firmware read must
+                    return the written records, and each write must have reached the
+                    firmware port of ``eu_rec`` when BUSY reads clear
+rec_fw_unit_small   The same with 512 entries
 =================== =================================================================
 
 The benches of ``out_smoke``, ``llr_smoke``, ``xor_unit`` and ``bf_array``

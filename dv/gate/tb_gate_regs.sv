@@ -64,6 +64,7 @@ module tb_gate_regs;
 
   logic                                fw_req_valid;
   logic                                fw_req_ready;
+  logic                                fw_req_taken;
   rec_op_e                             fw_req_op;
   logic             [       JOB_W-1:0] fw_req_id;
   logic             [       DIE_W-1:0] fw_req_die;
@@ -117,6 +118,7 @@ module tb_gate_regs;
       .time_us            (time_us),
       .\fw_rec.req_valid  (fw_req_valid),
       .\fw_rec.req_ready  (fw_req_ready),
+      .\fw_rec.req_taken  (fw_req_taken),
       .\fw_rec.req_op     (fw_req_op),
       .\fw_rec.req_id     (fw_req_id),
       .\fw_rec.req_die    (fw_req_die),
@@ -213,16 +215,20 @@ module tb_gate_regs;
   // ---------------------------------------------------------------------------
   // Record cache model
   // ---------------------------------------------------------------------------
-  // Takes one command at once and answers it RESPONSE_DELAY cycles later
+  // Takes one command at once, reports it taken a cycle later and answers it
+  // RESPONSE_DELAY cycles later
   int               commands;
   int               due;
   bit               pending;
+  bit               taken_next;
   rec_op_e          pending_op;
   logic [JOB_W-1:0] pending_id;
 
   always @(negedge clk) begin
     if (watch) begin
       fw_rsp_valid = 1'b0;
+      fw_req_taken = taken_next;
+      taken_next   = (fw_req_valid === 1'b1) && (fw_req_ready === 1'b1);
       if ((fw_req_valid === 1'b1) && (fw_req_ready === 1'b1)) begin
         check((fw_req_op === REC_FW_READ) && (fw_req_die === DIE_W'(5)) && (
               fw_req_block === BLOCK_W'(16'h0077)), $sformatf(
@@ -256,6 +262,7 @@ module tb_gate_regs;
     pstrb         = 'x;
     pprot         = 'x;
     fw_req_ready  = 1'bx;
+    fw_req_taken  = 1'bx;
     fw_rsp_valid  = 1'bx;
     fw_rsp_id     = 'x;
     fw_rsp_op     = rec_op_e'('x);
@@ -285,6 +292,7 @@ module tb_gate_regs;
     pstrb         <= '0;
     pprot         <= '0;
     fw_req_ready  <= 1'b0;
+    fw_req_taken  <= 1'b0;
     fw_rsp_valid  <= 1'b0;
     fw_rsp_id     <= '0;
     fw_rsp_op     <= REC_LOOKUP;
@@ -320,9 +328,10 @@ module tb_gate_regs;
     logic                  err;
     int                    waited;
 
-    commands = 0;
-    pending  = 1'b0;
-    due      = 0;
+    commands   = 0;
+    pending    = 1'b0;
+    taken_next = 1'b0;
+    due        = 0;
 
     reset();
     idle_after_reset();

@@ -7,6 +7,9 @@ interface eu_rec_if;
 
   logic                  req_valid;
   logic                  req_ready;
+  // Pulse in the cycle after eu_rec itself took a request of this client,
+  // which behind eu_rec_arb can be long after the req_ready handshake
+  logic                  req_taken;
   rec_op_e               req_op;
   logic [JOB_W-1:0]      req_id;
   logic [DIE_W-1:0]      req_die;
@@ -19,7 +22,7 @@ interface eu_rec_if;
   logic                  rsp_err;
 
   modport client(output req_valid, req_op, req_id, req_die, req_block, req_record,
-                 input req_ready, rsp_valid, rsp_id, rsp_op, rsp_record, rsp_err);
+                 input req_ready, req_taken, rsp_valid, rsp_id, rsp_op, rsp_record, rsp_err);
   modport server(input req_valid, req_op, req_id, req_die, req_block, req_record,
-                 output req_ready, rsp_valid, rsp_id, rsp_op, rsp_record, rsp_err);
+                 output req_ready, req_taken, rsp_valid, rsp_id, rsp_op, rsp_record, rsp_err);
 endinterface

@@ -38,6 +38,7 @@ module eu_rec_arb
 
   logic                               request_valid;
   word_t                              request;
+  logic       [      1:0]             taken;
 
   logic       [      1:0]             answer_valid;
   logic       [JOB_W-2:0]             answer_id;
@@ -110,6 +111,23 @@ module eu_rec_arb
       request.id <= {grant_second, granted.id[ROUTE_BIT-1:0]};
     end
   end
+
+  // ---------------------------------------------------------------------------
+  // Taken reports
+  // ---------------------------------------------------------------------------
+  // A client request counts as taken only once the server has it, so that a
+  // firmware write ends behind every word still held here.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      taken <= '0;
+    end else begin
+      taken[0] <= request_valid && server.req_ready && !request.id[ROUTE_BIT];
+      taken[1] <= request_valid && server.req_ready && request.id[ROUTE_BIT];
+    end
+  end
+
+  assign first.req_taken  = taken[0];
+  assign second.req_taken = taken[1];
 
   assign server.req_valid  = request_valid;
   assign server.req_op     = request.op;

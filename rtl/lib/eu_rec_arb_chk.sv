@@ -18,6 +18,7 @@ module eu_rec_arb_chk
     input eu_record_t [1:0]              req_record,
     input logic       [1:0]              head_valid,
     input logic       [1:0]              head_ready,
+    input logic       [1:0]              req_taken,
 
     // Server side
     input logic                     server_valid,
@@ -119,6 +120,10 @@ module eu_rec_arb_chk
       {server_op, server_id, server_die, server_block, server_record}
   ));
 
+  // A client hears of the server handshake of its own word a cycle later
+  a_taken_reported :
+  assert property (@(posedge clk) disable iff (!rst_n) ##1 req_taken == $past(route_fire));
+
   a_one_head_taken :
   assert property (@(posedge clk) disable iff (!rst_n) !(head_ready[0] && head_ready[1]));
 
@@ -213,6 +218,7 @@ bind eu_rec_arb eu_rec_arb_chk u_eu_rec_arb_chk (
     .req_record      ({second.req_record, first.req_record}),
     .head_valid      (head_valid),
     .head_ready      (head_ready),
+    .req_taken       ({second.req_taken, first.req_taken}),
     .server_valid    (server.req_valid),
     .server_ready    (server.req_ready),
     .server_op       (server.req_op),

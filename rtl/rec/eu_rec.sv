@@ -185,6 +185,7 @@ module eu_rec
   eu_record_t [           1:0]            rsp_record;
   logic       [           1:0]            rsp_err;
   logic       [           1:0]            accept_ready;
+  logic       [           1:0]            port_taken;
   logic                                   ports_busy;
 
   // ---------------------------------------------------------------------------
@@ -267,6 +268,18 @@ module eu_rec
 
   assign seq_port.req_ready  = accept_ready[0];
   assign fw_port.req_ready   = accept_ready[1];
+
+  // Port handshakes, reported a cycle later
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      port_taken <= '0;
+    end else begin
+      port_taken <= {fw_port.req_valid && accept_ready[1], seq_port.req_valid && accept_ready[0]};
+    end
+  end
+
+  assign seq_port.req_taken  = port_taken[0];
+  assign fw_port.req_taken   = port_taken[1];
 
   assign seq_port.rsp_valid  = rsp_valid[0];
   assign seq_port.rsp_id     = rsp_id[0];

@@ -42,11 +42,13 @@ module eu_regs_rec
   logic       [     DIE_W-1:0] error_die;
   logic       [   BLOCK_W-1:0] error_block;
   logic                        requesting;
+  logic                        placing;
   logic                        waiting;
 
   logic                        busy;
   logic                        start;
   logic                        accepted;
+  logic                        placed;
   logic                        answered;
   logic                        expects_response;
   logic       [APB_DATA_W-1:0] image;
@@ -54,7 +56,7 @@ module eu_regs_rec
   logic                        cmd_sel;
   rec_op_e                     request_op;
 
-  assign busy    = requesting || waiting;
+  assign busy    = requesting || placing || waiting;
   assign cmd_sel = (bus.offset == REC_CMD_OFFSET);
 
   // ---------------------------------------------------------------------------
@@ -130,15 +132,19 @@ module eu_regs_rec
   // Command sequence
   // ---------------------------------------------------------------------------
   // The request and wait phases are flags of their own, so req_valid and the
-  // request code leave flops
+  // request code leave flops. A write or reset ends only when eu_rec itself
+  // has taken it, because the arbiter can hold it behind earlier words while
+  // later lookups of the sequencer reach the cache.
   assign expects_response = (cmd_op == FW_OP_READ) || (cmd_op == FW_OP_FLUSH);
   assign accepted         = requesting && fw_rec.req_ready;
+  assign placed           = placing && fw_rec.req_taken;
   assign answered         = waiting && fw_rec.rsp_valid && (fw_rec.rsp_op == request_op);
-  assign done             = (accepted && !expects_response) || answered;
+  assign done             = placed || answered;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       requesting      <= 1'b0;
+      placing         <= 1'b0;
       waiting         <= 1'b0;
       response_record <= '0;
       response_error  <= 1'b0;
@@ -148,12 +154,17 @@ module eu_regs_rec
       end else if (accepted) begin
         requesting <= 1'b0;
       end
+      if (accepted && !expects_response) begin
+        placing <= 1'b1;
+      end else if (placed) begin
+        placing <= 1'b0;
+      end
       if (accepted && expects_response) begin
         waiting <= 1'b1;
       end else if (answered) begin
         waiting <= 1'b0;
       end
-      if (accepted && !expects_response) begin
+      if (placed) begin
         response_error <= 1'b0;
       end
       if (answered) begin

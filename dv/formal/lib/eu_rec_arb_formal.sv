@@ -44,6 +44,7 @@ module eu_rec_arb_formal
   logic [$bits(rec_op_e)+JOB_W-2:0] track_word;
   logic [$bits(rec_op_e)+JOB_W-2:0] server_plain;
   logic last_rsp_valid;
+  logic [1:0] last_route_fire;
   logic [JOB_W-1:0] last_rsp_id;
   rec_op_e last_rsp_op;
   logic server_stalled;
@@ -173,12 +174,14 @@ module eu_rec_arb_formal
     end
   end
 
-  // Server responses of the cycle before
+  // Server handshakes and responses of the cycle before
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      last_rsp_valid <= 1'b0;
+      last_rsp_valid  <= 1'b0;
+      last_route_fire <= '0;
     end else begin
-      last_rsp_valid <= server_rsp_valid;
+      last_rsp_valid  <= server_rsp_valid;
+      last_route_fire <= route_fire;
     end
     last_rsp_id <= server_rsp_id;
     last_rsp_op <= server_rsp_op;
@@ -227,6 +230,7 @@ module eu_rec_arb_formal
                               {1'b0, last_rsp_id[ROUTE_BIT-1:0]} &&
                               rsp_op[last_rsp_id[ROUTE_BIT]] == last_rsp_op));
       a_rsp_from_server : assert (rsp_valid == '0 || last_rsp_valid);
+      a_taken_reported : assert ({second.req_taken, first.req_taken} == last_route_fire);
     end
   end
 

@@ -285,6 +285,7 @@ module tb_rec #(
   longint                           order_checks;
   pend_c                            pend                      [      2] [$];
   longint                           inner_takes               [      2];
+  bit                               taken_last                [      2];
   longint                           total_lookups;
   longint                           total_merges;
   longint                           total_joins;
@@ -1032,6 +1033,10 @@ module tb_rec #(
     taken[SEQ] = seq_if.req_valid && seq_if.req_ready;
     taken[FW]  = fw_if.req_valid && fw_if.req_ready;
     both_taken += longint'(taken[SEQ] && taken[FW]);
+    check(seq_if.req_taken == taken_last[SEQ] && fw_if.req_taken == taken_last[FW], $sformatf(
+          "req_taken %b%b, handshakes of the cycle before %b%b", fw_if.req_taken,
+          seq_if.req_taken, taken_last[FW], taken_last[SEQ]));
+    taken_last = taken;
     for (int port = 0; port < 2; port++) begin
       if (dut.u_accept.in_valid[port] && dut.u_accept.in_ready[port]) begin
         take_inside(port);
@@ -1163,6 +1168,7 @@ module tb_rec #(
     flushes_open = 0;
     drv_valid[SEQ] = 0;
     drv_valid[FW] = 0;
+    taken_last = '{0, 0};
     forced[SEQ] = 0;
     forced[FW] = 0;
     for (int i = 0; i < NUM_IDS; i++) begin
@@ -1549,6 +1555,39 @@ module tb_rec #(
     checkpoint(phase);
   endtask
 
+  // Four firmware writes on one set handed over right after reset, of which
+  // the slice takes two within the sweep. A lookup of the second follows in
+  // the sweep and one of the last after a gap, and the model gives each the
+  // record of the write handed over before it.
+  task automatic sweep_writes(input string phase, input int gap);
+    row_c   rows     [$];
+    int     in_sweep;
+    longint start;
+    longint handed   [$];
+    set_traffic(0, 0, 8, 100);
+    read_err_pct  = 0;
+    write_err_pct = 0;
+    flush_pct     = 0;
+    do_reset(0, 1, 4, 0);
+    start = cycle;
+    group_rows(0, 4, rows);
+    in_sweep = 0;
+    foreach (rows[i]) begin
+      hand_over(FW, REC_FW_WRITE, rows[i], 230 + i);
+      handed.push_back(cycle - start);
+      in_sweep += int'(dut.init_busy);
+      if (i == 1) request(SEQ, REC_LOOKUP, rows[i]);
+    end
+    check(in_sweep == 2, $sformatf("%s: %0d of %0d writes taken at the port within the sweep",
+                                   phase, in_sweep, rows.size()));
+    repeat (gap) @(posedge clk);
+    request(SEQ, REC_LOOKUP, rows[rows.size()-1]);
+    foreach (rows[i]) request(SEQ, REC_LOOKUP, rows[i]);
+    $display("%s: writes handed over %0d cycles after reset, sweep of %0d cycles", phase,
+             handed, SETS);
+    checkpoint(phase);
+  endtask
+
   task automatic print_phase(input string phase);
     $display("%s: cycle %0d, %0d ops, %0d lookups, %0d hits, %0d misses, %0d merges, %0d joins",
              phase, cycle, total_ops, total_lookups, total_hits, total_misses, total_merges,
@@ -1663,6 +1702,10 @@ module tb_rec #(
 
     // Hit behind a flush that waits for a walk
     walk_wait("walk wait");
+
+    // Firmware writes during the reset sweep, then lookups of their blocks
+    sweep_writes("sweep writes, gap 0", 0);
+    sweep_writes("sweep writes, gap 50", 50);
     print_phase("end");
 
     $display("tb_rec ENTRIES=%0d MSHRS=%0d seed %0d, %0d cycles", ENTRIES, MSHRS, seed, cycle);

@@ -460,8 +460,7 @@ module tb_regs #(
           model_status[b] = 1'b1;
         end
       end
-      if (fw_rec.rsp_valid || (fw_rec.req_valid && fw_rec.req_ready &&
-          (fw_rec.req_op == REC_FW_WRITE || fw_rec.req_op == REC_RESET))) begin
+      if (fw_rec.rsp_valid || (fw_rec.req_taken && taken_write_q)) begin
         model_status[FW_DONE_BIT] = 1'b1;
       end
 
@@ -548,18 +547,36 @@ module tb_regs #(
   rec_op_e           rsp_op_q;
   eu_record_t        rsp_record_q;
   bit                rsp_err_q;
+  bit                taken_pending;
+  int                taken_delay;
+  bit                taken_write;
+  logic              taken_write_q;
+  int                taken_count;
 
   // Every port signal gets one nonblocking write an edge (see the APB master)
   always @(posedge clk) begin
     fw_req_t        entry;
     logic    [21:0] key;
     logic           valid_next;
+    logic           taken_next;
     valid_next = 1'b0;
+    taken_next = 1'b0;
     if (!rst_n) begin
-      rsp_pending = 1'b0;
+      rsp_pending   = 1'b0;
+      taken_pending = 1'b0;
+      taken_write   = 1'b0;
       fw_rec.req_ready <= 1'b0;
     end else begin
       fw_rec.req_ready <= ($urandom_range(99) < ready_pct);
+      if (taken_pending) begin
+        if (taken_delay == 0) begin
+          taken_next    = 1'b1;
+          taken_pending = 1'b0;
+          taken_count++;
+        end else begin
+          taken_delay--;
+        end
+      end
       if (rsp_pending) begin
         if (rsp_delay == 0) begin
           valid_next  = 1'b1;
@@ -575,6 +592,12 @@ module tb_regs #(
         entry.record = fw_rec.req_record;
         fw_log.push_back(entry);
         key = {fw_rec.req_die, fw_rec.req_block};
+
+        // The cache proper takes a write or reset some cycles after the
+        // handshake, as behind the arbiter, and a read or flush at once
+        taken_pending = 1'b1;
+        taken_write   = (fw_rec.req_op == REC_FW_WRITE) || (fw_rec.req_op == REC_RESET);
+        taken_delay   = taken_write ? $urandom_range(6) : 0;
         case (fw_rec.req_op)
           REC_FW_WRITE: record_mem[key] = fw_rec.req_record;
           REC_RESET:    record_mem[key] = '0;
@@ -592,6 +615,8 @@ module tb_regs #(
         endcase
       end
     end
+    fw_rec.req_taken  <= taken_next;
+    taken_write_q     <= taken_next && taken_write;
     fw_rec.rsp_valid  <= valid_next;
     fw_rec.rsp_id     <= '0;
     fw_rec.rsp_op     <= valid_next ? rsp_op_q : REC_LOOKUP;
@@ -1127,6 +1152,7 @@ module tb_regs #(
     logic    [31:0] status;
     logic    [21:0] key;
     int             logged;
+    int             taken_before;
     string          what;
     expected_op = (op == 2'd0) ? REC_FW_READ : (op == 2'd1) ? REC_FW_WRITE :
                   (op == 2'd2) ? REC_RESET : REC_FLUSH;
@@ -1138,6 +1164,7 @@ module tb_regs #(
     end
     error_next = error;
     logged = fw_log.size();
+    taken_before = taken_count;
     apb_write(REC_WDATA, record);
     apb_write(IRQ_STATUS, 32'(1) << FW_DONE_BIT);
     apb_write(REC_CMD, {block, 2'b00, die, 6'd0, op});
@@ -1145,6 +1172,7 @@ module tb_regs #(
     check(status[0] && status[31:2] == 0, {"REC_STATUS.BUSY after the command write ", what});
     wait_idle(what);
     check(fw_log.size() == logged + 1, {"one record request for ", what});
+    check(taken_count == taken_before + 1, {"the cache took the request when BUSY cleared, ", what});
     if (fw_log.size() == logged + 1) begin
       check(fw_log[logged].op == expected_op, {"record request op for ", what});
       check(fw_log[logged].die == die && fw_log[logged].block == block, {
@@ -1437,6 +1465,7 @@ module tb_regs #(
     void'($urandom(SEED));
     passed         = 0;
     failed         = 0;
+    taken_count    = 0;
     cycle          = 0;
     irq_mismatch   = 0;
     irq_samples    = 0;
