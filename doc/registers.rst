@@ -285,7 +285,7 @@ and a write and a reset end when the cache itself takes them at its firmware
 port. Until then a command can wait in the arbiter that the firmware shares
 with patrol, for example while the cache clears its tags after reset. Every
 record operation that the sequencer hands to the cache after BUSY reads clear
-therefore sees a finished write or reset. At the end BUSY is cleared, ERR is
+therefore takes effect after the write or reset. At the end BUSY is cleared, ERR is
 updated and IRQ_STATUS.FW_DONE is set, and a read also loads REC_RDATA. A
 write to REC_CMD while BUSY is set is ignored.
 

@@ -676,6 +676,10 @@ upfront_soft        First reads with sensings on blocks at the break-even thresh
                     the LLR table the record selects, and clean at Retry 1, a first
                     read below the threshold hard at offset 0, the records read
                     back, and a later read starting at the new best offset
+upfront_sweep       Four record writes at the break-even threshold or over from the
+                    start of the test, within the reset sweep of the record cache,
+                    then reads of the four blocks from the last written on, each of
+                    which must start with sensings
 sensing_error       Read errors, short and long planes in the sensing planes while
                     eu_bf decodes the hard plane for 40 iterations, a hard-plane
                     read error, a Soft-rung read ending uncorrectable after a failed

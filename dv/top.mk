@@ -57,6 +57,9 @@ TOP_CASES = smoke encoder decode zero_syndrome all_zero parity_errors erased pro
 # cache sweeps: record_p2_hold 31 s and 11 s, record_port_order 23 s and 9 s
 TOP_CASES += record_wb_wait record_flush_merge record_refetch_err record_p1_hold \
              record_p2_hold record_port_order record_flush_walk record_guard record_wb_error
+# Record writes within the reset sweep of the record cache, then up-front
+# soft reads of their blocks
+TOP_CASES += upfront_sweep
 # Backpressure: 181 s and 72 s
 TOP_CASES += backpressure
 # Rebuild tests: rebuild_odd 56 s and 33 s, rebuild_even 65 s and 44 s,

@@ -372,6 +372,55 @@ class eu_test_upfront_soft extends eu_test_soft_base;
 endclass
 
 // -----------------------------------------------------------------------------
+// Up-front soft read of a block whose record firmware wrote during the reset
+// sweep of the record cache
+// -----------------------------------------------------------------------------
+// Four record writes from the start of the test, the last two ending only
+// once the sweep is over, then a read of the last block at once and one of
+// each other block. Every read starts with sensings.
+class eu_test_upfront_sweep extends eu_test_soft_base;
+  function new(eu_env env);
+    super.new("upfront_sweep", env);
+    watchdog = 200_000;
+  endfunction
+
+  task body();
+    int     sweep = cfg.small_build ? 128 : 512;
+    int     blocks [4];
+    eu_job  jobs   [$];
+    longint first;
+    longint last;
+
+    env.regs.set_break_even(5);
+    first = eu_check::now();
+    foreach (blocks[die]) begin
+      blocks[die] = fresh_block();
+      over_threshold(die, blocks[die], cfg.break_even + die);
+    end
+    last = eu_check::now();
+    eu_check::check(first < longint'(sweep), $sformatf(
+                    "record writes start at cycle %0d, within the sweep of %0d cycles", first, sweep));
+    $display("figures: record writes from cycle %0d to %0d, sweep of %0d cycles", first, last,
+             sweep);
+
+    for (int die = 3; die >= 0; die--) begin
+      int page = $urandom_range(255);
+      int cw = $urandom_range(3);
+      env.program_random(die, blocks[die], page, cw);
+      jobs.push_back(env.request(die, blocks[die], page, cw));
+    end
+    env.drain();
+    foreach (jobs[i]) begin
+      expect_path(jobs[i], eu_pkg::OUTCOME_CLEAN, eu_pkg::PATH_BYPASS, 0);
+      eu_check::check(jobs[i].reads.size() >= 1 && jobs[i].reads[0].sensings, $sformatf(
+                      "%s on a block with %0d error pages starts with sensings", jobs[i].name(),
+                      cfg.break_even + 3 - i));
+    end
+    finish();
+  endtask
+endclass
+
+// -----------------------------------------------------------------------------
 // Failed sensing planes while eu_bf decodes the hard plane
 // -----------------------------------------------------------------------------
 class eu_test_sensing_error extends eu_test_soft_base;

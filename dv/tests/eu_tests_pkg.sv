@@ -50,6 +50,7 @@ package eu_tests_pkg;
     eu_test_random           random;
     eu_test_soft             soft_rung;
     eu_test_upfront_soft     upfront_soft;
+    eu_test_upfront_sweep    upfront_sweep;
     eu_test_sensing_error    sensing_error;
     eu_test_soft_timing      soft_timing;
     eu_test_soft_rate        soft_rate;
@@ -179,6 +180,10 @@ package eu_tests_pkg;
       "upfront_soft": begin
         upfront_soft = new(env);
         return upfront_soft;
+      end
+      "upfront_sweep": begin
+        upfront_sweep = new(env);
+        return upfront_sweep;
       end
       "sensing_error": begin
         sensing_error = new(env);

@@ -1583,8 +1583,8 @@ module tb_rec #(
     repeat (gap) @(posedge clk);
     request(SEQ, REC_LOOKUP, rows[rows.size()-1]);
     foreach (rows[i]) request(SEQ, REC_LOOKUP, rows[i]);
-    $display("%s: writes handed over %0d cycles after reset, sweep of %0d cycles", phase,
-             handed, SETS);
+    $display("%s: writes handed over %0d, %0d, %0d and %0d cycles after reset, sweep of %0d",
+             phase, handed[0], handed[1], handed[2], handed[3], SETS);
     checkpoint(phase);
   endtask
 

@@ -22,15 +22,17 @@ module tb_rec_fw #(
   // ---------------------------------------------------------------------------
   // Bench signals
   // ---------------------------------------------------------------------------
-  logic                       clk;
-  logic                       rst_n;
-  eu_regs_bus_t               bus;
-  logic                       regs_hit;
+  logic                         clk;
+  logic                         rst_n;
+  eu_regs_bus_t                 bus;
   logic        [APB_DATA_W-1:0] regs_rdata;
-  eu_rec_cfg_t                rec_cfg;
-  logic                       fw_done;
-  eu_rec_evt_t                evt;
-  eu_rec_stat_t               stat;
+  eu_rec_cfg_t                  rec_cfg;
+  logic                         fw_done;
+  // verilator lint_off UNUSEDSIGNAL
+  logic                         regs_hit;
+  eu_rec_evt_t                  evt;
+  eu_rec_stat_t                 stat;
+  // verilator lint_on UNUSEDSIGNAL
 
   eu_rec_if regs_rec ();
   eu_rec_if patrol_rec ();
@@ -151,6 +153,7 @@ module tb_rec_fw #(
   longint     sweep_end;
   longint     reset_cycle;
   longint     fw_taken;
+  longint     done_pulses;
   eu_record_t seq_answers [$];
 
   `EU_UNIT_CLOCK(clk)
@@ -168,10 +171,12 @@ module tb_rec_fw #(
   // Handshakes at the firmware port of the cache and the end of the sweep
   always @(posedge clk) begin
     if (!rst_n) begin
-      fw_taken  <= 0;
-      sweep_end <= -1;
+      fw_taken    <= 0;
+      done_pulses <= 0;
+      sweep_end   <= -1;
     end else begin
       if (fw_rec.req_valid && fw_rec.req_ready) fw_taken <= fw_taken + 1;
+      if (fw_done) done_pulses <= done_pulses + 1;
       if (!dut.init_busy && sweep_end < 0) sweep_end <= cycle;
       if (seq_rec.rsp_valid) seq_answers.push_back(seq_rec.rsp_record);
     end
@@ -218,13 +223,13 @@ module tb_rec_fw #(
       end
       if (bvalid && bready) void'(b_id.pop_front());
       if (arvalid) begin
-        r_due.push_back(cycle + READ_LATENCY);
+        r_due.push_back(cycle + longint'(READ_LATENCY));
         r_id.push_back(arid);
-        r_word.push_back(longint'(araddr >> 4));
+        r_word.push_back(longint'(araddr) >> 4);
       end
       if (wvalid && wready) begin
-        longint                  word = aw_word.pop_front();
-        logic   [AXI_DATA_W-1:0] value = mem_word(word);
+        automatic longint                  word = aw_word.pop_front();
+        automatic logic   [AXI_DATA_W-1:0] value = mem_word(word);
         for (int lane = 0; lane < AXI_DATA_W / 8; lane++) begin
           if (wstrb[lane]) value[8*lane+:8] = wdata[8*lane+:8];
         end
@@ -232,7 +237,7 @@ module tb_rec_fw #(
         b_id.push_back(aw_id.pop_front());
       end
       if (awvalid) begin
-        aw_word.push_back(longint'(awaddr >> 4));
+        aw_word.push_back(longint'(awaddr) >> 4);
         aw_id.push_back(awid);
       end
       rvalid <= (r_due.size() != 0) && (r_due[0] <= cycle + 1);
@@ -339,7 +344,7 @@ module tb_rec_fw #(
       bus_write(REC_WDATA_OFFSET, written(i));
       command(1, i, BLOCK, done_cycle[i]);
       taken_at[i] = fw_taken;
-      check(fw_taken >= i + 1, $sformatf(
+      check(fw_taken >= longint'(i) + 1, $sformatf(
             "%s: write %0d ended at cycle %0d with %0d writes taken by the cache", name, i,
             done_cycle[i], fw_taken));
     end
@@ -356,6 +361,8 @@ module tb_rec_fw #(
     end
 
     command(0, WRITES - 1, BLOCK, unused_cycle);
+    check(done_pulses == longint'(WRITES) + 1, $sformatf(
+          "%s: %0d FW_DONE events for %0d commands", name, done_pulses, WRITES + 1));
     bus_read(REC_RDATA_OFFSET, data);
     check(eu_record_t'(data) == written(WRITES - 1), $sformatf(
           "%s: firmware read-back returned %h, written %h", name, data, written(WRITES - 1)));
