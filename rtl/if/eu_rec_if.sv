@@ -22,7 +22,10 @@ interface eu_rec_if;
   logic                  rsp_err;
 
   modport client(output req_valid, req_op, req_id, req_die, req_block, req_record,
-                 input req_ready, req_taken, rsp_valid, rsp_id, rsp_op, rsp_record, rsp_err);
+                 input req_ready, rsp_valid, rsp_id, rsp_op, rsp_record, rsp_err);
+  // A firmware client ends a write only once the cache has it
+  modport fw_client(output req_valid, req_op, req_id, req_die, req_block, req_record,
+                    input req_ready, req_taken, rsp_valid, rsp_id, rsp_op, rsp_record, rsp_err);
   modport server(input req_valid, req_op, req_id, req_die, req_block, req_record,
                  output req_ready, req_taken, rsp_valid, rsp_id, rsp_op, rsp_record, rsp_err);
 endinterface

@@ -52,7 +52,7 @@ module eu_regs
     output logic           [DEADLINE_W-1:0] time_us,
 
     // Firmware record commands
-    eu_rec_if.client fw_rec,
+    eu_rec_if.fw_client fw_rec,
 
     // Events and status
     input eu_ingress_evt_t  ingress_evt,

@@ -17,7 +17,7 @@ module eu_regs_rec
     input  logic            [     DIE_W-1:0] error_die_in,
     input  logic            [   BLOCK_W-1:0] error_block_in,
     output logic                             done,
-           eu_rec_if.client                  fw_rec
+           eu_rec_if.fw_client               fw_rec
 );
 
   localparam int BASE_HI_W = AXI_ADDR_W - BASE_LO_W;
