@@ -111,9 +111,7 @@ class eu_test_upfront_room extends eu_test_soft_room;
 
     // Records first, so that every up-front read leaves before any verdict.
     // The busy die's read is requested first and its sensings end only at the
-    // trigger. Its record is written first, because on the small build a
-    // lookup right behind the record command of its own block, both within
-    // the record cache's reset sweep, was seen to miss the new error count.
+    // trigger.
     for (int i = 0; i <= fill_count; i++) begin
       int die = (busy_die + i) % (fill_count + 1);
       int b;
