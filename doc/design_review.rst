@@ -694,6 +694,25 @@ or says that none exists yet.
        small build and 1,162 against 2,539 on the large, and both fail on
        the earlier design. ``make test-seq_kinds`` holds a Soft rung read
        while eu_ms is stalled and lets a later hard read of its die leave
+   * - R55
+     - ``syn/constraint.sdc`` gave the unit ports input and output delays of
+       1500 ps without ``-min`` or ``-max``, so 1500 ps was also the
+       minimum and no port path was timed for hold. A one-flop unit at the
+       fast corner had +1,492.1 ps of hold slack from an input straight to
+       its flop and +1,545.5 ps to an output one inverter after it. The
+       assembled top was timed for setup only with ideal clocks, although
+       every unit has its own clock tree.
+     - High
+     - Every input has a minimum of 25 ps, the clock-to-Q of the fastest
+       flop, and every output -25 ps, both measured from the unit's
+       reference sink (its earliest register clock pin) once its clock tree
+       is built, so the two budgets of a link sum to zero when the top
+       clock tree brings the reference sinks of all units to one time. The
+       hold repair of each layout pads an input by the spread of its own
+       unit's tree only. The assembled-top run times hold at the fast corner and checks that every
+       unit input changes no sooner than the 25 ps (functional
+       specification, sections 13.1 and 13.6).
+     - LAYOUT_RESULTS
    * - R56
      - A first read with sensings of a block over the threshold, counted
        only from its verdict, could fail eu_bf and take the last free soft
@@ -719,25 +738,27 @@ or says that none exists yet.
        sensed at its die, which fires ``a_soft_spare`` of ``eu_seq_chk`` on
        a copy of the RTL without the give-up. soft_rate keeps 1.826 M
        codewords a second on both builds
-   * - R55
-     - ``syn/constraint.sdc`` gave the unit ports input and output delays of
-       1500 ps without ``-min`` or ``-max``, so 1500 ps was also the
-       minimum and no port path was timed for hold. A one-flop unit at the
-       fast corner had +1,492.1 ps of hold slack from an input straight to
-       its flop and +1,545.5 ps to an output one inverter after it. The
-       assembled top was timed for setup only with ideal clocks, although
-       every unit has its own clock tree.
-     - High
-     - Every input has a minimum of 25 ps, the clock-to-Q of the fastest
-       flop, and every output -25 ps, both measured from the unit's
-       reference sink (its earliest register clock pin) once its clock tree
-       is built, so the two budgets of a link sum to zero when the top
-       clock tree brings the reference sinks of all units to one time. The
-       hold repair of each layout pads an input by the spread of its own
-       unit's tree only. The assembled-top run times hold at the fast corner and checks that every
-       unit input changes no sooner than the 25 ps (functional
-       specification, sections 13.1 and 13.6).
-     - LAYOUT_RESULTS
+   * - R57
+     - A firmware record write ended (REC_STATUS.BUSY clear) when eu_rec_arb
+       took it, although it could still wait there behind a full firmware
+       slice of eu_rec. Within the reset sweep of the record cache, which
+       takes nothing from its slices, the third and fourth of four writes
+       ended while still in the arbiter, and a host lookup of the last
+       block written then entered eu_rec ahead of them and read the old
+       record. On the small build that read was issued without its
+       sensings from the normal pool, although the written error count was
+       over the break-even threshold.
+     - Medium
+     - The record interface carries a taken pulse in the cycle after the
+       server has a request. eu_rec_arb reports it to each client once
+       eu_rec's slice has the request, and eu_regs ends a write or reset on
+       that pulse (register map, section 4.8, and functional specification,
+       sections 9 and 10.1.1). Patrol record writes still leave their cursor
+       when the arbiter takes them, as section 10.1.1 states.
+     - ``make test-rec_fw_unit`` and ``make test-rec_fw_unit_small`` (14
+       failed checks on the earlier design), ``make
+       test-top_small_upfront_sweep`` (4 failed checks on the earlier
+       design) and ``make test-top_large_upfront_sweep``
 
 A further point from the recomputation of the budgets is kept as a
 requirement rather than a fault. Reads of blocks over the threshold carry

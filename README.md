@@ -251,6 +251,9 @@ with the figures (section 5, Known Issues).
 * Only smoke, random, rebuild_odd and soft run on the macro-model builds from
   random initial state in `make test`. Every other top-level case runs on
   them only in `make test-macro-all` outside CI, where all 111 runs passed.
+* A patrol record write leaves its cursor when eu_rec_arb takes it, so a
+  host lookup right after PATROL_DONE can still reach eu_rec ahead of the
+  last writes of the pass and read the record before them.
 * A record port head can wait for a whole flush walk although its own set is
   free (527 cycles against a 530-cycle walk).
 * `make test` runs the rebuild and patrol tests on seed 1, with only
