@@ -2684,6 +2684,13 @@ today.
        top level the case does not arise, because only the register block
        issues flushes and it starts the next command only after the flush
        answer, which follows the end of the walk.
+   * - Patrol record writes after PATROL_DONE
+     - A firmware record write ends only once eu_rec has it (register map,
+       section 4.8), but a patrol record write leaves its cursor when
+       eu_rec_arb takes it (functional specification, section 10.1.1). A host
+       lookup right after PATROL_DONE can therefore reach eu_rec ahead of the
+       last writes of the pass and read the records before them. No test
+       makes the case.
    * - Rebuild and patrol seeds and builds
      - ``make test`` runs the rebuild and patrol tests on seed 1, and only
        ``rebuild_odd_s2`` and ``patrol_preempt_s2`` repeat a test with seed
