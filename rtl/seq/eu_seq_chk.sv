@@ -628,6 +628,7 @@ module eu_seq_chk
   logic [NUM_JOBS-1:0] in_bf;
   logic [NUM_JOBS-1:0] bf_failed;
   logic [NUM_JOBS-1:0] in_aside;
+  logic [NUM_JOBS-1:0] sensed_out;
   logic [     JOB_W:0] counted_total;
   logic [     JOB_W:0] uncounted_total;
   logic [     JOB_W:0] reserved_total;
@@ -652,6 +653,7 @@ module eu_seq_chk
       in_bf            <= '0;
       bf_failed        <= '0;
       in_aside         <= '0;
+      sensed_out       <= '0;
       c_leave          <= 1'b0;
       spoken_before    <= '0;
       uncounted_before <= '0;
@@ -689,6 +691,14 @@ module eu_seq_chk
       end
       if (aside_push) begin
         in_aside[c_idx] <= 1'b1;
+      end
+
+      // Reads with sensings offered to the channel, until the hard plane
+      if (hard_event) begin
+        sensed_out[b_idx] <= 1'b0;
+      end
+      if (desc_valid && desc.sensings) begin
+        sensed_out[desc.job[JOB_IDX_W-1:0]] <= 1'b1;
       end
     end
   end
@@ -759,6 +769,17 @@ module eu_seq_chk
   a_uncounted_idle :
   assert property (@(posedge clk) disable iff (!rst_n)
       active_jobs == '0 && !b_valid && !c_valid |-> uncounted_reads == '0);
+
+  // A read with sensings offered to the channel stays in U or C until its
+  // hard plane is in or drained, whether or not its job has ended, because
+  // its die still senses it and then spends a soft credit
+  a_offered_counted :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (sensed_out & ~(counted_seen | uncounted_seen)) == '0);
+
+  a_offered_kept :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      c_valid && (c_act.count_down || c_act.uncounted_down) |-> !sensed_out[c_idx]);
 
   // While a read that left uncounted is out, the jobs queued for eu_ms and
   // the Soft rung reads counted for it leave one soft slot to spare
@@ -1002,6 +1023,9 @@ module eu_seq_chk
 
   c_give_up :
   cover property (@(posedge clk) disable iff (!rst_n) c_valid && c_act.give_up);
+
+  c_ended_sensed :
+  cover property (@(posedge clk) disable iff (!rst_n) (sensed_out & ended_jobs) != '0);
 
 endmodule
 

@@ -38,6 +38,7 @@ module eu_seq_step
   logic                success;
   logic                first_read;
   logic                busy;
+  logic                out_read;
   logic                holds_soft;
   logic                loose;
   logic                to_ms;
@@ -437,17 +438,20 @@ module eu_seq_step
       end
     end
 
-    // Soft slot spoken for, until the job is queued for eu_ms
-    holds_soft = !nxt.ended && !nxt.done && nxt.sensings && !nxt.soft_decode &&
-        (nxt.decoding || nxt.held ||
-        (nxt.rung == RUNG_SOFT && ((nxt.queued && !nxt.aside) || nxt.hard_out)));
+    // Soft slot spoken for, until the job is queued for eu_ms. A read that
+    // has left the held queue stays counted after its job ends, until its die
+    // queue skips it or its hard plane is in or drained, because the die still
+    // senses it and then waits for a soft credit.
+    out_read = (nxt.queued && !nxt.aside) || nxt.hard_out;
+    holds_soft = !nxt.done && nxt.sensings && !nxt.soft_decode &&
+        ((!nxt.ended && (nxt.decoding || nxt.held)) || (nxt.rung == RUNG_SOFT && out_read));
     nxt.counted = holds_soft;
     act.count_up = holds_soft && !old.counted;
     act.count_down = !holds_soft && ev.kind != EV_REQ && old.counted;
 
     // First read with sensings out of the held queue and not yet counted
-    loose = !nxt.ended && !nxt.done && nxt.sensings && !nxt.soft_decode && !holds_soft &&
-        nxt.rung != RUNG_SOFT && !nxt.aside;
+    loose = !nxt.done && nxt.sensings && !nxt.soft_decode && !holds_soft &&
+        nxt.rung != RUNG_SOFT && !nxt.aside && (!nxt.ended || out_read);
     nxt.uncounted = loose;
     act.uncounted_up = loose && !old.uncounted;
     act.uncounted_down = !loose && ev.kind != EV_REQ && old.uncounted;

@@ -127,6 +127,9 @@ module tb_seq;
   logic                              ms_stall;
   logic                              llr_release;
 
+  // The die keeps sensing a read whose job has ended
+  bit                                hold_ended;
+
   // Media and neighbour state
   mode_e                             die_mode       [  NUM_DIES];
   bit                                die_hold       [  NUM_DIES];
@@ -349,7 +352,7 @@ module tb_seq;
       automatic
       bit
       waiting = die_mode[held[i].die] == MODE_HOLD && die_hold[held[i].die] &&
-          !job_ended[held[i].job];
+          (!job_ended[held[i].job] || hold_ended);
       if (!waiting && held[i].due <= cycle) begin
         deliver(held[i]);
         held.delete(i);
@@ -770,6 +773,7 @@ module tb_seq;
     rb_result = NOTE_DONE;
     rb_requests = 0;
     ms_stall = 1'b0;
+    hold_ended = 1'b0;
     foreach (die_mode[d]) die_mode[d] = MODE_CLEAN;
     die_mode[1]          = MODE_DECODE;
     die_mode[2]          = MODE_FAIL;
@@ -1001,6 +1005,82 @@ module tb_seq;
     end
     check(u_seq.uncounted_reads == '0 && u_seq.job_held == '0 && u_seq.ms_held == '0,
           "no read uncounted or soft slot spoken for once idle");
+
+    // A first read with sensings is taken by the channel and its job ends by
+    // its deadline while the die still senses it. Two later first reads that
+    // fail eu_bf must then leave a soft slot for it.
+    ms_stall <= 1'b1;
+    hold_ended   = 1'b1;
+    die_mode[31] = MODE_HOLD;
+    die_hold[31] = 1'b1;
+    repeat (4) @(posedge clk);
+    host(27, 31, OVER_BLOCK, 1'b0, 0, int'(time_us) + 30);
+    repeat (100) @(posedge clk);
+    check(issued.exists(27) && issued[27].size() == 1 && issued[27][0].sensings,
+          "ended-read case: first read with sensings taken by the channel");
+    check(u_seq.uncounted_reads == 1, "ended-read case: the read is uncounted while out");
+    repeat (800) @(posedge clk);
+    check(host_done.exists(27) && host_done[27].outcome == OUTCOME_DEADLINE,
+          "ended-read case: job ended by its deadline while sensed");
+    check(u_seq.uncounted_reads == 1 && held.size() == 1,
+          "ended-read case: the read stays uncounted at its die after its job ended");
+    host(28, 28, OVER_BLOCK);
+    repeat (30) @(posedge clk);
+    host(29, 29, OVER_BLOCK);
+    repeat (600) @(posedge clk);
+    check(int'(u_seq.ms_held) <= NUM_SOFT - 1, $sformatf(
+          "ended-read case: %0d jobs wait for eu_ms in soft slots while a read with sensings is sensed at die 31",
+          u_seq.ms_held
+          ));
+    hold_ended   = 1'b0;
+    die_hold[31] = 1'b0;
+    ms_stall <= 1'b0;
+    idle(20000);
+    check(u_seq.uncounted_reads == '0 && u_seq.job_held == '0 && u_seq.ms_held == '0,
+          "ended-read case: counts zero once idle");
+
+    // The same with a Soft rung read, which stays counted in C at its die
+    cfg.retry_count <= 4'd0;
+    ms_stall        <= 1'b1;
+    hold_ended   = 1'b1;
+    die_mode[20] = MODE_FAIL;
+    die_mode[21] = MODE_FAIL;
+    die_mode[22] = MODE_FAIL;
+    repeat (4) @(posedge clk);
+    host(30, 20, 40, 1'b0, 0, int'(time_us) + 40);
+    for (int wait_cycles = 0; wait_cycles < 400; wait_cycles++) begin
+      if (issued.exists(30) && issued[30].size() == 2) break;
+      @(posedge clk);
+    end
+    die_mode[20] = MODE_HOLD;
+    die_hold[20] = 1'b1;
+    check(issued.exists(30) && issued[30].size() == 2 && issued[30][1].sensings,
+          "ended soft rung case: soft rung read taken by the channel");
+    for (int wait_cycles = 0; wait_cycles < 2000; wait_cycles++) begin
+      if (host_done.exists(30)) break;
+      @(posedge clk);
+    end
+    repeat (20) @(posedge clk);
+    check(host_done.exists(30) && host_done[30].outcome == OUTCOME_DEADLINE,
+          "ended soft rung case: job ended by its deadline while sensed");
+    check(u_seq.job_held == 1 && u_seq.uncounted_reads == '0 && held.size() == 1,
+          "ended soft rung case: the read stays counted at its die after its job ended");
+    host(31, 21, OVER_BLOCK);
+    repeat (30) @(posedge clk);
+    host(32, 22, OVER_BLOCK);
+    repeat (600) @(posedge clk);
+    check(int'(u_seq.ms_held) <= NUM_SOFT - 1, $sformatf(
+          "ended soft rung case: %0d jobs wait for eu_ms in soft slots while a soft rung read is sensed at die 20",
+          u_seq.ms_held
+          ));
+    hold_ended   = 1'b0;
+    die_hold[20] = 1'b0;
+    ms_stall <= 1'b0;
+    idle(20000);
+    check(u_seq.uncounted_reads == '0 && u_seq.job_held == '0 && u_seq.ms_held == '0,
+          "ended soft rung case: counts zero once idle");
+    cfg.retry_count <= 4'd1;
+    repeat (4) @(posedge clk);
 
     // The configuration reaches the default deadline two cycles after a write
     cfg.deadline_default <= 32'd40;
