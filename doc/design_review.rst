@@ -682,12 +682,15 @@ or says that none exists yet.
        and 11,259 cycles against 729 with 13 heavy reads on the large build.
      - High
      - eu_seq keeps every read with sensings in a queue of held reads and
-       links it onto its die's queue only while the soft slots spoken for
-       are fewer than the soft slots of the build (functional specification,
-       section 4). A held read is in no die queue, so the die's other
-       descriptors still leave. A first read with sensings of a block over
-       the threshold is counted only from its verdict, to keep the rate of
-       section 3.3 (R56).
+       links it onto its die's queue only when the soft slots spoken for
+       leave room (functional specification, section 4). A first read with
+       sensings leaves while they are fewer than the soft slots of the
+       build. A Soft rung read, which is counted from its leave, leaves only
+       when it still fits with them, and with one slot to spare while an
+       uncounted read is out (R56). A held read is in no die queue, so the
+       die's other descriptors still leave. A first read with sensings of a
+       block over the threshold is counted only from its verdict, to keep
+       the rate of section 3.3 (R56).
      - ``make test-top_small_soft_room`` and ``make
        test-top_large_soft_room``: every clean read of a heavy die within
        its allowance, at most 643 cycles against a bound of 1,346 on the
@@ -707,18 +710,28 @@ or says that none exists yet.
      - High
      - eu_seq counts the uncounted reads with sensings that have left the
        held queue. While one is out, one soft slot is kept out of reach of
-       eu_ms: a Soft rung read leaves only with a slot to spare, and a
-       first read that fails eu_bf gives up its min-sum decode and goes on
-       to the next rung when it would take that slot (functional
-       specification, sections 3.2.1 and 4). The rate of section 3.3 is
-       kept, because a clean first read is never held back by the rule.
+       eu_ms. A Soft rung read leaves the held queue only when its own slot
+       and that spare one still fit beside the soft slots spoken for, and a
+       first read leaves while the soft slots spoken for are fewer than the
+       soft slots of the build. A first read that fails eu_bf gives up its
+       min-sum decode and goes on to the next rung when it would take the
+       spare slot (functional specification, sections 3.2.1 and 4). A read
+       with sensings keeps its place in the counts after its job ends until
+       its hard plane is in or drained, because its die still senses it. The
+       rate of section 3.3 is kept, because a clean first read is never held
+       back by the rule.
      - ``make test-top_small_upfront_room`` and ``make
        test-top_large_upfront_room`` pass on seeds 1 to 3 (437 cycles
        against 1,125 and 1,636) and fail on the earlier design. ``make
        test-seq_kinds`` makes a first read give up while another waits
        sensed at its die, which fires ``a_soft_spare`` of ``eu_seq_chk`` on
-       a copy of the RTL without the give-up. soft_rate keeps 1.826 M
-       codewords a second on both builds
+       a copy of the RTL without the give-up. It also ends a first read
+       with sensings and a Soft rung read by their deadlines while their
+       dies sense them, then lets two first reads fail eu_bf, and checks
+       that a soft slot stays out of reach of eu_ms. Those four checks fail
+       on a copy of the RTL that drops an ended read from its count, where
+       ``a_offered_kept`` of ``eu_seq_chk`` also fires. soft_rate keeps
+       1.826 M codewords a second on both builds
    * - R55
      - ``syn/constraint.sdc`` gave the unit ports input and output delays of
        1500 ps without ``-min`` or ``-max``, so 1500 ps was also the

@@ -409,8 +409,10 @@ seq_kinds           ``eu_seq`` (64 jobs, 32 dies, 1 accumulator) against bench m
                     Soft rung offset at the lowest verdict weight of the earlier reads
                     (the first on a tie), Soft rung reads held while the soft slots
                     are spoken for, a first read with sensings that gives up its
-                    min-sum decode while another waits sensed at its die, and host
-                    and patrol deadlines, with every slot released exactly once
+                    min-sum decode while another waits sensed at its die, a first
+                    read with sensings and a Soft rung read whose jobs end while
+                    their dies sense them, and host and patrol deadlines, with
+                    every slot released exactly once
 xor_unit            eu_xor with 2 accumulators against models of the sequencer, of the
                     member sections of eu_out and of the slot store: stripes of 2 to
                     32 members, failed members, ended parents, groups without another
@@ -2505,6 +2507,9 @@ no property are checked by their tests only and are not in that list.
    * - Soft rung read held for the spare soft slot, and a first read with sensings giving up its min-sum decode
      - seq_kinds
      - ``c_read_spare`` (head of the held queue a Soft rung read with one slot free and an uncounted read out), ``c_give_up``
+   * - Read with sensings at its die after its job ended
+     - seq_kinds
+     - ``c_ended_sensed`` (descriptor with sensings offered and its hard plane not yet in for an ended job)
    * - Patrol pages marked by decode, erased and failed reads
      - patrol_count
      - ``c_patrol_errors``
