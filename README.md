@@ -186,7 +186,7 @@ present constraints, with that of its reference sink, is in
 | Unit | Cells | Utilization | Setup WNS WC | Hold WNS WC | Setup WNS BC | Hold WNS BC | DRC | Routed nets | Summary | Measured by |
 |------|-------|-------------|--------------|-------------|--------------|-------------|-----|-------------|---------|-------------|
 | eu_rec_arb | 2,125 | 33.0 % | +432.8 | +42.6 | +730.9 | +30.6 | 0 | 2,285 of 2,285 | pass | `make pnr UNIT=eu_rec_arb` |
-| eu_patrol | 11,815 | 42.8 % | +197.6 | +32.8 | +643.3 | +43.0 | 0 | 13,289 of 13,289 | pass | `make pnr UNIT=eu_patrol` |
+| eu_patrol | 11,800 | 42.8 % | +93.7 | +39.3 | +591.8 | +28.3 | 0 | 13,274 of 13,274 | pass | `make pnr UNIT=eu_patrol` |
 | eu_xor | | | | | | | | | fail: the hold repair after clock tree synthesis stops at its limit of 20 % of the instances (8,347 buffers) with -163.0 ps left, from -345.0 ps on 3,690 endpoints, the worst at the write data of a queue macro. With the earlier constraints the run passed (setup +54.1 ps at WC, hold +14.0 ps at BC) | `make pnr UNIT=eu_xor` |
 | eu_rec | | | | | | | | | not complete: with the status outputs from registers the run meets at global route (+309.3 ps setup at WC, was -302.7 ps), and the detailed route was not run | `make pnr UNIT=eu_rec` |
 | eu_regs | | | | | | | | | not complete: the 28 % core of `syn/pnr.mk` reached global route (setup +1.28 ps at WC) and no detailed route has finished; every output now leaves a flop, and that design has not been laid out | `make pnr UNIT=eu_regs` |
