@@ -278,8 +278,9 @@ class eu_env;
     if (board.soft_reads > 0)
       $display("figures: %0d min-sum model decodes, %0d completions by min-sum", board.soft_reads,
                board.soft_decoded);
-    if (board.give_ups > 0 || board.open_give_ups > 0)
-      $display("figures: %0d give-ups of a first read with sensings, %0d undecided between a give-up and a failed eu_ms",
-               board.give_ups, board.open_give_ups);
+    if (board.give_ups > 0 || board.open_give_ups > 0 || board.open_ruled_out > 0)
+      $display("figures: %0d give-ups of a first read with sensings (%0d shown by the counts at the ports, %0d undecided), %0d undecided between a give-up and a failed eu_ms, %0d taken as eu_ms decodes with no give-up allowed",
+               board.give_ups, board.give_ups_shown, board.give_ups_undecided,
+               board.open_give_ups, board.open_ruled_out);
   endfunction
 endclass

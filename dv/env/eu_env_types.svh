@@ -179,7 +179,24 @@ class eu_read;
   // read, which either proves that eu_ms never decoded it or cannot tell
   bit                 gave_up;
   bit                 give_up_open;
+  bit                 give_up_judged;
 endclass
+
+// -----------------------------------------------------------------------------
+// Cycles in which a job may hold a soft-slot count
+// -----------------------------------------------------------------------------
+typedef enum int {
+  SPAN_UNCOUNTED = 1,
+  SPAN_COUNTED   = 2,
+  SPAN_LEAVE     = 4
+} eu_span_e;
+
+typedef struct {
+  longint lo;
+  longint hi;
+  int     owner;
+  int     kind;
+} eu_span_t;
 
 // -----------------------------------------------------------------------------
 // One host request
@@ -219,6 +236,11 @@ class eu_job;
   bit                 member;
   eu_job              parent;
   int                 member_index;
+
+  // Earliest cycle in which a read of the job can leave the held queue, and
+  // descriptors offered after the job ended
+  longint             start_cycle;
+  eu_read             late_reads  [$];
 
   function longint key();
     return {28'd0, die[5:0], block[15:0], page[11:0], cw[1:0]};

@@ -57,6 +57,21 @@ class eu_scoreboard;
   // A member created just before the abort may still wait for a record fetch.
   localparam longint ABORT_MARGIN = 2000;
 
+  // Give-ups
+  localparam longint FOREVER = 64'h7fff_ffff_ffff_ffff;
+  eu_job     soft_jobs[$];
+  int        accepts_since_prune;
+
+  // The precheck verdict is given within 8 cycles of the last beat, the job
+  // table may hold it back for a few turns, and the counts are registered for
+  // 3 more cycles. Ends of spans that the ports see only up to a margin use
+  // these bounds.
+  localparam longint VERDICT_MARGIN = 64;
+  localparam longint EVENT_MARGIN = 16;
+
+  // A leave is held by the counts 3 cycles later
+  localparam longint LEAVE_CYCLES = 4;
+
   // ---------------------------------------------------------------------------
   // Figures
   // ---------------------------------------------------------------------------
@@ -72,6 +87,9 @@ class eu_scoreboard;
   longint    last_completion_cycle;
   longint    give_ups;
   longint    open_give_ups;
+  longint    give_ups_shown;
+  longint    give_ups_undecided;
+  longint    open_ruled_out;
 
   function new(eu_env_cfg cfg, eu_media media);
     this.cfg   = cfg;
@@ -89,6 +107,7 @@ class eu_scoreboard;
     records.delete();
     member_of.delete();
     completed_parents.delete();
+    soft_jobs.delete();
     stripes.clear();
   endfunction
 
@@ -131,8 +150,11 @@ class eu_scoreboard;
     job.deadline_us      = job.deadline != 0 ? job.deadline : now_us() + cfg.deadline_default;
     job.record           = record(job.die, job.block);
     job.upfront          = cfg.break_even != 0 && int'(job.record.error_pages) >= cfg.break_even;
+    job.start_cycle      = eu_check::now();
     live[job.tag]        = job;
     live_keys[job.key()] = job.tag;
+    soft_jobs.push_back(job);
+    if (++accepts_since_prune >= 256) prune_soft_jobs();
   endfunction
 
   // A descriptor already offered when its job ended must still complete its handshake
@@ -142,6 +164,7 @@ class eu_scoreboard;
     if (!live_keys.exists(k)) begin
       if (member_read(read, k)) return;
       if (ended.exists(k) && ended[k].done_cycle >= read.offer_cycle) begin
+        ended[k].late_reads.push_back(read);
         late_descriptors++;
         return;
       end
@@ -233,6 +256,7 @@ class eu_scoreboard;
       eu_check::check(parent.outcome == eu_pkg::OUTCOME_DEADLINE
                       && read.offer_cycle <= parent.done_cycle + LATE_MEMBER_CYCLES, what);
       parent.late_member_reads++;
+      parent.late_reads.push_back(read);
       late_member_reads++;
       return 1;
     end
@@ -249,6 +273,7 @@ class eu_scoreboard;
     member.deadline_us  = parent.deadline_us;
     member.accepted     = 1'b1;
     member.accept_cycle = read.offer_cycle;
+    member.start_cycle  = parent.reads.size() > 0 ? parent.reads[$].last_cycle : parent.start_cycle;
     member.record       = record(member.die, member.block);
     member.upfront      = cfg.break_even != 0 && int'(member.record.error_pages) >= cfg.break_even;
     member.member_index = stripes.position(parent.stripe_group, parent.die, read.die);
@@ -259,6 +284,7 @@ class eu_scoreboard;
     check_member_window(parent, member, read);
     parent.members.push_back(member);
     member_of[k] = member;
+    soft_jobs.push_back(member);
     add_read(member, read);
     return 1;
   endfunction
@@ -329,7 +355,7 @@ class eu_scoreboard;
     eu_read first;
     if (job.reads.size() != 1) return;
     first = job.reads[0];
-    if (first.gave_up || first.give_up_open || !can_give_up(first)) return;
+    if (first.give_up_judged || !can_give_up(first)) return;
     if (first.ms_guard_ok || next.offer_cycle < first.planes_cycle + ms_floor(first.ms_iterations))
     begin
       first.gave_up = 1'b1;
@@ -338,6 +364,237 @@ class eu_scoreboard;
       first.give_up_open = 1'b1;
       open_give_ups++;
     end
+    judge_give_up(job, first, next);
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Room for a give-up
+  // ---------------------------------------------------------------------------
+  // A first read gives up only when C + (1 if U > 0) > NUM_SOFT at its
+  // decision, or C + 1 + (1 if U > 0) > NUM_SOFT within 3 cycles after a
+  // leave, C holding the job itself. The decision falls between the last
+  // plane of the read and the offer of the next one. Over that window the
+  // other jobs are given every state the ports leave possible, and a give-up
+  // that no cycle allows fails. Without one, a second read that cannot be
+  // told from a failed eu_ms decode is taken as that decode.
+  function void judge_give_up(eu_job job, eu_read first, eu_read next);
+    eu_span_t possible[$];
+    eu_span_t certain [$];
+    longint   from = first.planes_cycle;
+    longint   to = next.offer_cycle;
+    int       counted;
+    int       uncounted;
+    int       counted_certain;
+    int       uncounted_certain;
+    bit       allowed;
+    bit       shown;
+    string    what;
+
+    first.give_up_judged = 1'b1;
+    foreach (soft_jobs[i]) begin
+      if (soft_jobs[i] == job) continue;
+      job_spans(soft_jobs[i], i, to, possible, certain);
+    end
+    foreach (live[tag]) parent_spans(live[tag], -1 - tag, possible);
+
+    allowed = give_up_room(possible, from, to, 1'b1, counted, uncounted);
+    shown   = give_up_room(certain, from, to, 1'b0, counted_certain, uncounted_certain);
+    what = $sformatf(
+        "%s first read gave up between cycles %0d and %0d with at most %0d other jobs counted and %0d reads uncounted, %0d soft slots",
+        job.name(), from, to, counted, uncounted, cfg.pool_size[eu_pkg::POOL_SOFT]);
+    if (first.gave_up) begin
+      eu_check::check(allowed, what);
+      if (shown) give_ups_shown++;
+      else if (allowed) give_ups_undecided++;
+    end else if (!allowed) begin
+      first.give_up_open = 1'b0;
+      open_give_ups--;
+      open_ruled_out++;
+    end
+  endfunction
+
+  // Whether some cycle of the window lets a give-up through. Each job holds
+  // the union of the states of its spans at that cycle, and a job that may be
+  // either uncounted or counted is taken as whichever helps more.
+  function bit give_up_room(const ref eu_span_t spans[$], input longint from, input longint to,
+                            input bit leaves, output int most_counted, output int most_uncounted);
+    longint points[$];
+    int     slots = cfg.pool_size[eu_pkg::POOL_SOFT];
+    bit     room = 1'b0;
+
+    most_counted   = 0;
+    most_uncounted = 0;
+    points.push_back(from);
+    foreach (spans[i]) begin
+      if (spans[i].lo > from && spans[i].lo <= to) points.push_back(spans[i].lo);
+      if (spans[i].hi >= from && spans[i].hi < to) points.push_back(spans[i].hi + 1);
+    end
+
+    foreach (points[p]) begin
+      longint t = points[p];
+      int     state [int];
+      int     only_uncounted = 0;
+      int     only_counted = 0;
+      int     either = 0;
+      bit     after_leave = 1'b0;
+      int     counted;
+      int     with_uncounted;
+      int     slack;
+
+      foreach (spans[i]) begin
+        if (spans[i].lo > t || spans[i].hi < t) continue;
+        if (!state.exists(spans[i].owner)) state[spans[i].owner] = 0;
+        state[spans[i].owner] |= spans[i].kind;
+      end
+      foreach (state[o]) begin
+        int kind = state[o];
+        if ((kind & SPAN_LEAVE) != 0 && leaves) after_leave = 1'b1;
+        case (kind & (SPAN_UNCOUNTED | SPAN_COUNTED))
+          SPAN_UNCOUNTED: only_uncounted++;
+          SPAN_COUNTED: only_counted++;
+          SPAN_UNCOUNTED | SPAN_COUNTED: either++;
+          default: ;
+        endcase
+      end
+
+      counted        = only_counted + either;
+      with_uncounted = only_uncounted > 0 ? counted : either > 0 ? counted - 1 : -1;
+      slack          = after_leave ? 1 : 0;
+      if (counted > most_counted) most_counted = counted;
+      if (only_uncounted + either > most_uncounted) most_uncounted = only_uncounted + either;
+      if (counted + 1 + slack > slots) room = 1'b1;
+      if (with_uncounted >= 0 && with_uncounted + 2 + slack > slots) room = 1'b1;
+    end
+    return room;
+  endfunction
+
+  function void add_span(ref eu_span_t spans[$], input longint lo, input longint hi,
+                         input int owner, input int kind);
+    eu_span_t span;
+    if (hi < lo) return;
+    span.lo    = lo;
+    span.hi    = hi;
+    span.owner = owner;
+    span.kind  = kind;
+    spans.push_back(span);
+  endfunction
+
+  static function longint later(longint a, longint b);
+    return a > b ? a : b;
+  endfunction
+
+  static function longint plus(longint cycle, longint margin);
+    return cycle == FOREVER ? FOREVER : cycle + margin;
+  endfunction
+
+  // Last cycle by which the job's count of read i has ended: the offer of the
+  // next read, or its completion, and never before its sensings are in
+  function longint count_end(eu_job job, int i);
+    eu_read read = job.reads[i];
+    longint visible = FOREVER;
+    if (i + 1 < job.reads.size()) visible = job.reads[i+1].offer_cycle;
+    else if (job.member && job.parent.done) visible = job.parent.done_cycle + LATE_MEMBER_CYCLES;
+    else if (!job.member && job.done) visible = job.done_cycle;
+    if (read.sensings) visible = later(visible, read.all_delivered ? read.planes_cycle : FOREVER);
+    return plus(visible, EVENT_MARGIN);
+  endfunction
+
+  // Spans of one other job up to the end of a window. Possible spans reach
+  // back to the earliest leave that the ports allow and on to the latest
+  // release of a count. Certain spans run from an offer or a verdict to the
+  // last plane, and stop where a deadline may have ended the job.
+  function void job_spans(eu_job job, int owner, longint to, ref eu_span_t possible[$],
+                          ref eu_span_t certain[$]);
+    int     retries = cfg.retry_count;
+    int     count = job.reads.size();
+    longint cut = deadline_cycle(job) - cfg.tick_prescale;
+    longint after_end;
+
+    foreach (job.reads[i]) begin
+      eu_read read = job.reads[i];
+      longint lo = i == 0 ? job.start_cycle : job.reads[i-1].last_cycle;
+      longint verdict = read.delivered ? read.last_cycle + VERDICT_MARGIN : FOREVER;
+      longint settled = read.all_delivered ? read.planes_cycle + VERDICT_MARGIN : FOREVER;
+      bit     decode;
+      if (!read.sensings || read.patrol) continue;
+      if (lo > to) break;
+      add_span(possible, lo, read.offer_cycle + LEAVE_CYCLES, owner, SPAN_LEAVE);
+      if (read.delivered) evaluate(read);
+      decode = read.delivered && !read.hard_failed && read.verdict == eu_pkg::VERDICT_DECODE;
+
+      if (read.soft_rung) begin
+        add_span(possible, lo, decode ? count_end(job, i) : later(verdict, settled), owner,
+                 SPAN_COUNTED);
+        add_span(certain, read.offer_cycle + LEAVE_CYCLES, read.delivered ? read.last_cycle : to,
+                 owner, SPAN_COUNTED);
+      end else begin
+        add_span(possible, lo, read.hard_failed ? settled : verdict, owner, SPAN_UNCOUNTED);
+        if (decode) add_span(possible, read.last_cycle, count_end(job, i), owner, SPAN_COUNTED);
+        add_span(certain, read.offer_cycle + LEAVE_CYCLES, read.delivered ? read.last_cycle : to,
+                 owner, SPAN_UNCOUNTED);
+      end
+      if (decode && !read.guard_ok && read.all_delivered)
+        add_span(certain, read.last_cycle + VERDICT_MARGIN, read.planes_cycle, owner, SPAN_COUNTED);
+    end
+
+    // Certain spans end where the sweep may have ended the job
+    foreach (certain[i]) if (certain[i].owner == owner && certain[i].hi > cut) certain[i].hi = cut;
+
+    // A read with sensings that has not been offered yet may already be out
+    after_end = job.member ? FOREVER : job.done ? job.done_cycle + EVENT_MARGIN : FOREVER;
+    if (count == 0 && job.upfront) begin
+      add_span(possible, job.start_cycle, after_end, owner, SPAN_UNCOUNTED);
+      add_span(possible, job.start_cycle, after_end, owner, SPAN_LEAVE);
+    end else if (count == retries + 1 && job.reads[count-1].delivered) begin
+      add_span(possible, job.reads[count-1].last_cycle, after_end, owner, SPAN_COUNTED);
+      add_span(possible, job.reads[count-1].last_cycle, after_end, owner, SPAN_LEAVE);
+    end
+    foreach (job.late_reads[i]) begin
+      eu_read read = job.late_reads[i];
+      longint last = read.all_delivered ? read.planes_cycle + VERDICT_MARGIN : FOREVER;
+      if (!read.sensings) continue;
+      add_span(possible, job.start_cycle, last, owner, SPAN_UNCOUNTED | SPAN_COUNTED);
+      add_span(possible, job.start_cycle, read.offer_cycle + LEAVE_CYCLES, owner, SPAN_LEAVE);
+    end
+  endfunction
+
+  // Members of a rebuild that no descriptor has shown yet, whose blocks are
+  // over the threshold, may have first reads out uncounted
+  function void parent_spans(eu_job parent, int owner, ref eu_span_t possible[$]);
+    int     others[$];
+    longint lo;
+    if (!parent.stripe_en || parent.reads.size() == 0 || !reached_rebuild(parent)) return;
+    lo = parent.reads[$].last_cycle;
+    stripes.others(parent.stripe_group, parent.die, others);
+    foreach (others[i]) begin
+      eu_pkg::eu_record_t value = record(others[i], parent.block);
+      if (member_on(parent, others[i]) != null) continue;
+      if (cfg.break_even == 0 || int'(value.error_pages) < cfg.break_even) continue;
+      add_span(possible, lo, FOREVER, owner, SPAN_UNCOUNTED);
+      add_span(possible, lo, FOREVER, owner, SPAN_LEAVE);
+      return;
+    end
+  endfunction
+
+  // Jobs whose spans all end before the start of every live job
+  function void prune_soft_jobs();
+    longint oldest = FOREVER;
+    eu_job  kept  [$];
+    accepts_since_prune = 0;
+    foreach (live[tag]) if (live[tag].start_cycle < oldest) oldest = live[tag].start_cycle;
+    foreach (member_of[k]) if (member_of[k].start_cycle < oldest) oldest = member_of[k].start_cycle;
+    foreach (soft_jobs[i]) begin
+      eu_job  job = soft_jobs[i];
+      eu_job  top = job.member ? job.parent : job;
+      longint last = top.done ? top.done_cycle + LATE_MEMBER_CYCLES : FOREVER;
+      foreach (job.reads[r]) begin
+        if (!job.reads[r].all_delivered) last = FOREVER;
+        else last = later(last, job.reads[r].planes_cycle + LATE_MEMBER_CYCLES);
+      end
+      foreach (job.late_reads[r]) if (!job.late_reads[r].all_delivered) last = FOREVER;
+      if (last == FOREVER || last >= oldest) kept.push_back(job);
+    end
+    soft_jobs = kept;
   endfunction
 
   // Rung, offset, sensings and pool of the next read of a job
