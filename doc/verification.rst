@@ -755,19 +755,72 @@ functional specification gives a value for it.
 
 A first read with sensings of a block at or over the break-even threshold,
 whose hard plane fails eu_bf or its guard while both sensings arrive without
-error, may give up instead of waiting for eu_ms. Its job then gets the read of
-its next rung (Retry 1, or the Soft rung when RETRY_COUNT is 0) with no
-min-sum decode of the first read. The scoreboard takes the second read of such
-a job as a give-up when the model's min-sum decode of the first read would
-have completed the job, or when the second read is offered sooner after the
-last plane of the first than the 73-cycle load and the write stream that
-section 7.4 of the functional specification gives for the largest tabled
-iteration count at or below the model's. After a give-up the first read has
-failed without a min-sum decode, so an uncorrectable status whose last decode
-is that read carries its eu_bf decode. Otherwise the ports cannot tell a
-give-up from a failed eu_ms decode, and such a status may carry either. A
-second read after any other first read is judged as before. A run prints the
-give-ups and the undecided cases with its figures.
+error, gives up its min-sum decode only when section 4 of the functional
+specification allows it. Its job then gets the read of its next rung (Retry 1,
+or the Soft rung when RETRY_COUNT is 0) with no min-sum decode of the first
+read. The scoreboard takes the second read of such a job as a give-up when the
+model's min-sum decode of the first read would have completed the job, or
+when the second read is offered sooner after the last plane of the first than
+the 73-cycle load and the write stream that section 7.4 of the functional
+specification gives for the largest tabled iteration count at or below the
+model's. After a give-up the first read has failed without a min-sum decode,
+so an uncorrectable status whose last decode is that read carries its eu_bf
+decode. Otherwise the ports cannot tell a give-up from a failed eu_ms decode,
+and such a status may carry either. A second read after any other first read
+is judged as before.
+
+The decision falls between the last plane of the first read and the offer of
+the second, and the scoreboard checks that some cycle of that window allows
+it. At each cycle every other job is given each state that the ports leave
+possible for it, as the following table shows, where V is 64 cycles (the
+8-cycle verdict, turns of the job table and the 3 registered cycles of the
+counts) and E is 16 cycles.
+
+=============================== ================================= =========================================
+State of another job            Possible from                     Possible until
+=============================== ================================= =========================================
+Uncounted first read with       Its request handshake (a member:  Its hard plane + V, its last plane + V
+sensings                        the hard plane of its parent's    when the hard plane failed, and open while
+                                Soft rung read)                   the read is not offered or not delivered
+Counted first read that needs   Its hard plane                    The offer of the job's next read, or its
+decoding                                                          completion (a member: its parent's
+                                                                  completion + 20,000), and never before
+                                                                  its last plane, + E
+Counted Soft rung read          The earliest end of the job's     Its hard plane + V, or as the row above
+                                previous step                     when it needs decoding
+After a leave                   The start of either span above    The offer of that read + 4
+Unseen member of a rebuild      The hard plane of the parent's    Open while the parent is live
+over the threshold, uncounted   Soft rung read
+Read offered after its job      The job's request handshake       Its last plane + V
+ended, uncounted or counted
+=============================== ================================= =========================================
+
+With C_o the other jobs counted and U the reads uncounted, a cycle allows a
+give-up when C_o + 1 + (1 if U > 0) > NUM_SOFT, or when C_o + 2 + (1 if
+U > 0) > NUM_SOFT and a leave may have been taken within the 4 cycles before.
+A job that may be either uncounted or counted is taken as whichever allows
+the give-up. The earliest end of a step is the hard plane of its read, or its
+last plane when it had sensings, and for an eu_bf failure after I iterations
+17 + 73 (I - 1) cycles after the hard plane (section 6.7 of the functional
+specification). A give-up that no cycle of its window allows fails. A second read
+that cannot be told from a failed eu_ms decode, with no cycle of its window
+allowing a give-up, is taken as that decode, so its status must carry it.
+
+A give-up is shown by the counts at the ports when a cycle allows it on
+certain states alone: an uncounted first read and a counted Soft rung read
+from their offer + 4 to their hard plane, and a first read that fails eu_bf
+counted from its hard plane + V to its last plane, each ending at the deadline
+of its job less the guard and one tick. Every other give-up that passes is
+undecided. A run prints with its figures the give-ups, those shown and those
+undecided, the second reads that may follow either a give-up or an eu_ms
+decode, and those taken as eu_ms decodes.
+
+The ports show neither the cycle in which a read leaves the held queue, which
+can be any time up to its offer, nor the cycle of the decision inside its
+window. A design that also gives up at C + (1 if U > 0) = NUM_SOFT outside
+the 3 cycles after a leave therefore passes whenever some other read with
+sensings could have left within the window, because the stricter bound after a
+leave allows the same give-up there.
 
 Every test ends with an idle check. Once the channel, host, DRAM and encoder
 models are idle, JOBS must read zero by the later of 32 cycles after that

@@ -384,8 +384,6 @@ class eu_scoreboard;
     longint   to = next.offer_cycle;
     int       counted;
     int       uncounted;
-    int       counted_certain;
-    int       uncounted_certain;
     bit       allowed;
     bit       shown;
     string    what;
@@ -397,8 +395,8 @@ class eu_scoreboard;
     end
     foreach (live[tag]) parent_spans(live[tag], -1 - tag, possible);
 
+    shown   = give_up_room(certain, from, to, 1'b0, counted, uncounted);
     allowed = give_up_room(possible, from, to, 1'b1, counted, uncounted);
-    shown   = give_up_room(certain, from, to, 1'b0, counted_certain, uncounted_certain);
     what = $sformatf(
         "%s first read gave up between cycles %0d and %0d with at most %0d other jobs counted and %0d reads uncounted, %0d soft slots",
         job.name(), from, to, counted, uncounted, cfg.pool_size[eu_pkg::POOL_SOFT]);
@@ -499,6 +497,21 @@ class eu_scoreboard;
     return plus(visible, EVENT_MARGIN);
   endfunction
 
+  // First cycle at which the step of a read can have ended. An eu_bf failure
+  // is reported no sooner than 17 cycles after its last beat plus a step for
+  // every column of the iterations before the last (section 6.7 of the
+  // functional specification), and a read with sensings ends after its last
+  // plane.
+  function longint step_floor(eu_read read);
+    longint floor = read.last_cycle;
+    if (!read.delivered) return FOREVER;
+    evaluate(read);
+    if (read.sensings && read.all_delivered) floor = later(floor, read.planes_cycle);
+    if (read.bf_ran && !read.guard_ok && read.iterations > 0)
+      floor = later(floor, read.last_cycle + 17 + longint'(eu_pkg::CW_BEATS) * (read.iterations - 1));
+    return floor;
+  endfunction
+
   // Spans of one other job up to the end of a window. Possible spans reach
   // back to the earliest leave that the ports allow and on to the latest
   // release of a count. Certain spans run from an offer or a verdict to the
@@ -512,11 +525,12 @@ class eu_scoreboard;
 
     foreach (job.reads[i]) begin
       eu_read read = job.reads[i];
-      longint lo = i == 0 ? job.start_cycle : job.reads[i-1].last_cycle;
+      longint lo = i == 0 ? job.start_cycle : step_floor(job.reads[i-1]);
       longint verdict = read.delivered ? read.last_cycle + VERDICT_MARGIN : FOREVER;
       longint settled = read.all_delivered ? read.planes_cycle + VERDICT_MARGIN : FOREVER;
       bit     decode;
       if (!read.sensings || read.patrol) continue;
+      if (lo > read.offer_cycle) lo = read.offer_cycle;
       if (lo > to) break;
       add_span(possible, lo, read.offer_cycle + LEAVE_CYCLES, owner, SPAN_LEAVE);
       if (read.delivered) evaluate(read);
@@ -546,8 +560,8 @@ class eu_scoreboard;
       add_span(possible, job.start_cycle, after_end, owner, SPAN_UNCOUNTED);
       add_span(possible, job.start_cycle, after_end, owner, SPAN_LEAVE);
     end else if (count == retries + 1 && job.reads[count-1].delivered) begin
-      add_span(possible, job.reads[count-1].last_cycle, after_end, owner, SPAN_COUNTED);
-      add_span(possible, job.reads[count-1].last_cycle, after_end, owner, SPAN_LEAVE);
+      add_span(possible, step_floor(job.reads[count-1]), after_end, owner, SPAN_COUNTED);
+      add_span(possible, step_floor(job.reads[count-1]), after_end, owner, SPAN_LEAVE);
     end
     foreach (job.late_reads[i]) begin
       eu_read read = job.late_reads[i];
