@@ -241,6 +241,7 @@ class eu_job;
   // descriptors offered after the job ended
   longint             start_cycle;
   eu_read             late_reads  [$];
+  bit                 soft_listed;
 
   function longint key();
     return {28'd0, die[5:0], block[15:0], page[11:0], cw[1:0]};

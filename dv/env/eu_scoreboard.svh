@@ -153,7 +153,7 @@ class eu_scoreboard;
     job.start_cycle      = eu_check::now();
     live[job.tag]        = job;
     live_keys[job.key()] = job.tag;
-    soft_jobs.push_back(job);
+    list_soft_job(job);
     if (++accepts_since_prune >= 256) prune_soft_jobs();
   endfunction
 
@@ -165,6 +165,7 @@ class eu_scoreboard;
       if (member_read(read, k)) return;
       if (ended.exists(k) && ended[k].done_cycle >= read.offer_cycle) begin
         ended[k].late_reads.push_back(read);
+        list_soft_job(ended[k]);
         late_descriptors++;
         return;
       end
@@ -257,6 +258,7 @@ class eu_scoreboard;
                       && read.offer_cycle <= parent.done_cycle + LATE_MEMBER_CYCLES, what);
       parent.late_member_reads++;
       parent.late_reads.push_back(read);
+      list_soft_job(parent);
       late_member_reads++;
       return 1;
     end
@@ -284,7 +286,7 @@ class eu_scoreboard;
     check_member_window(parent, member, read);
     parent.members.push_back(member);
     member_of[k] = member;
-    soft_jobs.push_back(member);
+    list_soft_job(member);
     add_read(member, read);
     return 1;
   endfunction
@@ -375,8 +377,8 @@ class eu_scoreboard;
   // leave, C holding the job itself. The decision falls between the last
   // plane of the read and the offer of the next one. Over that window the
   // other jobs are given every state the ports leave possible, and a give-up
-  // that no cycle allows fails. Without one, a second read that cannot be
-  // told from a failed eu_ms decode is taken as that decode.
+  // that no cycle allows fails. When no cycle allows one, a second read that
+  // cannot be told from a failed eu_ms decode is taken as that decode.
   function void judge_give_up(eu_job job, eu_read first, eu_read next);
     eu_span_t possible[$];
     eu_span_t certain [$];
@@ -590,6 +592,12 @@ class eu_scoreboard;
     end
   endfunction
 
+  function void list_soft_job(eu_job job);
+    if (job.soft_listed) return;
+    job.soft_listed = 1'b1;
+    soft_jobs.push_back(job);
+  endfunction
+
   // Jobs whose spans all end before the start of every live job
   function void prune_soft_jobs();
     longint oldest = FOREVER;
@@ -607,6 +615,7 @@ class eu_scoreboard;
       end
       foreach (job.late_reads[r]) if (!job.late_reads[r].all_delivered) last = FOREVER;
       if (last == FOREVER || last >= oldest) kept.push_back(job);
+      else job.soft_listed = 1'b0;
     end
     soft_jobs = kept;
   endfunction
