@@ -815,12 +815,17 @@ undecided. A run prints with its figures the give-ups, those shown and those
 undecided, the second reads that may follow either a give-up or an eu_ms
 decode, and those taken as eu_ms decodes.
 
-The ports show neither the cycle in which a read leaves the held queue, which
-can be any time up to its offer, nor the cycle of the decision inside its
-window. A design that also gives up at C + (1 if U > 0) = NUM_SOFT outside
-the 3 cycles after a leave therefore passes whenever some other read with
-sensings could have left within the window, because the stricter bound after a
-leave allows the same give-up there.
+The check cannot catch a design that also gives up at C + (1 if U > 0) =
+NUM_SOFT, which section 4 queues for eu_ms. Such a give-up differs from an
+allowed one by a single count at the decision, and the ports show neither the
+cycle of the decision inside its window, nor the cycle in which another job's
+count ends (its own give-up or the read of its planes by eu_llr) inside that
+job's window, nor the cycle in which a read leaves the held queue, which can
+be any time up to its offer. In ``upfront_room`` on the small build, seed 1,
+such a design gives up the first read of a third fill job with the busy die's
+read uncounted and no other job counted, but the window of that give-up
+overlaps the window in which the earlier give-up of another fill job may
+still have held its count, so the give-up passes as undecided.
 
 Every test ends with an idle check. Once the channel, host, DRAM and encoder
 models are idle, JOBS must read zero by the later of 32 cycles after that
