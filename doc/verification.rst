@@ -937,7 +937,9 @@ for seed 1, the same binaries with ``+SEED=2`` and ``+SEED=3``). The bound is
 the latency of the idle die's clean read plus the allowance. In every run the
 first reads that found no spare soft slot gave up their min-sum decode, two
 on the small build and one on the large one, and the scoreboard took each
-give-up from its timing or its model outcome (section 3.2).
+give-up from its timing or its model outcome (section 3.2). On seed 1 both
+give-ups of the small build are shown by the counts at the ports and the one
+of the large build is undecided.
 
 ===== ============ ============ ============ ============
 Seed  Small seen   Small bound  Large seen   Large bound
