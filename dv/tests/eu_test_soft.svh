@@ -620,10 +620,14 @@ class eu_test_soft_timing extends eu_test_soft_base;
     env.drain(1_000_000);
     foreach (soft_jobs[i]) print_reads(soft_jobs[i]);
     foreach (hard_jobs[i]) expect_outcome(hard_jobs[i], eu_pkg::OUTCOME_CLEAN, 0);
+    // Two first reads that fail eu_bf beside other reads with sensings can
+    // find no spare soft slot, and one that gives up its min-sum decode goes
+    // through Retry 1 to the Soft rung
     for (int i = 0; i < 6; i++) begin
       case (i % 3)
         0: expect_path(soft_jobs[i], eu_pkg::OUTCOME_CLEAN, eu_pkg::PATH_BYPASS, 0);
-        1: expect_path(soft_jobs[i], eu_pkg::OUTCOME_CORRECTED, eu_pkg::PATH_MS, 0);
+        1: expect_path(soft_jobs[i], eu_pkg::OUTCOME_CORRECTED, eu_pkg::PATH_MS,
+                       soft_jobs[i].reads[0].gave_up ? 1 : 0);
         default: expect_path(soft_jobs[i], eu_pkg::OUTCOME_CLEAN, eu_pkg::PATH_BYPASS, 1);
       endcase
     end
