@@ -621,13 +621,14 @@ class eu_test_soft_timing extends eu_test_soft_base;
     foreach (soft_jobs[i]) print_reads(soft_jobs[i]);
     foreach (hard_jobs[i]) expect_outcome(hard_jobs[i], eu_pkg::OUTCOME_CLEAN, 0);
     // Two first reads that fail eu_bf beside other reads with sensings can
-    // find no spare soft slot, and one that gives up its min-sum decode goes
-    // through Retry 1 to the Soft rung
+    // find no spare soft slot. One that gives up its min-sum decode, or whose
+    // min-sum decode the model fails, goes through Retry 1 to the Soft rung.
     for (int i = 0; i < 6; i++) begin
+      eu_read first = soft_jobs[i].reads[0];
       case (i % 3)
         0: expect_path(soft_jobs[i], eu_pkg::OUTCOME_CLEAN, eu_pkg::PATH_BYPASS, 0);
         1: expect_path(soft_jobs[i], eu_pkg::OUTCOME_CORRECTED, eu_pkg::PATH_MS,
-                       soft_jobs[i].reads[0].gave_up ? 1 : 0);
+                       (first.gave_up || first.give_up_open) ? 1 : 0);
         default: expect_path(soft_jobs[i], eu_pkg::OUTCOME_CLEAN, eu_pkg::PATH_BYPASS, 1);
       endcase
     end
