@@ -57,13 +57,17 @@ foreach cell [concat $unit_cells $boxed] {
 set links {}
 set untimed 0
 foreach pin $pins {
-  set loads [get_fanout -from $pin -flat -pin_levels 1]
-  if {[llength $loads] == 0} {
-    incr untimed
-    continue
+  # One pin level of fanout also holds the outputs of the load cells, whose
+  # arrival is a cell later or comes from another input, so only the load
+  # inputs are read
+  set arrival 1e30
+  foreach load [get_fanout -from $pin -flat -pin_levels 1] {
+    if {[get_property $load direction] ne "input"} {
+      continue
+    }
+    set arrival [expr {min($arrival, [get_property $load arrival_min_rise],
+                           [get_property $load arrival_min_fall])}]
   }
-  set load [lindex $loads 0]
-  set arrival [expr {min([get_property $load arrival_min_rise], [get_property $load arrival_min_fall])}]
   if {$arrival > 1e20} {
     incr untimed
     continue
