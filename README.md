@@ -153,7 +153,7 @@ machine. Each names the make target that measured it.
 | Tests of `make test` in that run | 150 passed, 0 failed | all pass | `make test` |
 | Formal runs and mutants in that run | 36 formal runs passed, 28 mutants killed, 1 proved equivalent, 1 waived | no survivor, at most 2 waived | `make formal`, `make mutants` |
 | Top-level cases on both macro-model builds from random initial state, each from the seed of its test, RTL and testbench of commit 826da47 | 111 passed, 0 failed (60 small, 51 large) | all pass | `make test-macro-all` |
-| Small build netlist of the RTL of commit 9801ed4 (before the held reads of eu_seq) from X with the PDK flops, register setup and a clean codeword, every control output known every cycle after reset and every replayed expectation compared (Icarus compile 7 min 28 s at 8.47 GB, run 16 min 52 s at 2.52 GB beside other jobs) | pass, 2,740 checks, 390 cycles | pass | `make gate-top-x-build UNIT=eu_top_small`, `make gate-top-x UNIT=eu_top_small` |
+| Small build netlist of the RTL of commit 23e58c5 (before the give-up of eu_seq and the record taken pulse) from X with the PDK flops, register setup and a clean codeword, every control output known every cycle after reset and every replayed expectation compared (Icarus compile 4 min 4 s at 8.48 GB, run 4 min 12 s at 2.53 GB) | pass, 2,740 checks, 390 cycles | pass | `make gate-top-x-build UNIT=eu_top_small`, `make gate-top-x UNIT=eu_top_small` |
 | Small build netlist of the RTL of commit 9801ed4, `gate_ladder` replay from seeded flop and macro values, every host beat and completion against the model and every expectation of the case file compared (Icarus compile 5 min 35 s at 8.11 GB, run 2 h 34 min at 3.42 GB beside a detailed route) | pass, 17,742 checks, 3,927 cycles | pass | `make gate-top-data-build UNIT=eu_top_small`, `make gate-top-data UNIT=eu_top_small` |
 
 Synthesis of every unit, the timing of both builds assembled from unit
@@ -186,14 +186,14 @@ present constraints, with that of its reference sink, is in
 
 | Unit | Cells | Utilization | Setup WNS WC | Hold WNS WC | Setup WNS BC | Hold WNS BC | DRC | Routed nets | Summary | Measured by |
 |------|-------|-------------|--------------|-------------|--------------|-------------|-----|-------------|---------|-------------|
-| eu_rec_arb | 2,125 | 33.0 % | +432.8 | +42.6 | +730.9 | +30.6 | 0 | 2,285 of 2,285 | pass | `make pnr UNIT=eu_rec_arb` |
+| eu_rec_arb | 1,893 | 33.2 % | +368.8 | +39.7 | +729.4 | +31.9 | 0 | 2,053 of 2,053 | pass | `make pnr UNIT=eu_rec_arb` |
 | eu_patrol | 11,800 | 42.8 % | +93.7 | +39.3 | +591.8 | +28.3 | 0 | 13,274 of 13,274 | pass | `make pnr UNIT=eu_patrol` |
-| eu_xor | | | | | | | | | fail: the hold repair after clock tree synthesis stops at its limit of 20 % of the instances (8,347 buffers) with -163.0 ps left, from -345.0 ps on 3,690 endpoints, the worst at the write data of a queue macro. With the earlier constraints the run passed (setup +54.1 ps at WC, hold +14.0 ps at BC) | `make pnr UNIT=eu_xor` |
+| eu_xor | | | | | | | | | not complete: with the head group and ended flag from registers the run meets at global route (+98.3 ps setup at WC, no hold violation after 1,399 hold buffers), and the detailed route was not run | `make pnr UNIT=eu_xor` |
 | eu_rec | | | | | | | | | not complete: with the status outputs from registers the run meets at global route (+309.3 ps setup at WC, was -302.7 ps), and the detailed route was not run | `make pnr UNIT=eu_rec` |
 | eu_regs | | | | | | | | | not complete: the 28 % core of `syn/pnr.mk` reached global route (setup +1.28 ps at WC) and no detailed route has finished; every output now leaves a flop, and that design has not been laid out | `make pnr UNIT=eu_regs` |
 | eu_seq (64 jobs) | | | | | | | | | not run: 84,924 cells after synthesis with its arrays in flops, past the reach of one run; with the three arrays in macros it is 46,192 cells, and that design has not been laid out | `make pnr UNIT=eu_seq` |
 | eu_ingress (Z = 64) | | | | | | | | | not complete: without the pin rule of `syn/pnr.mk` setup failed by 446.1 ps at WC after clock tree synthesis, because the clock reached the registers 740 to 850 ps after its pin behind the macros; with the rule the pins stand in the openings between the macro blocks (`clk` on the top edge), and placement and clock tree synthesis of that floorplan have not finished | `make pnr UNIT=eu_ingress LAYOUT_Z=64` |
-| eu_precheck (Z = 64) | 35,205 | 40.2 % | +429.6 | +68.9 | +765.9 | +36.3 | 0 | 35,275 of 35,275 | pass | `make pnr UNIT=eu_precheck LAYOUT_Z=64` |
+| eu_precheck (Z = 64) | 33,901 | 39.3 % | +488.7 | +6.9 | +757.2 | +11.0 | 0 | 33,971 of 33,971 | pass | `make pnr UNIT=eu_precheck LAYOUT_Z=64` |
 | eu_out | | | | | | | | | not run; the ports now leave flops | `make pnr UNIT=eu_out LAYOUT_Z=64` |
 | eu_enc | | | | | | | | | not run; `enc_in_tready` now leaves a flop | `make pnr UNIT=eu_enc LAYOUT_Z=64` |
 | eu_bf | | | | | | | | | not complete: +97.3 ps setup at WC at global route, and the detailed route was stopped in its third iteration | `make pnr UNIT=eu_bf LAYOUT_Z=32` |
@@ -211,14 +211,10 @@ with the figures (section 5, Known Issues).
 
 * Min-sum accuracy misses the target at sigma 0.478 (ratio 2.21), mostly
   because of the iteration limit of 20.
-* With the port hold budgets only eu_rec_arb, eu_patrol and eu_precheck
-  (Z = 64) have passed `make pnr`. eu_llr (Z = 128) passed with the earlier
-  constraints, which timed no port path for hold, and has not yet been laid
-  out again. The other units have not been laid out.
-* eu_ms_unload and eu_xor fail hold on input paths into their macros, whose
-  clock trees (187 to 245 ps at the fast corner in eu_ms_unload) are far
-  longer than the 50 ps latency floor of the input minimum. The hold repair
-  stops at its buffer limit after clock tree synthesis.
+* With the port delays from the reference sink eu_ms_unload, eu_rec_arb,
+  eu_patrol and eu_precheck (Z = 64) LLR_BULLET have passed `make pnr`. eu_xor
+  meets at global route and its detailed route has not been run. The other
+  units have not been laid out with these constraints.
 * eu_ingress at Z = 64 failed setup by 446.1 ps at WC after clock
   tree synthesis with its pins behind the macros. Its pins are now kept off
   those edges, and the timing of that floorplan is not yet known.
@@ -227,10 +223,11 @@ with the figures (section 5, Known Issues).
   flops through 19 cells while the launch clock arrives 320 ps late. The
   address must come from a register loaded one cycle ahead, which has not
   been done.
-* The gate-level X and data runs of the small build passed on the netlists
-  of the RTL of commit 9801ed4 and have not been repeated since eu_seq holds
-  reads with sensings. They use synthesis netlists without delays or bound
-  checkers, and the large build has not run at gate level.
+* The gate-level X run of the small build passed on the netlists of the RTL
+  of commit 23e58c5 and the data run on those of commit 9801ed4. Neither has
+  been repeated on the give-up of eu_seq or the record taken pulse. They use
+  synthesis netlists without delays or bound checkers, and the large build
+  has not run at gate level.
 * The decode cycle figures of eu_bf in the specification were read off the
   design, so the bench's cycle check holds eu_bf to its present timing only.
 * A rebuilt codeword failing its CRC guard is checked at unit level only,
