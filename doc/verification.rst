@@ -2720,22 +2720,18 @@ today.
        values, that of its own test seed.
    * - Timing of the assembled top
      - ``make synth UNIT=eu_top_large`` and ``UNIT=eu_top_small`` time each
-       build from out-of-context unit netlists and meet 2500 ps (+34.4 ps
-       and +154.3 ps, no failing endpoint) on the RTL of commit 9801ed4,
-       with the lane group copies of eu_ms and the registered hand-over of
-       eu_ms_write. The run models no placement and no wire, no optimization
-       crosses a unit boundary, and the reset is not timed.
-       Hold is timed at the fast corner as the earliest change at every unit
-       input against the 75 ps input minimum of the unit layouts, with the
-       clock latency of each unit's layout. It assumes that the top clock
-       reaches every unit's clock pin at the same time, and it gives the 50 ps
-       latency floor to every unit without a layout at its parameters, which
-       in the small build is every unit but eu_rec_arb. The small build meets
-       setup and hold again on the RTL of commit 95459a4, with the held reads
-       with sensings of eu_seq (+154.3 ps and +4.9 ps, no failing endpoint or
-       pin). The large build has not been timed on that RTL, and its hold run
-       has not been made. The figures are in section 13.6 of the functional
-       specification.
+       build from out-of-context unit netlists and meet 2500 ps (+67.4 ps on
+       the RTL of commit 23e58c5 and +154.3 ps on that of commit 4737d50, no
+       failing endpoint). The run models no placement and no wire, no
+       optimization crosses a unit boundary, and the reset is not timed.
+       Hold is timed at the fast corner with ideal clocks as the earliest
+       change at every unit input against the 25 ps input minimum, which
+       assumes that the top clock tree brings the reference sinks of all
+       units to one time, and it does not time the slow corner or the links
+       between the engines of eu_ms. Both builds meet hold (section 13.6 of
+       the functional specification). The large build has not been timed on
+       the RTL with the give-up of eu_seq, the record taken pulse and the
+       registered head group of eu_xor.
    * - Record port slice order
      - The two record port slices of ``eu_rec`` keep the handshake order of
        both ports. A head that has two older operations of the other port
@@ -2877,35 +2873,33 @@ today.
      - The whole top is timed only as assembled from unit netlists and is
        not laid out. Units are laid out one at a time (``make pnr
        UNIT=...``), whole up to about 60,000 cells after synthesis and the
-       lane units at a reduced circulant size. With the port minimums of
-       section 13.1 of the functional specification, eu_rec_arb, eu_patrol
-       and eu_precheck at Z = 64 pass their summaries, and eu_ms_unload and
-       eu_xor fail hold on input paths into their macros at the buffer limit
-       of the hold repair (section 13.8). eu_llr at Z = 128 passed with the
-       earlier constraints, in which no port path was timed for hold, and
-       has not yet been laid out again. eu_ingress at
-       Z = 64 places every cell with the placement reach of its unit
-       setting, and fails setup by 446.1 ps at WC after clock tree
-       synthesis, because its clock pin stands behind the macros. eu_rec
+       lane units at a reduced circulant size. With the port delays counted
+       from the reference sink (section 13.1 of the functional
+       specification), eu_ms_unload, eu_rec_arb, eu_patrol and eu_precheck at
+       Z = 64 LLR_VP pass their summaries, and eu_xor meets at global route
+       with no detailed route run. eu_ingress at Z = 64 places every cell
+       with the placement reach of its unit setting, and failed setup by
+       446.1 ps at WC after clock tree synthesis with delays counted from the
+       clock pin, because its clock pin stood behind the macros. eu_rec
        reached global route with its status outputs failing setup by up to
-       302.7 ps at WC. They now leave registers, and
-       the run meets at global route (+309.3 ps at WC) with no detailed
-       route yet. eu_ms_write at Z = 64 failed at global route on its four
-       input-to-output paths (-728.5 ps at WC), and without them it fails by
-       133.9 ps at global route on the output ``msg_raddr``, which is formed
-       from flops through 19 cells behind a late launch clock. eu_bf at
-       Z = 32 and eu_ms_syn at Z = 64 meet at global route and have no
-       finished detailed route. eu_seq at 64 jobs was past the reach with its
-       arrays in flops (84,924 cells) and is 46,192 cells with them in
-       macros. The other units have not been started on their present
-       design. The README gives the figures (Place and Route), and section
-       13.8 of the functional specification the runs and the size at which
-       each unit is laid out.
+       302.7 ps at WC. They now leave registers, and the run met at global
+       route (+309.3 ps at WC) with no detailed route yet. eu_ms_write at
+       Z = 64 failed at global route on its four input-to-output paths
+       (-728.5 ps at WC), and without them it failed by 133.9 ps at global
+       route on the output ``msg_raddr``, which is formed from flops through
+       19 cells behind a late launch clock. eu_bf at Z = 32 and eu_ms_syn at
+       Z = 64 met at global route and have no finished detailed route. These
+       runs counted the port delays from the clock pin. eu_seq at 64 jobs was
+       past the reach with its arrays in flops (84,924 cells) and is 46,192
+       cells with them in macros. The other units have not been started on
+       their present design. The README gives the figures (Place and Route),
+       and section 13.8 of the functional specification the runs and the
+       size at which each unit is laid out.
    * - Gate-level top test
-     - On the netlists of the RTL of commit 9801ed4, before the held reads
-       with sensings of eu_seq, ``make gate-top-x
-       UNIT=eu_top_small`` passed (2,740 checks in 390 cycles, every
-       replayed expectation compared), and so did ``make gate-top-data``
+     - ``make gate-top-x UNIT=eu_top_small`` passed on the netlists of the
+       RTL of commit 23e58c5, before the give-up of eu_seq and the record
+       taken pulse (2,740 checks in 390 cycles, every replayed expectation
+       compared), and ``make gate-top-data`` on those of commit 9801ed4
        (17,742 checks in 3,927 cycles, the counts of the RTL run, section
        3.6.1). The
        runs use synthesis netlists without delays and carry no bound
