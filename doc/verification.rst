@@ -2251,10 +2251,9 @@ reach inside a netlist, so the whole-netlist runs have none of them. The
 scoreboard's expectations reach the replay through the case file.
 
 The runs of the following table were made on the shared 8-core build machine
-with other jobs beside them, on the netlists of ``make synth
-UNIT=eu_top_small`` from the sources with the lane group copies of eu_ms and
-the registered hand-over of eu_ms_write (functional specification, sections
-13.5 and 13.8), and with the present replay bench. The build figures are
+with other jobs beside them and with the present replay bench, the X run on
+the netlists of ``make synth UNIT=eu_top_small`` of the RTL of commit
+23e58c5 and the data run on those of commit 9801ed4. The build figures are
 those of ``make gate-top-x-build`` and ``make gate-top-data-build``, and the
 simulation figures those of ``make gate-top-x`` and ``make gate-top-data``.
 Wall time and peak memory are those of ``/usr/bin/time -v``.
@@ -2262,8 +2261,8 @@ Wall time and peak memory are those of ``/usr/bin/time -v``.
 ============================== ============== ============== ===============================
 Run                            Build          Simulation     Result
 ============================== ============== ============== ===============================
-``make gate-top-x``            7 min 28 s,    16 min 52 s,   2,740 passed, 0 failed,
-                               8.47 GB        2.52 GB        390 cycles, 1 job
+``make gate-top-x``            4 min 4 s,     4 min 12 s,    2,740 passed, 0 failed,
+                               8.48 GB        2.53 GB        390 cycles, 1 job
 ``make gate-top-data``         5 min 35 s,    2 h 34 min,    17,742 passed, 0 failed,
                                8.11 GB        3.42 GB        3,927 cycles, 3 jobs
 ============================== ============== ============== ===============================
