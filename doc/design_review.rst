@@ -715,7 +715,13 @@ or says that none exists yet.
        unit's tree only. The assembled-top run times hold at the fast corner and checks that every
        unit input changes no sooner than the 25 ps (functional
        specification, sections 13.1 and 13.6).
-     - LAYOUT_RESULTS
+     - ``make pnr UNIT=eu_ms_unload``, ``UNIT=eu_rec_arb``,
+       ``UNIT=eu_patrol`` and ``UNIT=eu_precheck LAYOUT_Z=64`` LLR_R55pass
+       with every port delay from the reference sink (hold +5.0, +31.9,
+       +28.3 and +11.0 ps at BC). ``make synth UNIT=eu_top_small`` and
+       ``UNIT=eu_top_large`` meet hold at every unit input and top output.
+       With delays counted from the clock pin and a 50 ps latency floor,
+       eu_ms_unload and eu_xor failed at the buffer limit of the hold repair
    * - R56
      - A first read with sensings of a block over the threshold, counted
        only from its verdict, could fail eu_bf and take the last free soft
