@@ -149,8 +149,8 @@ machine. Each names the make target that measured it.
 | Small build assembled from its unit netlists of the RTL of commit 4737d50, the same constraints | +154.3 ps (`enc_in_tvalid` port to a staging macro), 0 | 0 or more | `make synth UNIT=eu_top_small` |
 | Small build of the RTL of commit 4737d50, fast corner, ideal clock at every unit sink, earliest change at every unit input against the 25 ps input minimum and hold to the top outputs, worst hold slack and failing pins | +4.9 ps (`m_axi_rdata` port to eu_rec), 0 of 17,068 unit input pins and 1,425 top outputs | 0 or more | `make synth UNIT=eu_top_small` |
 | Large build of the RTL of commit 23e58c5, the same hold run | +5.6 ps (`enc_in_tvalid` port to eu_enc), 0 of 22,781 unit input pins and 1,425 top outputs | 0 or more | `make synth UNIT=eu_top_large` |
-| `bash .ci/run` in a fresh clone of commit f625937 with an empty HOME and CI=true, 8 cores, no other job (27 min 20 s for commit ccbcca9 beside the layout of one unit) | 11 min 47 s wall | 30 min | `bash .ci/run` |
-| Tests of `make test` in that run | 150 passed, 0 failed | all pass | `make test` |
+| `bash .ci/run` in a fresh clone of commit 6595890 with an empty HOME and CI=true, 8 cores, beside the detailed route of one unit (11 min 47 s for commit f625937 with no other job) | 20 min 46 s wall | 30 min | `bash .ci/run` |
+| Tests of `make test` in that run | 156 passed, 0 failed | all pass | `make test` |
 | Formal runs and mutants in that run | 36 formal runs passed, 28 mutants killed, 1 proved equivalent, 1 waived | no survivor, at most 2 waived | `make formal`, `make mutants` |
 | Top-level cases on both macro-model builds from random initial state, each from the seed of its test, RTL and testbench of commit 826da47 | 111 passed, 0 failed (60 small, 51 large) | all pass | `make test-macro-all` |
 | Small build netlist of the RTL of commit 23e58c5 (before the give-up of eu_seq and the record taken pulse) from X with the PDK flops, register setup and a clean codeword, every control output known every cycle after reset and every replayed expectation compared (Icarus compile 4 min 4 s at 8.48 GB, run 4 min 12 s at 2.53 GB) | pass, 2,740 checks, 390 cycles | pass | `make gate-top-x-build UNIT=eu_top_small`, `make gate-top-x UNIT=eu_top_small` |
@@ -233,8 +233,8 @@ with the figures (section 5, Known Issues).
 * A rebuilt codeword failing its CRC guard is checked at unit level only,
   because no stimulus at the ports reaches that event.
 * The fresh-clone CI run of commit f625937 passed in 11 min 47 s on an
-  otherwise idle machine and that of commit ccbcca9 in 27 min 20 s beside a
-  layout run, while the CI run of commit 955f508 took 31 min 18 s, so the
+  otherwise idle machine and that of commit 6595890 in 20 min 46 s beside a
+  detailed route, while the CI run of commit 955f508 took 31 min 18 s, so the
   time depends strongly on the load of the machine.
 * Mutant m12 is waived, and m04 is proved equivalent only for a well-formed
   result stream.
