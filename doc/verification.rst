@@ -2807,7 +2807,10 @@ today.
        test``) and 1,640 s (mutants) of wall time. The CI run of commit
        955f508 took 1,878 s. The run of commit f625937, with no other job
        on the machine, passed in 707 s, of which ``make test`` took 664 s
-       and the mutants 707 s, at 5,284 s of CPU. The time therefore depends
+       and the mutants 707 s, at 5,284 s of CPU. The run of commit 6595890
+       passed in 1,246 s beside the detailed route of one unit, with 568 s
+       of elaboration, 1,194 s of ``make test`` and 1,246 s of mutants at
+       6,244 s of CPU. The time therefore depends
        strongly on the load of the machine. A machine with two
        cores will take far longer, and the 120-minute limit of CI has not
        been tried there.
