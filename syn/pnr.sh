@@ -39,6 +39,7 @@ if [ -n "$EU_ROUTE_LOCK" ]; then
   [ -z "$EU_ROUTE_FLAG" ] || touch "$EU_ROUTE_FLAG"
   EU_RESET_TIMED=1 orfs syn/pnr.mk route
   [ -z "$EU_ROUTE_FLAG" ] || rm -f "$EU_ROUTE_FLAG"
+  trap - EXIT
   flock -u 9
   exec 9>&-
 fi

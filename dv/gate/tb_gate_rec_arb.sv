@@ -20,6 +20,7 @@ module tb_gate_rec_arb;
   // Client requests and responses, index 0 for first and 1 for second
   logic        [        1:0] req_valid;
   logic        [        1:0] req_ready;
+  logic        [        1:0] req_taken;
   rec_op_e                   req_op         [2];
   logic        [  JOB_W-1:0] req_id         [2];
   logic        [  DIE_W-1:0] req_die        [2];
@@ -54,6 +55,7 @@ module tb_gate_rec_arb;
       .rst_n              (rst_n),
       .\first.req_valid   (req_valid[0]),
       .\first.req_ready   (req_ready[0]),
+      .\first.req_taken   (req_taken[0]),
       .\first.req_op      (req_op[0]),
       .\first.req_id      (req_id[0]),
       .\first.req_die     (req_die[0]),
@@ -66,6 +68,7 @@ module tb_gate_rec_arb;
       .\first.rsp_err     (rsp_err[0]),
       .\second.req_valid  (req_valid[1]),
       .\second.req_ready  (req_ready[1]),
+      .\second.req_taken  (req_taken[1]),
       .\second.req_op     (req_op[1]),
       .\second.req_id     (req_id[1]),
       .\second.req_die    (req_die[1]),
@@ -99,9 +102,10 @@ module tb_gate_rec_arb;
   endfunction
 
   task automatic check_known(input string phase);
-    check_x(!$isunknown(srv_req_valid) && !$isunknown(req_ready) && !$isunknown(rsp_valid),
-            $sformatf("%s: server valid %b, client readies %b, response valids %b", phase,
-                      srv_req_valid, req_ready, rsp_valid));
+    check_x(!$isunknown(srv_req_valid) && !$isunknown(req_ready) && !$isunknown(req_taken) &&
+            !$isunknown(rsp_valid), $sformatf(
+            "%s: server valid %b, client readies %b, taken %b, response valids %b", phase,
+            srv_req_valid, req_ready, req_taken, rsp_valid));
   endtask
 
   // Payload of a client request, tagged with its client and a count
