@@ -197,7 +197,7 @@ present constraints, with that of its reference sink, is in
 | eu_out | | | | | | | | | not run; the ports now leave flops | `make pnr UNIT=eu_out LAYOUT_Z=64` |
 | eu_enc | | | | | | | | | not run; `enc_in_tready` now leaves a flop | `make pnr UNIT=eu_enc LAYOUT_Z=64` |
 | eu_bf | | | | | | | | | not complete: +97.3 ps setup at WC at global route, and the detailed route was stopped in its third iteration | `make pnr UNIT=eu_bf LAYOUT_Z=32` |
-| eu_llr (Z = 128) | 41,894 | 25.6 % | +403.5 | +96.5 | +697.5 | +44.2 | 0 | 44,553 of 44,553 | pass with the earlier constraints, not yet laid out again | `make pnr UNIT=eu_llr LAYOUT_Z=128` |
+| eu_llr (Z = 128) | 41,979 | 25.7 % | +132.1 | +54.0 | +567.6 | +23.3 | 0 | 44,638 of 44,638 | pass | `make pnr UNIT=eu_llr LAYOUT_Z=128` |
 | eu_ms_read | | | | | | | | | not run | `make pnr UNIT=eu_ms_read LAYOUT_Z=16` |
 | eu_ms_syn | | | | | | | | | not complete: +266.5 ps setup at WC at global route, and no detailed route has finished | `make pnr UNIT=eu_ms_syn LAYOUT_Z=64` |
 | eu_ms_write | | | | | | | | | fail: the present design, with no input-to-output path, misses setup by 150.6 ps at WC after clock tree synthesis and by 133.9 ps at global route on the output `msg_raddr`, formed from flops through 19 cells while the launch clock arrives 320 ps late (second attempt; the first, on the earlier design, failed at -728.5 ps); the detailed route was not run | `SYNTH_MEMORY_MAX_BITS=8704 make pnr UNIT=eu_ms_write LAYOUT_Z=64` |
@@ -212,7 +212,7 @@ with the figures (section 5, Known Issues).
 * Min-sum accuracy misses the target at sigma 0.478 (ratio 2.21), mostly
   because of the iteration limit of 20.
 * With the port delays from the reference sink eu_ms_unload, eu_rec_arb,
-  eu_patrol and eu_precheck (Z = 64) LLR_BULLET have passed `make pnr`. eu_xor
+  eu_patrol, eu_precheck (Z = 64) and eu_llr (Z = 128) have passed `make pnr`. eu_xor
   meets at global route and its detailed route has not been run. The other
   units have not been laid out with these constraints.
 * eu_ingress at Z = 64 failed setup by 446.1 ps at WC after clock
