@@ -182,7 +182,9 @@ pin) once its clock tree is built. A row marked "earlier constraints" gives a
 run in which the port delays counted from the clock pin, and the unit has not
 yet been laid out again. The clock latency of each unit laid out with the
 present constraints, with that of its reference sink, is in
-`syn/clock_latency.txt`.
+`syn/clock_latency.txt`. The rows with figures were laid out on the tree of
+commit 2d8b22e (eu_ms_unload on 23e58c5), and later commits change no source
+of those units.
 
 | Unit | Cells | Utilization | Setup WNS WC | Hold WNS WC | Setup WNS BC | Hold WNS BC | DRC | Routed nets | Summary | Measured by |
 |------|-------|-------------|--------------|-------------|--------------|-------------|-----|-------------|---------|-------------|
