@@ -2727,10 +2727,13 @@ today.
        change at every unit input against the 25 ps input minimum, which
        assumes that the top clock tree brings the reference sinks of all
        units to one time, and it does not time the slow corner or the links
-       between the engines of eu_ms. Both builds meet hold (section 13.6 of
-       the functional specification). The large build has not been timed on
-       the RTL with the give-up of eu_seq, the record taken pulse and the
-       registered head group of eu_xor.
+       between the engines of eu_ms. The small build meets hold (+0.4 ps,
+       section 13.6 of the functional specification). The large build met
+       it on the RTL of commit 23e58c5 with an earlier form of the check that
+       could read the arrival of a unit input one cell late, so its +5.6 ps
+       is an upper bound, and it has not been timed with the present check
+       or on the RTL with the give-up of eu_seq, the record taken pulse and
+       the registered head group of eu_xor.
    * - Record port slice order
      - The two record port slices of ``eu_rec`` keep the handshake order of
        both ports. A head that has two older operations of the other port

@@ -217,6 +217,9 @@ with the figures (section 5, Known Issues).
   eu_patrol, eu_precheck (Z = 64) and eu_llr (Z = 128) have passed `make pnr`. eu_xor
   meets at global route and its detailed route has not been run. The other
   units have not been laid out with these constraints.
+* The large build's hold was timed only on the RTL of commit 23e58c5 and
+  with an earlier form of the check that could read an arrival one cell
+  late, so its +5.6 ps is an upper bound. Its run needs about 15 GB.
 * eu_ingress at Z = 64 failed setup by 446.1 ps at WC after clock
   tree synthesis with its pins behind the macros. Its pins are now kept off
   those edges, and the timing of that floorplan is not yet known.
