@@ -460,11 +460,12 @@ or says that none exists yet.
      - High
      - Release needs ``make synth`` of both builds with no negative setup
        slack, and a failing full-size path is fixed in the RTL.
-     - ``make synth UNIT=eu_top_large`` (+34.4 ps at the ``req_valid``
-       port, 0 failing endpoints) and ``make synth UNIT=eu_top_small``
-       (+154.3 ps at the ``enc_in_tvalid`` port, 0 failing endpoints) meet
-       on the sources with the lane group copies of R48 and the registered
-       hand-over of R49 (functional specification, section 13.6)
+     - On the RTL of commit 9801ed4, which has the lane group copies of
+       R48 and the registered hand-over of R49, ``make synth
+       UNIT=eu_top_large`` meets at +34.4 ps (``req_valid`` port, 0 failing
+       endpoints) and ``make synth UNIT=eu_top_small`` at +154.3 ps
+       (``enc_in_tvalid`` port, 0 failing endpoints) (functional
+       specification, section 13.6)
    * - R38
      - At Z = 64 neither ``eu_bf`` nor ``eu_ms`` fits one layout run.
      - Medium
@@ -591,10 +592,10 @@ or says that none exists yet.
        group (functional specification, section 13.5).
      - ``make test-ms_unit`` (bit-exact, 3,043 and 11,242 cycles as before)
        with checker assertions that every copy equals its field.
-       ``make synth UNIT=eu_top_small`` meets at +154.3 ps and ``make synth
-       UNIT=eu_top_large`` at +34.4 ps, each with no failing endpoint, and
-       the worst path inside eu_ms meets by +493.2 ps (functional
-       specification, section 13.6)
+       On the RTL of commit 9801ed4 ``make synth UNIT=eu_top_small`` meets
+       at +154.3 ps and ``make synth UNIT=eu_top_large`` at +34.4 ps, each
+       with no failing endpoint, and the worst path inside eu_ms meets by
+       +493.2 ps (functional specification, section 13.6)
    * - R49
      - ``eu_ms_write`` took its token and release inputs to its layer-done
        and message-read outputs in one cycle, so its engine layout gave
