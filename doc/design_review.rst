@@ -234,9 +234,10 @@ or says that none exists yet.
        the context pulse of ``eu_seq`` no longer depends on ``desc_ready``.
      - ``make pnr UNIT=eu_patrol`` passes with no input-to-output path, and
        ``patrol_unit`` checks the held request. ``make synth`` of
-       ``eu_ingress`` (+370.9 ps), ``eu_xor`` (+123.4 ps), ``eu_rec``
-       (+201.5 ps), ``eu_rec_arb`` (+708.1 ps) and ``eu_seq`` (+3.6 ps) with
-       no input-to-output pair, the ``bulk_share``, ``slice_pair`` and
+       ``eu_ingress`` (+370.9 ps), ``eu_xor`` (+492.9 ps), ``eu_rec``
+       (+421.4 ps), ``eu_rec_arb`` (+691.2 ps) and ``eu_seq`` (+44.2 ps) with
+       no input-to-output pair on the sources of commit 6a1ac86 (functional
+       specification, section 13.2), the ``bulk_share``, ``slice_pair`` and
        ``rec_arb`` proofs, and ``rec_unit`` with the order of every take
        from a slice checked. ``make synth UNIT=eu_top_large`` (+34.4 ps,
        worst path between units +1,270.4 ps) and ``make synth
