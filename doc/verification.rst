@@ -313,7 +313,19 @@ seeds on which each test finished. Of the 85 runs, 84 passed and
 ``top_large_rebuild_deadline_reuse_s4`` failed (section 5), with 5,415 s of
 CPU time. The runs were made before the change to ``rebuild_deadline_reuse``
 that section 5 gives, and on a form of ``backpressure`` that let any job end
-by its deadline. The other 34 top-level tests have not run in the sweep.
+by its deadline.
+
+The other 37 top-level tests ran on seed 2 on the sources of commit 6a1ac86
+with ``SWEEP_SEEDS=2`` and ``SWEEP_ONLY`` set to their names, 35 on both
+builds and ``note_lost`` and ``gate_ladder`` on the small build, in 1,052 s
+of CPU time. Of the 72 runs, 70 passed and both runs of ``parity_errors``
+failed. Its 30-error plan on the parity columns was not corrected by
+``eu_bf``, which stopped on its stall rule with five of the errors left, and
+the job completed clean at Retry 1, as the model predicted. The test
+expected a correction at the Hard rung, which the specification does not
+promise for any error count. ``parity_errors`` now draws each plan again
+until the model corrects it, and it passes on seeds 1 and 2 on both builds.
+Of these 37 tests only ``upfront_room`` has also run on seed 3.
 
 ======================= ============ ============ =================================
 Test                    Large build  Small build  Result
@@ -641,7 +653,8 @@ encoder             Encoder output against the model
 decode              Reads with errors within bit-flipping reach, data and status
 zero_syndrome       Error pattern equal to a valid codeword is not marked good
 all_zero            An all-zero read is not marked good
-parity_errors       Errors confined to parity bits
+parity_errors       Errors confined to parity bits, 1 to 30 a read, each pattern one that
+                    the model corrects
 erased              Erased page completes as erased
 protocol            Plane for a job that expects none, unexpected plane, read-error
                     flag, short and long planes
@@ -2763,7 +2776,8 @@ today.
        test-seeds`` runs every top-level test on seeds 2 to 5, those five on
        both builds, outside CI (section 2.2). It has run the rebuild, patrol,
        random, backpressure and die-isolation tests on seed 2 at least, four
-       of them on all four seeds, and the other 34 tests not at all. In
+       of them on all four seeds, and the other 37 tests on seed 2 only
+       (section 2.2). In
        ``patrol_stop`` on seed 2 the stop left all four blocks unfinished on
        both builds, so the second pass had no finished block to skip.
    * - Accumulator order in ``rebuild_deadline_reuse``
