@@ -62,6 +62,33 @@ virtual class eu_test;
     return eu_media::flip_plan(3000);
   endfunction
 
+  // Random flips on columns `first_col` to `last_col` that the bit-flipping
+  // model corrects under the limits now in force. eu_bf promises no correction
+  // radius, so a pattern that the model fails is drawn again. Bit-flipping
+  // depends on the error pattern only, so the model decodes it on the all-zero
+  // codeword.
+  function eu_plan corrected_plan(int count, int first_col = 0, int last_col = 144);
+    eu_plan plan;
+    eu_cw_t pattern;
+    eu_cw_t decisions;
+    bit     ok;
+    int     iterations;
+    int     corrected;
+    for (int draw = 0; draw < 100; draw++) begin
+      plan = eu_media::flip_plan(count, first_col, last_col);
+      foreach (pattern[b]) pattern[b] = plan.flips[b];
+      cfg.bf.decode(pattern, ok, iterations, corrected, decisions);
+      if (ok) return plan;
+    end
+    eu_check::check(1'b0, $sformatf(
+                    "no pattern of %0d errors on columns %0d to %0d in 100 that the model corrects",
+                    count,
+                    first_col,
+                    last_col
+                    ));
+    return plan;
+  endfunction
+
   function eu_plan zero_plan();
     eu_cw_t zeros;
     foreach (zeros[b]) zeros[b] = '0;

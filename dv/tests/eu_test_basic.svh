@@ -202,33 +202,12 @@ class eu_test_parity_errors extends eu_test;
     super.new("parity_errors", env);
   endfunction
 
-  // eu_bf promises no correction radius, so a pattern that the model does not
-  // correct is drawn again. Bit-flipping depends on the error pattern only, so
-  // the model decodes it on the all-zero codeword.
-  function eu_plan parity_plan(int weight);
-    eu_plan plan;
-    eu_cw_t pattern;
-    eu_cw_t decisions;
-    bit     ok;
-    int     iterations;
-    int     corrected;
-    for (int draw = 0; draw < 100; draw++) begin
-      plan = eu_media::flip_plan(weight, eu_pkg::P0_COL, eu_pkg::BASE_COLS - 1);
-      foreach (pattern[b]) pattern[b] = plan.flips[b];
-      cfg.bf.decode(pattern, ok, iterations, corrected, decisions);
-      if (ok) return plan;
-    end
-    eu_check::check(1'b0, $sformatf("no pattern of %0d parity errors in 100 that the model corrects",
-                                    weight));
-    return plan;
-  endfunction
-
   task body();
     int    weights[$] = '{1, 2, 4, 8, 16, 30};
     eu_job jobs[$];
     foreach (weights[i]) begin
       eu_plan plans[$];
-      plans.push_back(parity_plan(weights[i]));
+      plans.push_back(corrected_plan(weights[i], eu_pkg::P0_COL, eu_pkg::BASE_COLS - 1));
       plans.push_back(clean_plan());
       jobs.push_back(scripted_read(i, plans));
     end

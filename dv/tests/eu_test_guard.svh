@@ -296,7 +296,7 @@ class eu_test_rebuild_stale_parity extends eu_test_rebuild_guard;
                     "stripe of four no longer rebuilds die 10");
 
     // The rewritten member of five is decoded, the one of four reads clean
-    env.media.add_plan(9, block, 24, 1, eu_media::flip_plan(20));
+    env.media.add_plan(9, block, 24, 1, corrected_plan(20));
 
     odd_parent               = stripe_request(3, 5, block, 24, 1);
     odd_parent.stale_stripe  = 1'b1;
@@ -377,7 +377,7 @@ class eu_test_note_lost extends eu_test;
   endfunction
 
   function eu_job decoded_read(int die, longint deadline = 0);
-    eu_plan plans[$] = '{eu_media::flip_plan(20)};
+    eu_plan plans[$] = '{corrected_plan(20)};
     return scripted_read(die, plans, deadline);
   endfunction
 

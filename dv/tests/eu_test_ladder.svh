@@ -46,7 +46,7 @@ class eu_test_retry extends eu_test;
     env.media.add_plan(die, block, 12, 2, heavy_plan());
     env.media.add_plan(die, block, 12, 2, eu_media::fault_plan(FAULT_READ_ERROR, 5));
     env.media.add_plan(die, block, 12, 2, zero_plan());
-    env.media.add_plan(die, block, 12, 2, eu_media::flip_plan(12));
+    env.media.add_plan(die, block, 12, 2, corrected_plan(12));
     third = env.request(die, block, 12, 2);
     env.drain();
     expect_outcome(third, eu_pkg::OUTCOME_CORRECTED, 3);

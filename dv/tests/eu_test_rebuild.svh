@@ -245,7 +245,7 @@ class eu_test_rebuild_odd extends eu_test_rebuild_base;
     eu_check::check(stripe_rebuilds(7, 22, block, 12, 0), "stored stripe of three rebuilds die 22");
 
     // One member decodes its first read, another succeeds at Retry 1
-    env.media.add_plan(9, block, 10, 1, eu_media::flip_plan(20));
+    env.media.add_plan(9, block, 10, 1, corrected_plan(20));
     begin
       eu_plan plans[$] = '{heavy_plan(), clean_plan()};
       foreach (plans[i]) env.media.add_plan(12, block, 10, 1, plans[i]);

@@ -167,7 +167,7 @@ class eu_test_soft extends eu_test_soft_base;
       lost = scripted_read(3, plans);
     end
     begin
-      eu_plan plans[$] = '{middle, heavy, heavy, heavy, low_weight, eu_media::flip_plan(20)};
+      eu_plan plans[$] = '{middle, heavy, heavy, heavy, low_weight, corrected_plan(20)};
       hard_late = scripted_read(4, plans);
     end
     env.drain();
@@ -312,7 +312,7 @@ class eu_test_upfront_soft extends eu_test_soft_base;
       over_threshold_read(die, plans, 2, 0, clean);
     end
     begin
-      eu_plan plans[$] = '{eu_media::flip_plan(30)};
+      eu_plan plans[$] = '{corrected_plan(30)};
       over_threshold_read(die + 1, plans, 3, 1, by_bf);
     end
     begin
@@ -348,12 +348,10 @@ class eu_test_upfront_soft extends eu_test_soft_base;
     env.drain();
     expect_path(by_table, eu_pkg::OUTCOME_CORRECTED, eu_pkg::PATH_MS, 0);
 
-    // Below the threshold the first read is hard at offset 0. The case is
-    // about that offset, so it takes 12 flips, because 25 drawn flips once
-    // fell on a pattern that eu_bf and its model both fail to correct.
+    // Below the threshold the first read is hard at offset 0
     begin
       int     block = fresh_block();
-      eu_plan plans[$] = '{eu_media::flip_plan(12)};
+      eu_plan plans[$] = '{corrected_plan(12)};
       over_threshold(die, block, 4, 5, 0);
       env.program_random(die, block, 9, 1);
       env.media.add_plan(die, block, 9, 1, plans[0]);
@@ -456,7 +454,8 @@ class eu_test_sensing_error extends eu_test_soft_base;
     end
     begin
       eu_plan plans[$] = '{
-          eu_media::sensing_fault(heavy_plan(), FAULT_READ_ERROR, 2, 72), eu_media::flip_plan(20)
+          eu_media::sensing_fault(heavy_plan(), FAULT_READ_ERROR, 2, 72),
+          corrected_plan(20)
       };
       over_threshold_read(die + 1, plans, 1, 0, late);
       jobs.push_back(late);
@@ -511,7 +510,7 @@ class eu_test_sensing_error extends eu_test_soft_base;
 
     // A failed sensing does not hold back a bit-flipping success
     begin
-      eu_plan plans[$] = '{eu_media::sensing_fault(eu_media::flip_plan(30), FAULT_READ_ERROR, 1, 5)};
+      eu_plan plans[$] = '{eu_media::sensing_fault(corrected_plan(30), FAULT_READ_ERROR, 1, 5)};
       over_threshold_read(die + 6, plans, 0, 0, late);
     end
     env.drain();
@@ -538,7 +537,7 @@ class eu_test_soft_timing extends eu_test_soft_base;
     env.chan.data_flow.set(FLOW_RANDOM, 20);
     env.regs.set_bf_limits(40, 1);
     begin
-      eu_plan plans[$] = '{eu_media::flip_plan(15)};
+      eu_plan plans[$] = '{corrected_plan(15)};
       over_threshold_read(10, plans, 0, 0, fast);
     end
     begin

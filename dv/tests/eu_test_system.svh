@@ -299,7 +299,7 @@ class eu_test_reset extends eu_test;
 
     for (int i = 0; i < 24; i++) begin
       if (i % 4 == 0) begin
-        eu_plan plans[$] = '{eu_media::flip_plan(15)};
+        eu_plan plans[$] = '{corrected_plan(15)};
         after.push_back(scripted_read(i % 16, plans));
       end else begin
         after.push_back(clean_read(i % 16));
