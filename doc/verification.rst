@@ -315,17 +315,26 @@ CPU time. The runs were made before the change to ``rebuild_deadline_reuse``
 that section 5 gives, and on a form of ``backpressure`` that let any job end
 by its deadline.
 
-The other 37 top-level tests ran on seed 2 on the sources of commit 6a1ac86
-with ``SWEEP_SEEDS=2`` and ``SWEEP_ONLY`` set to their names, 35 on both
-builds and ``note_lost`` and ``gate_ladder`` on the small build, in 1,052 s
-of CPU time. Of the 72 runs, 70 passed and both runs of ``parity_errors``
-failed. Its 30-error plan on the parity columns was not corrected by
-``eu_bf``, which stopped on its stall rule with five of the errors left, and
-the job completed clean at Retry 1, as the model predicted. The test
-expected a correction at the Hard rung, which the specification does not
-promise for any error count. ``parity_errors`` now draws each plan again
-until the model corrects it, and it passes on seeds 1 and 2 on both builds.
-Of these 37 tests only ``upfront_room`` has also run on seed 3.
+The other 37 top-level tests ran on seeds 2 to 5 on the RTL of commit
+6a1ac86 with ``SWEEP_ONLY`` set to their names, 35 on both builds and
+``note_lost`` and ``gate_ladder`` on the small build, in 4,884 s of CPU time.
+Of the 288 runs, 285 passed. Both runs of ``parity_errors`` on seed 2 and
+``top_large_sensing_error_s5`` failed, each on a random flip plan of 30
+errors that the test expected ``eu_bf`` to correct. The model did not
+correct either plan (the decode stopped on its stall rule or at its limit of
+40 iterations with three to seven bits wrong), the job went on down the
+ladder as section 3.2 of the functional specification states, and the design
+agreed with the model. The specification promises no correction radius, so
+the tests were at fault. Every plan whose correction a test's own check
+needs is now drawn by ``corrected_plan`` of the test base class, which draws
+again until the model corrects the pattern under the limits in force. A
+first draw that the model corrects is kept, so the runs of ``make test``
+keep their stimulus (the seed-1 logs of the ten changed tests are the same
+as before on both builds). The ten changed tests (``parity_errors``,
+``soft``, ``upfront_soft``, ``sensing_error``, ``soft_timing``, ``reset``,
+``retry``, ``rebuild_stale_parity``, ``rebuild_odd`` and ``note_lost``)
+then ran on seeds 1 to 5, and 93 of the 95 runs passed. ``rebuild_odd``
+fails on seed 5 on both builds, with and without the change (section 5).
 
 ======================= ============ ============ =================================
 Test                    Large build  Small build  Result
@@ -2776,10 +2785,22 @@ today.
        test-seeds`` runs every top-level test on seeds 2 to 5, those five on
        both builds, outside CI (section 2.2). It has run the rebuild, patrol,
        random, backpressure and die-isolation tests on seed 2 at least, four
-       of them on all four seeds, and the other 37 tests on seed 2 only
+       of them on all four seeds, and the other 37 tests on seeds 2 to 5
        (section 2.2). In
        ``patrol_stop`` on seed 2 the stop left all four blocks unfinished on
        both builds, so the second pass had no finished block to skip.
+   * - Clean Retry 1 read in ``rebuild_odd``
+     - ``top_large_rebuild_odd_s5`` and ``top_small_rebuild_odd_s5`` (``make
+       test-seeds SWEEP_SEEDS=5 SWEEP_ONLY=rebuild_odd``) fail one check each,
+       "member on die 12 clean at Retry 1 from the rebuild pool", at cycle
+       27,888 on the large build and 40,681 on the small build. The member on
+       die 12 takes a heavy plan and then a clean plan, but a plan without
+       flips still reads the page of the die model at the read offset, and on
+       seed 5 that page has errors at offset -4. Its Retry 1 read therefore
+       takes the bit-flipping path (verdict DECODE) and is corrected. Every
+       scoreboard check passes and all three rebuilds are corrected, so the
+       design follows the specification and the check of the test assumes a
+       clean read that the seed does not give. The test has not been changed.
    * - Accumulator order in ``rebuild_deadline_reuse``
      - ``top_large_rebuild_deadline_reuse_s4`` (``make
        seed-top_large_rebuild_deadline_reuse_s4``) failed 5 checks in the

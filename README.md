@@ -264,9 +264,13 @@ with the figures (section 5, Known Issues).
   small build only. `make test-seeds` runs every top-level test on seeds 2
   to 5, those five on both builds, and has so far run the rebuild, patrol
   and random-traffic tests on seed 2 at least (84 of 85 runs passed) and
-  the other 37 tests on seed 2 only, where `parity_errors` expected a
-  correction that the model does not make and now draws its plans by the
+  the other 37 tests on seeds 2 to 5, where two tests expected
+  corrections that the model does not make and now draw such plans by the
   model.
+* `rebuild_odd` fails one check on seed 5 on both builds (outside CI),
+  because it expects a clean Retry 1 read of a member whose die-model page
+  has errors at that offset. The design and the model agree, and the test
+  has not been changed.
 * `rebuild_deadline_reuse` failed on the large build with seed 4, because
   it expected its rebuild parents to reach eu_xor in the order it requested
   them, which the seed's data can change. It now requests each parent once
