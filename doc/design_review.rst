@@ -718,13 +718,13 @@ or says that none exists yet.
        unit input changes no sooner than the 25 ps (functional
        specification, sections 13.1 and 13.6).
      - ``make pnr UNIT=eu_ms_unload``, ``UNIT=eu_rec_arb``,
-       ``UNIT=eu_patrol``, ``UNIT=eu_precheck LAYOUT_Z=64`` and
-       ``UNIT=eu_llr LAYOUT_Z=128`` pass with every port delay from the
-       reference sink (hold +5.0, +31.9, +28.3, +11.0 and +23.3 ps at BC). ``make synth UNIT=eu_top_small`` meets hold at
+       ``UNIT=eu_patrol``, ``UNIT=eu_xor``, ``UNIT=eu_precheck LAYOUT_Z=64``
+       and ``UNIT=eu_llr LAYOUT_Z=128`` pass with every port delay from the
+       reference sink (hold +5.0, +31.9, +28.3, +12.2, +11.0 and +23.3 ps at
+       BC). ``make synth UNIT=eu_top_small`` meets hold at
        every unit input and top output (+0.4 ps), and ``UNIT=eu_top_large``
        met it with an earlier form of the check (functional specification,
-       section 13.6). eu_xor meets at global route and has no detailed route
-       with these constraints.
+       section 13.6).
        With delays counted from the clock pin and a 50 ps latency floor,
        eu_ms_unload and eu_xor failed at the buffer limit of the hold repair
    * - R56

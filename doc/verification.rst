@@ -2915,9 +2915,9 @@ today.
        UNIT=...``), whole up to about 60,000 cells after synthesis and the
        lane units at a reduced circulant size. With the port delays counted
        from the reference sink (section 13.1 of the functional
-       specification), eu_ms_unload, eu_rec_arb, eu_patrol and eu_precheck at
-       Z = 64 and eu_llr at Z = 128 pass their summaries, and eu_xor meets at global route
-       with no detailed route run. eu_ingress at Z = 64 places every cell
+       specification), eu_ms_unload, eu_rec_arb, eu_patrol, eu_xor,
+       eu_precheck at Z = 64 and eu_llr at Z = 128 pass their summaries, and
+       ``make gate`` passes on each routed netlist. eu_ingress at Z = 64 places every cell
        with the placement reach of its unit setting, and failed setup by
        446.1 ps at WC after clock tree synthesis with delays counted from the
        clock pin, because its clock pin stood behind the macros. eu_rec

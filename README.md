@@ -183,14 +183,14 @@ run in which the port delays counted from the clock pin, and the unit has not
 yet been laid out again. The clock latency of each unit laid out with the
 present constraints, with that of its reference sink, is in
 `syn/clock_latency.txt`. The rows with figures were laid out on the tree of
-commit 2d8b22e (eu_ms_unload on 23e58c5), and later commits change no source
-of those units.
+commit 2d8b22e (eu_ms_unload on 23e58c5, eu_xor on 6a1ac86), and later
+commits change no source of those units.
 
 | Unit | Cells | Utilization | Setup WNS WC | Hold WNS WC | Setup WNS BC | Hold WNS BC | DRC | Routed nets | Summary | Measured by |
 |------|-------|-------------|--------------|-------------|--------------|-------------|-----|-------------|---------|-------------|
 | eu_rec_arb | 1,893 | 33.2 % | +368.8 | +39.7 | +729.4 | +31.9 | 0 | 2,053 of 2,053 | pass | `make pnr UNIT=eu_rec_arb` |
 | eu_patrol | 11,800 | 42.8 % | +93.7 | +39.3 | +591.8 | +28.3 | 0 | 13,274 of 13,274 | pass | `make pnr UNIT=eu_patrol` |
-| eu_xor | | | | | | | | | not complete: with the head group and ended flag from registers the run meets at global route (+98.3 ps setup at WC, no hold violation after 1,399 hold buffers), and the detailed route was not run | `make pnr UNIT=eu_xor` |
+| eu_xor | 41,427 | 42.3 % | +154.1 | +35.4 | +588.5 | +12.2 | 0 | 44,716 of 44,716 | pass | `make pnr UNIT=eu_xor` |
 | eu_rec | | | | | | | | | not complete: with the status outputs from registers the run meets at global route (+309.3 ps setup at WC, was -302.7 ps), and the detailed route was not run | `make pnr UNIT=eu_rec` |
 | eu_regs | | | | | | | | | not complete: the 28 % core of `syn/pnr.mk` reached global route (setup +1.28 ps at WC) and no detailed route has finished; every output now leaves a flop, and that design has not been laid out | `make pnr UNIT=eu_regs` |
 | eu_seq (64 jobs) | | | | | | | | | not run: 84,924 cells after synthesis with its arrays in flops, past the reach of one run; with the three arrays in macros it is 46,192 cells, and that design has not been laid out | `make pnr UNIT=eu_seq` |
@@ -214,9 +214,9 @@ with the figures (section 5, Known Issues).
 * Min-sum accuracy misses the target at sigma 0.478 (ratio 2.21), mostly
   because of the iteration limit of 20.
 * With the port delays from the reference sink eu_ms_unload, eu_rec_arb,
-  eu_patrol, eu_precheck (Z = 64) and eu_llr (Z = 128) have passed `make pnr`. eu_xor
-  meets at global route and its detailed route has not been run. The other
-  units have not been laid out with these constraints.
+  eu_patrol, eu_xor, eu_precheck (Z = 64) and eu_llr (Z = 128) have passed
+  `make pnr`. The other ten units have not been laid out with these
+  constraints.
 * The large build's hold was timed only on the RTL of commit 23e58c5 and
   with an earlier form of the check that could read an arrival one cell
   late, so its +5.6 ps is an upper bound. Its run needs about 15 GB.
