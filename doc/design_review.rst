@@ -629,10 +629,10 @@ or says that none exists yet.
      - ``make replay-rtl`` (17,742 checks, every expectation compared) and
        its planted fault on a copy (``make replay-rtl-dropped``, fails on
        the host beat it skips). On the netlists of the RTL of commit
-       9801ed4 ``make gate-top-x UNIT=eu_top_small`` passed (2,740 checks in
-       390 cycles) and ``make gate-top-data UNIT=eu_top_small`` passed (17,742
-       checks in 3,927 cycles), each with every expectation it replayed
-       compared and the same counts a kind as the RTL run
+       6a1ac86 ``make gate-top-x UNIT=eu_top_small`` passed (2,740 checks in
+       390 cycles) and ``make gate-top-data UNIT=eu_top_small`` passed (17,765
+       checks in 3,932 cycles), each with every expectation it replayed
+       compared
    * - R51
      - ``dv/gate/tb_gate_top.sv`` stood beside the replay bench as a second
        top gate bench with the same port list, and the unit gate benches

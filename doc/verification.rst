@@ -2273,9 +2273,9 @@ reach inside a netlist, so the whole-netlist runs have none of them. The
 scoreboard's expectations reach the replay through the case file.
 
 The runs of the following table were made on the shared 8-core build machine
-with other jobs beside them and with the present replay bench, the X run on
-the netlists of ``make synth UNIT=eu_top_small`` of the RTL of commit
-23e58c5 and the data run on those of commit 9801ed4. The build figures are
+with other jobs beside them and with the present replay bench, both on the
+netlists of ``make synth UNIT=eu_top_small`` of the RTL of commit 6a1ac86
+and the case file that ``gate_ladder`` writes on that tree. The build figures are
 those of ``make gate-top-x-build`` and ``make gate-top-data-build``, and the
 simulation figures those of ``make gate-top-x`` and ``make gate-top-data``.
 Wall time and peak memory are those of ``/usr/bin/time -v``.
@@ -2283,10 +2283,10 @@ Wall time and peak memory are those of ``/usr/bin/time -v``.
 ============================== ============== ============== ===============================
 Run                            Build          Simulation     Result
 ============================== ============== ============== ===============================
-``make gate-top-x``            4 min 4 s,     4 min 12 s,    2,740 passed, 0 failed,
-                               8.48 GB        2.53 GB        390 cycles, 1 job
-``make gate-top-data``         5 min 35 s,    2 h 34 min,    17,742 passed, 0 failed,
-                               8.11 GB        3.42 GB        3,927 cycles, 3 jobs
+``make gate-top-x``            5 min 12 s,    9 min 21 s,    2,740 passed, 0 failed,
+                               8.49 GB        2.53 GB        390 cycles, 1 job
+``make gate-top-data``         3 min 52 s,    1 h 59 min,    17,765 passed, 0 failed,
+                               8.12 GB        3.43 GB        3,932 cycles, 3 jobs
 ============================== ============== ============== ===============================
 
 The X run compared every expectation that it replayed, with the same counts
@@ -2295,13 +2295,8 @@ beats, one completion status, one descriptor, 24 APB read values, 31 PSLVERR
 values and four credits home, with 1,550 per-cycle checks. The data run
 compared every expectation of the ``gate_ladder`` case file (195 host beats,
 three completion statuses, four descriptors, 31 APB read values, 38 PSLVERR
-values, one poll and four credits home) and made 17,742 checks in 3,927
-cycles, exactly the counts of the same case file on the RTL (section 3.6.2).
-Its simulation took 2 h 34 min beside a detailed route and other builds,
-against 68 min 40 s for the earlier data run on a quieter machine, which was
-made on netlists from before the registered magnitudes of the check-node
-lane and with the bench before its start after reset was fixed (17,735
-checks in 3,927 cycles).
+values, one poll and four credits home) and made 17,765 checks in 3,932
+cycles. Its simulation ran beside a detailed route and the X run.
 
 An earlier version of the bench set its run flag on the falling edge that
 releases reset, and the read-data, host and record-memory neighbours woke on
@@ -2936,12 +2931,10 @@ today.
        and section 13.8 of the functional specification the runs and the
        size at which each unit is laid out.
    * - Gate-level top test
-     - ``make gate-top-x UNIT=eu_top_small`` passed on the netlists of the
-       RTL of commit 23e58c5, before the give-up of eu_seq and the record
-       taken pulse (2,740 checks in 390 cycles, every replayed expectation
-       compared), and ``make gate-top-data`` on those of commit 9801ed4
-       (17,742 checks in 3,927 cycles, the counts of the RTL run, section
-       3.6.1). The
+     - ``make gate-top-x UNIT=eu_top_small`` (2,740 checks in 390 cycles,
+       every replayed expectation compared) and ``make gate-top-data``
+       (17,765 checks in 3,932 cycles, every expectation of the case file
+       compared) passed on the netlists of the RTL of commit 6a1ac86. The
        runs use synthesis netlists without delays and carry no bound
        checker, and the X run covers the register setup and the clean
        codeword only. The large build has not run at gate level, where it

@@ -153,8 +153,8 @@ machine. Each names the make target that measured it.
 | Tests of `make test` in that run | 156 passed, 0 failed | all pass | `make test` |
 | Formal runs and mutants in that run | 36 formal runs passed, 28 mutants killed, 1 proved equivalent, 1 waived | no survivor, at most 2 waived | `make formal`, `make mutants` |
 | Top-level cases on both macro-model builds from random initial state, each from the seed of its test, RTL and testbench of commit 826da47 | 111 passed, 0 failed (60 small, 51 large) | all pass | `make test-macro-all` |
-| Small build netlist of the RTL of commit 23e58c5 (before the give-up of eu_seq and the record taken pulse) from X with the PDK flops, register setup and a clean codeword, every control output known every cycle after reset and every replayed expectation compared (Icarus compile 4 min 4 s at 8.48 GB, run 4 min 12 s at 2.53 GB) | pass, 2,740 checks, 390 cycles | pass | `make gate-top-x-build UNIT=eu_top_small`, `make gate-top-x UNIT=eu_top_small` |
-| Small build netlist of the RTL of commit 9801ed4, `gate_ladder` replay from seeded flop and macro values, every host beat and completion against the model and every expectation of the case file compared (Icarus compile 5 min 35 s at 8.11 GB, run 2 h 34 min at 3.42 GB beside a detailed route) | pass, 17,742 checks, 3,927 cycles | pass | `make gate-top-data-build UNIT=eu_top_small`, `make gate-top-data UNIT=eu_top_small` |
+| Small build netlist of the RTL of commit 6a1ac86 from X with the PDK flops, register setup and a clean codeword, every control output known every cycle after reset and every replayed expectation compared (Icarus compile 5 min 12 s at 8.49 GB, run 9 min 21 s at 2.53 GB beside the data run) | pass, 2,740 checks, 390 cycles | pass | `make gate-top-x-build UNIT=eu_top_small`, `make gate-top-x UNIT=eu_top_small` |
+| Small build netlist of the RTL of commit 6a1ac86, `gate_ladder` replay from seeded flop and macro values, every host beat and completion against the model and every expectation of the case file compared (Icarus compile 3 min 52 s at 8.12 GB, run 1 h 59 min at 3.43 GB beside a detailed route) | pass, 17,765 checks, 3,932 cycles | pass | `make gate-top-data-build UNIT=eu_top_small`, `make gate-top-data UNIT=eu_top_small` |
 
 Synthesis of every unit, the timing of both builds assembled from unit
 netlists and the reduced sizes used for layout are given in the functional
@@ -228,11 +228,9 @@ with the figures (section 5, Known Issues).
   flops through 19 cells while the launch clock arrives 320 ps late. The
   address must come from a register loaded one cycle ahead, which has not
   been done.
-* The gate-level X run of the small build passed on the netlists of the RTL
-  of commit 23e58c5 and the data run on those of commit 9801ed4. Neither has
-  been repeated on the give-up of eu_seq or the record taken pulse. They use
-  synthesis netlists without delays or bound checkers, and the large build
-  has not run at gate level.
+* The gate-level X and data runs of the small build use synthesis
+  netlists without delays or bound checkers, and the large build has not
+  run at gate level.
 * The decode cycle figures of eu_bf in the specification were read off the
   design, so the bench's cycle check holds eu_bf to its present timing only.
 * A rebuilt codeword failing its CRC guard is checked at unit level only,
