@@ -626,7 +626,7 @@ or says that none exists yet.
        (host beats, completion status, descriptors, APB read data, PSLVERR,
        polls, credits home), prints the counts given, replayed and compared
        and fails when an expectation was not compared.
-     - ``make replay-rtl`` (17,742 checks, every expectation compared) and
+     - ``make replay-rtl`` (17,765 checks, every expectation compared) and
        its planted fault on a copy (``make replay-rtl-dropped``, fails on
        the host beat it skips). On the netlists of the RTL of commit
        6a1ac86 ``make gate-top-x UNIT=eu_top_small`` passed (2,740 checks in

@@ -2296,7 +2296,8 @@ values and four credits home, with 1,550 per-cycle checks. The data run
 compared every expectation of the ``gate_ladder`` case file (195 host beats,
 three completion statuses, four descriptors, 31 APB read values, 38 PSLVERR
 values, one poll and four credits home) and made 17,765 checks in 3,932
-cycles. Its simulation ran beside a detailed route and the X run.
+cycles, exactly the counts of the same case file on the RTL (section 3.6.2).
+Its simulation ran beside a detailed route and the X run.
 
 An earlier version of the bench set its run flag on the falling edge that
 releases reset, and the read-data, host and record-memory neighbours woke on
@@ -2500,8 +2501,8 @@ Run                                Result
 ================================== ==================================================
 ``make replay-case``               408 passed, 0 failed. 43 steps, 4 reads with 6
                                    planes, 3 jobs
-``make replay-rtl``, data run      17,742 passed, 0 failed in 3,927 cycles. 276
-                                   expectations, 1,733 protocol and 15,733
+``make replay-rtl``, data run      17,765 passed, 0 failed in 3,932 cycles. 276
+                                   expectations, 1,733 protocol and 15,756
                                    per-cycle checks
 ``make replay-rtl``, X run         2,740 passed, 0 failed in 390 cycles (1 job). 126
                                    expectations, 1,064 protocol and 1,550
@@ -2518,9 +2519,8 @@ status
 ``make replay-rtl-corrupt``, read  Stops at the soft read's descriptor
 ================================== ==================================================
 
-The data and X totals are seven above the 17,735 and 2,733 of the bench before
-the counts, in the same cycles. The seven are the end checks of the kinds.
-The X run replays the register setup and the first job: 65 host beats, one
+The replay, data and X runs of this table were made on the tree of commit
+6a1ac86. The X run replays the register setup and the first job: 65 host beats, one
 status, one descriptor, 24 register reads with their PSLVERR, 7 writes and the
 4 credit checks.
 
