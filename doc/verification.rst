@@ -2519,8 +2519,9 @@ status
 ``make replay-rtl-corrupt``, read  Stops at the soft read's descriptor
 ================================== ==================================================
 
-The replay, data and X runs of this table were made on the tree of commit
-6a1ac86. The X run replays the register setup and the first job: 65 host beats, one
+The rows of ``make replay-case`` and ``make replay-rtl`` were made on the tree
+of commit 6a1ac86 and the deliberate runs on an earlier case file of the same
+test. The X run replays the register setup and the first job: 65 host beats, one
 status, one descriptor, 24 register reads with their PSLVERR, 7 writes and the
 4 credit checks.
 
