@@ -239,10 +239,10 @@ or says that none exists yet.
        no input-to-output pair on the sources of commit 6a1ac86 (functional
        specification, section 13.2), the ``bulk_share``, ``slice_pair`` and
        ``rec_arb`` proofs, and ``rec_unit`` with the order of every take
-       from a slice checked. ``make synth UNIT=eu_top_large`` (+34.4 ps,
+       from a slice checked. ``make synth UNIT=eu_top_large`` (+57.4 ps,
        worst path between units +1,270.4 ps) and ``make synth
-       UNIT=eu_top_small`` (+154.3 ps, +1,407.6 ps) with no failing
-       endpoint on the RTL of commit 9801ed4 (functional specification,
+       UNIT=eu_top_small`` (+154.3 ps, +1,401.1 ps) with no failing
+       endpoint on the RTL of commit 6a1ac86 (functional specification,
        section 13.6)
    * - R20
      - ``eu_rec`` missed by 160.2 ps on the acceptance decision, which drove
@@ -461,9 +461,9 @@ or says that none exists yet.
      - High
      - Release needs ``make synth`` of both builds with no negative setup
        slack, and a failing full-size path is fixed in the RTL.
-     - On the RTL of commit 9801ed4, which has the lane group copies of
+     - On the RTL of commit 6a1ac86, which has the lane group copies of
        R48 and the registered hand-over of R49, ``make synth
-       UNIT=eu_top_large`` meets at +34.4 ps (``req_valid`` port, 0 failing
+       UNIT=eu_top_large`` meets at +57.4 ps (``req_valid`` port, 0 failing
        endpoints) and ``make synth UNIT=eu_top_small`` at +154.3 ps
        (``enc_in_tvalid`` port, 0 failing endpoints) (functional
        specification, section 13.6)
@@ -593,8 +593,8 @@ or says that none exists yet.
        group (functional specification, section 13.5).
      - ``make test-ms_unit`` (bit-exact, 3,043 and 11,242 cycles as before)
        with checker assertions that every copy equals its field.
-       On the RTL of commit 9801ed4 ``make synth UNIT=eu_top_small`` meets
-       at +154.3 ps and ``make synth UNIT=eu_top_large`` at +34.4 ps, each
+       On the RTL of commit 6a1ac86 ``make synth UNIT=eu_top_small`` meets
+       at +154.3 ps and ``make synth UNIT=eu_top_large`` at +57.4 ps, each
        with no failing endpoint, and the worst path inside eu_ms meets by
        +493.2 ps (functional specification, section 13.6)
    * - R49
@@ -721,10 +721,9 @@ or says that none exists yet.
        ``UNIT=eu_patrol``, ``UNIT=eu_xor``, ``UNIT=eu_precheck LAYOUT_Z=64``
        and ``UNIT=eu_llr LAYOUT_Z=128`` pass with every port delay from the
        reference sink (hold +5.0, +31.9, +28.3, +12.2, +11.0 and +23.3 ps at
-       BC). ``make synth UNIT=eu_top_small`` meets hold at
-       every unit input and top output (+0.4 ps), and ``UNIT=eu_top_large``
-       met it with an earlier form of the check (functional specification,
-       section 13.6).
+       BC). ``make synth UNIT=eu_top_small`` and ``UNIT=eu_top_large`` meet
+       hold at every unit input and top output on the RTL of commit 6a1ac86
+       (+0.4 ps each, functional specification, section 13.6).
        With delays counted from the clock pin and a 50 ps latency floor,
        eu_ms_unload and eu_xor failed at the buffer limit of the hold repair
    * - R56

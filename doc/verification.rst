@@ -2737,21 +2737,15 @@ today.
        values, that of its own test seed.
    * - Timing of the assembled top
      - ``make synth UNIT=eu_top_large`` and ``UNIT=eu_top_small`` time each
-       build from out-of-context unit netlists and meet 2500 ps (+67.4 ps on
-       the RTL of commit 23e58c5 and +154.3 ps on that of commit 4737d50, no
-       failing endpoint). The run models no placement and no wire, no
+       build from out-of-context unit netlists and meet 2500 ps on the RTL of
+       commit 6a1ac86 (+57.4 ps and +154.3 ps, no failing endpoint). The run models no placement and no wire, no
        optimization crosses a unit boundary, and the reset is not timed.
        Hold is timed at the fast corner with ideal clocks as the earliest
        change at every unit input against the 25 ps input minimum, which
        assumes that the top clock tree brings the reference sinks of all
        units to one time, and it does not time the slow corner or the links
-       between the engines of eu_ms. The small build meets hold (+0.4 ps,
-       section 13.6 of the functional specification). The large build met
-       it on the RTL of commit 23e58c5 with an earlier form of the check that
-       could read the arrival of a unit input one cell late, so its +5.6 ps
-       is an upper bound, and it has not been timed with the present check
-       or on the RTL with the give-up of eu_seq, the record taken pulse and
-       the registered head group of eu_xor.
+       between the engines of eu_ms. Both builds meet hold (+0.4 ps each,
+       section 13.6 of the functional specification).
    * - Record port slice order
      - The two record port slices of ``eu_rec`` keep the handshake order of
        both ports. A head that has two older operations of the other port

@@ -145,10 +145,10 @@ machine. Each names the make target that measured it.
 | Deadline bound, worst wait of a host read behind patrol sensings (large and small) | 1 sensing | at most 1 | `make test-top_large_deadline_bound`, `make test-top_small_deadline_bound` |
 | Min-sum frame error rate against floating sum-product, sigma 0.476 and 0.478, 2,000 codewords each on seeds 103 and 104 that no screening saw, log-sum check node, layers in the most-shared order (reference model, bit-exact to eu_ms in `make test-ms_unit`), table 15/4, offset 0 | 0.0455 against 0.0240, 0.1205 against 0.0545 (ratios 1.90 and 2.21) | at most 2 x | `make accuracy` |
 | RTL line and branch coverage merged over every `make test` run of both builds, after the listed exclusions | 95.0 % of lines (2,105 of 2,216), 97.8 % of branches (1,342 of 1,372) | 90 % each | `make coverage` |
-| Large build assembled from its unit netlists of the RTL of commit 23e58c5 (before the give-up of eu_seq, the record taken pulse and the registered head group of eu_xor), slow corner, 2500 ps, 1500 ps port delays, worst setup slack and failing endpoints | +67.4 ps (`req_valid` port to a job table register), 0 | 0 or more | `make synth UNIT=eu_top_large` |
-| Small build assembled from its unit netlists of the tree of commit 1aafa41, the same constraints | +154.3 ps (`enc_in_tvalid` port to a staging macro), 0 | 0 or more | `make synth UNIT=eu_top_small` |
-| Small build of the tree of commit 1aafa41, fast corner, ideal clock at every unit sink, earliest change at every unit input against the 25 ps input minimum and hold to the top outputs, worst hold slack and failing pins | +0.4 ps (`req_tag` port to eu_seq), 0 of 17,066 unit input pins and 1,425 top outputs | 0 or more | `make synth UNIT=eu_top_small` |
-| Large build of the RTL of commit 23e58c5, the same hold run with the earlier check, which could read an arrival one cell late | +5.6 ps (`enc_in_tvalid` port to eu_enc), 0 of 22,781 unit input pins and 1,425 top outputs | 0 or more | `make synth UNIT=eu_top_large` |
+| Large build assembled from its unit netlists of the RTL of commit 6a1ac86, slow corner, 2500 ps, 1500 ps port delays, worst setup slack and failing endpoints | +57.4 ps (`req_valid` port to a job table register), 0 | 0 or more | `make synth UNIT=eu_top_large` |
+| Small build assembled from its unit netlists of the RTL of commit 6a1ac86, the same constraints | +154.3 ps (`enc_in_tvalid` port to a staging macro), 0 | 0 or more | `make synth UNIT=eu_top_small` |
+| Small build of the RTL of commit 6a1ac86, fast corner, ideal clock at every unit sink, earliest change at every unit input against the 25 ps input minimum and hold to the top outputs, worst hold slack and failing pins | +0.4 ps (`req_tag` port to eu_seq), 0 of 17,066 unit input pins and 1,425 top outputs | 0 or more | `make synth UNIT=eu_top_small` |
+| Large build of the RTL of commit 6a1ac86, the same hold run | +0.4 ps (`req_tag` port to eu_seq), 0 of 22,779 unit input pins and 1,425 top outputs | 0 or more | `make synth UNIT=eu_top_large` |
 | `bash .ci/run` in a fresh clone of commit 6595890 with an empty HOME and CI=true, 8 cores, beside the detailed route of one unit (11 min 47 s for commit f625937 with no other job) | 20 min 46 s wall | 30 min | `bash .ci/run` |
 | Tests of `make test` in that run | 156 passed, 0 failed | all pass | `make test` |
 | Formal runs and mutants in that run | 36 formal runs passed, 28 mutants killed, 1 proved equivalent, 1 waived | no survivor, at most 2 waived | `make formal`, `make mutants` |
@@ -217,9 +217,6 @@ with the figures (section 5, Known Issues).
   eu_patrol, eu_xor, eu_precheck (Z = 64) and eu_llr (Z = 128) have passed
   `make pnr`. The other ten units have not been laid out with these
   constraints.
-* The large build's hold was timed only on the RTL of commit 23e58c5 and
-  with an earlier form of the check that could read an arrival one cell
-  late, so its +5.6 ps is an upper bound. Its run needs about 15 GB.
 * eu_ingress at Z = 64 failed setup by 446.1 ps at WC after clock
   tree synthesis with its pins behind the macros. Its pins are now kept off
   those edges, and the timing of that floorplan is not yet known.
