@@ -220,11 +220,12 @@ with the figures (section 5, Known Issues).
 * eu_ingress at Z = 64 failed setup by 446.1 ps at WC after clock
   tree synthesis with its pins behind the macros. Its pins are now kept off
   those edges, and the timing of that floorplan is not yet known.
-* eu_ms_write fails layout at Z = 64 on its present design, by 133.9 ps of
-  setup at global route on the output `msg_raddr`, which is formed from its
-  flops through 19 cells while the launch clock arrives 320 ps late. The
-  address must come from a register loaded one cycle ahead, which has not
-  been done.
+* eu_ms_write failed layout at Z = 64 on its present design with the
+  earlier port delays, by 133.9 ps of setup at global route on the output
+  `msg_raddr`, which is formed from its flops through 19 cells while the
+  launch clock arrived 320 ps after the clock pin. With the port delays now
+  counted from the reference sink that latency no longer comes out of the
+  output budget, and the unit has not been laid out again.
 * The gate-level X and data runs of the small build use synthesis
   netlists without delays or bound checkers, and the large build has not
   run at gate level.
