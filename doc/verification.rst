@@ -2838,8 +2838,13 @@ today.
        and the mutants 707 s, at 5,284 s of CPU. The run of commit 6595890
        passed in 1,246 s beside the detailed route of one unit, with 568 s
        of elaboration, 1,194 s of ``make test`` and 1,246 s of mutants at
-       6,244 s of CPU. The time therefore depends
-       strongly on the load of the machine. A machine with two
+       6,244 s of CPU. The run of commit 8953571, with no other job on the
+       machine, passed in 1,659 s (27 min 39 s), with 601 s of elaboration,
+       1,563 s of ``make test`` and 1,650 s of mutants at 12,282 s of CPU,
+       more than twice the CPU time of the run of commit 6595890 for the
+       same tests, mutants and proofs. The cause of that difference has not
+       been found. The time therefore depends strongly on the machine and
+       its load. A machine with two
        cores will take far longer, and the 120-minute limit of CI has not
        been tried there.
    * - Decode cycle figures of ``eu_bf``

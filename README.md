@@ -144,12 +144,12 @@ machine. Each names the make target that measured it.
 | Deadline bound, random traffic through every rung with patrol running and the host at 90 % acceptance, DEADLINE_GUARD 20 us, worst margin before the deadline (large, small) | 18.44 us, 18.92 us | 0 or more | `make test-top_large_deadline_bound`, `make test-top_small_deadline_bound` |
 | Deadline bound, worst wait of a host read behind patrol sensings (large and small) | 1 sensing | at most 1 | `make test-top_large_deadline_bound`, `make test-top_small_deadline_bound` |
 | Min-sum frame error rate against floating sum-product, sigma 0.476 and 0.478, 2,000 codewords each on seeds 103 and 104 that no screening saw, log-sum check node, layers in the most-shared order (reference model, bit-exact to eu_ms in `make test-ms_unit`), table 15/4, offset 0 | 0.0455 against 0.0240, 0.1205 against 0.0545 (ratios 1.90 and 2.21) | at most 2 x | `make accuracy` |
-| RTL line and branch coverage merged over every `make test` run of both builds, after the listed exclusions | 95.0 % of lines (2,105 of 2,216), 97.8 % of branches (1,342 of 1,372) | 90 % each | `make coverage` |
+| RTL line and branch coverage merged over every `make test` run of both builds, after the listed exclusions | 95.0 % of lines (2,115 of 2,226), 97.8 % of branches (1,352 of 1,382) | 90 % each | `make coverage` |
 | Large build assembled from its unit netlists of the RTL of commit 6a1ac86, slow corner, 2500 ps, 1500 ps port delays, worst setup slack and failing endpoints | +57.4 ps (`req_valid` port to a job table register), 0 | 0 or more | `make synth UNIT=eu_top_large` |
 | Small build assembled from its unit netlists of the RTL of commit 6a1ac86, the same constraints | +154.3 ps (`enc_in_tvalid` port to a staging macro), 0 | 0 or more | `make synth UNIT=eu_top_small` |
 | Small build of the RTL of commit 6a1ac86, fast corner, ideal clock at every unit sink, earliest change at every unit input against the 25 ps input minimum and hold to the top outputs, worst hold slack and failing pins | +0.4 ps (`req_tag` port to eu_seq), 0 of 17,066 unit input pins and 1,425 top outputs | 0 or more | `make synth UNIT=eu_top_small` |
 | Large build of the RTL of commit 6a1ac86, the same hold run | +0.4 ps (`req_tag` port to eu_seq), 0 of 22,779 unit input pins and 1,425 top outputs | 0 or more | `make synth UNIT=eu_top_large` |
-| `bash .ci/run` in a fresh clone of commit 6595890 with an empty HOME and CI=true, 8 cores, beside the detailed route of one unit (11 min 47 s for commit f625937 with no other job) | 20 min 46 s wall | 30 min | `bash .ci/run` |
+| `bash .ci/run` in a fresh clone of commit 8953571 with an empty HOME and CI=true, 8 cores, no other job (11 min 47 s for commit f625937) | 27 min 39 s wall | 30 min | `bash .ci/run` |
 | Tests of `make test` in that run | 156 passed, 0 failed | all pass | `make test` |
 | Formal runs and mutants in that run | 36 formal runs passed, 28 mutants killed, 1 proved equivalent, 1 waived | no survivor, at most 2 waived | `make formal`, `make mutants` |
 | Top-level cases on both macro-model builds from random initial state, each from the seed of its test, RTL and testbench of commit 826da47 | 111 passed, 0 failed (60 small, 51 large) | all pass | `make test-macro-all` |
@@ -233,10 +233,11 @@ with the figures (section 5, Known Issues).
   design, so the bench's cycle check holds eu_bf to its present timing only.
 * A rebuilt codeword failing its CRC guard is checked at unit level only,
   because no stimulus at the ports reaches that event.
-* The fresh-clone CI run of commit f625937 passed in 11 min 47 s on an
-  otherwise idle machine and that of commit 6595890 in 20 min 46 s beside a
-  detailed route, while the CI run of commit 955f508 took 31 min 18 s, so the
-  time depends strongly on the load of the machine.
+* The fresh-clone CI run of commit f625937 passed in 11 min 47 s and that
+  of commit 8953571 in 27 min 39 s, both with no other job, and that of
+  commit 955f508 took 31 min 18 s. The time varies widely between runs and
+  machines, and `make mutants` set the wall time of the last run (1,650 s),
+  so the 30-minute aim has little margin.
 * Mutant m12 is waived, and m04 is proved equivalent only for a well-formed
   result stream.
 * An ended job's eu_ms decode runs up to one more iteration and eu_llr still
