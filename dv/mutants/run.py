@@ -309,7 +309,10 @@ def check_judge():
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--build", default="build")
-    parser.add_argument("--only", default="")
+    parser.add_argument("--only", default="",
+                        help="comma-separated mutant ids, every row by default")
+    parser.add_argument("--test", default="",
+                        help="run the chosen rows against this test instead of their own")
     parser.add_argument("--jobs", type=int, default=max(1, (os.cpu_count() or 2) // 2))
     parser.add_argument("--beside-test", action="store_true",
                         help="take each baseline from a make test started beside this run")
@@ -323,7 +326,15 @@ def main():
     rows = read_table()
     if args.only:
         wanted = set(args.only.split(","))
+        missing = wanted - {row["id"] for row in rows}
+        if missing:
+            raise SystemExit("mutants: no row %s in the table" % ", ".join(sorted(missing)))
         rows = [row for row in rows if row["id"] in wanted]
+    if args.test:
+        if not args.only:
+            raise SystemExit("mutants: --test needs --only")
+        for row in rows:
+            row["test"] = args.test
     build = os.path.join(ROOT, args.build) if not os.path.isabs(args.build) else args.build
     out = os.path.join(build, "mutants")
     os.makedirs(out, exist_ok=True)
