@@ -30,6 +30,13 @@ module tb_bf_array #(
   localparam int GROW_CANDIDATES = 48;
   localparam int GROW_STARTS = 8;
 
+  // Configuration changes during decodes
+  localparam int     CHANGE_LIMIT      = 12;
+  localparam int     CHANGE_TRIES      = 200;
+  localparam int     STALL_FIRST       = 6;
+  localparam longint CHANGE_AFTER      = 16;
+  localparam longint CHANGE_STEPS_LEFT = 256;
+
   // One decode, stimulus and predicted result
   class bf_item;
     int     job;
@@ -46,6 +53,17 @@ module tb_bf_array #(
     eu_cw_t decisions;
     bit     released;
     bit     keep;
+    bit     header_as_model;
+  endclass
+
+  // Decodes started under one configuration and dispatched after its change
+  class bf_phase;
+    string    name;
+    eu_ref_bf old_settings;
+    eu_ref_bf new_settings;
+    bf_item   started [$];
+    bf_item   later   [$];
+    int       wanted;
   endclass
 
   // Traffic settings of one case
@@ -61,6 +79,7 @@ module tb_bf_array #(
     int     bases;
     real    average;
     int     errors;
+    bf_phase phases   [$];
   endclass
 
   // Hard planes of the slot store
@@ -330,6 +349,104 @@ module tb_bf_array #(
       return bound > largest ? largest : bound;
     endfunction
 
+    // Reset values with the stall rule off and a short limit
+    function eu_ref_bf change_base();
+      eu_ref_bf settings = new();
+      settings.max_iter     = CHANGE_LIMIT;
+      settings.stall_limit  = 0;
+      settings.weight_bound = '{fit_weight(32), fit_weight(256), fit_weight(1024)};
+      return settings;
+    endfunction
+
+    // Decode of one codeword from its start under the given settings
+    function bf_item decode_under(eu_ref_bf settings, const ref eu_cw_t hard, input string kind,
+                                  input int errors);
+      model.set_cfg(settings.get_cfg());
+      return predict(hard, kind, errors);
+    endfunction
+
+    // An iteration from STALL_FIRST on that sets no new lowest weight, early
+    // enough for a stall limit of 1 to end the decode before its limit
+    function bit late_no_gain();
+      int lowest = model.loaded_weight;
+      for (int i = 0; i <= model.max_iter - 2; i++) begin
+        if (i >= STALL_FIRST && model.iter_weight[i] >= lowest) return 1'b1;
+        if (model.iter_weight[i] < lowest) lowest = model.iter_weight[i];
+      end
+      return 1'b0;
+    endfunction
+
+    // Each phase changes one field group, on codewords that decode differently
+    // under the two settings. Thresholds of 7, and level 0 under bounds no
+    // syndrome reaches, flip nothing until the limit, and the new settings
+    // correct the word. The stall and limit phases take words that fail at
+    // their limit.
+    function bf_phase change_phase(int group, int count);
+      bf_phase phase   = new();
+      int      highest = (1 << WEIGHT_W) - 1;
+      int      low;
+      int      high;
+      phase.old_settings = change_base();
+      phase.new_settings = change_base();
+      phase.wanted       = count;
+      case (group)
+        0: begin
+          phase.name                = "thresholds";
+          phase.old_settings.thresh = '{'{7, 7, 7}, '{7, 7, 7}, '{7, 7, 7}, '{7, 7, 7}};
+          low                       = 20;
+          high                      = 40;
+        end
+        1: begin
+          phase.name                      = "weight bounds";
+          phase.old_settings.thresh[0]    = '{7, 7, 7};
+          phase.new_settings.thresh[0]    = '{7, 7, 7};
+          phase.old_settings.weight_bound = '{highest, highest, highest};
+          phase.new_settings.weight_bound = '{0, 0, 0};
+          low                             = 20;
+          high                            = 40;
+        end
+        2: begin
+          phase.name                     = "stall limit";
+          phase.new_settings.stall_limit = 1;
+          low                            = 250;
+          high                           = 400;
+        end
+        default: begin
+          phase.name                  = "iteration limit";
+          phase.old_settings.max_iter = 40;
+          phase.new_settings.max_iter = 10;
+          low                         = 250;
+          high                        = 400;
+        end
+      endcase
+
+      for (int tries = 0; tries < CHANGE_TRIES; tries++) begin
+        eu_cw_t cw;
+        bf_item first;
+        bf_item second;
+        bit     differs;
+        int     errors = $urandom_range(high, low);
+        bit     late;
+        if (phase.started.size() == count && phase.later.size() == count) break;
+        random_codeword(cw);
+        add_errors(cw, errors, 0, N_BITS - 1);
+        first  = decode_under(phase.old_settings, cw, {phase.name, ", started before the change"},
+                              errors);
+        late   = late_no_gain();
+        second = decode_under(phase.new_settings, cw,
+                              {phase.name, ", dispatched after the change"}, errors);
+        case (group)
+          0, 1:    differs = first.at_limit && !first.ok && second.ok && second.iterations <= 3;
+          2:       differs = first.at_limit && !first.ok && late && !second.at_limit;
+          default: differs = first.at_limit && !first.ok && first.iterations == 40;
+        endcase
+        if (!differs) continue;
+        if (phase.started.size() < count) phase.started.push_back(first);
+        else phase.later.push_back(second);
+      end
+      return phase;
+    endfunction
+
     function void reset_config();
       model.max_iter     = 40;
       model.stall_limit  = 4;
@@ -435,6 +552,14 @@ module tb_bf_array #(
           model.max_iter    = BIMODAL_HIGH;
           model.stall_limit = 0;
           next.bases        = bimodal(next.items, BIMODAL_EACH);
+        end
+        14: begin
+          // One decode at a time, then one on every instance
+          next.name = "config change";
+          for (int group = 0; group < 4; group++) begin
+            next.phases.push_back(change_phase(group, 1));
+            if (num_bf > 1) next.phases.push_back(change_phase(group, num_bf));
+          end
         end
         default: return null;
       endcase
@@ -702,6 +827,9 @@ module tb_bf_array #(
               check(1'b0, $sformatf("result header for job %0d that is not decoding", job));
             end else begin
               bf_item item = outstanding[job];
+              item.header_as_model = res_bus.ok == item.ok &&
+                  int'(res_bus.iterations) == item.iterations &&
+                  int'(res_bus.corrected) == item.corrected;
               check(res_bus.path == PATH_BF, $sformatf("job %0d path %0d", job, res_bus.path));
               if (item.keep) begin
                 check(!item.released && slot_held[item.slot], $sformatf(
@@ -926,6 +1054,139 @@ module tb_bf_array #(
   endtask
 
   // ---------------------------------------------------------------------------
+  // Configuration changes during decodes
+  // ---------------------------------------------------------------------------
+  // One dispatch, with valid dropped once it is taken
+  task automatic send(input bf_item item, input string name);
+    longint waited = cycle;
+    while (free_slots.size() == 0) begin
+      @(posedge clk);
+      stall_check(name, "free slot", waited);
+    end
+    item.slot = free_slots.pop_front();
+    item.job  = take_job();
+    store.fill(item.slot, item.hard);
+    slot_read[item.slot] = '0;
+    slot_job[item.slot]  = item.job;
+    slot_keep[item.slot] = item.keep;
+    slot_held[item.slot] <= 1'b1;
+    outstanding[item.job] = item;
+    tb_bf_timing_pkg::steps[item.job]    = item.steps;
+    tb_bf_timing_pkg::at_limit[item.job] = item.at_limit;
+    tb_bf_timing_pkg::loaded_at.delete(item.job);
+    tb_bf_timing_pkg::started_by.delete(item.job);
+
+    dispatch_bus.valid <= 1'b1;
+    dispatch_bus.job   <= JOB_W'(item.job);
+    dispatch_bus.slot  <= SLOT_W'(item.slot);
+    dispatch_bus.keep  <= item.keep;
+    waited = cycle;
+    do begin
+      @(posedge clk);
+      stall_check(name, "dispatch ready", waited);
+    end while (!dispatch_bus.ready);
+    dispatch_bus.valid <= 1'b0;
+    @(posedge clk);
+  endtask
+
+  // A decode has started by the cycle its instance monitor gives, because its
+  // header is due t steps after that cycle and the core runs a step a cycle.
+  // It cannot take its first step before its last beat has arrived, so its
+  // last step is at its load cycle + t or later. The change is placed
+  // CHANGE_AFTER cycles after the latest start of the old decodes and must
+  // leave each of them CHANGE_STEPS_LEFT steps and its result still to come.
+  // Decodes dispatched after the change start after it.
+  task automatic run_phase(input bf_phase phase, input string name);
+    string  title = $sformatf("%s, %s, %0d at a time", name, phase.name, phase.wanted);
+    int     total = phase.started.size() + phase.later.size();
+    longint waited;
+    longint latest;
+    longint changed;
+    longint left;
+    bit     loaded;
+    int     as_model[2] = '{0, 0};
+
+    check(phase.started.size() == phase.wanted && phase.later.size() == phase.wanted, $sformatf(
+          "%s: %0d and %0d of %0d codewords found", title, phase.started.size(),
+          phase.later.size(), phase.wanted));
+    check(fits_fields(phase.old_settings) && fits_fields(phase.new_settings), $sformatf(
+          "%s: settings fit the configuration fields", title));
+
+    // Old settings while every instance is idle
+    cfg <= phase.old_settings.get_cfg();
+    tb_bf_timing_pkg::checked = 0;
+    repeat (4) @(posedge clk);
+    foreach (phase.started[n]) send(phase.started[n], title);
+
+    // Every old decode loaded
+    waited = cycle;
+    do begin
+      @(posedge clk);
+      stall_check(title, "load of the old decodes", waited);
+      loaded = 1'b1;
+      latest = 0;
+      foreach (phase.started[n]) begin
+        int job = phase.started[n].job;
+        if (!tb_bf_timing_pkg::started_by.exists(job)) loaded = 1'b0;
+        else if (tb_bf_timing_pkg::started_by[job] > latest)
+          latest = tb_bf_timing_pkg::started_by[job];
+      end
+    end while (!loaded);
+    while (cycle < latest + CHANGE_AFTER) @(posedge clk);
+
+    // Change and its place in every old decode
+    cfg <= phase.new_settings.get_cfg();
+    changed = cycle;
+    left    = -1;
+    foreach (phase.started[n]) begin
+      bf_item item = phase.started[n];
+      longint start_by = tb_bf_timing_pkg::started_by[item.job];
+      longint last_step = tb_bf_timing_pkg::loaded_at[item.job] + longint'(item.steps);
+      check(outstanding.exists(item.job) && changed + CHANGE_STEPS_LEFT <= last_step, $sformatf(
+            "%s: change at cycle %0d inside job %0d, started by %0d, steps until %0d", title,
+            changed, item.job, start_by, last_step));
+      if (left < 0 || last_step - changed < left) left = last_step - changed;
+    end
+
+    foreach (phase.later[n]) send(phase.later[n], title);
+
+    waited = cycle;
+    while (outstanding.size() != 0) begin
+      @(posedge clk);
+      stall_check(title, "results", waited);
+    end
+    repeat (20) @(posedge clk);
+    check(free_slots.size() == SLOTS, $sformatf(
+          "%s: %0d slots not released", title, SLOTS - free_slots.size()));
+    check(tb_bf_timing_pkg::checked == total, $sformatf(
+          "%s: cycles of %0d of %0d decodes checked", title, tb_bf_timing_pkg::checked, total));
+    fold_timing();
+    foreach (phase.started[n]) as_model[0] += phase.started[n].header_as_model;
+    foreach (phase.later[n]) as_model[1] += phase.later[n].header_as_model;
+    $display("%s", $sformatf(
+             {
+               "case %s: change %0d cycles after the latest start, %0d steps or more left,",
+               " headers as the model %0d of %0d before and %0d of %0d after, %0d failed so far"
+             },
+             title,
+             changed - latest,
+             left,
+             as_model[0],
+             phase.started.size(),
+             as_model[1],
+             phase.later.size(),
+             failed
+             ));
+  endtask
+
+  task automatic run_changes(input bf_case next);
+    gnt_pct      = 100;
+    ready_pct    = 100;
+    ready_stalls = 1'b0;
+    foreach (next.phases[n]) run_phase(next.phases[n], next.name);
+  endtask
+
+  // ---------------------------------------------------------------------------
   // Main
   // ---------------------------------------------------------------------------
   initial begin
@@ -988,6 +1249,7 @@ module tb_bf_array #(
         check(kept != 0 && kept != next.items.size(), "keep mixed case holds both kinds");
       end
       if (next.items.size() != 0) run_case(next);
+      if (next.phases.size() != 0) run_changes(next);
     end
 
     // Every instance must have decodes checked at their own figure

@@ -52,6 +52,8 @@ module tb_bf_timing
                               "instance %0d loaded job %0d with no model decode", index, job));
       return;
     end
+    tb_bf_timing_pkg::loaded_at[job]  = cycle;
+    tb_bf_timing_pkg::started_by[job] = start;
     run = tb_bf_timing_pkg::steps[job];
     if (tb_bf_timing_pkg::at_limit[job]) run += LIMIT_WAIT;
     due[job] = start + run;

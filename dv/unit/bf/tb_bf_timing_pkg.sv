@@ -11,6 +11,10 @@ package tb_bf_timing_pkg;
   int steps      [int];
   bit at_limit   [int];
 
+  // Last beat at the instance and latest start of each job
+  longint loaded_at  [int];
+  longint started_by [int];
+
   // Results, folded into the bench counts after each case
   int passed;
   int failed;
