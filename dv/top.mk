@@ -85,6 +85,9 @@ TOP_CASES += soft_room
 # A clean read behind a sensed up-front read while the soft slots wait for eu_ms:
 # 28 s and 9 s
 TOP_CASES += upfront_room
+# Decoder register writes during an eu_bf decode, one phase for each group:
+# 11 s and 5 s
+TOP_CASES += bf_config_start
 
 # Small build only: rebuild_odd_s2 25 s, patrol_preempt_s2 22 s,
 # rebuild_member_sensings 10 s, rebuild_member_ms 13 s, rebuild_group_write 21 s,

@@ -22,6 +22,8 @@ class eu_regs_agent;
   localparam int ERASED_ZEROS = 'h020C;
   localparam int RETRY_TABLE = 'h0220;
   localparam int BF_LIMITS = 'h0300;
+  localparam int BF_BOUND0 = 'h0304;
+  localparam int BF_THRESH0 = 'h0310;
   localparam int MS_LIMITS = 'h0320;
   localparam int TICK_PRESCALE = 'h0400;
   localparam int DEADLINE_DEFAULT = 'h0404;
@@ -132,6 +134,17 @@ class eu_regs_agent;
     apb.write(BF_LIMITS, {18'd0, 6'(stall_limit), 2'd0, 6'(max_iter)});
     cfg.bf.max_iter    = max_iter;
     cfg.bf.stall_limit = stall_limit;
+  endtask
+
+  task set_bf_bound(int index, int weight);
+    apb.write(BF_BOUND0 + 4 * index, {19'd0, 13'(weight)});
+    cfg.bf.weight_bound[index] = weight & 'h1FFF;
+  endtask
+
+  // Thresholds of one level, by column class
+  task set_bf_thresh(int level, int class0, int class1, int class2);
+    apb.write(BF_THRESH0 + 4 * level, {13'd0, 3'(class2), 5'd0, 3'(class1), 5'd0, 3'(class0)});
+    cfg.bf.thresh[level] = '{class0 & 7, class1 & 7, class2 & 7};
   endtask
 
   task set_retry_count(int count);

@@ -27,6 +27,7 @@ package eu_tests_pkg;
   `include "eu_test_reset_every_rung.svh"
   `include "eu_test_soft_room.svh"
   `include "eu_test_upfront_room.svh"
+  `include "eu_test_bf_config.svh"
 
   function automatic eu_test make_test(string name, eu_env env);
     eu_test_smoke            smoke;
@@ -57,6 +58,7 @@ package eu_tests_pkg;
     eu_test_soft_rate        soft_rate;
     eu_test_soft_room        soft_room;
     eu_test_upfront_room     upfront_room;
+    eu_test_bf_config_start  bf_config_start;
     eu_test_record_wb_wait      record_wb_wait;
     eu_test_record_flush_merge  record_flush_merge;
     eu_test_record_refetch_err  record_refetch_err;
@@ -206,6 +208,10 @@ package eu_tests_pkg;
       "upfront_room": begin
         upfront_room = new(env);
         return upfront_room;
+      end
+      "bf_config_start": begin
+        bf_config_start = new(env);
+        return bf_config_start;
       end
       "record_wb_wait": begin
         record_wb_wait = new(env);
