@@ -55,7 +55,7 @@ Target            What it runs
 ``make test``     The code-table checks, every unit test and every top-level test
 ``make coverage`` The merged coverage of the ``make test`` runs against its
                   limits (section 2.1)
-``make mutants``  The 30 mutants of section 3.5, each against its test
+``make mutants``  The 31 mutants of section 3.5, each against its test
 ``make elab``     Yosys ``read_slang`` on both builds, with no latch and no
                   problem reported by ``check -assert``
 ``make formal``   The SymbiYosys proofs and cover runs of section 3.4
@@ -399,7 +399,9 @@ bf_array_single     One eu_bf against the model, bit for bit, with backpressure,
                     every returned beat at its instance a cycle after the array port
 bf_array            Four eu_bf instances against the model, bit for bit, with and
                     without the dispatch keep bit, the cycles of every decode, and
-                    every returned beat at its instance a cycle after the array port
+                    every returned beat at its instance a cycle after the array port.
+                    Both eu_bf benches end with configuration changes during
+                    decodes (below)
 ms_unit             One eu_ms against the model, bit for bit, over noise sweeps, offsets
                     0 to 3, iteration limits 0, 1, 7, 20 and 63, errors in columns
                     shared two layers back and in columns of three layers in a row,
@@ -589,6 +591,23 @@ check of the eu_bf bench (``tb_bf_timing``, bound to the ports of every eu_bf
 instance), which compares the cycle of every result header with the figures
 of section 6.7 of the functional specification.
 
+The last case of both eu_bf benches changes the decoder configuration while
+decodes run, one field group a phase: the thresholds (all 7 before, the reset
+values after), the weight bounds (13-bit maximum before, zero after, with the
+level 0 thresholds at 7), the stall limit (0 before, 1 after) and the
+iteration limit (40 before, 10 after). Each phase dispatches one decode, and
+on the four-instance bench also one on every instance, under the old
+settings, changes ``cfg`` 16 cycles after the latest cycle by which the
+decodes have started, then dispatches as many decodes under the new
+settings. A decode has started by the cycle from which its header is due t
+steps later (section 6.7), and it cannot take its last step before its last
+beat has arrived plus t cycles. The phase fails unless every old decode has
+at least 256 steps and its result still to come at the change. Every result
+is checked against the model under the settings in force at its decode start
+(section 6.5), and the codewords are drawn so that the two settings give
+different results. The case runs in about 3.5 s in ``bf_array`` and 0.6 s in
+``bf_array_single``.
+
 A model that drives the inverse of its last beat outside the rvalid cycle was
 tried. ``xor_unit``, ``bf_array``, ``llr_smoke`` and ``out_smoke`` passed with
 it, but ``bf_array_single`` changed its stimulus from its second case on. The
@@ -761,6 +780,14 @@ upfront_room        A clean read of a die whose up-front read ends its sensings
                     design that sends each failed first read there, done within
                     an allowance of a clean read of an idle die sent with it,
                     and the up-front jobs clean at Retry 1
+bf_config_start     Decoder register writes during an eu_bf decode, one group a
+                    phase (thresholds, weight bounds, stall limit, iteration
+                    limit). The decode under the old values fails at its limit and
+                    its job ends clean at Retry 1, and the write falls between the
+                    latest decode start that a calibration read allows and the
+                    earliest cycle the new value would act. The job must end as
+                    the old values give, Retry 1 no sooner than 2,920 cycles after
+                    the hard plane, and the next job as the new values give
 =================== =================================================================
 
 The following tests run on the small build only.
@@ -1943,7 +1970,7 @@ by no run.
 3.5 Mutants
 ~~~~~~~~~~~
 
-``make mutants`` plants 30 one-line faults in the RTL, each in its own copy of
+``make mutants`` plants 31 one-line faults in the RTL, each in its own copy of
 the tracked files under ``$(BUILD)/mutants``, and runs the test named for it.
 These are deliberate test bugs and never enter the product. A mutant is killed
 when its test fails (a bench check, an assertion, the scoreboard or a cycle
@@ -2000,6 +2027,18 @@ of the bulk request slice, m09 ties the ok field at the header input of the
 shared result stage of eu_bf, m12 and m13 name ``eu_seq_arb``, to which the
 sweep and verdict logic moved, and m28 names ``eu_bulk_core``, to which the
 bulk request mux moved.
+
+Row f01 is not a drawn line. It was found outside the draw, passing every
+test of ``make test`` at the time, and is kept in the table so that every
+CI run shows it killed. It negates the condition under which ``eu_bf_core``
+samples the decoder configuration at the start of a decode, so that the
+sampled limits, bounds and thresholds follow ``cfg`` in every cycle but the
+start. It is killed by the configuration case of ``bf_array`` (section 3.1),
+which ``make mutants`` runs. The same fault is also killed by
+other tests, each run outside CI with ``make mutants MUTANT_FLAGS="--only
+f01 --test <test>"``, as the following table gives.
+
+RESULTS_TABLE
 
 In the fresh-clone CI run of commit 2fbc1de (``bash .ci/run``), 28 mutants
 were killed, m04 survived its test and was proved equivalent, m12 is waived
