@@ -2894,6 +2894,54 @@ today.
        timing was designed so. The pace of a load itself is not checked,
        and a header that waits behind the previous result of its instance
        is checked only against the one-cycle rule after that result.
+   * - Settings changed while a unit works
+     - No test checks an ``eu_ms`` decode against MS_LIMITS written while
+       it runs (``ms_unit`` and ``soft`` change it only with the decoder
+       empty, and ``bypass_latency`` changes it while its load jobs are in
+       recovery without knowing whether a decode runs), a rebuild against a
+       write of its stripe group while it has members still to request
+       (``rebuild_group_write`` rewrites group 3 once its other four
+       members have been requested), or a patrol pass against a write of
+       PATROL_PAGES during the pass. Faults on one line each were planted in
+       copies of the RTL of commit 5804bae. ``eu_ms`` loading its offset in
+       every cycle but the decode start, and ``eu_ms`` loading its
+       iteration limit in every cycle, passed ``ms_unit`` and the small
+       build's ``bypass_latency``, ``soft``, ``soft_room``, ``upfront_room``
+       and ``gate_ladder``. ``eu_xor`` cutting the members still to request
+       by the live group passed ``xor_unit``, ``xor_unit_small`` and the
+       small build's ``rebuild_group_write``, ``rebuild_odd``,
+       ``rebuild_even``, ``rebuild_member_ms``, ``rebuild_deadline_reuse``,
+       ``rebuild_guard`` and ``reset_every_rung``. ``eu_patrol`` ending a
+       cursor at the live page count instead of the one sampled when it
+       took its entry passed ``patrol_unit``, ``patrol_unit_small`` and the
+       small build's ``patrol_count``, ``patrol_preempt``, ``patrol_stop``,
+       ``patrol_skip``, ``patrol_threshold``, ``patrol_lost``,
+       ``deadline_bound`` and ``reset_every_rung``. The large build was not
+       run with them. Faults of the same kind in the table copy of
+       ``eu_llr`` and in the REC_WDATA capture of ``eu_regs`` were killed
+       by ``llr_smoke`` and by ``regs_large`` and ``regs_small``. These
+       faults are not in the mutant table, and no test has been written for
+       them.
+   * - Prediction time of the scoreboard
+     - The scoreboard predicts a read with the settings mirrored when its
+       plane is delivered, while ``eu_bf`` and ``eu_ms`` sample theirs when
+       a decode starts and ``eu_llr`` its table when a stream starts. A
+       write while a read waits for a busy decoder would be predicted
+       wrongly, so the tests write these settings only while no read waits,
+       and ``bf_config_start`` evaluates its running read again before its
+       write. The scoreboard does not check how long a decode takes, so a
+       decode that fails early with the same outcome is seen only by the
+       timing checks of ``bf_config_start``.
+   * - Configuration tests of ``eu_bf``
+     - ``bf_config_start`` bounds the cycles outside the decode in each
+       Retry 1 gap by those of its calibration read plus 64. They were 122
+       cycles on both builds and on the large macro-model build at seed 1,
+       and the small build passed seeds 2 to 4, all with the channel model
+       at its full rate. The configuration case of the eu_bf benches
+       requires at least 256 steps left at the change, so a decoder that
+       took the new settings later than that would pass it. Old and new
+       settings decode side by side on different instances only in its
+       phases with a decode on every instance.
    * - Coverage target
      - ``make coverage`` passes its limits over every ``make test`` run of
        the fresh-clone CI run, after the exclusions of section 2.1. The

@@ -101,7 +101,7 @@ slowest tests. The benches compile through ccache with the cache in
 | `make test` | Code-table checks, unit tests and top-level tests, including the macro-model builds from random initial state; ends with `N passed, M failed` |
 | `make coverage` | Line, branch and cover-point coverage of the RTL merged over the `make test` runs; fails below 90 % of the lines or branches or on an unreached cover point that is not a listed gap (`dv/coverage/known_gaps.txt`) |
 | `make elab` | Yosys elaboration of both builds, failing on latches and netlist problems |
-| `make mutants` | 30 one-line RTL faults, each in a copy of the tree against its test; fails on a survivor that is neither proved equivalent nor waived |
+| `make mutants` | 31 one-line RTL faults (30 drawn, one found after the draw), each in a copy of the tree against its test; fails on a survivor that is neither proved equivalent nor waived |
 | `make formal` | SymbiYosys proofs at reduced sizes, each with a cover run |
 | `make formal-full` | The proofs again at larger sizes, two at a time with 600 s and 3 GB a run; fails on a run that times out (outside CI) |
 | `make model`| Record-cache Murphi models (outside CI, needs the `rumur` package) |
@@ -231,6 +231,14 @@ with the figures (section 5, Known Issues).
   run at gate level.
 * The decode cycle figures of eu_bf in the specification were read off the
   design, so the bench's cycle check holds eu_bf to its present timing only.
+* No test checks an eu_ms decode against MS_LIMITS written during it, a
+  rebuild against a write of its stripe group or a patrol pass against a
+  write of PATROL_PAGES. One-line faults that make
+  eu_ms, eu_xor or eu_patrol follow those writes passed their unit benches
+  and the small-build tests run on them (verification plan, section 5).
+* The scoreboard predicts a read with the settings of its plane delivery,
+  where the decoders sample theirs at decode start, so tests write decoder
+  settings only while no read waits for a decoder.
 * A rebuilt codeword failing its CRC guard is checked at unit level only,
   because no stimulus at the ports reaches that event.
 * The fresh-clone CI run of commit f625937 passed in 11 min 47 s and that
