@@ -1169,21 +1169,23 @@ outside its read cycle, or a flop or checker that depends on its value before
 the first reset edge, fails these runs. The runs are given in the following
 table.
 
-================================== ==========================================================
-Run                                Tests, with the seed of the test and of the initial values
-================================== ==========================================================
-``top_large_xinit_s1``             smoke and random, seed 1
-``top_large_xinit_s2``             smoke and random, seed 2
-``top_small_xinit_s1``             smoke and random, seed 1
-``top_large_macro_rebuild_odd``    rebuild_odd, seed 1
-``top_small_macro_rebuild_odd``    rebuild_odd, seed 1
-``top_large_macro_soft``           soft, seed 1
-``top_small_macro_soft``           soft, seed 1
-================================== ==========================================================
+==================================== ==========================================================
+Run                                  Tests, with the seed of the test and of the initial values
+==================================== ==========================================================
+``top_large_xinit_s1``               smoke and random, seed 1
+``top_large_xinit_s2``               smoke and random, seed 2
+``top_small_xinit_s1``               smoke and random, seed 1
+``top_large_macro_rebuild_odd``      rebuild_odd, seed 1
+``top_small_macro_rebuild_odd``      rebuild_odd, seed 1
+``top_large_macro_soft``             soft, seed 1
+``top_small_macro_soft``             soft, seed 1
+``top_large_macro_bf_config_start``  bf_config_start, seed 1
+``top_small_macro_bf_config_start``  bf_config_start, seed 1
+==================================== ==========================================================
 
 ``make test-macro-all`` runs the whole top-level test list on the macro-model
 builds, outside CI. It runs every case of ``TOP_CASES`` on both builds and
-every case of ``TOP_SMALL_CASES`` on the small build, 111 runs in all, each
+every case of ``TOP_SMALL_CASES`` on the small build, 113 runs in all, each
 from random initial state with the plusargs above. The seed of a case is also
 the seed of its initial values, which is 2 for ``random_s2``,
 ``rebuild_odd_s2`` and ``patrol_preempt_s2`` and 1 for every other case. A run
@@ -2767,12 +2769,12 @@ today.
        chosen by the model on the page as written.
    * - Random initial state and macro models
      - Only smoke and random (seeds 1 and 2 on the large build, seed 1 on the
-       small build), rebuild_odd and soft run on the macro-model builds from
-       random initial state in ``make test`` (section 3.2.3). The seven runs
-       passed in the ``make test`` of the fresh-clone CI run of commit
-       2fbc1de. Every other top-level case runs on these builds only in
-       ``make test-macro-all`` outside CI, where all 111 runs of both builds
-       passed on commit 826da47. Each case has run from one set of initial
+       small build), rebuild_odd, soft and bf_config_start run on the
+       macro-model builds from random initial state in ``make test``
+       (section 3.2.3). Every other top-level case runs on these builds only
+       in ``make test-macro-all`` outside CI, where all 111 runs of both
+       builds passed on commit 826da47, before ``bf_config_start`` was
+       written. Each case has run from one set of initial
        values, that of its own test seed.
    * - Timing of the assembled top
      - ``make synth UNIT=eu_top_large`` and ``UNIT=eu_top_small`` time each

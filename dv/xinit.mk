@@ -17,7 +17,7 @@ XINIT_SEED_s2 = 2
 XINIT_SEEDS_large = s1 s2
 XINIT_SEEDS_small = s1
 XINIT_CASES       = smoke random
-MACRO_CASES       = rebuild_odd soft
+MACRO_CASES       = rebuild_odd soft bf_config_start
 
 XINIT_TESTS = $(foreach b,$(XINIT_BUILDS),$(foreach s,$(XINIT_SEEDS_$(b)),top_$(b)_xinit_$(s)) \
                 $(addprefix top_$(b)_macro_,$(MACRO_CASES)))
@@ -84,7 +84,7 @@ $(foreach t,$(XINIT_TESTS),$(eval result-$(t): $(BUILD)/macro_$(word 2,$(subst _
 MACRO_ALL_JOBS   ?= 2
 MACRO_ALL_BUILDS ?= small large
 MACRO_ALL_DIR     = $(BUILD)/macro_all
-MACRO_ALL_DONE    = smoke random_s1 random_s2 rebuild_odd soft
+MACRO_ALL_DONE    = smoke random_s1 random_s2 rebuild_odd soft bf_config_start
 
 macro_all_cases = $(TOP_CASES) $(if $(filter small,$(1)),$(TOP_SMALL_CASES))
 macro_all_runs  = $(addprefix top_$(1)_macro_,$(2))

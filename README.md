@@ -113,7 +113,7 @@ slowest tests. The benches compile through ccache with the cache in
 | `make clock-latency` | Clock latency table `syn/clock_latency.txt` of the passed layouts in `build/pnr` (`PNR_DIR`), which the assembled-top hold timing reads (outside CI) |
 | `make gate UNIT=eu_patrol` | Routed netlist of one unit in Icarus from unknown state, and against its unit bench where one is set up (outside CI) |
 | `make gate UNIT=eu_top_small` | Whole small-build netlist of `make synth UNIT=eu_top_small` in Icarus on the replay bench, once from seeded flop and macro values against the model's outputs and once from unknown state with the PDK flops (outside CI) |
-| `make test-macro-all` | Every top-level case on both macro-model builds from random initial state, 111 runs with one log each in `build/macro_all`; ends with `N passed, M failed` (outside CI) |
+| `make test-macro-all` | Every top-level case on both macro-model builds from random initial state, 113 runs with one log each in `build/macro_all`; ends with `N passed, M failed` (outside CI) |
 | `make lint-unit UNIT=eu_bf LAYOUT_Z=32` | Verilator, slang and Yosys elaboration of one unit, at a reduced circulant size when `LAYOUT_Z` is given |
 | `make accuracy-screen` | Screening of the min-sum rule in the NumPy port on the screening seed (outside CI) |
 | `make test-seeds` | Every top-level test again on seeds 2 to 5 (`SWEEP_SEEDS`), two runs at a time on the `make test` binaries, with one log a run under `build/seeds`; ends with `N passed, M failed` (outside CI) |
@@ -256,9 +256,10 @@ with the figures (section 5, Known Issues).
 * Record cache cases 3 to 5 are swept at the top level, which cannot show the
   exact cycle pair of the model counterexample.
 * The flip plans of `upfront_soft` are fixed, not chosen by the model.
-* Only smoke, random, rebuild_odd and soft run on the macro-model builds from
-  random initial state in `make test`. Every other top-level case runs on
-  them only in `make test-macro-all` outside CI, where all 111 runs passed.
+* Only smoke, random, rebuild_odd, soft and bf_config_start run on the
+  macro-model builds from random initial state in `make test`. Every other
+  top-level case runs on them only in `make test-macro-all` outside CI,
+  where all 111 runs of commit 826da47 passed.
 * A patrol record write leaves its cursor when eu_rec_arb takes it, so a
   host lookup right after PATROL_DONE can still reach eu_rec ahead of the
   last writes of the pass and read the record before them.
