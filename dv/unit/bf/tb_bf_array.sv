@@ -928,6 +928,38 @@ module tb_bf_array #(
     next_job = (next_job + 1) % MAX_JOBS;
   endfunction
 
+  // A free slot filled with the item's plane and offered on the dispatch port
+  // until it is taken, with valid left high
+  task automatic offer(input bf_item item, input string name);
+    longint waited = cycle;
+    while (free_slots.size() == 0) begin
+      @(posedge clk);
+      stall_check(name, "free slot", waited);
+    end
+    item.slot = free_slots.pop_front();
+    item.job  = take_job();
+    store.fill(item.slot, item.hard);
+    slot_read[item.slot] = '0;
+    slot_job[item.slot]  = item.job;
+    slot_keep[item.slot] = item.keep;
+    slot_held[item.slot] <= 1'b1;
+    outstanding[item.job] = item;
+    tb_bf_timing_pkg::steps[item.job]    = item.steps;
+    tb_bf_timing_pkg::at_limit[item.job] = item.at_limit;
+    tb_bf_timing_pkg::loaded_at.delete(item.job);
+    tb_bf_timing_pkg::started_by.delete(item.job);
+
+    dispatch_bus.valid <= 1'b1;
+    dispatch_bus.job   <= JOB_W'(item.job);
+    dispatch_bus.slot  <= SLOT_W'(item.slot);
+    dispatch_bus.keep  <= item.keep;
+    waited = cycle;
+    do begin
+      @(posedge clk);
+      stall_check(name, "dispatch ready", waited);
+    end while (!dispatch_bus.ready);
+  endtask
+
   task automatic run_case(input bf_case next);
     int     ok_count = 0;
     int     iteration_sum = 0;
@@ -952,31 +984,7 @@ module tb_bf_array #(
       bf_item item = next.items[n];
       ok_count += item.ok;
       iteration_sum += item.iterations;
-      waited = cycle;
-      while (free_slots.size() == 0) begin
-        @(posedge clk);
-        stall_check(next.name, "free slot", waited);
-      end
-      item.slot = free_slots.pop_front();
-      item.job  = take_job();
-      store.fill(item.slot, item.hard);
-      slot_read[item.slot] = '0;
-      slot_job[item.slot]  = item.job;
-      slot_keep[item.slot] = item.keep;
-      slot_held[item.slot] <= 1'b1;
-      outstanding[item.job] = item;
-      tb_bf_timing_pkg::steps[item.job]    = item.steps;
-      tb_bf_timing_pkg::at_limit[item.job] = item.at_limit;
-
-      dispatch_bus.valid <= 1'b1;
-      dispatch_bus.job   <= JOB_W'(item.job);
-      dispatch_bus.slot  <= SLOT_W'(item.slot);
-      dispatch_bus.keep  <= item.keep;
-      waited = cycle;
-      do begin
-        @(posedge clk);
-        stall_check(next.name, "dispatch ready", waited);
-      end while (!dispatch_bus.ready);
+      offer(item, next.name);
 
       // Valid stays high into a back-to-back dispatch, because a second nonblocking
       // write of valid in the same time step was seen to be lost.
@@ -1058,33 +1066,7 @@ module tb_bf_array #(
   // ---------------------------------------------------------------------------
   // One dispatch, with valid dropped once it is taken
   task automatic send(input bf_item item, input string name);
-    longint waited = cycle;
-    while (free_slots.size() == 0) begin
-      @(posedge clk);
-      stall_check(name, "free slot", waited);
-    end
-    item.slot = free_slots.pop_front();
-    item.job  = take_job();
-    store.fill(item.slot, item.hard);
-    slot_read[item.slot] = '0;
-    slot_job[item.slot]  = item.job;
-    slot_keep[item.slot] = item.keep;
-    slot_held[item.slot] <= 1'b1;
-    outstanding[item.job] = item;
-    tb_bf_timing_pkg::steps[item.job]    = item.steps;
-    tb_bf_timing_pkg::at_limit[item.job] = item.at_limit;
-    tb_bf_timing_pkg::loaded_at.delete(item.job);
-    tb_bf_timing_pkg::started_by.delete(item.job);
-
-    dispatch_bus.valid <= 1'b1;
-    dispatch_bus.job   <= JOB_W'(item.job);
-    dispatch_bus.slot  <= SLOT_W'(item.slot);
-    dispatch_bus.keep  <= item.keep;
-    waited = cycle;
-    do begin
-      @(posedge clk);
-      stall_check(name, "dispatch ready", waited);
-    end while (!dispatch_bus.ready);
+    offer(item, name);
     dispatch_bus.valid <= 1'b0;
     @(posedge clk);
   endtask
