@@ -2038,9 +2038,27 @@ sampled limits, bounds and thresholds follow ``cfg`` in every cycle but the
 start. It is killed by the configuration case of ``bf_array`` (section 3.1),
 which ``make mutants`` runs. The same fault is also killed by
 other tests, each run outside CI with ``make mutants MUTANT_FLAGS="--only
-f01 --test <test>"``, as the following table gives.
+f01 --test <test>"``. The runs of the following table were made on commit
+f1b94b0, except the two top-level tests on the RTL models, which ran on
+commit 2997fd0 with the same RTL and the same test. Each baseline passed.
 
-RESULTS_TABLE
+=================================== ============ ==================== ==========
+Test                                Run of f01   Checks failed        Verdict
+=================================== ============ ==================== ==========
+``bf_array``                        41 s         259 of 81,357        killed
+``bf_array_single``                 39 s         55 of 126,215        killed
+``top_large_bf_config_start``       112 s        10 of 1,065          killed
+``top_small_bf_config_start``       85 s         10 of 1,017          killed
+``top_large_macro_bf_config_start`` 102 s        10 of 1,065          killed
+``top_small_macro_bf_config_start`` 71 s         10 of 1,017          killed
+=================================== ============ ==================== ==========
+
+In every phase of the bench case the results of the decodes started before
+the change differ from the model, and those dispatched after it match. In
+``bf_config_start`` the jobs of the threshold and weight bound phases are
+corrected at their hard read instead of ending clean at Retry 1, and in the
+stall and iteration limit phases Retry 1 is offered 346 and 1,582 cycles
+after the hard plane instead of 2,920 or more.
 
 In the fresh-clone CI run of commit 2fbc1de (``bash .ci/run``), 28 mutants
 were killed, m04 survived its test and was proved equivalent, m12 is waived
