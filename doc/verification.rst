@@ -55,7 +55,7 @@ Target            What it runs
 ``make test``     The code-table checks, every unit test and every top-level test
 ``make coverage`` The merged coverage of the ``make test`` runs against its
                   limits (section 2.1)
-``make mutants``  The 30 mutants of section 3.5, each against its test
+``make mutants``  The 31 mutants of section 3.5, each against its test
 ``make elab``     Yosys ``read_slang`` on both builds, with no latch and no
                   problem reported by ``check -assert``
 ``make formal``   The SymbiYosys proofs and cover runs of section 3.4
@@ -399,7 +399,9 @@ bf_array_single     One eu_bf against the model, bit for bit, with backpressure,
                     every returned beat at its instance a cycle after the array port
 bf_array            Four eu_bf instances against the model, bit for bit, with and
                     without the dispatch keep bit, the cycles of every decode, and
-                    every returned beat at its instance a cycle after the array port
+                    every returned beat at its instance a cycle after the array port.
+                    Both eu_bf benches end with configuration changes during
+                    decodes (below)
 ms_unit             One eu_ms against the model, bit for bit, over noise sweeps, offsets
                     0 to 3, iteration limits 0, 1, 7, 20 and 63, errors in columns
                     shared two layers back and in columns of three layers in a row,
@@ -589,6 +591,23 @@ check of the eu_bf bench (``tb_bf_timing``, bound to the ports of every eu_bf
 instance), which compares the cycle of every result header with the figures
 of section 6.7 of the functional specification.
 
+The last case of both eu_bf benches changes the decoder configuration while
+decodes run, one field group a phase: the thresholds (all 7 before, the reset
+values after), the weight bounds (13-bit maximum before, zero after, with the
+level 0 thresholds at 7), the stall limit (0 before, 1 after) and the
+iteration limit (40 before, 10 after). Each phase dispatches one decode, and
+on the four-instance bench also one on every instance, under the old
+settings, changes ``cfg`` 16 cycles after the latest cycle by which the
+decodes have started, then dispatches as many decodes under the new
+settings. A decode has started by the cycle from which its header is due t
+steps later (section 6.7), and it cannot take its last step before its last
+beat has arrived plus t cycles. The phase fails unless every old decode has
+at least 256 steps and its result still to come at the change. Every result
+is checked against the model under the settings in force at its decode start
+(section 6.5), and the codewords are drawn so that the two settings give
+different results. The case runs in about 3.5 s in ``bf_array`` and 0.6 s in
+``bf_array_single``.
+
 A model that drives the inverse of its last beat outside the rvalid cycle was
 tried. ``xor_unit``, ``bf_array``, ``llr_smoke`` and ``out_smoke`` passed with
 it, but ``bf_array_single`` changed its stimulus from its second case on. The
@@ -761,6 +780,14 @@ upfront_room        A clean read of a die whose up-front read ends its sensings
                     design that sends each failed first read there, done within
                     an allowance of a clean read of an idle die sent with it,
                     and the up-front jobs clean at Retry 1
+bf_config_start     Decoder register writes during an eu_bf decode, one group a
+                    phase (thresholds, weight bounds, stall limit, iteration
+                    limit). The decode under the old values fails at its limit and
+                    its job ends clean at Retry 1, and the write falls between the
+                    latest decode start that a calibration read allows and the
+                    earliest cycle the new value would act. The job must end as
+                    the old values give, Retry 1 no sooner than 2,920 cycles after
+                    the hard plane, and the next job as the new values give
 =================== =================================================================
 
 The following tests run on the small build only.
@@ -1142,21 +1169,23 @@ outside its read cycle, or a flop or checker that depends on its value before
 the first reset edge, fails these runs. The runs are given in the following
 table.
 
-================================== ==========================================================
-Run                                Tests, with the seed of the test and of the initial values
-================================== ==========================================================
-``top_large_xinit_s1``             smoke and random, seed 1
-``top_large_xinit_s2``             smoke and random, seed 2
-``top_small_xinit_s1``             smoke and random, seed 1
-``top_large_macro_rebuild_odd``    rebuild_odd, seed 1
-``top_small_macro_rebuild_odd``    rebuild_odd, seed 1
-``top_large_macro_soft``           soft, seed 1
-``top_small_macro_soft``           soft, seed 1
-================================== ==========================================================
+==================================== ==========================================================
+Run                                  Tests, with the seed of the test and of the initial values
+==================================== ==========================================================
+``top_large_xinit_s1``               smoke and random, seed 1
+``top_large_xinit_s2``               smoke and random, seed 2
+``top_small_xinit_s1``               smoke and random, seed 1
+``top_large_macro_rebuild_odd``      rebuild_odd, seed 1
+``top_small_macro_rebuild_odd``      rebuild_odd, seed 1
+``top_large_macro_soft``             soft, seed 1
+``top_small_macro_soft``             soft, seed 1
+``top_large_macro_bf_config_start``  bf_config_start, seed 1
+``top_small_macro_bf_config_start``  bf_config_start, seed 1
+==================================== ==========================================================
 
 ``make test-macro-all`` runs the whole top-level test list on the macro-model
 builds, outside CI. It runs every case of ``TOP_CASES`` on both builds and
-every case of ``TOP_SMALL_CASES`` on the small build, 111 runs in all, each
+every case of ``TOP_SMALL_CASES`` on the small build, 113 runs in all, each
 from random initial state with the plusargs above. The seed of a case is also
 the seed of its initial values, which is 2 for ``random_s2``,
 ``rebuild_odd_s2`` and ``patrol_preempt_s2`` and 1 for every other case. A run
@@ -1943,7 +1972,7 @@ by no run.
 3.5 Mutants
 ~~~~~~~~~~~
 
-``make mutants`` plants 30 one-line faults in the RTL, each in its own copy of
+``make mutants`` plants 31 one-line faults in the RTL, each in its own copy of
 the tracked files under ``$(BUILD)/mutants``, and runs the test named for it.
 These are deliberate test bugs and never enter the product. A mutant is killed
 when its test fails (a bench check, an assertion, the scoreboard or a cycle
@@ -2000,6 +2029,36 @@ of the bulk request slice, m09 ties the ok field at the header input of the
 shared result stage of eu_bf, m12 and m13 name ``eu_seq_arb``, to which the
 sweep and verdict logic moved, and m28 names ``eu_bulk_core``, to which the
 bulk request mux moved.
+
+Row f01 is not a drawn line. It was found outside the draw, passing every
+test of ``make test`` at the time, and is kept in the table so that every
+CI run shows it killed. It negates the condition under which ``eu_bf_core``
+samples the decoder configuration at the start of a decode, so that the
+sampled limits, bounds and thresholds follow ``cfg`` in every cycle but the
+start. It is killed by the configuration case of ``bf_array`` (section 3.1),
+which ``make mutants`` runs. The same fault is also killed by
+other tests, each run outside CI with ``make mutants MUTANT_FLAGS="--only
+f01 --test <test>"``. The runs of the following table were made on commit
+f1b94b0, except the two top-level tests on the RTL models, which ran on
+commit 2997fd0 with the same RTL and the same test. Each baseline passed.
+
+=================================== ============ ==================== ==========
+Test                                Run of f01   Checks failed        Verdict
+=================================== ============ ==================== ==========
+``bf_array``                        41 s         259 of 81,357        killed
+``bf_array_single``                 39 s         55 of 126,215        killed
+``top_large_bf_config_start``       112 s        10 of 1,065          killed
+``top_small_bf_config_start``       85 s         10 of 1,017          killed
+``top_large_macro_bf_config_start`` 102 s        10 of 1,065          killed
+``top_small_macro_bf_config_start`` 71 s         10 of 1,017          killed
+=================================== ============ ==================== ==========
+
+In every phase of the bench case the results of the decodes started before
+the change differ from the model, and those dispatched after it match. In
+``bf_config_start`` the jobs of the threshold and weight bound phases are
+corrected at their hard read instead of ending clean at Retry 1, and in the
+stall and iteration limit phases Retry 1 is offered 346 and 1,582 cycles
+after the hard plane instead of 2,920 or more.
 
 In the fresh-clone CI run of commit 2fbc1de (``bash .ci/run``), 28 mutants
 were killed, m04 survived its test and was proved equivalent, m12 is waived
@@ -2728,12 +2787,12 @@ today.
        chosen by the model on the page as written.
    * - Random initial state and macro models
      - Only smoke and random (seeds 1 and 2 on the large build, seed 1 on the
-       small build), rebuild_odd and soft run on the macro-model builds from
-       random initial state in ``make test`` (section 3.2.3). The seven runs
-       passed in the ``make test`` of the fresh-clone CI run of commit
-       2fbc1de. Every other top-level case runs on these builds only in
-       ``make test-macro-all`` outside CI, where all 111 runs of both builds
-       passed on commit 826da47. Each case has run from one set of initial
+       small build), rebuild_odd, soft and bf_config_start run on the
+       macro-model builds from random initial state in ``make test``
+       (section 3.2.3). Every other top-level case runs on these builds only
+       in ``make test-macro-all`` outside CI, where all 111 runs of both
+       builds passed on commit 826da47, before ``bf_config_start`` was
+       written. Each case has run from one set of initial
        values, that of its own test seed.
    * - Timing of the assembled top
      - ``make synth UNIT=eu_top_large`` and ``UNIT=eu_top_small`` time each
@@ -2855,6 +2914,54 @@ today.
        timing was designed so. The pace of a load itself is not checked,
        and a header that waits behind the previous result of its instance
        is checked only against the one-cycle rule after that result.
+   * - Settings changed while a unit works
+     - No test checks an ``eu_ms`` decode against MS_LIMITS written while
+       it runs (``ms_unit`` and ``soft`` change it only with the decoder
+       empty, and ``bypass_latency`` changes it while its load jobs are in
+       recovery without knowing whether a decode runs), a rebuild against a
+       write of its stripe group while it has members still to request
+       (``rebuild_group_write`` rewrites group 3 once its other four
+       members have been requested), or a patrol pass against a write of
+       PATROL_PAGES during the pass. Faults on one line each were planted in
+       copies of the RTL of commit 5804bae. ``eu_ms`` loading its offset in
+       every cycle but the decode start, and ``eu_ms`` loading its
+       iteration limit in every cycle, passed ``ms_unit`` and the small
+       build's ``bypass_latency``, ``soft``, ``soft_room``, ``upfront_room``
+       and ``gate_ladder``. ``eu_xor`` cutting the members still to request
+       by the live group passed ``xor_unit``, ``xor_unit_small`` and the
+       small build's ``rebuild_group_write``, ``rebuild_odd``,
+       ``rebuild_even``, ``rebuild_member_ms``, ``rebuild_deadline_reuse``,
+       ``rebuild_guard`` and ``reset_every_rung``. ``eu_patrol`` ending a
+       cursor at the live page count instead of the one sampled when it
+       took its entry passed ``patrol_unit``, ``patrol_unit_small`` and the
+       small build's ``patrol_count``, ``patrol_preempt``, ``patrol_stop``,
+       ``patrol_skip``, ``patrol_threshold``, ``patrol_lost``,
+       ``deadline_bound`` and ``reset_every_rung``. The large build was not
+       run with them. Faults of the same kind in the table copy of
+       ``eu_llr`` and in the REC_WDATA capture of ``eu_regs`` were killed
+       by ``llr_smoke`` and by ``regs_large`` and ``regs_small``. These
+       faults are not in the mutant table, and no test has been written for
+       them.
+   * - Prediction time of the scoreboard
+     - The scoreboard predicts a read with the settings mirrored when its
+       plane is delivered, while ``eu_bf`` and ``eu_ms`` sample theirs when
+       a decode starts and ``eu_llr`` its table when a stream starts. A
+       write while a read waits for a busy decoder would be predicted
+       wrongly, so the tests write these settings only while no read waits,
+       and ``bf_config_start`` evaluates its running read again before its
+       write. The scoreboard does not check how long a decode takes, so a
+       decode that fails early with the same outcome is seen only by the
+       timing checks of ``bf_config_start``.
+   * - Configuration tests of ``eu_bf``
+     - ``bf_config_start`` bounds the cycles outside the decode in each
+       Retry 1 gap by those of its calibration read plus 64. They were 122
+       cycles on both builds and on the large macro-model build at seed 1,
+       and the small build passed seeds 2 to 4, all with the channel model
+       at its full rate. The configuration case of the eu_bf benches
+       requires at least 256 steps left at the change, so a decoder that
+       took the new settings later than that would pass it. Old and new
+       settings decode side by side on different instances only in its
+       phases with a decode on every instance.
    * - Coverage target
      - ``make coverage`` passes its limits over every ``make test`` run of
        the fresh-clone CI run, after the exclusions of section 2.1. The

@@ -101,7 +101,7 @@ slowest tests. The benches compile through ccache with the cache in
 | `make test` | Code-table checks, unit tests and top-level tests, including the macro-model builds from random initial state; ends with `N passed, M failed` |
 | `make coverage` | Line, branch and cover-point coverage of the RTL merged over the `make test` runs; fails below 90 % of the lines or branches or on an unreached cover point that is not a listed gap (`dv/coverage/known_gaps.txt`) |
 | `make elab` | Yosys elaboration of both builds, failing on latches and netlist problems |
-| `make mutants` | 30 one-line RTL faults, each in a copy of the tree against its test; fails on a survivor that is neither proved equivalent nor waived |
+| `make mutants` | 31 one-line RTL faults (30 drawn, one found after the draw), each in a copy of the tree against its test; fails on a survivor that is neither proved equivalent nor waived |
 | `make formal` | SymbiYosys proofs at reduced sizes, each with a cover run |
 | `make formal-full` | The proofs again at larger sizes, two at a time with 600 s and 3 GB a run; fails on a run that times out (outside CI) |
 | `make model`| Record-cache Murphi models (outside CI, needs the `rumur` package) |
@@ -113,7 +113,7 @@ slowest tests. The benches compile through ccache with the cache in
 | `make clock-latency` | Clock latency table `syn/clock_latency.txt` of the passed layouts in `build/pnr` (`PNR_DIR`), which the assembled-top hold timing reads (outside CI) |
 | `make gate UNIT=eu_patrol` | Routed netlist of one unit in Icarus from unknown state, and against its unit bench where one is set up (outside CI) |
 | `make gate UNIT=eu_top_small` | Whole small-build netlist of `make synth UNIT=eu_top_small` in Icarus on the replay bench, once from seeded flop and macro values against the model's outputs and once from unknown state with the PDK flops (outside CI) |
-| `make test-macro-all` | Every top-level case on both macro-model builds from random initial state, 111 runs with one log each in `build/macro_all`; ends with `N passed, M failed` (outside CI) |
+| `make test-macro-all` | Every top-level case on both macro-model builds from random initial state, 113 runs with one log each in `build/macro_all`; ends with `N passed, M failed` (outside CI) |
 | `make lint-unit UNIT=eu_bf LAYOUT_Z=32` | Verilator, slang and Yosys elaboration of one unit, at a reduced circulant size when `LAYOUT_Z` is given |
 | `make accuracy-screen` | Screening of the min-sum rule in the NumPy port on the screening seed (outside CI) |
 | `make test-seeds` | Every top-level test again on seeds 2 to 5 (`SWEEP_SEEDS`), two runs at a time on the `make test` binaries, with one log a run under `build/seeds`; ends with `N passed, M failed` (outside CI) |
@@ -231,6 +231,14 @@ with the figures (section 5, Known Issues).
   run at gate level.
 * The decode cycle figures of eu_bf in the specification were read off the
   design, so the bench's cycle check holds eu_bf to its present timing only.
+* No test checks an eu_ms decode against MS_LIMITS written during it, a
+  rebuild against a write of its stripe group or a patrol pass against a
+  write of PATROL_PAGES. One-line faults that make
+  eu_ms, eu_xor or eu_patrol follow those writes passed their unit benches
+  and the small-build tests run on them (verification plan, section 5).
+* The scoreboard predicts a read with the settings of its plane delivery,
+  where the decoders sample theirs at decode start, so tests write decoder
+  settings only while no read waits for a decoder.
 * A rebuilt codeword failing its CRC guard is checked at unit level only,
   because no stimulus at the ports reaches that event.
 * The fresh-clone CI run of commit f625937 passed in 11 min 47 s and that
@@ -248,9 +256,10 @@ with the figures (section 5, Known Issues).
 * Record cache cases 3 to 5 are swept at the top level, which cannot show the
   exact cycle pair of the model counterexample.
 * The flip plans of `upfront_soft` are fixed, not chosen by the model.
-* Only smoke, random, rebuild_odd and soft run on the macro-model builds from
-  random initial state in `make test`. Every other top-level case runs on
-  them only in `make test-macro-all` outside CI, where all 111 runs passed.
+* Only smoke, random, rebuild_odd, soft and bf_config_start run on the
+  macro-model builds from random initial state in `make test`. Every other
+  top-level case runs on them only in `make test-macro-all` outside CI,
+  where all 111 runs of commit 826da47 passed.
 * A patrol record write leaves its cursor when eu_rec_arb takes it, so a
   host lookup right after PATROL_DONE can still reach eu_rec ahead of the
   last writes of the pass and read the record before them.
