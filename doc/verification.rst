@@ -2946,9 +2946,10 @@ today.
      - The scoreboard predicts a read with the settings mirrored when its
        plane is delivered, while ``eu_bf`` and ``eu_ms`` sample theirs when
        a decode starts and ``eu_llr`` its table when a stream starts. A
-       write while a read waits for a busy decoder would be predicted
-       wrongly, so the tests write these settings only while no read waits,
-       and ``bf_config_start`` evaluates its running read again before its
+       write while a read waits for a busy decoder is predicted wrongly
+       unless both settings give that read the same result, which a test
+       that writes these settings under traffic must allow for.
+       ``bf_config_start`` evaluates its running read again before its
        write. The scoreboard does not check how long a decode takes, so a
        decode that fails early with the same outcome is seen only by the
        timing checks of ``bf_config_start``.

@@ -237,8 +237,9 @@ with the figures (section 5, Known Issues).
   eu_ms, eu_xor or eu_patrol follow those writes passed their unit benches
   and the small-build tests run on them (verification plan, section 5).
 * The scoreboard predicts a read with the settings of its plane delivery,
-  where the decoders sample theirs at decode start, so tests write decoder
-  settings only while no read waits for a decoder.
+  where the decoders sample theirs at decode start, so a decoder setting
+  written while a read waits for a decoder is predicted wrongly unless both
+  settings give that read the same result.
 * A rebuilt codeword failing its CRC guard is checked at unit level only,
   because no stimulus at the ports reaches that event.
 * The fresh-clone CI run of commit f625937 passed in 11 min 47 s and that
