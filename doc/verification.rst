@@ -2060,9 +2060,10 @@ corrected at their hard read instead of ending clean at Retry 1, and in the
 stall and iteration limit phases Retry 1 is offered 346 and 1,582 cycles
 after the hard plane instead of 2,920 or more.
 
-In the fresh-clone CI run of commit 2fbc1de (``bash .ci/run``), 28 mutants
-were killed, m04 survived its test and was proved equivalent, m12 is waived
-with the reason of the table, and none survived otherwise. Five mutants
+In the fresh-clone CI run of commit 7055fb7 (``bash .ci/run``), 29 mutants
+were killed (f01 among them, by ``bf_array`` in 87 s), m04 survived its test
+and was proved equivalent, m12 is waived with the reason of the table, and
+none survived otherwise. Five mutants
 survived the benches as they stood when the table was drawn. m01, m14 and m26
 are now killed by new cases of ``ingress_smoke``, ``seq_kinds`` and
 ``xor_unit``. m04 was first waived after the cases written for it gave the
@@ -2789,7 +2790,9 @@ today.
      - Only smoke and random (seeds 1 and 2 on the large build, seed 1 on the
        small build), rebuild_odd, soft and bf_config_start run on the
        macro-model builds from random initial state in ``make test``
-       (section 3.2.3). Every other top-level case runs on these builds only
+       (section 3.2.3). The nine runs passed in the ``make test`` of the
+       fresh-clone CI run of commit 7055fb7. Every other top-level case runs
+       on these builds only
        in ``make test-macro-all`` outside CI, where all 111 runs of both
        builds passed on commit 826da47, before ``bf_config_start`` was
        written. Each case has run from one set of initial
@@ -2901,8 +2904,11 @@ today.
        machine, passed in 1,659 s (27 min 39 s), with 601 s of elaboration,
        1,563 s of ``make test`` and 1,650 s of mutants at 12,282 s of CPU,
        more than twice the CPU time of the run of commit 6595890 for the
-       same tests, mutants and proofs. The cause of that difference has not
-       been found. The time therefore depends strongly on the machine and
+       same tests, mutants and proofs. The run of commit 7055fb7, with no
+       other job on the machine, passed in 575 s (9 min 35 s), with 202 s of
+       elaboration, 548 s of ``make test`` and 575 s of mutants at 4,375 s
+       of CPU, for four more top-level runs and one more mutant. The cause
+       of these differences has not been found. The time therefore depends strongly on the machine and
        its load. A machine with two
        cores will take far longer, and the 120-minute limit of CI has not
        been tried there.

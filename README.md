@@ -149,9 +149,9 @@ machine. Each names the make target that measured it.
 | Small build assembled from its unit netlists of the RTL of commit 6a1ac86, the same constraints | +154.3 ps (`enc_in_tvalid` port to a staging macro), 0 | 0 or more | `make synth UNIT=eu_top_small` |
 | Small build of the RTL of commit 6a1ac86, fast corner, ideal clock at every unit sink, earliest change at every unit input against the 25 ps input minimum and hold to the top outputs, worst hold slack and failing pins | +0.4 ps (`req_tag` port to eu_seq), 0 of 17,066 unit input pins and 1,425 top outputs | 0 or more | `make synth UNIT=eu_top_small` |
 | Large build of the RTL of commit 6a1ac86, the same hold run | +0.4 ps (`req_tag` port to eu_seq), 0 of 22,779 unit input pins and 1,425 top outputs | 0 or more | `make synth UNIT=eu_top_large` |
-| `bash .ci/run` in a fresh clone of commit 8953571 with an empty HOME and CI=true, 8 cores, no other job (11 min 47 s for commit f625937) | 27 min 39 s wall | 30 min | `bash .ci/run` |
-| Tests of `make test` in that run | 156 passed, 0 failed | all pass | `make test` |
-| Formal runs and mutants in that run | 36 formal runs passed, 28 mutants killed, 1 proved equivalent, 1 waived | no survivor, at most 2 waived | `make formal`, `make mutants` |
+| `bash .ci/run` in a fresh clone of commit 7055fb7 with an empty HOME and CI=true, 8 cores, no other job (27 min 39 s for commit 8953571) | 9 min 35 s wall | 30 min | `bash .ci/run` |
+| Tests of `make test` in that run | 160 passed, 0 failed | all pass | `make test` |
+| Formal runs and mutants in that run | 36 formal runs passed, 29 mutants killed, 1 proved equivalent, 1 waived | no survivor, at most 2 waived | `make formal`, `make mutants` |
 | Top-level cases on both macro-model builds from random initial state, each from the seed of its test, RTL and testbench of commit 826da47 | 111 passed, 0 failed (60 small, 51 large) | all pass | `make test-macro-all` |
 | Small build netlist of the RTL of commit 6a1ac86 from X with the PDK flops, register setup and a clean codeword, every control output known every cycle after reset and every replayed expectation compared (Icarus compile 5 min 12 s at 8.49 GB, run 9 min 21 s at 2.53 GB beside the data run) | pass, 2,740 checks, 390 cycles | pass | `make gate-top-x-build UNIT=eu_top_small`, `make gate-top-x UNIT=eu_top_small` |
 | Small build netlist of the RTL of commit 6a1ac86, `gate_ladder` replay from seeded flop and macro values, every host beat and completion against the model and every expectation of the case file compared (Icarus compile 3 min 52 s at 8.12 GB, run 1 h 59 min at 3.43 GB beside a detailed route) | pass, 17,765 checks, 3,932 cycles | pass | `make gate-top-data-build UNIT=eu_top_small`, `make gate-top-data UNIT=eu_top_small` |
@@ -242,11 +242,11 @@ with the figures (section 5, Known Issues).
   settings give that read the same result.
 * A rebuilt codeword failing its CRC guard is checked at unit level only,
   because no stimulus at the ports reaches that event.
-* The fresh-clone CI run of commit f625937 passed in 11 min 47 s and that
-  of commit 8953571 in 27 min 39 s, both with no other job, and that of
-  commit 955f508 took 31 min 18 s. The time varies widely between runs and
-  machines, and `make mutants` set the wall time of the last run (1,650 s),
-  so the 30-minute aim has little margin.
+* The fresh-clone CI runs of commits 8953571 and 7055fb7 passed in 27 min
+  39 s and 9 min 35 s, both with no other job, at 12,282 s and 4,375 s of
+  CPU, and that of commit 955f508 took 31 min 18 s. The time varies widely
+  between runs and machines for reasons not found, so the 30-minute aim can
+  be missed.
 * Mutant m12 is waived, and m04 is proved equivalent only for a well-formed
   result stream.
 * An ended job's eu_ms decode runs up to one more iteration and eu_llr still
