@@ -2908,10 +2908,10 @@ today.
        other job on the machine, passed in 575 s (9 min 35 s), with 202 s of
        elaboration, 548 s of ``make test`` and 575 s of mutants at 4,375 s
        of CPU, for four more top-level runs and one more mutant. The cause
-       of these differences has not been found. The time therefore depends strongly on the machine and
-       its load. A machine with two
-       cores will take far longer, and the 120-minute limit of CI has not
-       been tried there.
+       of these differences has not been found. The time therefore depends
+       strongly on the machine and its load. A machine with two cores will
+       take far longer, and the 120-minute limit of CI has not been tried
+       there.
    * - Decode cycle figures of ``eu_bf``
      - The four intervals of section 6.7 of the functional specification
        (17 + t, 12 + t, 3 and 1 cycles) were read off a run of the design
