@@ -160,6 +160,14 @@ virtual class eu_test;
                       "%s used %0d retries, expected %0d", job.name(), job.retries, retries));
   endfunction
 
+  task wait_first_plane(eu_job job, longint limit = 20000);
+    longint start = eu_check::now();
+    while (!(job.reads.size() > 0 && job.reads[0].delivered) && eu_check::now() - start < limit)
+      env.cycles(1);
+    eu_check::check(job.reads.size() > 0 && job.reads[0].delivered, $sformatf(
+                    "%s first plane delivered", job.name()));
+  endtask
+
   task wait_until_issued(eu_job job, longint limit = 100000);
     longint start = eu_check::now();
     while (job.reads.size() == 0 && eu_check::now() - start < limit) env.cycles(1);

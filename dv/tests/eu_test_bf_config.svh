@@ -118,14 +118,6 @@ class eu_test_bf_config_start extends eu_test;
   // ---------------------------------------------------------------------------
   // Port timing of a hard read
   // ---------------------------------------------------------------------------
-  task wait_hard_plane(eu_job job);
-    longint start = eu_check::now();
-    while (!(job.reads.size() > 0 && job.reads[0].delivered) && eu_check::now() - start < 20000)
-      env.cycles(1);
-    eu_check::check(job.reads.size() > 0 && job.reads[0].delivered, $sformatf(
-                    "%s hard plane delivered", job.name()));
-  endtask
-
   // Cycles from the last beat of the hard plane to the offer of Retry 1, -1
   // when the job has no second read
   function longint retry_gap(eu_job job, string what);
@@ -175,7 +167,7 @@ class eu_test_bf_config_start extends eu_test;
     longint gap;
     longint latest_start;
 
-    wait_hard_plane(job);
+    wait_first_plane(job);
     if (job.reads.size() == 0) return;
     hard      = job.reads[0];
     plane_end = hard.last_cycle;

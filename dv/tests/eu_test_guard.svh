@@ -414,11 +414,7 @@ class eu_test_note_lost extends eu_test;
 
     // The late job decodes while no section is free
     late  = decoded_read(8, env.board.now_us() + DEADLINE_US);
-    start = eu_check::now();
-    while (!(late.reads.size() > 0 && late.reads[0].delivered) && eu_check::now() - start < 20000)
-      env.cycles(1);
-    eu_check::check(late.reads.size() > 0 && late.reads[0].delivered, $sformatf(
-                    "%s plane delivered", late.name()));
+    wait_first_plane(late);
     if (late.reads.size() == 0) return;
     read = late.reads[0];
     due  = env.board.deadline_cycle(late);
