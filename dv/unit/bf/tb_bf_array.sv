@@ -960,11 +960,34 @@ module tb_bf_array #(
     end while (!dispatch_bus.ready);
   endtask
 
+  // Every result in, every slot released and every decode's cycles checked
+  task automatic finish_results(input string name, input int decodes);
+    longint waited = cycle;
+    while (outstanding.size() != 0) begin
+      @(posedge clk);
+      if (cycle - waited > STALL_LIMIT) begin
+        foreach (outstanding[job]) begin
+          $display("missing result: job %0d slot %0d (%s, %0d errors), slot released %0d", job,
+                   outstanding[job].slot, outstanding[job].kind, outstanding[job].errors,
+                   outstanding[job].released);
+        end
+        check(1'b0, $sformatf("%s: %0d results missing", name, outstanding.size()));
+        summary();
+        $fatal(1, "%s: results missing", name);
+      end
+    end
+    repeat (20) @(posedge clk);
+    check(free_slots.size() == SLOTS, $sformatf(
+          "%s: %0d slots not released", name, SLOTS - free_slots.size()));
+    check(tb_bf_timing_pkg::checked == decodes, $sformatf(
+          "%s: cycles of %0d of %0d decodes checked", name, tb_bf_timing_pkg::checked, decodes));
+    fold_timing();
+  endtask
+
   task automatic run_case(input bf_case next);
     int     ok_count = 0;
     int     iteration_sum = 0;
     longint start;
-    longint waited;
     int     gap;
     real    steady;
     real    overall;
@@ -993,27 +1016,7 @@ module tb_bf_array #(
       repeat (gap) @(posedge clk);
     end
 
-    waited = cycle;
-    while (outstanding.size() != 0) begin
-      @(posedge clk);
-      if (cycle - waited > STALL_LIMIT) begin
-        foreach (outstanding[job]) begin
-          $display("missing result: job %0d slot %0d (%s, %0d errors), slot released %0d", job,
-                   outstanding[job].slot, outstanding[job].kind, outstanding[job].errors,
-                   outstanding[job].released);
-        end
-        check(1'b0, $sformatf("%s: %0d results missing", next.name, outstanding.size()));
-        summary();
-        $fatal(1, "%s: results missing", next.name);
-      end
-    end
-    repeat (20) @(posedge clk);
-    check(free_slots.size() == SLOTS, $sformatf(
-          "%s: %0d slots not released", next.name, SLOTS - free_slots.size()));
-    check(tb_bf_timing_pkg::checked == next.items.size(), $sformatf(
-          "%s: cycles of %0d of %0d decodes checked", next.name, tb_bf_timing_pkg::checked,
-          next.items.size()));
-    fold_timing();
+    finish_results(next.name, next.items.size());
     $display("case %-14s %3d decodes, %3d ok, model average %0.2f iterations, %0d failed so far",
              next.name, next.items.size(), ok_count, real'(iteration_sum) / next.items.size(),
              failed);
@@ -1132,17 +1135,7 @@ module tb_bf_array #(
 
     foreach (phase.later[n]) send(phase.later[n], title);
 
-    waited = cycle;
-    while (outstanding.size() != 0) begin
-      @(posedge clk);
-      stall_check(title, "results", waited);
-    end
-    repeat (20) @(posedge clk);
-    check(free_slots.size() == SLOTS, $sformatf(
-          "%s: %0d slots not released", title, SLOTS - free_slots.size()));
-    check(tb_bf_timing_pkg::checked == total, $sformatf(
-          "%s: cycles of %0d of %0d decodes checked", title, tb_bf_timing_pkg::checked, total));
-    fold_timing();
+    finish_results(title, total);
     foreach (phase.started[n]) as_model[0] += phase.started[n].header_as_model;
     foreach (phase.later[n]) as_model[1] += phase.later[n].header_as_model;
     $display("%s", $sformatf(
