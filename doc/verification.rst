@@ -2907,7 +2907,8 @@ today.
        same tests, mutants and proofs. The run of commit 7055fb7, with no
        other job on the machine, passed in 575 s (9 min 35 s), with 202 s of
        elaboration, 548 s of ``make test`` and 575 s of mutants at 4,375 s
-       of CPU, for four more top-level runs and one more mutant. The cause
+       of CPU, for four more top-level runs and one more mutant, and that
+       of commit 9691012 in 597 s at 4,508 s of CPU. The cause
        of these differences has not been found. The time therefore depends
        strongly on the machine and its load. A machine with two cores will
        take far longer, and the 120-minute limit of CI has not been tried

@@ -149,7 +149,7 @@ machine. Each names the make target that measured it.
 | Small build assembled from its unit netlists of the RTL of commit 6a1ac86, the same constraints | +154.3 ps (`enc_in_tvalid` port to a staging macro), 0 | 0 or more | `make synth UNIT=eu_top_small` |
 | Small build of the RTL of commit 6a1ac86, fast corner, ideal clock at every unit sink, earliest change at every unit input against the 25 ps input minimum and hold to the top outputs, worst hold slack and failing pins | +0.4 ps (`req_tag` port to eu_seq), 0 of 17,066 unit input pins and 1,425 top outputs | 0 or more | `make synth UNIT=eu_top_small` |
 | Large build of the RTL of commit 6a1ac86, the same hold run | +0.4 ps (`req_tag` port to eu_seq), 0 of 22,779 unit input pins and 1,425 top outputs | 0 or more | `make synth UNIT=eu_top_large` |
-| `bash .ci/run` in a fresh clone of commit 7055fb7 with an empty HOME and CI=true, 8 cores, no other job (27 min 39 s for commit 8953571) | 9 min 35 s wall | 30 min | `bash .ci/run` |
+| `bash .ci/run` in a fresh clone of commit 9691012 with an empty HOME and CI=true, 8 cores, no other job (27 min 39 s for commit 8953571) | 9 min 57 s wall | 30 min | `bash .ci/run` |
 | Tests of `make test` in that run | 160 passed, 0 failed | all pass | `make test` |
 | Formal runs and mutants in that run | 36 formal runs passed, 29 mutants killed, 1 proved equivalent, 1 waived | no survivor, at most 2 waived | `make formal`, `make mutants` |
 | Top-level cases on both macro-model builds from random initial state, each from the seed of its test, RTL and testbench of commit 826da47 | 111 passed, 0 failed (60 small, 51 large) | all pass | `make test-macro-all` |
